@@ -1,0 +1,151 @@
+..
+   ===========================================================================
+   design_review.rst : review findings against the plan
+   ===========================================================================
+
+#############
+Design review
+#############
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below came with a failing case worked
+through the plan, and each was fixed in the plan before the RTL was written.
+The last column names the test or run that covers the case, or says plainly
+that it is not yet written.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Back-to-back sectors at 2.8 Gb/s need 16,448 cycles from arrival to
+       the end of delivery, but a slot must be free after 15,888, so every
+       average sector was finished by force.
+     - High
+     - Sample and LLR arrays are owned separately, so delivery does not hold
+       the samples. Processing gets a 10,622-cycle window.
+     - not yet written (200-sector run); ``sched_ctl`` checks the separate
+       ownership with stand-in engines
+   * - 2
+     - The output pass needs three layers' check state per column while only
+       two read copies existed, so it took 211 to 290 cycles, or a third copy
+       broke the SRAM budget.
+     - High
+     - Layers in three groups (A B C A B C B A C A B C) with at most one
+       circulant of a column per group, and three 1R1W banks.
+     - ``code-check`` (group rule); decoder unit test
+   * - 3
+     - On a later pass engine 1 overwrites the first window of its segment long
+       before engine 0's last warm-up reads it as a-priori.
+     - Medium
+     - Each engine copies the next segment's first-window a-priori at pass
+       start.
+     - detector unit test, later pass
+   * - 4
+     - A host stall mid-sector, resumed after the next write gate, made the
+       next sector from two packets' halves with a valid CRC, so wrong data
+       would read back clean.
+     - Critical
+     - One packet per sector, tag and ``TLAST`` checked, late beats discarded
+       to ``TLAST``, a gate high at reset release ignored until it falls.
+     - write path unit tests and top-level write tests
+   * - 5
+     - Convergence seen at the end of layer 11 while layer 0 of the next
+       iteration had already written new edge signs, so the output pass mixed
+       new signs with old state.
+     - High
+     - The decoder stops only at a layer boundary.
+     - decoder unit test, convergence at the iteration boundary
+   * - 6
+     - A thermal-asperity pop trained gain, timing and adaptation on saturated
+       samples and the erasure started late.
+     - Medium-high
+     - Loops hold during the flag and a guard, the span is widened both ways,
+       and the postamble check flags a slip.
+     - not yet written (top-level TA test); postamble slip in ``sync`` unit
+       test
+   * - 7
+     - Feedback acquisition cannot lock within an 18-cycle preamble at the top
+       zone.
+     - High
+     - Feed-forward gain and timing acquisition from the preamble.
+     - timing-recovery unit test at both zone extremes
+   * - 8
+     - A forced release stopping a second pass halfway delivers raw detector
+       decisions.
+     - Low
+     - A last-pass row stops new passes on the release candidate.
+     - ``sched_ctl`` forced-release case
+   * - 9
+     - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.
+     - Medium
+     - Six parallel comparisons and a one-hot select.
+     - not yet run (synthesis timing of the detector)
+   * - 10
+     - Output stream stalled across many sectors overflows the sequence
+       queue.
+     - Medium
+     - Eight-entry queue, lost-sector counter and interrupt.
+     - ``sched_ctl`` full-queue case
+   * - 11
+     - A forced detector stop hands its array over while window writes are
+       still queued.
+     - Medium
+     - Arrays are returned only after the last access, and owners change only
+       after that acknowledgement.
+     - ownership assertions in the buffer; formal proof not yet written
+
+Second review
+=============
+
+A second reading of the plan found the cases below.
+
+.. list-table:: Second-review cases
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - Back-to-back writes: the host sends the next packet at once after the
+       previous one, before its write gate rises, and the plan discarded it as
+       unannounced, so the sector was written as zeros.
+     - High
+     - The first beat of a packet waits under backpressure until a sector is
+       announced, and only then is its tag compared.
+     - write path unit test, early packet
+   * - 13
+     - A sector forced out while waiting for its first detector pass owns no
+       LLR array, yet it would be delivered as a data packet.
+     - High
+     - It is delivered as a failed status-only packet, and any LLR array it
+       holds is freed.
+     - ``sched_ctl`` forced-release case
+   * - 14
+     - Each decoder round starts cold, and a later detector pass writes zeros
+       over an erasure span, so the progress of earlier rounds is lost.
+     - Medium
+     - Later passes write the detector extrinsic plus a scaled copy of the
+       stored decoder extrinsic, inside erasure spans too.
+     - detector unit test, later pass
+   * - 15
+     - A four-tap cubic interpolator has a gain of 0.29 at half the bit rate
+       at the top zone, varying from bit to bit, and a floating-point
+       reference with the same interpolator hides the loss.
+     - Medium
+     - A Farrow interpolator of more taps, optimized up to 0.44 of the sample
+       rate.
+     - timing-recovery unit test

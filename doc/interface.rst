@@ -1,0 +1,612 @@
+..
+   ===========================================================================
+   interface.rst : Fleawort-RDC interface specification
+   ===========================================================================
+
+#####################################
+Fleawort-RDC interface specification
+#####################################
+
+.. sectnum::
+
+Design
+======
+
+Fleawort-RDC is a read/write channel for a perpendicular-recording drive. It
+runs on one clock (``i_clk``, 400 MHz) with one synchronous active-low reset
+(``i_rst_n``). The APB4 registers run on the same clock, so the block has a
+single clock domain. The ADC delivers eight 6-bit samples every cycle
+(3.2 GS/s), and zone rates of 1.6 to 2.8 Gb/s give 4.0 to 7.0 channel bits per
+cycle.
+
+A sector carries 4,096 user bytes, 120 metadata bytes and a 64-bit CRC, which
+is exactly the k = 33,792 information bits of the QC-LDPC code. The code adds
+3,072 parity bits, so a codeword has n = 36,864 bits in 144 block columns of
+256 bits.
+
+The write path takes one AXI4-Stream packet per sector, appends the CRC,
+scrambles, encodes and writes the sector fields to the write bus. The read path
+recovers gain and timing, equalizes, finds the sync marks and stores the
+equalized samples of the data field in one of three sample arrays. The detector
+and the decoder then iterate on the sector, and the formatter delivers the
+descrambled data as one AXI4-Stream packet per announced sector, in order, with
+a status word.
+
+The bit-exact algorithms of the units are given in the unit sections at the
+end of this document. This part gives everything that is seen at the ports and
+registers.
+
+Conventions
+===========
+
+The following conventions hold throughout.
+
+* A channel bit ``b`` is written as the magnetization ``a = 2b - 1``
+  (NRZ, no precoding).
+* Within a byte the most significant bit is sent first. On a 32-bit AXI beat,
+  ``TDATA[7:0]`` is the first byte in time and ``TDATA[31:24]`` the last.
+* On the ADC bus and on the write bus, lane 0 is the earliest in time.
+* An LLR is ln(P(b = 0) / P(b = 1)), so a positive value favours a zero bit.
+* All multi-bit register fields and status fields are unsigned unless a table
+  says signed, and signed fields are two's complement.
+* A cycle count "after" an event counts clock edges from the edge at which the
+  event is sampled.
+
+Ports
+=====
+
+The top level ``flw_top`` has the ports below. All inputs are sampled on the
+rising edge of ``i_clk``, and all outputs are driven from flops unless the
+table says otherwise.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 400 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_adc_data``
+     - in
+     - 8 x 6
+     - ADC samples, ``[7:0][5:0]``, signed, lane 0 earliest, every cycle
+   * - ``o_vga_code``
+     - out
+     - 8
+     - VGA gain code
+   * - ``o_ctle_code``
+     - out
+     - 4
+     - CTLE boost code
+   * - ``o_wb_valid``
+     - out
+     - 1
+     - Write bus transfer valid
+   * - ``i_wb_ready``
+     - in
+     - 1
+     - Writer ready; a transfer happens when valid and ready are both high
+   * - ``o_wb_nrz``
+     - out
+     - 8
+     - NRZ bits, bit 0 earliest
+   * - ``o_wb_precomp``
+     - out
+     - 8 x 2
+     - Precompensation code of each bit, ``[7:0][1:0]``
+   * - ``i_read_gate``
+     - in
+     - 1
+     - Read gate
+   * - ``i_write_gate``
+     - in
+     - 1
+     - Write gate
+   * - ``i_servo_gate``
+     - in
+     - 1
+     - Servo gate
+   * - ``i_frag_lba``
+     - in
+     - 48
+     - Descriptor: logical block address
+   * - ``i_frag_tag``
+     - in
+     - 8
+     - Descriptor: sector tag
+   * - ``i_frag_cont``
+     - in
+     - 1
+     - Descriptor: continuation of a sector split by a servo wedge
+   * - ``i_frag_len``
+     - in
+     - 16
+     - Descriptor: data bits in this fragment, 0 for the rest of the sector
+   * - ``i_wr_tvalid``
+     - in
+     - 1
+     - Write data AXI4-Stream valid
+   * - ``o_wr_tready``
+     - out
+     - 1
+     - Write data ready
+   * - ``i_wr_tdata``
+     - in
+     - 32
+     - Write data
+   * - ``i_wr_tlast``
+     - in
+     - 1
+     - Last beat of a sector packet
+   * - ``i_wr_tuser``
+     - in
+     - 8
+     - Sector tag, on every beat
+   * - ``o_wst_valid``
+     - out
+     - 1
+     - Write status strobe, one cycle
+   * - ``o_wst_tag``
+     - out
+     - 8
+     - Write status tag
+   * - ``o_wst_code``
+     - out
+     - 3
+     - Write status code
+   * - ``o_rd_tvalid``
+     - out
+     - 1
+     - Read data AXI4-Stream valid
+   * - ``i_rd_tready``
+     - in
+     - 1
+     - Read data ready
+   * - ``o_rd_tdata``
+     - out
+     - 32
+     - Read data
+   * - ``o_rd_tlast``
+     - out
+     - 1
+     - Last beat of a sector packet
+   * - ``o_rd_tuser``
+     - out
+     - 72
+     - ``[7:0]`` tag on every beat, ``[71:8]`` status word on the last beat,
+       zero on other beats
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address; bits 1:0 are ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, high while any enabled status bit is set
+
+Sector format
+=============
+
+A sector on the media has the fields below, in this order. Lengths are in
+channel bits and are constants of ``flw_pkg``.
+
+.. list-table:: Sector fields
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Content
+   * - Preamble
+     - 128
+     - ``0011`` repeated, a tone at one quarter of the bit rate
+   * - SM1
+     - 16
+     - ``BC12`` hexadecimal, most significant bit first
+   * - Gap
+     - 32
+     - ``0011`` repeated
+   * - SM2
+     - 16
+     - ``51F6`` hexadecimal
+   * - Data
+     - 36,864
+     - codeword bits 0 to 36,863 in order
+   * - Postamble
+     - 16
+     - ``9075`` hexadecimal
+
+A sector without a wedge is 37,072 bits, exactly 4,634 write-bus transfers.
+
+A sector split by a servo wedge is written as two or more fragments. The first
+fragment holds the preamble, SM1, gap, SM2 and the first ``len`` data bits of
+its descriptor. Every later fragment starts with a resync field of 64 bits of
+``0011`` and the 16-bit resync mark ``7E51``, followed by the next data bits of
+the sector. The last fragment (``len`` = 0) ends with the postamble. A fragment
+length must be a multiple of 8 and smaller than the data bits that remain.
+
+Data field
+----------
+
+The CRC-64 is computed over the 4,216 payload bytes in order, most significant
+bit first, with the polynomial ``42F0E1EBA9EA3693`` (ECMA-182), no reflection
+and no final inversion. Its register starts at ``{16'hFFFF, LBA[47:0]}``. For
+each payload bit ``d`` the register is updated as
+``fb = crc[63] ^ d; crc = {crc[62:0], 1'b0} ^ (fb ? POLY : 0)``. The final
+register is appended as bytes 4,216 to 4,223, ``crc[63:56]`` first.
+
+The 4,224 bytes (33,792 bits, most significant bit of each byte first) are then
+scrambled. The scrambler is a 16-bit register ``r`` loaded with ``ACE1`` at the
+start of every sector. For each bit the key is ``r[15]``, the scrambled bit is
+the data bit XOR the key, and then
+``r = {r[14:0], r[15] ^ r[13] ^ r[12] ^ r[10]}``. The scrambler restarts for
+every sector and runs only over the 33,792 information bits.
+
+Information bit ``m`` is codeword bit ``m``. The parity bits follow the
+encoding of the code section, and parity block ``t`` is codeword block column
+``132 + t``.
+
+Write path
+==========
+
+Write gate and descriptor
+-------------------------
+
+The fragment descriptor (``i_frag_*``) is sampled in the cycle in which
+``i_write_gate`` is first seen high. A fragment with ``i_frag_cont`` low starts
+a new sector with the given tag and LBA. A fragment with ``i_frag_cont`` high
+continues the sector in progress and must carry its tag; a continuation with
+another tag, or with no sector in progress, is ignored and reported as
+``GATE_DROP``. The write path drives the fields of the fragment on the write
+bus and then holds ``o_wb_valid`` low until the gate falls and rises again.
+
+Write data packets
+------------------
+
+The host sends one packet of exactly 1,054 beats per sector, with the sector's
+tag on ``i_wr_tuser`` of every beat and ``i_wr_tlast`` on beat 1,054. The rules
+below decide what happens to a packet.
+
+* ``o_wr_tready`` stays low at the first beat of a packet until a sector has
+  been announced by the write gate whose data have not yet started. The first
+  beat's tag is then compared with that sector's tag. Early data therefore wait
+  under backpressure, and a packet sent ahead of its write gate is not lost.
+* A first beat with another tag is discarded, with the rest of its packet up to
+  ``TLAST``, and reported with code ``DISCARDED`` and the packet's tag. The
+  announced sector keeps waiting for its packet.
+* When the sector needs a data bit that has not arrived (underrun), the rest of
+  the sector's payload is written as zeros, the CRC and parity are computed over
+  the bytes actually written, and the packet's later beats are discarded up to
+  its ``TLAST``. The code is ``UNDERRUN``.
+* A packet whose ``TLAST`` comes before beat 1,054 is padded with zero bytes
+  (``SHORT``). Beats after beat 1,054 up to ``TLAST`` are discarded (``LONG``).
+* When the write gate falls before the sector has been written completely, the
+  bits not yet sent are dropped, the packet's remaining beats are discarded up
+  to ``TLAST``, and the code is ``GATE_DROP``.
+* A write gate that is high when reset is released is ignored until it falls.
+
+One write status strobe is given per announced sector when its last bit has
+been accepted by the writer or when it ends early, and one for each discarded
+packet. When several causes apply, the first in the order ``GATE_DROP``,
+``UNDERRUN``, ``SHORT``, ``LONG`` is reported.
+
+.. list-table:: Write status codes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - sector written from a complete packet
+   * - 1
+     - ``UNDERRUN``
+     - input ran dry, zeros written
+   * - 2
+     - ``SHORT``
+     - early ``TLAST``, zeros padded
+   * - 3
+     - ``LONG``
+     - extra beats discarded
+   * - 4
+     - ``DISCARDED``
+     - packet with no announced sector discarded up to ``TLAST``
+   * - 5
+     - ``GATE_DROP``
+     - write gate fell early, or a continuation did not match
+
+Write bus and precompensation
+-----------------------------
+
+Each transfer carries eight NRZ bits and a 2-bit precompensation code for each
+bit. The writer takes transfers at the zone rate through ``i_wb_ready``.
+Inside a fragment the write path keeps ``o_wb_valid`` high, except in an
+underrun where the zeros are also written without a gap.
+
+The code of bit ``k`` is entry ``{b[k-2], b[k-1], b[k]}`` (a 3-bit index with
+``b[k-2]`` most significant) of the active zone's 8-entry table. Bits before
+the first bit of a fragment count as zero. A code ``c`` asks the writer to
+move a transition at bit ``k`` earlier by ``c / 32`` of a bit period; it has no
+effect where ``b[k] = b[k-1]``.
+
+Read path
+=========
+
+Read gate and descriptor
+------------------------
+
+The descriptor is sampled in the cycle in which ``i_read_gate`` is first seen
+high. A fragment with ``i_frag_cont`` low announces a new sector. Every
+announced sector is delivered exactly once, in the order of announcement, as
+a data packet or as a status-only packet. The read path expects the preamble
+to start within 64 bits after the gate rises and searches for the sync marks
+until the data field starts or the gate falls.
+
+If the sequence queue already holds eight sectors when a sector is announced,
+that sector is not queued and never delivered. The lost-sector counter is
+incremented, ``IRQ.LOST`` is set, and the next delivered sector carries the
+``lost_before`` status flag.
+
+A fragment with ``len`` not zero ends after ``len`` data bits. The read path
+then holds its loops until the gate rises again with ``i_frag_cont`` high and
+the same tag. The next fragment is found by its resync mark. A gate that falls
+inside a data field before the sector is complete, with no continuation
+announced, truncates the sector.
+
+Read data packets
+-----------------
+
+A sector with a complete data field is delivered as a packet of 1,054 beats
+carrying the descrambled payload in the byte order of the write packet. A
+sector with no complete data field (no sync mark, truncated or overrun), and a
+sector finished by force before its first decoder round, is delivered as a
+status-only packet of one beat with ``TDATA`` zero and ``TLAST`` high.
+``TUSER[7:0]`` carries the tag on every beat, and ``TUSER[71:8]`` carries the
+status word on the last beat and zero on the others. ``o_rd_tvalid`` is never
+taken back before the beat is accepted, and ``TDATA`` and ``TUSER`` hold while
+``o_rd_tvalid`` is high and ``i_rd_tready`` low.
+
+Status word
+-----------
+
+The status word is 64 bits, given below from bit 0.
+
+.. list-table:: Status word
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``result``
+     - 0 clean, 1 corrected, 2 failed, 3 no data
+   * - 2
+     - ``crc_ok``
+     - CRC of the delivered payload matches
+   * - 3
+     - ``syndrome_zero``
+     - hard decisions of the last decoder round have zero syndrome
+   * - 10:4
+     - ``iterations``
+     - decoder iterations used by the sector, all rounds
+   * - 13:11
+     - ``passes``
+     - detector passes used
+   * - 14
+     - ``sm1_missed``
+     - data field started by SM2
+   * - 15
+     - ``no_sync``
+     - neither sync mark found
+   * - 16
+     - ``truncated``
+     - read gate fell inside the data field
+   * - 17
+     - ``overrun``
+     - no sample array was free at the start of the data field
+   * - 18
+     - ``forced``
+     - finished by force to free its sample array
+   * - 19
+     - ``cycle_slip``
+     - postamble found one bit early or late, or not found
+   * - 20
+     - ``ta``
+     - thermal asperity inside the data field
+   * - 21
+     - ``itr_error``
+     - interpolator count differed from the phase advance
+   * - 22
+     - ``split``
+     - the sector was split by a servo wedge
+   * - 23
+     - ``lost_before``
+     - a sector announced before this one was lost
+   * - 39:24
+     - ``erase_start``
+     - first data bit of the erasure span
+   * - 55:40
+     - ``erase_len``
+     - data bits in the erasure span, 0 when there is none
+   * - 63:56
+     - ``changed``
+     - hard decisions of the last round that differ from the channel LLR
+       signs, saturated at 255
+
+A sector is reported clean or corrected only when both ``crc_ok`` and
+``syndrome_zero`` are set. It is clean when it converged in its first decoder
+round with ``changed`` zero and corrected otherwise. Every other sector with a
+data field is failed, and its payload is the descrambled hard decisions of its
+last decoder round.
+
+Reset
+=====
+
+The block has one clock domain, so a reset always resets all of it. While
+``i_rst_n`` is low, and in the cycle in which it is sampled low, every sector
+in flight is dropped, every array becomes free and the outputs take the values
+below. No port accepts a transfer while the block is in reset. The first
+transfer can be accepted in the first cycle after ``i_rst_n`` is sampled high.
+
+.. list-table:: Outputs in reset
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Value
+   * - ``o_wr_tready``, ``o_rd_tvalid``, ``o_wb_valid``, ``o_wst_valid``
+     - 0
+   * - ``o_pready``, ``o_pslverr``, ``o_prdata``, ``o_irq``
+     - 0
+   * - ``o_vga_code``
+     - ``VGA_INIT`` reset value
+   * - ``o_ctle_code``
+     - zone 0 CTLE reset value
+
+The registers return to their reset values. A gate that is high when reset is
+released is ignored until it falls, so a sector in progress at reset is never
+resumed. Host data beats presented in the first cycles after reset are treated
+as the first beat of a packet.
+
+Errors and special cases
+========================
+
+The outcome of each error and special case is given below.
+
+.. list-table:: Errors and special cases
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - SM1 corrupted or missed
+     - SM2 starts the data field, ``sm1_missed`` set
+   * - Both marks missed
+     - status-only packet with ``no_sync``, ``IRQ.NO_SYNC``
+   * - TA pop mid-sector
+     - fast baseline recovery, other loops held, erasure span in the status
+   * - Servo wedge inside a sector
+     - loops held, reacquisition on the resync field, same arrays continue,
+       ``split`` set
+   * - Read gate dropped with sectors in process
+     - they finish and are delivered in order
+   * - Read gate dropped inside a data field
+     - status-only packet with ``truncated``
+   * - No sample array free at data start
+     - status-only packet with ``overrun``, ``IRQ.OVERRUN``
+   * - Sample array needed while all three are busy
+     - oldest sector finished by force and delivered with ``forced``; a sector
+       forced before its first decoder round is a failed status-only packet
+   * - Bank switch requested mid-sector
+     - takes effect for the next sector
+   * - Write input runs dry inside a sector
+     - zeros written, late beats discarded to ``TLAST``, ``UNDERRUN``,
+       ``IRQ.WRITE``
+   * - Write packet short, long or with a wrong tag
+     - padded, cut or discarded at ``TLAST``, write status code, ``IRQ.WRITE``
+   * - Sequence queue full when a sector is announced
+     - lost-sector counter, ``lost_before`` on the next sector, ``IRQ.LOST``
+   * - Postamble one bit early or late, or missing
+     - ``cycle_slip``
+   * - Interpolator count differs from the phase advance
+     - sticky ``STATUS.ITR_ERROR``, ``itr_error`` in the sector status,
+       ``IRQ.ITR``
+
+Servo
+=====
+
+Servo format
+------------
+
+Servo wedges are written once, at a fixed servo bit rate of 1.6 Gb/s (two ADC
+samples per servo bit) in every zone. The servo gate is high from at most 16
+servo bits before the servo preamble to the end of burst D. A wedge has the
+fields below, in this order.
+
+.. list-table:: Servo wedge fields
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Servo bits
+     - Content
+   * - Servo preamble
+     - 64
+     - ``0011`` repeated, a tone of 8 ADC samples per period
+   * - Address mark
+     - 16
+     - ``E2B4`` hexadecimal, most significant bit first
+   * - Track number
+     - 32
+     - 16-bit Gray code, most significant bit first, each bit as a
+       Manchester pair (``1`` as ``10``, ``0`` as ``01``)
+   * - Wedge number
+     - 16
+     - 8-bit binary, most significant bit first, Manchester pairs
+   * - Pad
+     - 8
+     - ``0000``  ``0000``
+   * - Bursts A, B, C, D
+     - 4 x 32
+     - ``0011`` repeated in each burst, each followed by 8 zero bits; the
+       amplitude of each burst depends on the head's offset from the track
+
+The burst amplitudes of a head at offset ``x`` (in track pitches, -0.5 to
+0.5) are ``A = 0.5 + x`` and ``B = 0.5 - x``, and ``C = 0.5 + y`` and
+``D = 0.5 - y`` with ``y = x + 0.5`` for negative ``x`` and ``y = x - 0.5``
+otherwise, relative to the data-field amplitude.
+
+Servo results
+-------------
+
+For each wedge the servo demodulator reports the decoded track number (Gray
+code converted to binary), the wedge number, the four burst amplitudes and
+the position error ``PES = (A - B) / (A + B)`` as a signed fraction with 15
+fractional bits. The amplitude of a burst is the magnitude of a single-bin DFT
+at the burst tone over the middle 24 servo bits of the burst, as defined in
+the servo unit section. An address mark not found within 96 servo bits of the
+servo gate's rise sets ``am_missed`` and no other result. Results are given in
+the ``SERVO_*`` registers and raise ``IRQ.SERVO``.
+
+.. include:: registers.rst
+
+.. include:: code.rst

@@ -1,0 +1,297 @@
+Registers
+=========
+
+Access
+------
+
+The registers sit on a 32-bit APB4 slave with a 12-bit byte address. Every
+access completes with no wait state, so ``o_pready`` is high in the access
+phase of every transfer outside reset. Byte strobes apply to writes of
+read-write fields. A read of an address that the map does not list returns
+zero with ``o_pslverr`` high, and a write to it is ignored with ``o_pslverr``
+high. A write to a read-only register is ignored without an error. ``i_pprot``
+is ignored.
+
+Where a hardware event and an APB write meet on one register in the same
+cycle, the rules below decide.
+
+* A status bit set by hardware in the cycle in which software clears it stays
+  set.
+* A counter cleared in the cycle of an event restarts at zero, and that event is
+  not counted.
+* A shadow register written in the cycle in which its bank is copied to the
+  active set is copied with its old value, and the new value waits for the next
+  switch.
+
+Parameter banks
+---------------
+
+The equalizer, target, predictor and limit groups each have a shadow set,
+written over APB, and an active set used by the hardware. Setting bit ``g`` of
+``BANK_SWITCH`` requests that shadow group ``g`` be copied to the active group
+at the next sector boundary. The bit reads as one while the request is pending.
+A sector boundary is the cycle in which a sector is announced by the read gate,
+or any cycle in which the read gate is low and no sector is between its
+announcement and the end of its data field. A request written in cycle ``t``
+is applied at the first boundary after cycle ``t``. A sector keeps the active
+set of its announcement cycle for all of its processing. The active sets can
+be read back.
+
+Register map
+------------
+
+The map is given below. Reset values are hexadecimal.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000
+     - ``ID``
+     - RO
+     - 464C5752
+     - block identifier
+   * - 004
+     - ``VERSION``
+     - RO
+     - 00010000
+     - major 31:16, minor 15:0
+   * - 008
+     - ``CTRL``
+     - RW
+     - 00000000
+     - 2:0 ``ZONE``, 8 ``LMS_EN``, 9 ``TA_EN``
+   * - 00C
+     - ``BANK_SWITCH``
+     - RW1S
+     - 00000000
+     - 0 equalizer, 1 target, 2 predictors, 3 limits; reads one while pending
+   * - 010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 00000000
+     - interrupt status, bits as ``IRQ_ENABLE``
+   * - 014
+     - ``IRQ_ENABLE``
+     - RW
+     - 00000000
+     - 0 ``DONE``, 1 ``FAILED``, 2 ``NO_SYNC``, 3 ``OVERRUN``, 4 ``LOST``,
+       5 ``WRITE``, 6 ``ITR``, 7 ``SERVO``, 8 ``TA``, 9 ``FORCED``,
+       10 ``BANK``
+   * - 018
+     - ``STATUS``
+     - RO
+     - 00000000
+     - 0 ``ITR_ERROR`` (sticky, cleared by writing ``STAT_CLEAR``),
+       1 read busy, 2 write busy, 7:4 queue depth
+   * - 020
+     - ``SYNC_CFG``
+     - RW
+     - 00000302
+     - 3:0 sync-mark Hamming threshold, 11:8 resync-mark threshold
+   * - 024
+     - ``FE_CFG``
+     - RW
+     - see unit section
+     - front-end loop fields
+   * - 028
+     - ``ITR_CFG``
+     - RW
+     - see unit section
+     - timing-loop fields
+   * - 02C
+     - ``EQ_CFG``
+     - RW
+     - see unit section
+     - adaptation fields
+   * - 030
+     - ``DET_CFG``
+     - RW
+     - see unit section
+     - detector scale fields
+   * - 034
+     - ``LDPC_CFG``
+     - RW
+     - 00000006
+     - 2:0 normalization factor in eighths
+   * - 038
+     - ``TA_CFG``
+     - RW
+     - see unit section
+     - thermal-asperity threshold and guards
+   * - 040 + 8z
+     - ``ZONE_FREQ[z]``
+     - RW
+     - see below
+     - 23:0 ADC samples per bit, unsigned Q2.22
+   * - 044 + 8z
+     - ``ZONE_CTRL[z]``
+     - RW
+     - 008C3A06
+     - 3:0 CTLE code, 15:8 last-pass row, 23:16 release row
+   * - 080 + 4z
+     - ``ZONE_PRECOMP[z]``
+     - RW
+     - 00000220
+     - 2-bit code of entry e in bits 2e+1:2e
+   * - 100 + 4i
+     - ``EQ_SHADOW[i]``
+     - RW
+     - see unit section
+     - taps 4i to 4i+3, tap 4i+t in bits 8t+7:8t, signed Q1.6
+   * - 110 + 4i
+     - ``EQ_ACTIVE[i]``
+     - RO
+     - as shadow
+     - active taps, same layout
+   * - 120
+     - ``TARGET_SHADOW``
+     - RW
+     - see unit section
+     - 7:0 ``g1``, 15:8 ``g2``, signed Q2.5
+   * - 124
+     - ``TARGET_ACTIVE``
+     - RO
+     - as shadow
+     - active target
+   * - 140 + 4p
+     - ``PRED_SHADOW[p]``
+     - RW
+     - see unit section
+     - pattern p: 7:0 ``p1``, 15:8 ``p2`` (signed Q1.6), 23:16 inverse
+       variance scale (Q2.6), 31:24 bias
+   * - 180 + 4p
+     - ``PRED_ACTIVE[p]``
+     - RO
+     - as shadow
+     - active predictors
+   * - 1C0
+     - ``LIMIT_SHADOW``
+     - RW
+     - 001E0A03
+     - 3:0 passes, 13:8 round iterations, 22:16 total iterations
+   * - 1C4
+     - ``LIMIT_ACTIVE``
+     - RO
+     - 001E0A03
+     - active limits
+   * - 200
+     - ``CNT_CLEAN``
+     - RO
+     - 00000000
+     - sectors delivered clean
+   * - 204
+     - ``CNT_CORRECTED``
+     - RO
+     - 00000000
+     - sectors delivered corrected
+   * - 208
+     - ``CNT_FAILED``
+     - RO
+     - 00000000
+     - sectors delivered failed
+   * - 20C
+     - ``CNT_NO_DATA``
+     - RO
+     - 00000000
+     - status-only packets
+   * - 210
+     - ``CNT_LOST``
+     - RO
+     - 00000000
+     - sectors lost on a full queue
+   * - 214
+     - ``CNT_FORCED``
+     - RO
+     - 00000000
+     - sectors finished by force
+   * - 218
+     - ``DET_BUSY``
+     - RO
+     - 00000000
+     - detector busy cycles
+   * - 21C
+     - ``LDPC_BUSY``
+     - RO
+     - 00000000
+     - decoder busy cycles
+   * - 220
+     - ``LAST_MSE``
+     - RO
+     - 00000000
+     - squared-error sum of the last data field, as the equalizer section
+   * - 224
+     - ``LAST_ITERS``
+     - RO
+     - 00000000
+     - last delivered sector: 6:0 iterations, 10:8 passes
+   * - 228
+     - ``ITER_TOTAL``
+     - RO
+     - 00000000
+     - decoder iterations of all delivered sectors
+   * - 22C
+     - ``STAT_CLEAR``
+     - WO
+     - 00000000
+     - writing one to bit 0 clears the counters at 200 to 228 and
+       ``STATUS.ITR_ERROR``
+   * - 240
+     - ``WR_LAST``
+     - RO
+     - 00000000
+     - last write status: 7:0 tag, 10:8 code
+   * - 244
+     - ``CNT_WRITTEN``
+     - RO
+     - 00000000
+     - sectors written with code ``OK``
+   * - 300
+     - ``SERVO_CFG``
+     - RW
+     - see servo section
+     - servo detection fields
+   * - 304
+     - ``SERVO_TRACK``
+     - RO
+     - 00000000
+     - decoded track number
+   * - 308
+     - ``SERVO_WEDGE``
+     - RO
+     - 00000000
+     - decoded wedge number
+   * - 30C + 4b
+     - ``SERVO_BURST[b]``
+     - RO
+     - 00000000
+     - amplitude of burst A, B, C, D
+   * - 31C
+     - ``SERVO_PES``
+     - RO
+     - 00000000
+     - normalized position error, signed
+   * - 320
+     - ``SERVO_STATUS``
+     - RO
+     - 00000000
+     - 0 valid, 1 address mark missed, 31:16 wedge count
+
+The zone frequency words reset to the values of the table below, so that zone
+0 is the slowest zone and zone 7 the fastest.
+
+.. list-table:: Zone frequency reset values
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Zone
+     - Bits per cycle
+     - ``ZONE_FREQ`` reset
+   * - 0 to 7
+     - 4.0 + 3z / 7
+     - round(8 / (4 + 3z / 7) x 2^22)

@@ -1,0 +1,130 @@
+/* ==========================================================================
+ * flw_regs.h : Fleawort-RDC register offsets and fields
+ * ========================================================================== */
+
+#ifndef FLW_REGS_H
+#define FLW_REGS_H
+
+/* Offsets */
+#define FLW_ID                  0x000u
+#define FLW_VERSION             0x004u
+#define FLW_CTRL                0x008u
+#define FLW_BANK_SWITCH         0x00Cu
+#define FLW_IRQ_STATUS          0x010u
+#define FLW_IRQ_ENABLE          0x014u
+#define FLW_STATUS              0x018u
+#define FLW_SYNC_CFG            0x020u
+#define FLW_FE_CFG              0x024u
+#define FLW_ITR_CFG             0x028u
+#define FLW_EQ_CFG              0x02Cu
+#define FLW_DET_CFG             0x030u
+#define FLW_LDPC_CFG            0x034u
+#define FLW_TA_CFG              0x038u
+#define FLW_ZONE_FREQ(z)        (0x040u + 8u * (z))
+#define FLW_ZONE_CTRL(z)        (0x044u + 8u * (z))
+#define FLW_ZONE_PRECOMP(z)     (0x080u + 4u * (z))
+#define FLW_EQ_SHADOW(i)        (0x100u + 4u * (i))
+#define FLW_EQ_ACTIVE(i)        (0x110u + 4u * (i))
+#define FLW_TARGET_SHADOW       0x120u
+#define FLW_TARGET_ACTIVE       0x124u
+#define FLW_PRED_SHADOW(p)      (0x140u + 4u * (p))
+#define FLW_PRED_ACTIVE(p)      (0x180u + 4u * (p))
+#define FLW_LIMIT_SHADOW        0x1C0u
+#define FLW_LIMIT_ACTIVE        0x1C4u
+#define FLW_CNT_CLEAN           0x200u
+#define FLW_CNT_CORRECTED       0x204u
+#define FLW_CNT_FAILED          0x208u
+#define FLW_CNT_NO_DATA         0x20Cu
+#define FLW_CNT_LOST            0x210u
+#define FLW_CNT_FORCED          0x214u
+#define FLW_DET_BUSY            0x218u
+#define FLW_LDPC_BUSY           0x21Cu
+#define FLW_LAST_MSE            0x220u
+#define FLW_LAST_ITERS          0x224u
+#define FLW_ITER_TOTAL          0x228u
+#define FLW_STAT_CLEAR          0x22Cu
+#define FLW_WR_LAST             0x240u
+#define FLW_CNT_WRITTEN         0x244u
+#define FLW_SERVO_CFG           0x300u
+#define FLW_SERVO_TRACK         0x304u
+#define FLW_SERVO_WEDGE         0x308u
+#define FLW_SERVO_BURST(b)      (0x30Cu + 4u * (b))
+#define FLW_SERVO_PES           0x31Cu
+#define FLW_SERVO_STATUS        0x320u
+
+/* CTRL */
+#define FLW_CTRL_ZONE_MASK      0x00000007u
+#define FLW_CTRL_LMS_EN         (1u << 8)
+#define FLW_CTRL_TA_EN          (1u << 9)
+
+/* BANK_SWITCH */
+#define FLW_BANK_EQ             (1u << 0)
+#define FLW_BANK_TARGET         (1u << 1)
+#define FLW_BANK_PRED           (1u << 2)
+#define FLW_BANK_LIMIT          (1u << 3)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define FLW_IRQ_DONE            (1u << 0)
+#define FLW_IRQ_FAILED          (1u << 1)
+#define FLW_IRQ_NO_SYNC         (1u << 2)
+#define FLW_IRQ_OVERRUN         (1u << 3)
+#define FLW_IRQ_LOST            (1u << 4)
+#define FLW_IRQ_WRITE           (1u << 5)
+#define FLW_IRQ_ITR             (1u << 6)
+#define FLW_IRQ_SERVO           (1u << 7)
+#define FLW_IRQ_TA              (1u << 8)
+#define FLW_IRQ_FORCED          (1u << 9)
+#define FLW_IRQ_BANK            (1u << 10)
+
+/* STATUS */
+#define FLW_STATUS_ITR_ERROR    (1u << 0)
+#define FLW_STATUS_READ_BUSY    (1u << 1)
+#define FLW_STATUS_WRITE_BUSY   (1u << 2)
+#define FLW_STATUS_DEPTH_SHIFT  4
+#define FLW_STATUS_DEPTH_MASK   0x000000F0u
+
+/* ZONE_CTRL */
+#define FLW_ZONE_CTLE_MASK      0x0000000Fu
+#define FLW_ZONE_LAST_PASS_SHIFT 8
+#define FLW_ZONE_RELEASE_SHIFT  16
+
+/* LIMIT_SHADOW and LIMIT_ACTIVE */
+#define FLW_LIMIT_PASSES_MASK   0x0000000Fu
+#define FLW_LIMIT_ROUND_SHIFT   8
+#define FLW_LIMIT_TOTAL_SHIFT   16
+
+/* Sector status word, TUSER[71:8] of the last beat */
+#define FLW_ST_RESULT_MASK      0x3ull
+#define FLW_ST_RESULT_CLEAN     0x0ull
+#define FLW_ST_RESULT_CORRECTED 0x1ull
+#define FLW_ST_RESULT_FAILED    0x2ull
+#define FLW_ST_RESULT_NO_DATA   0x3ull
+#define FLW_ST_CRC_OK           (1ull << 2)
+#define FLW_ST_SYNDROME_ZERO    (1ull << 3)
+#define FLW_ST_ITER_SHIFT       4
+#define FLW_ST_ITER_MASK        (0x7Full << 4)
+#define FLW_ST_PASS_SHIFT       11
+#define FLW_ST_PASS_MASK        (0x7ull << 11)
+#define FLW_ST_SM1_MISSED       (1ull << 14)
+#define FLW_ST_NO_SYNC          (1ull << 15)
+#define FLW_ST_TRUNCATED        (1ull << 16)
+#define FLW_ST_OVERRUN          (1ull << 17)
+#define FLW_ST_FORCED           (1ull << 18)
+#define FLW_ST_CYCLE_SLIP       (1ull << 19)
+#define FLW_ST_TA               (1ull << 20)
+#define FLW_ST_ITR_ERROR        (1ull << 21)
+#define FLW_ST_SPLIT            (1ull << 22)
+#define FLW_ST_LOST_BEFORE      (1ull << 23)
+#define FLW_ST_ERASE_START_SHIFT 24
+#define FLW_ST_ERASE_LEN_SHIFT  40
+#define FLW_ST_CHANGED_SHIFT    56
+
+/* Write status codes */
+#define FLW_WST_OK              0u
+#define FLW_WST_UNDERRUN        1u
+#define FLW_WST_SHORT           2u
+#define FLW_WST_LONG            3u
+#define FLW_WST_DISCARDED       4u
+#define FLW_WST_GATE_DROP       5u
+
+#endif
