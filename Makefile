@@ -1,0 +1,132 @@
+# =============================================================================
+# Makefile : build, lint, test and mutant targets
+# =============================================================================
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+PYTHON    ?= python3
+BUILD     := build
+
+TESTS :=
+
+-include $(wildcard dv/*/tests.mk)
+-include scripts/code.mk
+include tools/tools.mk
+
+.PHONY: all lint test mutants clean FORCE
+.DEFAULT_GOAL := all
+.SECONDEXPANSION:
+
+all: lint test
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+TEST_BUILD   := $(BUILD)/test
+TEST_TIMEOUT ?= 1800
+KNOWN_FILE   := dv/known_failures.txt
+
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal \
+                   --x-assign unique --x-initial unique \
+                   -j 0 -O2 -CFLAGS -O2
+
+KNOWN_TESTS := $(shell sed -e 's/\#.*//' $(KNOWN_FILE) 2>/dev/null)
+
+# A test without seeds gets one result, seed none, which fails
+test_results = $(foreach s,$(or $($(1)_SEEDS),none),$(TEST_BUILD)/$(1)/seed$(s).result)
+ALL_RESULTS  := $(foreach t,$(TESTS),$(call test_results,$(t)))
+
+# Build one bench. A failed build is recorded, so that each of its runs fails.
+# Under -Wno-fatal an elaboration-time $error is only a USERERROR warning, so
+# the log is searched for it too.
+$(TEST_BUILD)/%/build.stamp: FORCE
+	@mkdir -p $(@D)
+	@rm -f $(@D)/build.failed
+	@$(VERILATOR) $(VERILATOR_FLAGS) --top-module $($*_TOP) \
+	  $(addprefix -f ,$($*_F)) $($*_C) --Mdir $(@D)/obj -o ../sim \
+	  > $(@D)/build.log 2>&1 || touch $(@D)/build.failed
+	@! grep -q '%Warning-USER\(ERROR\|FATAL\)' $(@D)/build.log || touch $(@D)/build.failed
+	@touch $@
+
+# Run one seed. The result file holds the test, the seed and one of pass,
+# fail, build-error, timeout or no-seeds.
+$(TEST_BUILD)/%.result: $$(dir $$@)build.stamp FORCE
+	@name=$(patsubst %/,%,$(dir $*)); seed=$(patsubst seed%,%,$(notdir $*)); \
+	dir=$(@D); log=$(@D)/seed$$seed.log; \
+	if [ "$$seed" = none ]; then \
+	  verdict=no-seeds; \
+	elif [ -e $$dir/build.failed ]; then \
+	  verdict=build-error; \
+	else \
+	  timeout $(TEST_TIMEOUT) $$dir/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    $($(patsubst %/,%,$(dir $*))_ARGS) > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 124 ]; then verdict=timeout; \
+	  elif [ $$rc -eq 0 ] && grep -Eq '^PASS( .*)?$$' $$log \
+	    && ! grep -Eq '%Error|%Fatal|ERROR|Assertion failed' $$log; then verdict=pass; \
+	  else verdict=fail; fi; \
+	fi; \
+	echo "$$name $$seed $$verdict" > $@; \
+	echo "$$verdict: $$name seed $$seed ($$log)"
+
+# Summary over result files: known failures are listed apart and do not count
+define summarize
+	@cat $(1) /dev/null | awk -v known="$(KNOWN_TESTS)" ' \
+	  BEGIN { n = split(known, k, " "); for (i = 1; i <= n; i++) is_known[k[i]] = 1 } \
+	  { runs++ } \
+	  $$1 in is_known { if ($$3 == "pass") kp = kp " " $$1 "/" $$2; else kf = kf " " $$1 "/" $$2 "(" $$3 ")"; next } \
+	  $$3 == "pass" { pass++; next } \
+	  { fail++; failed = failed " " $$1 "/" $$2 "(" $$3 ")" } \
+	  END { \
+	    if (failed != "") print "failed:" failed; \
+	    if (kf != "") print "known failing:" kf; \
+	    if (kp != "") print "known failing, passed this time:" kp; \
+	    if (runs == 0) print "no test ran"; \
+	    printf "%d passed, %d failed\n", pass, fail; \
+	    exit (fail > 0 || runs == 0) }'
+endef
+
+test: $(ALL_RESULTS)
+	$(call summarize,$(ALL_RESULTS))
+
+test-%: $$(call test_results,$$*)
+	$(call summarize,$(call test_results,$*))
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+# Entries are LIST or LIST:TOP; without TOP the top is named after the list
+UNIT_LISTS  := $(filter-out rtl/common/%,$(wildcard rtl/*/flw_*.f))
+LINT_BUILDS ?= rtl/flw_top.f $(UNIT_LISTS) \
+               rtl/common/flw_common.f:flw_ram_sp \
+               rtl/common/flw_common.f:flw_ram_1r1w \
+               rtl/common/flw_common.f:flw_fifo
+LINT_VLT    := rtl/lint.vlt
+
+lint:
+	@failed=; \
+	for entry in $(LINT_BUILDS); do \
+	  list=$${entry%%:*}; top=$${entry#*:}; \
+	  [ "$$top" = "$$entry" ] && top=$$(basename $$list .f); \
+	  echo "lint: $$top ($$list)"; \
+	  if [ ! -f $$list ]; then echo "lint: $$list is missing"; failed="$$failed $$top"; continue; fi; \
+	  $(VERILATOR) --lint-only -Wall --top-module $$top -f $$list $(LINT_VLT) || failed="$$failed $$top"; \
+	  $(SLANG) --quiet --top $$top -f $$list || failed="$$failed $$top"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "lint failed:$$failed"; exit 1; fi; \
+	echo "lint clean"
+
+# =============================================================================
+# Mutants and housekeeping
+# =============================================================================
+
+MUTANT_JOBS ?= 2
+
+mutants:
+	$(PYTHON) scripts/mutants.py run -j $(MUTANT_JOBS)
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

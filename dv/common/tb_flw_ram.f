@@ -1,0 +1,1 @@
+dv/common/tb_flw_ram.sv

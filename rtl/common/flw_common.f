@@ -1,0 +1,3 @@
+rtl/common/flw_ram_sp.sv
+rtl/common/flw_ram_1r1w.sv
+rtl/common/flw_fifo.sv

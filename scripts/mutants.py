@@ -1,0 +1,258 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run deliberate test bugs
+# =============================================================================
+"""Draw and run deliberate test bugs (mutants) on a copy of the tree.
+
+  mutants.py draw UNIT COUNT TEST   append COUNT rows for rtl/UNIT/*.sv
+  mutants.py run [-j N] [ID ...]    apply each row to a copy and run its test
+
+A line counts as control logic when it names state, an enable, a handshake,
+a counter or a pointer (CONTROL_WORDS below); every other candidate is data.
+Half of a draw comes from each group where the unit has enough lines.
+"""
+
+import argparse
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "waiver"]
+HEADER = (
+    "# Deliberate test bugs, applied by scripts/mutants.py to a copy of the tree,"
+    " never to the product.\n# " + "\t".join(COLUMNS) + "\n"
+)
+MAX_WAIVED = 2
+TIMEOUT_S = int(os.environ.get("MUTANT_TIMEOUT", "1800"))
+
+CONTROL_WORDS = re.compile(
+    r"state|fsm|rst|_en\b|enable|valid|ready|count|cnt|ptr|busy|done|start|last|full|empty",
+    re.IGNORECASE,
+)
+SKIP_LINE = re.compile(
+    r"^\s*($|//|/\*|\*|`|(input|output|inout|logic|wire|reg|bit|int|parameter|localparam"
+    r"|typedef|import|module|endmodule|package|endpackage|function|endfunction|task|endtask"
+    r"|genvar|generate|endgenerate)\b)"
+)
+ASSERTION = re.compile(r"\b(assert|assume|cover|property|sequence)\b|\$(error|fatal|display)")
+
+# Fault operators, tried in this order: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("lt-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("add-sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub-add", r"(?<=\s)-(?=\s)", "+"),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("band-bor", r"(?<=\s)&(?=\s)", "|"),
+    ("bor-band", r"(?<=\s)\|(?=\s)", "&"),
+    ("drop-not", r"~(?=[\w(])", ""),
+    ("drop-lnot", r"!(?=[\w(])", ""),
+    ("const-inc", r"'([dh])([0-9a-fA-F]+)\b", None),
+    ("cond-0", r"if \((.+)\)", "if (1'b0)"),
+    ("cond-1", r"if \((.+)\)", "if (1'b1)"),
+    ("stuck-reg", r"(\w+)_r(\s*<=\s*)\1_nxt\b", r"\1_r\2\1_r"),
+]
+
+
+def candidates(unit):
+    """Lines of the unit's RTL that one operator can change."""
+    found = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        in_assertion = False
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if in_assertion or ASSERTION.search(text):
+                in_assertion = not text.rstrip().endswith(";")
+                continue
+            if SKIP_LINE.match(text):
+                continue
+            code = text.split("//")[0]
+            ops = [op for op in OPERATORS if re.search(op[1], code)]
+            if ops:
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                found.append((path.relative_to(ROOT).as_posix(), number, text, kind))
+    return found
+
+
+def mutate(text, op):
+    name, pattern, replacement = op
+    code, sep, comment = text.partition("//")
+    if name == "const-inc":
+        base = {"d": 10, "h": 16}
+        step = lambda m: "'" + m.group(1) + format(
+            int(m.group(2), base[m.group(1)]) + 1, "d" if m.group(1) == "d" else "x")
+        new = re.sub(pattern, step, code, count=1)
+    else:
+        new = re.sub(pattern, replacement, code, count=1)
+    return new + sep + comment
+
+
+def shuffled(lines, unit):
+    """Order lines with shuf and a random source fixed by the unit name."""
+    source = ROOT / "build" / "mutants" / f"random-{unit}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_text((unit + "\n") * 200000)
+    keys = [str(i) for i in range(len(lines))]
+    out = subprocess.run(
+        ["shuf", f"--random-source={source}"],
+        input="\n".join(keys) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
+    return [lines[int(k)] for k in out]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for text in TABLE.read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            continue
+        fields = text.split("\t")
+        fields += [""] * (len(COLUMNS) - len(fields))
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates(args.unit) if (c[0], str(c[1])) not in taken]
+    control = shuffled([c for c in pool if c[3] == "control"], args.unit)
+    data = shuffled([c for c in pool if c[3] == "data"], args.unit)
+    half = min(len(control), (args.count + 1) // 2)
+    picked = control[:half] + data[: args.count - half]
+    picked += control[half : half + args.count - len(picked)]
+    if len(picked) < args.count:
+        sys.exit(f"draw: only {len(picked)} candidate lines in rtl/{args.unit}")
+
+    number = sum(1 for row in rows if row["unit"] == args.unit)
+    if not TABLE.exists():
+        TABLE.write_text(HEADER)
+    with TABLE.open("a") as table:
+        for file, line, text, kind in picked:
+            code = text.split("//")[0]
+            ops = [op for op in OPERATORS if re.search(op[1], code)]
+            op = random.Random(f"{file}:{line}").choice(ops)
+            number += 1
+            fields = [f"{args.unit}-{number:03d}", args.unit, file, str(line), text,
+                      mutate(text, op), args.test, kind, ""]
+            table.write("\t".join(fields) + "\n")
+            print(f"{fields[0]} {file}:{line} {op[0]} ({kind})")
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    listed = subprocess.run(
+        ["git", "ls-files", "-co", "--exclude-standard"],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    ).stdout.split("\n")
+    for name in filter(None, listed):
+        source = ROOT / name
+        if source.is_file():
+            (dest / name).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, dest / name)
+
+
+def run_one(row):
+    dest = ROOT / "build" / "mutants" / row["id"]
+    copy_tree(dest)
+    target = dest / row["file"]
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    index = int(row["line"]) - 1
+    if not 0 <= index < len(lines) or lines[index].rstrip("\n") != row["old"]:
+        return "line gone"
+    lines[index] = row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    with (dest / "mutant.log").open("w") as log:
+        try:
+            subprocess.run(
+                ["make", "-C", str(dest), "-j2", f"test-{row['test']}", "BUILD=build"],
+                stdout=log, stderr=subprocess.STDOUT, env=env, timeout=TIMEOUT_S,
+            )
+        except subprocess.TimeoutExpired:
+            return "timeout"
+
+    results = [p.read_text().split() for p in (dest / "build" / "test" / row["test"]).glob("*.result")]
+    verdicts = {r[2] for r in results if len(r) == 3}
+    if not results or len(verdicts) == 0:
+        return "no result"
+    if "build-error" in verdicts:
+        return "build-error"
+    if "timeout" in verdicts:
+        return "timeout"
+    if "fail" in verdicts:
+        return "killed"
+    return "survived"
+
+
+def run(args):
+    rows = read_table()
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"run: no such mutant: {' '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("0 mutants enabled: dv/mutants.tsv has no rows")
+        return 0
+    waived = [row for row in rows if row["waiver"]]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"run: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(run_one, rows))
+
+    killed = failed = 0
+    unwaived = False
+    for row, verdict in zip(rows, verdicts):
+        note = f"  waived: {row['waiver']}" if row["waiver"] and verdict != "killed" else ""
+        print(f"{row['id']:<12} {row['kind']:<8} {row['test']:<20} {verdict:<12}"
+              f" {row['file']}:{row['line']}{note}")
+        if verdict == "killed":
+            killed += 1
+        else:
+            failed += 1
+            unwaived = unwaived or not row["waiver"]
+    print(f"{killed} passed, {failed} failed")
+    return 1 if unwaived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--table", type=Path, help="mutant table (default dv/mutants.tsv)")
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("unit")
+    p_draw.add_argument("count", type=int)
+    p_draw.add_argument("test")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("-j", "--jobs", type=int, default=2)
+    p_run.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.table:
+        global TABLE
+        TABLE = args.table.resolve()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

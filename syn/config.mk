@@ -1,0 +1,28 @@
+# =============================================================================
+# config.mk : OpenROAD-flow-scripts settings for the block
+# =============================================================================
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = flw_top
+export DESIGN_NICKNAME = flw_top
+
+# The flow starts from the synthesized netlist (SYNTH_NETLIST_FILES)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(dir $(DESIGN_CONFIG))flw.sdc
+
+# RAM macros
+ASAP7_DIR               = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS  = $(sort $(wildcard $(ASAP7_DIR)/lef/fakeram7_*.lef $(ASAP7_DIR)/lef/fakeregfile_*.lef))
+export ADDITIONAL_LIBS  = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile_*.lib))
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners, slow first
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
