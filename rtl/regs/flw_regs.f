@@ -1,0 +1,3 @@
+rtl/flw_pkg.sv
+rtl/regs/flw_regs_pkg.sv
+rtl/regs/flw_regs.sv
