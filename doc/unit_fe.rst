@@ -1,0 +1,200 @@
+==============================
+Front end (flw_fe)
+==============================
+
+1. Design
+=========
+
+flw_fe takes the eight ADC samples of every cycle, removes the DC offset and
+the baseline wander, applies a digital gain and passes eight corrected samples
+to the interpolator in the same cycle pattern. It drives the VGA code and the
+CTLE code of the analog front end. Gain is acquired feed-forward on the first
+part of the preamble: the amplitude is measured once, the correction is applied
+at once through the digital gain, and the digital gain is then handed back to
+the VGA one code at a time as the analog gain follows. After acquisition a slow
+decision-directed loop moves the VGA code. A thermal-asperity (TA) detector
+watches the low-passed signal and speeds up the baseline loop while a pop
+lasts.
+
+Every lane is processed alike and lane 0 is the earliest sample. The unit has
+no handshake. ``o_valid`` is low in reset and high from the third cycle after
+reset is released, and then stays high.
+
+2. Ports
+========
+
+The ports are listed below. Configuration inputs come from the register unit
+and follow the register layouts of section 5.
+
+================= ===== ============================ =========================================
+Port              Dir   Type                         Description
+================= ===== ============================ =========================================
+``i_clk``         in    logic                        clock
+``i_rst_n``       in    logic                        synchronous reset, active low
+``i_adc``         in    [LANES][ADC_W]               ADC samples, two's complement
+``i_mode``        in    ``read_mode_e``              read-path mode from flw_sync
+``i_hold``        in    logic                        hold from flw_sync (wedge or TA)
+``i_ctle``        in    [CTLE_W]                     CTLE code of the active zone
+``i_cfg``         in    ``fe_cfg_t``                 ``FE_CFG`` register
+``i_ta_en``       in    logic                        ``CTRL.TA_EN``
+``i_ta_cfg``      in    ``ta_cfg_t``                 ``TA_CFG`` register
+``i_err_valid``   in    logic                        error words from flw_eq valid
+``i_base_err``    in    signed [ERR_IN_W]            baseline error from flw_eq (14 bits)
+``i_gain_err``    in    signed [ERR_IN_W]            gain error from flw_eq (14 bits)
+``o_vga_code``    out   [VGA_W]                      VGA gain code
+``o_ctle_code``   out   [CTLE_W]                     CTLE boost code
+``o_sample``      out   [LANES][FE_W]                corrected samples, two's complement
+``o_valid``       out   logic                        samples valid
+``o_ta``          out   logic                        TA flag or guard active
+================= ===== ============================ =========================================
+
+3. Sample path
+==============
+
+Each cycle has three register stages. The ADC word is registered as ``a``.
+The corrected sample ``c`` is then formed in half ADC LSBs and registered, and
+the output ``s`` is formed from ``c`` and the linear gain ``g`` (unsigned Q2.6)
+and registered on ``o_sample``. A sample on ``i_adc`` at edge t is on
+``o_sample`` after edge t+2.
+
+.. math::
+
+   c = \mathrm{sat}_8(2a - \mathit{corr}), \qquad
+   s = \mathrm{sat}_8\left(\left\lfloor \frac{c \cdot g + 32}{64} \right\rfloor\right)
+
+``sat_8`` clamps to -128 to 127, so the rounding is half up. The correction
+``corr`` is a register, updated every cycle from the two loop accumulators as
+
+.. math::
+
+   \mathit{corr} = \mathrm{sat}_8\left(\left\lfloor \frac{\mathit{off}}{2^{12}}
+   \right\rfloor + \left\lfloor \frac{\mathit{base}}{2^{12}} \right\rfloor\right)
+
+using the accumulator values before the same edge. ``g`` is also a register,
+loaded every cycle from the gain exponent ``G`` as given in section 4.3.
+
+4. Loops
+========
+
+4.1 Freeze
+----------
+
+The loops are frozen when ``i_mode`` is ``MODE_HOLD``, or when ``i_hold`` is
+high while ``o_ta`` is low. A frozen loop keeps its accumulator. The
+VGA delay line of section 4.3 keeps shifting when frozen, because the analog
+steps already issued still arrive.
+
+4.2 Offset and baseline
+-----------------------
+
+Both accumulators are 20-bit signed (Q8.12 half LSBs) and clamp at their
+limits. A lane-sum register ``E`` takes the sum of the eight ``c`` values at
+every edge, and a second register takes the sum of their magnitudes, so both
+lag ``c`` by one edge. At every edge that is not frozen, the offset accumulator
+adds ``E`` as it is before that edge:
+
+.. math::
+
+   \mathit{off} \leftarrow \mathrm{clamp}_{20}\left(\mathit{off} +
+   \left\lfloor E \cdot 2^{12} / 2^{\mathtt{OFF\_SHIFT}} \right\rfloor\right)
+
+The baseline accumulator adds the baseline error of flw_eq in the same way, with
+``BASE_SHIFT`` (or ``TA_BASE_SHIFT`` while ``o_ta`` is high), at edges where
+``i_err_valid`` is high, the loops are not frozen and ``i_mode`` is
+``MODE_SYNC_SEARCH`` or ``MODE_DATA``. A positive error raises the correction.
+
+4.3 Gain acquisition and hand-back
+----------------------------------
+
+The acquisition starts at the edge where ``i_mode`` is ``MODE_GAIN_ACQ`` and was
+not in the previous cycle (the entry edge). At the entry edge ``G`` is set to 0
+(unity digital gain), the amplitude sum, the pending count, the tracking
+accumulator and the VGA delay line are cleared. At each of the next
+``W = 4 * 2^GAIN_WIN`` edges the magnitude register is added to a 16-bit
+amplitude sum ``A``. The logarithms are registered at the following edge, and
+the gain exponent is loaded at the edge after that:
+
+.. math::
+
+   G = \mathrm{clamp}\left(L(\mathtt{AMP\_TARGET}) - L(A) + 32 \cdot
+   (5 + \mathtt{GAIN\_WIN}),\ -128,\ 63\right)
+
+``G`` is in units of 1/32 octave. ``L(v)`` is the logarithm used by the unit:
+with ``k`` the position of the most significant one of ``v`` and ``f`` the five
+bits below it (zero filled), ``L(v) = 32k + LOG[f]`` and ``L(0) = 0``, where
+``LOG[f] = round(32 log2(1 + f/32))``. The linear gain is
+``g = floor(EXP[G mod 32] / 2^(1 - floor(G/32)))`` with
+``EXP[f] = round(128 * 2^(f/32))``. The tables are listed below.
+
+=========== ==================================================================================================
+Table       Entries f = 0 to 31
+=========== ==================================================================================================
+``LOG[f]``  0 1 3 4 5 7 8 9 10 11 13 14 15 16 17 18 19 20 21 22 22 23 24 25 26 27 27 28 29 30 31 31
+``EXP[f]``  128 131 134 137 140 143 146 149 152 156 159 162 166 170 173 177 181 185 189 193 197 202 206 211 215 220 225 230 235 240 245 251
+=========== ==================================================================================================
+
+The edge that loads ``G`` also sets the pending count ``P = G``. The unit assumes a VGA law of
+32 codes per octave, rising with the code. At every later edge that is not
+frozen and not inside a measurement or gain load, a nonzero ``P`` moves the VGA code one
+step toward its sign, moves ``P`` one step toward zero, and pushes the step
+into the VGA delay line. A step pushed at edge t is subtracted from ``G`` at
+edge t + ``VGA_DELAY`` + 1, so the digital gain gives back exactly what the
+analog gain has taken over. If the VGA code is at 0 or 255 in the wanted
+direction, ``P`` is cleared and the digital gain keeps the rest.
+
+4.4 VGA tracking
+----------------
+
+In ``MODE_DATA``, when the loops are not frozen, ``P`` is zero, no measurement
+or gain load runs and ``o_ta`` is low, each edge with ``i_err_valid`` adds the gain error
+of flw_eq to a tracking accumulator. When the accumulator reaches ``+T`` the VGA
+code is lowered by one, when it reaches ``-T`` it is raised by one (within 0 to
+255), and in both cases the accumulator is cleared. ``T = 2^(12 + 2 TRK_SEL)``.
+These steps do not pass through the delay line.
+
+4.5 Thermal asperity
+--------------------
+
+With ``TA_EN`` set, a low-pass accumulator (18-bit signed, clamped) is updated
+at every edge as ``lp <- lp + E - floor(lp / 2^TA_LP_SHIFT)``. At every edge
+the TA flag register is set to ``|floor(lp / 2^TA_LP_SHIFT)| >= 8 * TA_THRESHOLD``,
+using ``lp`` before that edge. When the flag
+falls, a guard counter of ``8 * TA_GUARD`` cycles starts, and ``o_ta`` is high
+while the flag or the guard is active. Clearing ``TA_EN`` clears the flag, the
+guard and ``lp``.
+
+5. Registers
+============
+
+The ``FE_CFG`` fields are listed below. The reset value of the register is
+``0x11A91E80``.
+
+=========== ============ ======= ==================================================
+Bits        Field        Reset   Description
+=========== ============ ======= ==================================================
+7:0         VGA_INIT     0x80    VGA code after reset
+15:8        AMP_TARGET   0x1E    target mean ``|s|`` of the preamble, FE LSBs
+17:16       GAIN_WIN     1       measurement window of ``4 * 2^GAIN_WIN`` cycles
+21:18       OFF_SHIFT    10      offset loop gain shift
+25:22       BASE_SHIFT   6       baseline loop gain shift
+29:26       VGA_DELAY    4       analog VGA response delay, cycles
+31:30       TRK_SEL      0       VGA tracking threshold ``2^(12 + 2 TRK_SEL)``
+=========== ============ ======= ==================================================
+
+The ``TA_CFG`` fields are listed below. The reset value is ``0x00321030``.
+
+=========== ============= ======= =================================================
+Bits        Field         Reset   Description
+=========== ============= ======= =================================================
+7:0         TA_THRESHOLD  0x30    flag threshold on the low-passed lane mean
+15:8        TA_GUARD      0x10    guard after the flag, in units of 8 cycles
+19:16       TA_BASE_SHIFT 2       baseline loop gain shift while ``o_ta`` is high
+22:20       TA_LP_SHIFT   3       low-pass shift
+=========== ============= ======= =================================================
+
+6. Reset
+========
+
+Reset clears the accumulators, the TA state, the delay line and the pipeline
+valid, sets ``G`` to 0 and the VGA code to ``VGA_INIT``. ``o_ctle_code`` is a
+register that follows ``i_ctle`` one cycle later.

@@ -1,0 +1,1 @@
+dv/eq/tb_flw_eq.sv

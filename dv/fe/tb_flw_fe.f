@@ -1,0 +1,1 @@
+dv/fe/tb_flw_fe.sv

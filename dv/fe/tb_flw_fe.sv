@@ -1,0 +1,227 @@
+// =============================================================================
+// tb_flw_fe.sv : directed bench for the front-end loops
+// =============================================================================
+
+module tb_flw_fe;
+
+  import flw_pkg::*;
+  import flw_fe_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 40000;
+  localparam int DELAY = 4;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [LANES-1:0][ADC_W-1:0] adc;
+  read_mode_e mode;
+  logic hold;
+  fe_cfg_t cfg;
+  ta_cfg_t ta_cfg;
+  logic ta_en;
+  logic err_valid;
+  logic signed [ERR_IN_W-1:0] base_err;
+  logic signed [ERR_IN_W-1:0] gain_err;
+  logic [VGA_W-1:0] vga;
+  logic [CTLE_W-1:0] ctle;
+  logic [LANES-1:0][FE_W-1:0] sample;
+  logic valid;
+  logic ta;
+
+  always #1 clk = !clk;
+
+  flw_fe dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_adc      (adc),
+      .i_mode     (mode),
+      .i_hold     (hold),
+      .i_ctle     (4'd6),
+      .i_cfg      (cfg),
+      .i_ta_en    (ta_en),
+      .i_ta_cfg   (ta_cfg),
+      .i_err_valid(err_valid),
+      .i_base_err (base_err),
+      .i_gain_err (gain_err),
+      .o_vga_code (vga),
+      .o_ctle_code(ctle),
+      .o_sample   (sample),
+      .o_valid    (valid),
+      .o_ta       (ta)
+  );
+
+  int cycle = 0;
+  int failures = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      failures++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic int lane(input int k);
+    return int'($signed(sample[k]));
+  endfunction
+
+  // Logarithm and exponent as the specification defines them
+  function automatic int log_code(input int value);
+    int msb;
+    int mantissa;
+    if (value == 0) return 0;
+    msb = 0;
+    while ((value >> (msb + 1)) != 0) msb++;
+    mantissa = ((value << 5) >> msb) & 31;
+    return 32 * msb + int'($floor(32.0 * $ln(1.0 + real'(mantissa) / 32.0) / $ln(2.0) + 0.5));
+  endfunction
+
+  function automatic int linear_gain(input int exponent);
+    int table_value;
+    int octave;
+    table_value = int'($floor(128.0 * $pow(2.0, real'(exponent & 31) / 32.0) + 0.5));
+    octave = (exponent >= 0) ? exponent / 32 : -((-exponent + 31) / 32);
+    return table_value >> (1 - octave);
+  endfunction
+
+  task automatic set_all(input int value);
+    for (int k = 0; k < LANES; k++) adc[k] = ADC_W'(value);
+  endtask
+
+  task automatic reset_block();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int held[$];
+    int expected_exponent;
+    int gain;
+    int vga_before;
+    int magnitude;
+
+    cfg = '{
+        trk_sel: 2'd0,
+        vga_delay: 4'(DELAY),
+        base_shift: 4'd6,
+        off_shift: 4'd10,
+        gain_win: 2'd1,
+        amp_target: 8'd30,
+        vga_init: 8'h80
+    };
+    ta_cfg = '{lp_shift: 3'd3, base_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
+    ta_en = 1'b0;
+    hold = 1'b0;
+    err_valid = 1'b0;
+    base_err = '0;
+    gain_err = '0;
+    mode = MODE_HOLD;
+    set_all(0);
+    reset_block();
+
+    // Pass-through with the loops frozen: unity gain, three register stages
+    check(!valid, "valid right after reset");
+    for (int n = 0; n < 200; n++) begin
+      int value;
+      value = $urandom_range(63, 0) - 32;
+      set_all(0);
+      adc[n%LANES] = ADC_W'(value);
+      held.push_back(value);
+      @(negedge clk);
+      if (n >= 2) begin
+        int old;
+        old = held.pop_front();
+        check(valid, "valid after fill");
+        check(lane((n - 2) % LANES) == 2 * old, $sformatf(
+              "pass-through %0d for %0d", lane((n - 2) % LANES), old));
+      end
+    end
+    check(ctle == 4'd6, "CTLE code follows the zone");
+    check(vga == 8'h80, "VGA code at its initial value");
+
+    // Gain acquisition on a DC-free pattern of +-8 ADC LSBs
+    for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? 8 : -8);
+    mode = MODE_IDLE;
+    repeat (4) @(negedge clk);
+    mode = MODE_GAIN_ACQ;
+    expected_exponent = log_code(30) - log_code(16 * 8 * 8) + 32 * 6;
+    gain = linear_gain(expected_exponent);
+    vga_before = int'(vga);
+    repeat (8 + 5) @(negedge clk);
+    magnitude = (16 * gain + 32) >>> 6;
+    check(lane(0) == magnitude, $sformatf(
+          "acquired sample %0d, expected %0d (exponent %0d)", lane(0), magnitude, expected_exponent
+          ));
+    check(lane(1) == -((16 * gain - 32 + 63) >>> 6), $sformatf("negative lane %0d", lane(1)));
+    repeat (expected_exponent + DELAY + 8) @(negedge clk);
+    check(int'(vga) == vga_before + expected_exponent, $sformatf(
+          "VGA took %0d codes, expected %0d", int'(vga) - vga_before, expected_exponent));
+    check(lane(0) == 16, $sformatf("digital gain handed back, sample %0d", lane(0)));
+
+    // Slow VGA tracking in the data field
+    mode = MODE_DATA;
+    vga_before = int'(vga);
+    err_valid = 1'b1;
+    gain_err = 14'sd1024;
+    repeat (40) @(negedge clk);
+    check(int'(vga) == vga_before - 10, $sformatf(
+          "tracking moved VGA by %0d, expected -10", int'(vga) - vga_before));
+    gain_err = '0;
+
+    // Baseline loop raises the correction on a positive error, hold freezes it
+    set_all(0);
+    base_err = 14'sd256;
+    repeat (20) @(negedge clk);
+    check(lane(0) < 0, $sformatf("baseline correction direction, sample %0d", lane(0)));
+    hold = 1'b1;
+    repeat (4) @(negedge clk);
+    magnitude = lane(0);
+    repeat (20) @(negedge clk);
+    check(lane(0) == magnitude, "hold froze the baseline loop");
+    hold = 1'b0;
+    base_err = '0;
+    err_valid = 1'b0;
+
+    // Offset loop removes a DC input
+    reset_block();
+    mode = MODE_IDLE;
+    set_all(5);
+    repeat (3000) @(negedge clk);
+    for (int k = 0; k < LANES; k++) begin
+      check((lane(k) >= -1) && (lane(k) <= 1), $sformatf("offset left %0d in lane %0d", lane(k), k
+            ));
+    end
+
+    // Thermal asperity flag and guard
+    reset_block();
+    mode  = MODE_HOLD;
+    ta_en = 1'b1;
+    set_all(0);
+    repeat (10) @(negedge clk);
+    check(!ta, "no TA on a quiet input");
+    set_all(20);
+    repeat (20) @(negedge clk);
+    check(ta, "TA flag on a large shift");
+    set_all(0);
+    repeat (40) @(negedge clk);
+    check(!ta, "TA flag and guard ended");
+
+    // Reset in mid-traffic and a check in the first cycle after it
+    mode = MODE_DATA;
+    set_all(3);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    check(!valid && (vga == 8'h80) && !ta, "outputs at reset values after reset");
+
+    if (failures != 0) $fatal(1, "%0d checks failed", failures);
+    $display("PASS fe_directed");
+    $finish;
+  end
+
+endmodule

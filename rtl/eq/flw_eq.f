@@ -1,0 +1,3 @@
+rtl/flw_pkg.sv
+rtl/eq/flw_eq_pkg.sv
+rtl/eq/flw_eq.sv

@@ -1,0 +1,3 @@
+rtl/flw_pkg.sv
+rtl/fe/flw_fe_pkg.sv
+rtl/fe/flw_fe.sv

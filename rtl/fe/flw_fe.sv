@@ -1,0 +1,391 @@
+// =============================================================================
+// flw_fe.sv : offset, baseline and gain correction of the ADC samples
+// =============================================================================
+
+module flw_fe
+  import flw_pkg::*;
+  import flw_fe_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic        [   LANES-1:0][ADC_W-1:0] i_adc,
+    input  read_mode_e                            i_mode,
+    input  logic                                  i_hold,
+    input  logic        [  CTLE_W-1:0]            i_ctle,
+    input  fe_cfg_t                               i_cfg,
+    input  logic                                  i_ta_en,
+    input  ta_cfg_t                               i_ta_cfg,
+    input  logic                                  i_err_valid,
+    input  logic signed [ERR_IN_W-1:0]            i_base_err,
+    input  logic signed [ERR_IN_W-1:0]            i_gain_err,
+    output logic        [   VGA_W-1:0]            o_vga_code,
+    output logic        [  CTLE_W-1:0]            o_ctle_code,
+    output logic        [   LANES-1:0][ FE_W-1:0] o_sample,
+    output logic                                  o_valid,
+    output logic                                  o_ta
+);
+
+  localparam logic signed [LOOP_W-1:0] LOOP_MAX = {1'b0, {(LOOP_W - 1) {1'b1}}};
+  localparam logic signed [LOOP_W-1:0] LOOP_MIN = {1'b1, {(LOOP_W - 1) {1'b0}}};
+  localparam logic signed [LP_W-1:0] LP_MAX = {1'b0, {(LP_W - 1) {1'b1}}};
+  localparam logic signed [LP_W-1:0] LP_MIN = {1'b1, {(LP_W - 1) {1'b0}}};
+
+  typedef logic signed [CORR_W-1:0] corr_t;
+
+  function automatic corr_t sat_corr(input int value);
+    if (value > 127) begin
+      return corr_t'(127);
+    end else if (value < -128) begin
+      return corr_t'(-128);
+    end
+    return corr_t'(value);
+  endfunction
+
+  function automatic logic signed [LOOP_W-1:0] loop_add(input logic signed [LOOP_W-1:0] acc,
+                                                        input logic signed [LOOP_W+8:0] step);
+    logic signed [LOOP_W+9:0] sum;
+    sum = (LOOP_W + 10)'(acc) + (LOOP_W + 10)'(step);
+    if (sum > (LOOP_W + 10)'(LOOP_MAX)) begin
+      return LOOP_MAX;
+    end else if (sum < (LOOP_W + 10)'(LOOP_MIN)) begin
+      return LOOP_MIN;
+    end
+    return LOOP_W'(sum);
+  endfunction
+
+  // Logarithm in 1/32 octave: 32 * msb position + table of the next five bits
+  function automatic logic [LOG_W-1:0] log2_code(input logic [AMP_W-1:0] value);
+    logic [3:0] msb;
+    logic [4:0] mantissa;
+    msb = '0;
+    for (int b = 0; b < AMP_W; b++) begin
+      if (value[b]) begin
+        msb = 4'(b);
+      end
+    end
+    mantissa = 5'({value, 5'b0} >> msb);
+    return (value == '0) ? '0 : {1'b0, msb, LOG_TABLE[mantissa]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Mode decode
+  // ---------------------------------------------------------------------------
+
+  read_mode_e mode_r;
+  logic entry;
+  logic ta_active;
+  logic freeze;
+  logic tracking_mode;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= MODE_IDLE;
+    end else begin
+      mode_r <= i_mode;
+    end
+  end
+
+  assign entry         = (i_mode == MODE_GAIN_ACQ) && (mode_r != MODE_GAIN_ACQ);
+  assign freeze        = (i_mode == MODE_HOLD) || (i_hold && !ta_active);
+  assign tracking_mode = (i_mode == MODE_SYNC_SEARCH) || (i_mode == MODE_DATA);
+
+  // ---------------------------------------------------------------------------
+  // Sample path
+  // ---------------------------------------------------------------------------
+
+  logic [LANES-1:0][ADC_W-1:0] adc_r;
+  corr_t corrected_r[LANES];
+  corr_t correction_r;
+  logic [GAIN_W-1:0] gain_r;
+  logic [1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    adc_r <= i_adc;
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [GAIN_W+CORR_W:0] product;
+      corrected_r[k] <= sat_corr(2 * int'($signed(adc_r[k])) - int'(correction_r));
+      product = corrected_r[k] * $signed({1'b0, gain_r});
+      o_sample[k] <= FE_W'(sat_corr((int'(product) + 32) >>> 6));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      o_valid <= 1'b0;
+    end else begin
+      valid_r <= {valid_r[0], 1'b1};
+      o_valid <= valid_r[1];
+    end
+  end
+
+  // Lane sums are registered, so the loops see the samples of the edge before
+  logic signed [LANE_SUM_W-1:0] lane_sum;
+  logic [AMP_W-1:0] lane_magnitude;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [LANE_SUM_W-1:0] sum;
+    logic [AMP_W-1:0] magnitude;
+    sum = '0;
+    magnitude = '0;
+    for (int k = 0; k < LANES; k++) begin
+      sum = sum + LANE_SUM_W'(corrected_r[k]);
+      magnitude = magnitude
+                + AMP_W'(corrected_r[k] < 0 ? -int'(corrected_r[k]) : int'(corrected_r[k]));
+    end
+    lane_sum       <= sum;
+    lane_magnitude <= magnitude;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offset and baseline loops
+  // ---------------------------------------------------------------------------
+
+  logic signed [LOOP_W-1:0] offset_r;
+  logic signed [LOOP_W-1:0] baseline_r;
+  logic [3:0] base_shift;
+
+  assign base_shift = ta_active ? i_ta_cfg.base_shift : i_cfg.base_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offset_r     <= '0;
+      baseline_r   <= '0;
+      correction_r <= '0;
+    end else begin
+      correction_r <= sat_corr((int'(offset_r) >>> LOOP_FRAC) + (int'(baseline_r) >>> LOOP_FRAC));
+      if (!freeze) begin
+        offset_r <= loop_add(offset_r, ((LOOP_W + 9)'(lane_sum) <<< LOOP_FRAC) >>> i_cfg.off_shift);
+        if (i_err_valid && tracking_mode) begin
+          baseline_r <=
+              loop_add(baseline_r, ((LOOP_W + 9)'(i_base_err) <<< LOOP_FRAC) >>> base_shift);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain acquisition
+  // ---------------------------------------------------------------------------
+
+  logic measuring_r;
+  logic calculate_r;
+  logic load_r;
+  logic [LOG_W-1:0] log_target_r;
+  logic [LOG_W-1:0] log_amplitude_r;
+  logic [5:0] window_count_r;
+  logic [5:0] window_last;
+  logic [AMP_W-1:0] amplitude_r;
+  logic signed [EXPO_W-1:0] exponent_r;
+  logic signed [EXPO_W:0] pending_r;
+  logic signed [1:0] delay_r[DELAY_N];
+  logic signed [LOG_W+2:0] exponent_raw;
+  logic signed [EXPO_W-1:0] exponent_new;
+
+  assign window_last = 6'((4 << i_cfg.gain_win) - 1);
+  assign exponent_raw = (LOG_W + 3)'(log_target_r) - (LOG_W + 3)'(log_amplitude_r)
+                      + (LOG_W + 3)'(32 * (3 + WIN_BASE + int'(i_cfg.gain_win)));
+
+  always_ff @(posedge i_clk) begin
+    log_target_r    <= log2_code(AMP_W'(i_cfg.amp_target));
+    log_amplitude_r <= log2_code(amplitude_r);
+  end
+
+  always_comb begin
+    if (exponent_raw > (LOG_W + 3)'(EXPO_MAX)) begin
+      exponent_new = EXPO_W'(EXPO_MAX);
+    end else if (exponent_raw < (LOG_W + 3)'(EXPO_MIN)) begin
+      exponent_new = EXPO_W'(EXPO_MIN);
+    end else begin
+      exponent_new = EXPO_W'(exponent_raw);
+    end
+  end
+
+  logic [VGA_W-1:0] vga_r;
+  logic signed [1:0] handback;
+  logic vga_at_limit;
+
+  always_comb begin
+    handback = '0;
+    vga_at_limit = 1'b0;
+    if (!freeze && !measuring_r && !calculate_r && !load_r && (pending_r != '0)) begin
+      if (pending_r > 0) begin
+        vga_at_limit = (vga_r == '1);
+        handback = vga_at_limit ? 2'sd0 : 2'sd1;
+      end else begin
+        vga_at_limit = (vga_r == '0);
+        handback = vga_at_limit ? 2'sd0 : -2'sd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      measuring_r    <= 1'b0;
+      calculate_r    <= 1'b0;
+      load_r         <= 1'b0;
+      window_count_r <= '0;
+      amplitude_r    <= '0;
+      exponent_r     <= '0;
+      pending_r      <= '0;
+      for (int i = 0; i < DELAY_N; i++) begin
+        delay_r[i] <= '0;
+      end
+    end else if (entry) begin
+      measuring_r    <= 1'b1;
+      calculate_r    <= 1'b0;
+      load_r         <= 1'b0;
+      window_count_r <= '0;
+      amplitude_r    <= '0;
+      exponent_r     <= '0;
+      pending_r      <= '0;
+      for (int i = 0; i < DELAY_N; i++) begin
+        delay_r[i] <= '0;
+      end
+    end else begin
+      calculate_r <= 1'b0;
+      load_r      <= calculate_r;
+      if (measuring_r) begin
+        amplitude_r    <= amplitude_r + lane_magnitude;
+        window_count_r <= window_count_r + 1'b1;
+        if (window_count_r == window_last) begin
+          measuring_r <= 1'b0;
+          calculate_r <= 1'b1;
+        end
+      end
+
+      delay_r[0] <= handback;
+      for (int i = 1; i < DELAY_N; i++) begin
+        delay_r[i] <= delay_r[i-1];
+      end
+
+      if (load_r) begin
+        exponent_r <= exponent_new;
+        pending_r  <= (EXPO_W + 1)'(exponent_new);
+      end else begin
+        exponent_r <= exponent_r - EXPO_W'(delay_r[i_cfg.vga_delay]);
+        if (vga_at_limit) begin
+          pending_r <= '0;
+        end else begin
+          pending_r <= pending_r - (EXPO_W + 1)'(handback);
+        end
+      end
+    end
+  end
+
+  // Linear gain from the exponent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_r <= 8'd64;
+    end else begin
+      gain_r <= EXP_TABLE[exponent_r[4:0]] >> (1 - (int'(exponent_r) >>> 5));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // VGA code and tracking
+  // ---------------------------------------------------------------------------
+
+  logic signed [TRACK_W-1:0] track_r;
+  logic signed [TRACK_W-1:0] track_sum;
+  logic signed [TRACK_W-1:0] track_limit;
+  logic track_enable;
+
+  assign track_limit = TRACK_W'(1) <<< (TRACK_BASE + 2 * int'(i_cfg.trk_sel));
+  assign track_sum = track_r + TRACK_W'(i_gain_err);
+  assign track_enable = (i_mode == MODE_DATA) && !freeze && (pending_r == '0)
+                     && !measuring_r && !calculate_r && !load_r && !ta_active && i_err_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vga_r   <= i_cfg.vga_init;
+      track_r <= '0;
+    end else if (entry) begin
+      track_r <= '0;
+    end else if (handback != '0) begin
+      vga_r <= vga_r + VGA_W'(handback);
+    end else if (track_enable) begin
+      if (track_sum >= track_limit) begin
+        track_r <= '0;
+        if (vga_r != '0) begin
+          vga_r <= vga_r - 1'b1;
+        end
+      end else if (track_sum <= -track_limit) begin
+        track_r <= '0;
+        if (vga_r != '1) begin
+          vga_r <= vga_r + 1'b1;
+        end
+      end else begin
+        track_r <= track_sum;
+      end
+    end
+  end
+
+  assign o_vga_code = vga_r;
+
+  // Copied every cycle, so reset needs no branch of its own
+  always_ff @(posedge i_clk) begin
+    o_ctle_code <= i_ctle;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Thermal asperity
+  // ---------------------------------------------------------------------------
+
+  logic signed [LP_W-1:0] lowpass_r;
+  logic signed [LP_W-1:0] lowpass_level;
+  logic [LP_W-1:0] level_magnitude;
+  logic flag_r;
+  logic flag_nxt;
+  logic [GUARD_W-1:0] guard_r;
+
+  assign lowpass_level   = lowpass_r >>> i_ta_cfg.lp_shift;
+  assign level_magnitude = LP_W'(lowpass_level < 0 ? -lowpass_level : lowpass_level);
+  assign flag_nxt        = level_magnitude >= LP_W'({i_ta_cfg.threshold, 3'b000});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_ta_en) begin
+      lowpass_r <= '0;
+      flag_r    <= 1'b0;
+      guard_r   <= '0;
+    end else begin
+      logic signed [LP_W+1:0] next;
+      next = (LP_W + 2)'(lowpass_r) + (LP_W + 2)'(lane_sum) - (LP_W + 2)'(lowpass_level);
+      if (next > (LP_W + 2)'(LP_MAX)) begin
+        lowpass_r <= LP_MAX;
+      end else if (next < (LP_W + 2)'(LP_MIN)) begin
+        lowpass_r <= LP_MIN;
+      end else begin
+        lowpass_r <= LP_W'(next);
+      end
+      flag_r <= flag_nxt;
+      if (flag_r && !flag_nxt) begin
+        guard_r <= GUARD_W'({i_ta_cfg.guard, 3'b000});
+      end else if (guard_r != '0) begin
+        guard_r <= guard_r - 1'b1;
+      end
+    end
+  end
+
+  assign ta_active = flag_r || (guard_r != '0);
+  assign o_ta = ta_active;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  a_exponent_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (exponent_r <= EXPO_W'(EXPO_MAX)) && (exponent_r >= EXPO_W'(EXPO_MIN)));
+
+  a_handback_settles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      calculate_r |-> ##[1:600] (pending_r == '0) || entry || freeze);
+
+  a_valid_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_valid);
+
+  a_no_handback_in_measure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (handback != '0) |-> !measuring_r);
+
+endmodule
