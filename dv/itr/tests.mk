@@ -1,0 +1,19 @@
+# =============================================================================
+# dv/itr/tests.mk : timing recovery bench
+# =============================================================================
+
+TESTS += itr_acquisition
+
+itr_acquisition_TOP   := tb_flw_itr
+itr_acquisition_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
+itr_acquisition_C     :=
+itr_acquisition_ARGS  :=
+itr_acquisition_SEEDS := 1 2
+
+TESTS += itr_interp_band
+
+itr_interp_band_TOP   := tb_flw_itr_interp
+itr_interp_band_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr_interp.f
+itr_interp_band_C     :=
+itr_interp_band_ARGS  :=
+itr_interp_band_SEEDS := 1 2

@@ -1,0 +1,59 @@
+// =============================================================================
+// flw_itr_pkg.sv : timing recovery widths and register fields
+// =============================================================================
+
+package flw_itr_pkg;
+
+  import flw_pkg::*;
+
+  // ===========================================================================
+  // Phase and interpolator widths
+  // ===========================================================================
+
+  localparam int unsigned FREQ_W = 24;  // ZONE_FREQ, Q2.22 samples per bit
+  localparam int unsigned STEP_W = 25;  // loop frequency, room for the loop range
+  localparam int unsigned PH_FRAC = 22;
+  localparam int unsigned PH_W = 30;  // signed Q7.22 sample positions
+  localparam int unsigned MU_W = 8;
+  localparam int unsigned SEL_W = 4;  // window select, base sample + 2
+  localparam int unsigned COUNT_W = 4;  // outputs per cycle, 0 to 8
+  localparam int unsigned TABLE_N = LANES + 1;
+  localparam int unsigned WINDOW_N = 3 * LANES;
+  localparam int unsigned V_W = 14;  // Farrow values, quarter LSBs
+  localparam int unsigned TOTAL_W = 8;  // running output counts, modulo 256
+
+  // ===========================================================================
+  // Acquisition and tracking
+  // ===========================================================================
+
+  localparam int unsigned ACQ_LEN = 32;  // outputs per DFT window
+  localparam int unsigned ACQ_CNT_W = 10;
+  localparam int unsigned DFT_W = 14;
+  localparam int unsigned CORDIC_W = 18;
+  localparam int unsigned ANGLE_W = 14;  // CORDIC angle, 1/4096 bit
+  localparam int unsigned TERR_W = 8;  // timing error, 1/256 bit
+  localparam int unsigned MM_W = 8;  // detector inputs after reduction
+  localparam int unsigned Z_W = 20;
+  localparam int unsigned FREQ_RANGE = 1 << 16;
+  localparam int unsigned DELTA_MAX = 1 << 21;
+
+  // Lane tag carried with each output: DFT window and kernel phase
+  typedef enum logic [1:0] {
+    WIN_NONE = 2'd0,
+    WIN_1    = 2'd1,
+    WIN_2    = 2'd2
+  } acq_window_e;
+
+  typedef struct packed {
+    acq_window_e window;
+    logic [1:0]  kernel;
+  } lane_tag_t;
+
+  // ITR_CFG bits 17:0
+  typedef struct packed {
+    logic [7:0] acq_skip;
+    logic [4:0] ki_shift;
+    logic [4:0] kp_shift;
+  } itr_cfg_t;
+
+endpackage
