@@ -586,9 +586,9 @@ fields below, in this order.
      - 8
      - ``0000``  ``0000``
    * - Bursts A, B, C, D
-     - 4 x 32
-     - ``0011`` repeated in each burst, each followed by 8 zero bits; the
-       amplitude of each burst depends on the head's offset from the track
+     - 4 x 40
+     - 32 bits of ``0011`` repeated, then 8 zero bits, in each burst. The
+       amplitude of each burst depends on the head's offset from the track.
 
 The burst amplitudes of a head at offset ``x`` (in track pitches, -0.5 to
 0.5) are ``A = 0.5 + x`` and ``B = 0.5 - x``, and ``C = 0.5 + y`` and
@@ -602,9 +602,9 @@ For each wedge the servo demodulator reports the decoded track number (Gray
 code converted to binary), the wedge number, the four burst amplitudes and
 the position error ``PES = (A - B) / (A + B)`` as a signed fraction with 15
 fractional bits. The amplitude of a burst is the magnitude of a single-bin DFT
-at the burst tone over the middle 24 servo bits of the burst, as defined in
-the servo unit section. An address mark not found within 96 servo bits of the
-servo gate's rise sets ``am_missed`` and no other result. Results are given in
+at the burst tone over a window inside the burst. An address mark that is not
+found in the search window sets ``am_missed`` and no other result. The window,
+the bit-phase rule and the amplitude scale are given in the servo unit section. Results are given in
 the ``SERVO_*`` registers and raise ``IRQ.SERVO``.
 
 .. include:: registers.rst

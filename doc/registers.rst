@@ -97,22 +97,22 @@ The map is given below. Reset values are hexadecimal.
    * - 024
      - ``FE_CFG``
      - RW
-     - see unit section
+     - 11A91E80
      - front-end loop fields
    * - 028
      - ``ITR_CFG``
      - RW
-     - see unit section
+     - 0000224A
      - timing-loop fields
    * - 02C
      - ``EQ_CFG``
      - RW
-     - see unit section
+     - 00000000
      - adaptation fields
    * - 030
      - ``DET_CFG``
      - RW
-     - see unit section
+     - 00040808
      - detector scale fields
    * - 034
      - ``LDPC_CFG``
@@ -122,7 +122,7 @@ The map is given below. Reset values are hexadecimal.
    * - 038
      - ``TA_CFG``
      - RW
-     - see unit section
+     - 00321030
      - thermal-asperity threshold and guards
    * - 040 + 8z
      - ``ZONE_FREQ[z]``
@@ -142,7 +142,7 @@ The map is given below. Reset values are hexadecimal.
    * - 100 + 4i
      - ``EQ_SHADOW[i]``
      - RW
-     - see unit section
+     - see below
      - taps 4i to 4i+3, tap 4i+t in bits 8t+7:8t, signed Q1.6
    * - 110 + 4i
      - ``EQ_ACTIVE[i]``
@@ -152,7 +152,7 @@ The map is given below. Reset values are hexadecimal.
    * - 120
      - ``TARGET_SHADOW``
      - RW
-     - see unit section
+     - 0000010A
      - 7:0 ``g1``, 15:8 ``g2``, signed Q2.5
    * - 124
      - ``TARGET_ACTIVE``
@@ -162,7 +162,7 @@ The map is given below. Reset values are hexadecimal.
    * - 140 + 4p
      - ``PRED_SHADOW[p]``
      - RW
-     - see unit section
+     - 00400000
      - pattern p: 7:0 ``p1``, 15:8 ``p2`` (signed Q1.6), 23:16 inverse
        variance scale (Q2.6), 31:24 bias
    * - 180 + 4p
@@ -254,7 +254,7 @@ The map is given below. Reset values are hexadecimal.
    * - 300
      - ``SERVO_CFG``
      - RW
-     - see servo section
+     - 00000002
      - servo detection fields
    * - 304
      - ``SERVO_TRACK``
@@ -281,6 +281,12 @@ The map is given below. Reset values are hexadecimal.
      - RO
      - 00000000
      - 0 valid, 1 address mark missed, 31:16 wedge count
+
+The equalizer taps reset to an MMSE design for PW50/T of 1.0 sampled at the
+bit centres, so that ``EQ_SHADOW[0..3]`` reset to ``00000000``, ``F3020000``,
+``00000E52`` and ``00000000``. The fields of ``FE_CFG``, ``ITR_CFG``,
+``TA_CFG``, ``DET_CFG`` and ``SERVO_CFG`` are laid out in the sections of the
+units that use them.
 
 The zone frequency words reset to the values of the table below, so that zone
 0 is the slowest zone and zone 7 the fastest.

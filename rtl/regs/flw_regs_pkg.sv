@@ -54,15 +54,19 @@ package flw_regs_pkg;
   localparam logic [31:0] LIMIT_RESET       = 32'h001E_0A03;
 
   // Unit words whose fields are given in the unit sections
-  localparam logic [31:0] FE_CFG_RESET      = 32'h0000_0000;
-  localparam logic [31:0] ITR_CFG_RESET     = 32'h0000_0000;
+  localparam logic [31:0] FE_CFG_RESET      = 32'h11A9_1E80;
+  localparam logic [31:0] ITR_CFG_RESET     = 32'h0000_224A;
   localparam logic [31:0] EQ_CFG_RESET      = 32'h0000_0000;
-  localparam logic [31:0] DET_CFG_RESET     = 32'h0000_0000;
-  localparam logic [31:0] TA_CFG_RESET      = 32'h0000_0000;
-  localparam logic [31:0] SERVO_CFG_RESET   = 32'h0000_0000;
-  localparam logic [31:0] TARGET_RESET      = 32'h0000_0000;
-  localparam logic [FIR_TAPS-1:0][TAP_W-1:0] EQ_TAPS_RESET = '0;
-  localparam logic [31:0] PRED_RESET        = 32'h0000_0000;
+  localparam logic [31:0] DET_CFG_RESET     = 32'h0004_0808;
+  localparam logic [31:0] TA_CFG_RESET      = 32'h0032_1030;
+  localparam logic [31:0] SERVO_CFG_RESET   = 32'h0000_0002;
+  localparam logic [31:0] TARGET_RESET      = 32'h0000_010A;
+  // Taps 6 to 9 of an MMSE design for PW50/T of 1.0 sampled at bit centres
+  localparam logic [FIR_TAPS-1:0][TAP_W-1:0] EQ_TAPS_RESET = {
+    8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h0E, 8'h52,
+    8'hF3, 8'h02, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00
+  };
+  localparam logic [31:0] PRED_RESET        = 32'h0040_0000;
 
   // ADC samples per bit of zone z in Q2.22: round(8 / (4 + 3z/7) * 2^22)
   localparam logic [23:0] ZONE_FREQ_RESET [ZONES] = '{

@@ -1,0 +1,309 @@
+..
+   ===========================================================================
+   unit_servo.rst : servo demodulator, bit-exact algorithm
+   ===========================================================================
+
+==============================
+Servo demodulator (flw_servo)
+==============================
+
+1. Design
+=========
+
+flw_servo reads the raw ADC samples while the servo gate is high and reports
+one result per servo wedge. A single-bin DFT at the servo tone (8 ADC samples
+per period) runs on every ADC word. Over the preamble it gives the phase of the
+tone, and from that phase the unit chooses which of the two samples of each
+servo bit is used for decisions. The sign of the chosen sample gives the bit
+stream, in which the address mark is searched with a Hamming-distance
+threshold. The mark fixes the position of every later field. The track and
+wedge numbers are decoded from Manchester pairs, and the same DFT measures the
+four bursts over fixed windows. A shared CORDIC stage turns each burst into a
+magnitude, and an iterative shift-subtract divider forms the position error.
+
+The unit has no handshake. It processes at most one wedge at a time, and a new
+wedge can start once the previous result has been reported.
+
+2. Ports
+========
+
+The ports are listed below.
+
+================ ===== ========================== ===============================================
+Port             Dir   Type                       Description
+================ ===== ========================== ===============================================
+``i_clk``        in    logic                      clock
+``i_rst_n``      in    logic                      synchronous reset, active low
+``i_servo_gate`` in    logic                      servo gate
+``i_adc``        in    [LANES][ADC_W]             ADC samples, two's complement, lane 0 earliest
+``i_cfg``        in    [31:0]                     ``SERVO_CFG`` register
+``o_valid``      out   logic                      result of one wedge, one cycle
+``o_result``     out   ``servo_result_t``         result fields, held until the next ``o_valid``
+================ ===== ========================== ===============================================
+
+Both outputs are driven from flops. ``o_result`` is zero after reset.
+
+3. Configuration
+================
+
+``SERVO_CFG`` has the fields below. Its reset value is ``0x0000_0002``.
+
+=========== ============ ======= ===============================================
+Bits        Field        Reset   Description
+=========== ============ ======= ===============================================
+2:0         AM_TOL       2       largest accepted address-mark distance, in bits
+31:3        reserved     0       read as written, no effect
+=========== ============ ======= ===============================================
+
+Every 16-bit window of the preamble and of the preamble followed by part of
+the mark differs from the mark in at least five bits, so an ``AM_TOL`` of 5
+or more can match inside the preamble.
+
+4. Wedge timing
+===============
+
+4.1 Words and samples
+---------------------
+
+A wedge starts in the first cycle in which ``i_servo_gate`` is high after a
+cycle in which it was low. The ADC word on ``i_adc`` in that cycle is word 0,
+the word of the following cycle is word 1, and so on. Sample ``n`` of the
+wedge is lane ``n mod 8`` of word ``floor(n / 8)``, so samples 0 to 7 are word
+0, lane 0 to 7.
+
+A gate rise is taken only while the unit is idle, which is from reset until the
+first rise and from the cycle in which ``o_valid`` is high until the next rise.
+A rise while a wedge is in process is ignored. A gate that is high in the last
+cycle of reset is ignored until it falls, and a gate that rises in the first
+cycle after reset starts a wedge.
+
+The format places the preamble at most 16 servo bits (32 samples) after sample
+0, so words 5 to 12 hold only preamble samples for every allowed position.
+
+4.2 Gate fall
+-------------
+
+Before the address mark is found, a word that is sampled with the gate low
+ends the search, and the wedge is reported with ``am_missed`` (section 11.2). The
+gate is not looked at after the mark is found, because the mark fixes every
+later window. The bursts are then measured on the samples at their positions
+whatever the gate does, and the controller must keep the gate high to the end
+of burst D as the format requires.
+
+5. Tone DFT
+===========
+
+The DFT of a word uses the integer weights below, which are
+``round(256 cos(2 pi l / 8))`` and ``round(256 sin(2 pi l / 8))`` for lane
+``l``.
+
+===== ======= =======
+Lane  ``C``   ``S``
+===== ======= =======
+0      256       0
+1      181     181
+2        0     256
+3     -181     181
+4     -256       0
+5     -181    -181
+6        0    -256
+7      181    -181
+===== ======= =======
+
+For a word with samples ``s[l]`` and a lane mask ``k[l]`` (1 keeps the lane, 0
+sets its sample to zero) the word's terms are
+
+.. math::
+
+   R = \sum_{l=0}^{7} k[l] \, s[l] \, C[l], \qquad
+   I = \sum_{l=0}^{7} k[l] \, s[l] \, S[l].
+
+Both fit in 17 bits signed. Sums of ``R`` and ``I`` over several words are
+kept in 20-bit signed accumulators, which cannot overflow over the eight
+preamble words or the seven burst words. All arithmetic here is exact.
+
+6. Bit phase
+============
+
+The preamble sums are ``RP`` and ``IP``, the sums of ``R`` and ``I`` over words
+5 to 12 with every lane kept. With ``lo = min(|RP|, |IP|)`` and
+``hi = max(|RP|, |IP|)``, the sample parity is
+
+* ``p = 1`` when ``128 lo < 53 hi``,
+* ``p = 0`` otherwise (also when both sums are zero).
+
+The comparison is exact in integers. It is true when the tone phase lies
+within 22.5 degrees (``53/128`` approximates ``tan(22.5)``) of a multiple of 90
+degrees, which is where the centres of the servo bits fall nearer the odd
+samples. From here on, *stream bit* ``j`` is taken from sample ``2j + p``, so
+word ``u`` carries stream bits ``4u`` to ``4u + 3`` in lanes ``p``, ``p + 2``,
+``p + 4`` and ``p + 6``. The chosen sample of stream bit ``j`` is written
+``v[j]`` and its decision is ``d[j] = 1`` when ``v[j] >= 0`` and 0 otherwise.
+
+7. Address mark
+===============
+
+The mark ``E2B4`` is ``M[15] .. M[0]``, most significant bit first. The window
+ending at stream bit ``e`` has the distance
+
+.. math::
+
+   \mathrm{dist}(e) = \sum_{i=0}^{15} \left( d[e - 15 + i] \oplus M[15 - i] \right).
+
+The search checks the windows whose last stream bit lies in words 18 to 24,
+that is ``e`` from 72 to 99, in increasing order of ``e``. The first window
+with ``dist(e) <= AM_TOL`` is the mark, and ``E = e`` is its last stream bit.
+The search ends without a mark after word 24 or at the first word before that
+which is sampled with the gate low, whichever comes first. A window ending in a
+word sampled with the gate high is still checked when the gate is low in a
+later word. Words 18 to 24 cover every mark position the format allows.
+
+The last sample of the mark is ``m = 2E + p``.
+
+8. Track and wedge numbers
+==========================
+
+Manchester bit ``i`` (``i`` from 0 to 23) is formed from stream bits
+``E + 1 + 2i`` and ``E + 2 + 2i``. It is 1 when ``v[E + 1 + 2i] > v[E + 2 +
+2i]`` and 0 otherwise (equal samples give 0). Manchester bits 0 to 15 are the
+Gray-coded track number ``g``, most significant bit first, and bits 16 to 23
+are the wedge number, most significant bit first.
+
+The track number is converted to binary as ``t[15] = g[15]`` and
+``t[i] = t[i + 1] XOR g[i]`` for ``i`` from 14 down to 0. ``o_result.track``
+is ``t`` and ``o_result.wedge`` is the wedge number in bits 7:0 with bits 15:8
+zero.
+
+9. Bursts
+=========
+
+9.1 Windows
+-----------
+
+Each burst has 32 tone bits followed by 8 zero bits, so burst ``b`` (0 to 3
+for A to D) starts at stream bit ``E + 57 + 40b``. It is measured over the 48
+samples from sample ``m + 121 + 80b`` to ``m + 168 + 80b``. These are the
+middle 24 servo bits of the burst (its bits 4 to 27), starting one sample
+before the chosen sample of burst bit 4. The window starts at lane ``L = (m + 1) mod 8`` of word
+``W_b = floor((m + 121 + 80b) / 8)`` and spans words ``W_b`` to ``W_b + 6``.
+The first word keeps lanes ``L`` to 7, the five middle words keep every lane
+and the last word keeps lanes 0 to ``L - 1``, which is none when ``L = 0``.
+All four windows start at the same lane, so the weights keep the same phase
+reference for every burst.
+
+The window sums ``RB[b]`` and ``IB[b]`` are the sums of ``R`` and ``I`` over
+words ``W_b`` to ``W_b + 6`` with these masks.
+
+9.2 Magnitude
+-------------
+
+The magnitude is found by CORDIC vectoring in 22-bit signed arithmetic.
+Starting from ``x = |RB[b]|`` and ``y = |IB[b]|``, eight steps ``i = 0`` to 7
+are applied in order:
+
+* when ``y >= 0``, ``x' = x + (y >>> i)`` and ``y' = y - (x >>> i)``,
+* when ``y < 0``, ``x' = x - (y >>> i)`` and ``y' = y + (x >>> i)``,
+
+where ``>>>`` is an arithmetic shift right (floor) and both updates use the
+values before the step. The burst amplitude is ``floor(x / 16)`` after the
+eighth step, 16 bits unsigned. No saturation is needed, because ``x`` stays
+below ``2^20``.
+
+The amplitude is close to ``1.64674 * 256 / 16 * |X| = 26.348 |X|``, where
+``|X|`` is the magnitude of the DFT over the window with unit weights. The
+residual angle after eight steps is below 0.0079 rad, which leaves a relative
+error under 3.1e-5 besides the truncations. The CORDIC gain is not removed,
+because it cancels in the position error.
+``o_result.burst[b]`` holds burst ``b``, so ``burst[0]`` is A.
+
+10. Position error
+==================
+
+With the amplitudes ``A = burst[0]`` and ``B = burst[1]`` as reported, the
+position error is
+
+.. math::
+
+   q = \min\left(32767, \left\lfloor \frac{|A - B| \cdot 2^{15}}{A + B}
+       \right\rfloor\right), \qquad
+   \mathrm{pes} = \begin{cases} q & A \ge B \\ -q & A < B \end{cases}
+
+and ``pes = 0`` when ``A + B = 0``. ``o_result.pes`` is ``pes`` as 16-bit
+two's complement with 15 fractional bits, so its range is -32767 to 32767.
+The divider is a restoring divider with one quotient bit per cycle over 16
+cycles, and its result equals the floor above exactly.
+
+11. Results and timing
+======================
+
+11.1 Normal wedge
+-----------------
+
+When a mark is found, ``o_valid`` is high for one cycle and ``o_result`` holds
+the track, the wedge, the four bursts and the position error, with
+``am_missed`` low. With ``W_3`` the first word of the window of burst D
+(section 9.1), ``o_valid`` is high in cycle ``W_3 + LATENCY_BURST`` counted in
+the word numbering of section 4.1. The unit's pipeline fixes both latencies,
+so they do not depend on the data.
+
+11.2 Missed mark
+----------------
+
+When the search ends without a mark, ``o_valid`` is high for one cycle and
+``o_result`` has ``am_missed`` high and every other field zero. When no gate
+fall intervenes, this is cycle ``24 + LATENCY_MISS`` (cycle 28). When the gate
+is first sampled low in word ``u`` before the mark is found, it is cycle
+``u + LATENCY_MISS``.
+
+The latencies are listed below.
+
+================== ======= ===================================================
+Name               Cycles  From
+================== ======= ===================================================
+``LATENCY_BURST``  20      first word of burst D's window
+``LATENCY_MISS``   4       last searched word, or the first word with gate low
+================== ======= ===================================================
+
+11.3 Reset
+----------
+
+A reset in mid-wedge abandons the wedge without a result. ``o_valid`` is low
+and ``o_result`` is zero in the cycle after reset is asserted.
+
+12. Verification
+================
+
+The unit testbench (``make test-servo_unit``) writes wedges through a
+behavioral channel: an erf transition response at PW50/T of 1.0 at the servo
+bit rate, white Gaussian noise up to 1.5 LSB RMS on a data-field level of
+18 LSB, rounding and clipping to 6 bits. The preamble starts at a random real
+position from 0 to 32 samples after sample 0, and the head offset, track and
+wedge numbers are random. The checks are listed below.
+
+======================= ==========================================================
+Result                  Check
+======================= ==========================================================
+track, wedge            equal to the written numbers
+``am_missed``           set exactly for a corrupted mark, an early gate fall and an
+                        erased wedge, with every other field zero
+bursts                  within 1 % plus 200 LSB of 26.348 times the testbench's own
+                        floating-point DFT magnitude over the 48 samples from the
+                        sample nearest to the start of burst bit 4
+pes, exact              equal to the quotient of section 10 on the reported bursts
+pes, against the DFT    within 0.005 of ``(A - B) / (A + B)`` of the testbench's DFT
+``o_valid`` cycle       the latencies of section 11, with ``m`` the sample nearest
+                        to the centre of the last mark bit
+reset                   a reset in mid-wedge gives no result, a gate high at reset
+                        release gives none, and a rise in the first cycle after
+                        reset gives a normal result
+======================= ==========================================================
+
+When the centre of a bit lies within 0.2 samples of the midpoint between two
+samples, either sample is a correct choice, so the testbench accepts both
+windows and both ``o_valid`` cycles.
+
+A mark with ``AM_TOL`` errors must be found and one with at least three more
+must be missed. The testbench confirms both against its own search on the
+written bits. The exact threshold of the parity rule, the CORDIC arithmetic and
+the Manchester tie rule change the results only by amounts within the
+tolerances above, so only a bit-exact reference model checks them.

@@ -1,0 +1,1 @@
+dv/servo/tb_flw_servo.sv
