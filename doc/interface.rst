@@ -376,9 +376,11 @@ Read gate and descriptor
 The descriptor is sampled in the cycle in which ``i_read_gate`` is first seen
 high. A fragment with ``i_frag_cont`` low announces a new sector. Every
 announced sector is delivered exactly once, in the order of announcement, as
-a data packet or as a status-only packet. The read path expects the preamble
-to start within 64 bits after the gate rises and searches for the sync marks
-until the data field starts or the gate falls.
+a data packet or as a status-only packet. The controller raises the read gate
+so that the preamble reaches the ADC port in the cycle after the gate is first
+seen high, within 4 bits, because gain and timing acquisition start there. The
+read path searches for the sync marks until the data field starts, the search
+window of the sync unit section ends, or the gate falls.
 
 If the sequence queue already holds eight sectors when a sector is announced,
 that sector is not queued and never delivered. The lost-sector counter is

@@ -93,7 +93,8 @@ The map is given below. Reset values are hexadecimal.
      - ``SYNC_CFG``
      - RW
      - 00000302
-     - 3:0 sync-mark Hamming threshold, 11:8 resync-mark threshold
+     - 3:0 sync-mark Hamming threshold, 11:8 resync-mark threshold,
+       23:16 erasure widening backward, 31:24 forward, in units of 8 data bits
    * - 024
      - ``FE_CFG``
      - RW

@@ -8,3 +8,10 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/flw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/flw_code_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/regs/flw_regs_pkg.sv"
+
+// flw_det only reads samples, so the write data of its sample port are unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/buf/flw_buf.sv" -match "*i_det_sample_req*"
+// Only the top bits of the zone frequency set the acquisition length
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync.sv" -match "*i_zone_freq*"
+// Reserved bits of SYNC_CFG
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync_capture.sv" -match "*i_cfg*"

@@ -1,0 +1,218 @@
+==============================
+Scheduler (flw_sched)
+==============================
+
+1. Design
+=========
+
+flw_sched keeps the sector sequence, an in-order queue of eight entries with
+one entry for every sector that the read gate announces. It owns the owner
+table of flw_buf and is the only unit that changes it. It starts detector
+passes, decoder rounds and deliveries, and it assembles the status of every
+sector except ``crc_ok`` and ``result``, which flw_fmt sets.
+
+A sector with a data field alternates detector passes and decoder rounds
+(global iterations). It is finished when a round ends with zero syndrome or
+when it reaches a limit of its snapshot. The detector and the decoder each
+serve the oldest sector that is ready for them, so two sectors can be in
+process at once. Delivery follows the queue order exactly.
+
+2. Ports
+========
+
+The ports are listed below.
+
+====================== ===== ============================ ===========================================
+Port                   Dir   Type                         Description
+====================== ===== ============================ ===========================================
+``i_clk``              in    logic                        clock
+``i_rst_n``            in    logic                        synchronous reset, active low
+``i_announce``         in    logic                        sector announced by flw_sync
+``i_announce_tag``     in    [TAG_W-1:0]                  its tag
+``i_announce_lba``     in    [LBA_W-1:0]                  its LBA
+``i_event``            in    ``sync_event_t``             capture event of flw_sync
+``i_filling``          in    logic                        flw_sync fills a sample array
+``i_fill_rows``        in    [ROW_W-1:0]                  rows written to that array
+``o_array_free``       out   logic                        a sample array is free
+``o_queue_full``       out   logic                        the queue holds eight sectors
+``i_pred_snap``        in    ``predictor_set_t``          predictors a sector announced now takes
+``i_limit_snap``       in    ``limit_set_t``              limits a sector announced now takes
+``i_last_pass_row``    in    [ROW_W-1:0]                  ``ZONE_CTRL`` last-pass row
+``i_release_row``      in    [ROW_W-1:0]                  ``ZONE_CTRL`` release row
+``o_sample_owner``     out   ``sample_owner_e [SLOTS]``   owner table toward flw_buf
+``o_llr_owner``        out   ``llr_owner_e [SLOTS]``      owner table toward flw_buf
+``o_det_start``        out   logic                        start a pass, one cycle
+``o_det_cmd``          out   ``det_cmd_t``                pass command
+``o_det_stop``         out   logic                        stop the pass, one cycle
+``i_det_done``         in    logic                        pass done, the acknowledgement
+``o_ldpc_start``       out   logic                        start a round, one cycle
+``o_ldpc_cmd``         out   ``ldpc_cmd_t``               round command
+``o_ldpc_stop``        out   logic                        stop the round, one cycle
+``i_ldpc_done``        in    logic                        round done, the acknowledgement
+``i_ldpc_result``      in    ``ldpc_result_t``            result of the round
+``o_fmt_start``        out   logic                        start a delivery, one cycle
+``o_fmt_cmd``          out   ``fmt_cmd_t``                delivery command
+``i_fmt_ready``        in    logic                        formatter idle
+``i_fmt_done``         in    logic                        delivery done, the acknowledgement
+``o_lost``             out   logic                        a sector was lost, one cycle
+``o_forced``           out   logic                        a sector was finished by force, one cycle
+``o_queue_depth``      out   [3:0]                        sectors in the queue
+``o_busy``             out   logic                        the queue is not empty
+====================== ===== ============================ ===========================================
+
+All outputs are driven from flops except ``o_array_free`` and
+``o_queue_full``, which are single comparisons of flops.
+
+3. Sequence queue
+=================
+
+3.1 Entries
+-----------
+
+A sector announced while the queue holds fewer than eight entries is appended.
+It takes the descriptor, ``i_pred_snap`` and ``i_limit_snap`` of the
+announcement cycle. A sector announced while the queue is full is lost. The
+cycle gives ``o_lost``, and the next sector appended carries ``lost_before``.
+An entry leaves the queue in the cycle after its delivery is acknowledged.
+
+Each entry passes through the states below. The capture events of flw_sync
+refer to the oldest entry that is waiting for or in capture.
+
+============== ===================================================================
+State          Meaning
+============== ===================================================================
+``ANNOUNCED``  announced, data field not started
+``CAPTURE``    owns a sample array that flw_sync fills
+``WAIT_DET``   owns a sample array, waiting for the detector
+``DET``        detector pass running
+``WAIT_LDPC``  waiting for the decoder
+``LDPC``       decoder round running
+``DONE``       finished, waiting for older sectors and the formatter
+``DELIVER``    formatter running
+============== ===================================================================
+
+``DATA_START`` moves the capture entry to ``CAPTURE`` and gives it the free
+sample array of the lowest slot number. ``DATA_END`` copies the flags, the
+erasure span and the target into the entry and moves it to ``WAIT_DET``.
+``NO_DATA`` copies the flags, frees the sample array if one was taken, and
+moves the entry to ``DONE`` as a status-only sector.
+
+3.2 Arrays
+----------
+
+The sample array of a sector is owned by flw_sync during capture, by the
+detector during a pass and by flw_sched in between. It is freed when the
+sector is finished, when a pass ends that used up the pass limit, or by a
+forced release. The LLR array is taken at the start of the first pass (the free
+one of the lowest slot number) and freed when the delivery is acknowledged, or
+when a sector is finished by force before its first decoder round.
+
+An owner changes only in the cycle after the acknowledgement of the unit that
+held it (``i_det_done``, ``i_ldpc_done``, ``i_fmt_done`` or the capture event),
+and the new owner is written in the same edge as the start pulse of its unit.
+
+4. Global iterations
+====================
+
+4.1 Passes and rounds
+---------------------
+
+The detector takes the oldest sector in ``WAIT_DET`` that owns an LLR array
+or can take a free one, and that is not held back by the last-pass row
+(section 5). ``o_det_cmd.later`` is high when the sector has had a decoder
+round. The decoder takes the oldest sector in ``WAIT_LDPC``. A start is given
+only in a cycle in which the unit is idle (its previous acknowledgement has
+been seen), and the pass or round is counted at its start.
+
+The snapshot limits are ``P = max(passes, 1)``, ``R = max(round_iters, 1)``
+and ``T = total_iters``. A round gets the iteration limit
+``max(min(R, T - used), 1)``, where ``used`` is the number of decoder
+iterations of the sector so far, and ``first_round`` is high in its first
+round. After a round the sector adds the round's ``iterations`` to ``used``
+(saturated at 127) and keeps ``syndrome_zero`` and ``changed`` of the round.
+
+The sector is finished after a round when any of the following holds:
+
+* ``syndrome_zero`` is set;
+* the sector has had ``P`` passes;
+* ``used`` is at least ``T``;
+* the sector was released by force.
+
+Otherwise it returns to ``WAIT_DET`` for the next pass.
+
+4.2 Delivery
+------------
+
+The oldest entry is started on the formatter when it is ``DONE`` and
+``i_fmt_ready`` is high. A sector with a data field hands its LLR array to the
+formatter. A younger finished sector waits.
+
+5. Forced release
+=================
+
+The release candidate is the oldest sector that owns a sample array and is not
+in ``CAPTURE``. The pressure condition holds when no sample array is free and
+``i_filling`` is high. Under pressure the rows ``i_fill_rows`` act on the
+candidate as follows:
+
+* at or past ``i_last_pass_row`` the candidate starts no detector pass;
+* at or past ``i_release_row`` the candidate is released once, as in the
+  table below, and ``o_forced`` is given.
+
+=============== ==========================================================================
+Candidate state Release
+=============== ==========================================================================
+``WAIT_DET``    sample array freed; finished with the data of its last round, or, with no
+                round yet, finished as a failed status-only sector and its LLR array freed
+``DET``         ``o_det_stop``; at ``i_det_done`` the sample array is freed and the sector
+                is finished as failed (``syndrome_zero`` cleared), or as a failed
+                status-only sector with its LLR array freed when it had no round yet
+``WAIT_LDPC``   sample array freed; one round of exactly one iteration, then finished
+``LDPC``        sample array freed, ``o_ldpc_stop``; finished at ``i_ldpc_done``
+=============== ==========================================================================
+
+A forced sector carries ``forced`` in its status. The candidate and the two
+row conditions are registered, so they act one cycle after the fill changes. A
+candidate whose state changes in a cycle (a start or an acknowledgement) is
+released in the next cycle, so a stop never comes with the start of its own
+pass or round.
+
+6. Status
+=========
+
+The status word of each sector is assembled from the entry as listed below.
+
+=================== =====================================================================
+Field               Source
+=================== =====================================================================
+``result``          ``NO_DATA`` for a status-only sector, otherwise ``FAILED`` (set by flw_fmt)
+``crc_ok``          0 (set by flw_fmt)
+``syndrome_zero``   last round, 0 without a round and after a stopped pass
+``iterations``      ``used``
+``passes``          passes started, saturated at 7
+event flags         flw_sync, ``forced`` and ``lost_before`` from flw_sched
+``erase_start``     bits 15:0 of the span start of flw_sync
+``erase_len``       bits 15:0 of the span length
+``changed``         ``changed`` of the last round, saturated at 255
+=================== =====================================================================
+
+7. Properties
+=============
+
+The properties below are asserted in the RTL, each as a concurrent assertion
+and as an immediate assertion of the same expression for the formal proof.
+
+* No unit owns more than one sample array or more than one LLR array.
+* Every owned array belongs to exactly one queue entry, and an entry in
+  ``CAPTURE`` or ``DET`` owns its sample array through flw_sync or the
+  detector.
+* The formatter is started only on the oldest entry.
+* A start is given only to an idle unit, and an acknowledgement only comes
+  from a busy one.
+* The queue count equals the distance between its pointers.
+
+8. Reset
+========
+
+Reset empties the queue, frees every array and clears the lost flag. No start
+pulse is given in the cycle after reset is released.

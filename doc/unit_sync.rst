@@ -1,0 +1,277 @@
+==============================
+Sync and sequencing (flw_sync)
+==============================
+
+1. Design
+=========
+
+flw_sync has two halves. The mode sequencer works in the time of the ADC port.
+It follows the read gate and tells flw_fe, flw_itr and flw_eq which mode the
+samples of each cycle belong to. The capture side works on the equalized words
+of flw_eq, which arrive a fixed pipeline delay later. It finds the sync marks
+on the tentative decisions, counts the data field, packs the equalized samples
+into rows of 256 and writes them to the sample array that flw_sched offers.
+It also checks the postamble and reports every sector to flw_sched.
+
+The capture side sees the sequencer's mode through a delay line of
+``TRACK_DELAY`` cycles, so it knows which fragment the arriving words belong to
+without a tag on the words. ``TRACK_DELAY`` is a module parameter (default 24).
+It must lie between two and six cycles above the latency from the ADC port to
+the ``eq_word_t`` input. A shorter delay cuts off the last words of a fragment,
+and a longer one arms the mark search after SM1 has passed at the top zone.
+
+2. Ports
+========
+
+The ports are listed below. Register inputs follow the layouts of section 8.
+
+=================== ===== ============================ ================================================
+Port                Dir   Type                         Description
+=================== ===== ============================ ================================================
+``i_clk``           in    logic                        clock
+``i_rst_n``         in    logic                        synchronous reset, active low
+``i_read_gate``     in    logic                        read gate
+``i_frag``          in    ``frag_t``                   fragment descriptor, sampled at the gate rise
+``i_zone_freq``     in    [23:0]                       ``ZONE_FREQ`` of the active zone, Q2.22
+``i_sync_cfg``      in    [31:0]                       ``SYNC_CFG`` register
+``i_word``          in    ``eq_word_t``                equalized samples and tentative decisions
+``i_ta``            in    logic                        TA flag or guard of flw_fe
+``i_itr_error``     in    logic                        interpolator count error, one cycle per event
+``i_target``        in    ``target_t``                 target of flw_eq
+``i_array_free``    in    logic                        flw_sched has a free sample array
+``i_queue_full``    in    logic                        sequence queue full
+``o_mode``          out   ``read_mode_e``              mode of the samples at the ADC port
+``o_hold``          out   logic                        hold of the loops (wedge or TA)
+``o_announce``      out   logic                        a new sector is announced, one cycle
+``o_announce_frag`` out   ``frag_t``                   descriptor of the announced sector
+``o_event``         out   ``sync_event_t``             capture event toward flw_sched
+``o_sample_req``    out   ``sample_req_t``             row writes to the owned sample array
+``o_filling``       out   logic                        a sample array is being filled
+``o_fill_rows``     out   [ROW_W-1:0]                  rows written to that array
+``o_read_idle``     out   logic                        gate low and no sector before the end of its data
+=================== ===== ============================ ================================================
+
+All outputs are driven from flops.
+
+3. Mode sequencer
+=================
+
+3.1 Mode timing
+---------------
+
+The mode on ``o_mode`` in a cycle belongs to the ADC samples presented in the
+same cycle. Each downstream unit carries the mode along its pipeline with the
+samples it applies to. The gate is first seen high in cycle ``g`` and first
+seen low in cycle ``f``. The sequence is listed in the table below.
+
+====================== ==========================================================
+Mode                   Cycles
+====================== ==========================================================
+``MODE_IDLE``          gate low and no fragment pending
+``MODE_GAIN_ACQ``      ``g + 1`` to ``g + L``
+``MODE_TIMING_ACQ``    ``g + L + 1`` to ``g + 2L``
+``MODE_SYNC_SEARCH``   from ``g + 2L + 1`` until the data field starts
+``MODE_DATA``          from the cycle after the capture side starts the data field
+``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero
+====================== ==========================================================
+
+At the gate fall the mode becomes ``MODE_HOLD`` if the descriptor of the
+fragment had ``len`` not zero, and ``MODE_IDLE`` otherwise. A gate fall
+overrides every other mode, and a gate rise restarts the sequence from
+``MODE_GAIN_ACQ`` in every mode.
+
+The acquisition length ``L`` in cycles covers 64 channel bits of a new sector's
+preamble and 32 bits of the 64-bit resync field of a continuation:
+
+* ``L = floor(ZONE_FREQ / 2^19)`` when ``i_frag.cont`` is low (16 cycles at
+  4.0 bits per cycle, 9 cycles at 7.0);
+* ``L = floor(ZONE_FREQ / 2^20)`` when ``i_frag.cont`` is high.
+
+The preamble is expected at the ADC port from cycle ``g + 1``. The units count
+their own acquisition windows from the entry into ``MODE_GAIN_ACQ``, so
+``MODE_TIMING_ACQ`` and ``MODE_SYNC_SEARCH`` only bound them. flw_fe, flw_itr
+and flw_eq treat ``MODE_SYNC_SEARCH`` and ``MODE_DATA`` alike. The change to
+``MODE_DATA`` is reported for observation only and comes a pipeline delay after
+the mark has passed the ADC port.
+
+3.2 Hold
+--------
+
+``o_hold`` is high while ``o_mode`` is ``MODE_HOLD`` or ``i_ta`` is high. It is
+registered, so it follows ``i_ta`` by one cycle.
+
+3.3 Announcement
+----------------
+
+A gate rise with ``i_frag.cont`` low announces a sector. ``o_announce`` is high
+in cycle ``g + 1`` with the descriptor sampled in cycle ``g`` on
+``o_announce_frag``. A gate that is high when reset is released is ignored
+until it falls, and a gate rise during reset is not seen.
+
+``i_queue_full`` is sampled in cycle ``g + 1``. A sector announced while it is
+high is lost. flw_sched counts it, and the capture side processes its fields
+without writing a row or reporting an event.
+
+4. Capture
+==========
+
+4.1 Armed words
+---------------
+
+Every valid word of ``i_word`` carries eight decisions and eight samples, lane
+0 first. The capture side processes a word in the cycle it arrives. A word is
+*armed* when the mode delayed by ``TRACK_DELAY`` cycles is
+``MODE_TIMING_ACQ``, ``MODE_SYNC_SEARCH`` or ``MODE_DATA`` in that cycle. The
+delayed gate falls when the delayed mode becomes ``MODE_IDLE`` or
+``MODE_HOLD``, and the delayed rise is the first cycle of a delayed
+``MODE_GAIN_ACQ`` after a gate rise. The descriptor of a fragment is taken at
+its delayed rise.
+
+4.2 Sync marks
+--------------
+
+The decisions form one bit stream ``b``. For each armed word the capture side
+checks the eight windows that end in the word's lanes. The window ending at bit
+``e`` is ``b[e-15] .. b[e]``, compared with mark bit 15 down to mark bit 0 (the
+mark's most significant bit first). The distance is the number of differing
+bits. Bits before the first word after reset count as zero.
+
+A new sector looks for SM1 (``BC12``) and SM2 (``51F6``) with the threshold
+``SYNC_THR``. A continuation looks for the resync mark (``7E51``) with
+``RESYNC_THR``. A mark is found at the smallest ``e`` whose distance is at most
+the threshold, and SM1 wins over SM2 at the same ``e``. The search stops at the
+first mark found. It also stops when 40 words of the fragment have passed its
+delayed rise without a mark, because random data would soon match a mark
+within the threshold. The first data bit of the fragment is listed in the
+table below.
+
+=========== ===================== ==================
+Mark found  First data bit        ``sm1_missed``
+=========== ===================== ==================
+SM1         ``e + 49``            0
+SM2         ``e + 1``             1
+Resync      ``e + 1``             unchanged
+=========== ===================== ==================
+
+The bits between SM1 and the data field (gap and SM2) are not checked.
+
+4.3 Data field
+--------------
+
+From its first data bit, a fragment contributes its bits in order, eight per
+data word. Data word ``m`` of the sector holds data bits ``8m`` to ``8m + 7``,
+and its samples are the equalized samples of the same stream positions. A
+fragment with ``len`` not zero ends after ``len / 8`` words, and the next
+fragment continues with the next data word. The data field ends after word
+4,607 (36,864 bits).
+
+Row ``j`` of the sample array holds data words ``32j`` to ``32j + 31``. Sample
+``i`` of the row (data bit ``256j + i``) sits in bits ``6i + 5`` to ``6i``. A
+row is written in one request (``en`` and ``we`` high) once its last word has
+arrived, so a row is written exactly once and in ascending order. Rows of an
+incomplete data field are written as far as they are complete. ``o_fill_rows``
+counts the rows written to the current array, and ``o_filling`` is high from
+the data start of a sector until its array is handed back.
+
+4.4 Postamble
+-------------
+
+The 16 decisions that follow data bit 36,863 are compared with the postamble
+(``9075``) in the same way as a mark. A distance above ``SYNC_THR`` sets
+``cycle_slip``, which covers a postamble one bit early, one bit late or
+missing. When the delayed gate falls before the 16 bits have arrived,
+``cycle_slip`` is also set.
+
+4.5 Erasure span
+----------------
+
+While a sector is active (from the delayed rise of a fragment until its data
+end or its delayed fall, wedges excluded), every cycle with ``i_ta`` high marks
+the span. Let ``p`` be eight times the data
+words captured before that cycle (0 before the data field). The cycle gives
+``lo = max(p - 8 TA_BACK, 0)`` and ``hi = min(p + 8 TA_FWD, 36,864)``. The first
+such cycle sets ``erase_start = lo`` and ``end = hi``. Later cycles raise
+``end`` to ``hi`` when it is larger. At the end of the sector
+``erase_len = end - erase_start`` and ``ta`` is set, or both are zero when
+``i_ta`` was never high. The span can be longer than the TA because ``i_ta``
+is in the time of the ADC port while ``p`` lags by the pipeline delay.
+
+4.6 Other flags
+---------------
+
+``itr_error`` is set when ``i_itr_error`` is high in any cycle while the sector
+is active. ``split`` is set when a continuation fragment is taken. The target
+snapshot is ``i_target`` in the cycle in which the last data word is captured.
+
+5. Sector outcome
+=================
+
+Each sector that was not lost gives one of the outcomes below. Events are
+``o_event.kind`` values, one cycle each, carrying the sector's tag in
+``o_event.frag.tag``.
+
+==================================== ======================================================
+Case                                 Events and flags
+==================================== ======================================================
+Data field complete                  ``DATA_START``, then ``DATA_END`` with the flags,
+                                     erasure and target
+No free array at the mark            ``NO_DATA`` with ``overrun`` at the mark
+No mark in the search window         ``NO_DATA`` with ``no_sync`` at the window end
+Delayed gate falls, no mark found    ``NO_DATA`` with ``no_sync``
+Delayed gate falls inside data       ``DATA_START``, then ``NO_DATA`` with ``truncated``
+New sector before a continuation     ``DATA_START``, then ``NO_DATA`` with ``truncated``
+Resync mark not found                ``DATA_START``, then ``NO_DATA`` with ``truncated``
+==================================== ======================================================
+
+``DATA_START`` is given when the first mark of the sector is found and
+``i_array_free`` is high. It takes the array, and flw_sched makes it the
+capture array. ``DATA_END`` and ``NO_DATA`` hand the array back, if one was
+taken, and are given only after the last row write has been issued. After an
+overrun the rest of the sector, continuations included, is ignored. A
+continuation whose tag differs from the pending sector's is ignored. With no
+sector pending a continuation is ignored.
+
+``o_read_idle`` is high when the gate is low, the mode is ``MODE_IDLE``, no
+fragment waits for its delayed rise, and no sector is between its delayed rise
+and its last event.
+
+6. Reset
+========
+
+Reset returns the mode to ``MODE_IDLE``, drops any sector in capture without an
+event, clears the delay line and the descriptor queue, and gives no request or
+event in the cycle after reset is released.
+
+7. Latency
+==========
+
+The latencies below are in cycles and matter only to cycle-accurate benches.
+They count from the cycle in which a stream word arrives on ``i_word``. A data
+word is complete when the stream word after the one holding its first bit
+arrives, so the last data word of a row is completed by the following stream
+word.
+
+=============================== ===========================================
+From                            To
+=============================== ===========================================
+gate first seen high (``g``)    ``o_announce`` and ``MODE_GAIN_ACQ`` at ``g + 1``
+word completing a row           ``o_sample_req`` two cycles later
+mark found in a word            ``DATA_START`` two cycles later
+=============================== ===========================================
+
+8. Registers
+============
+
+The ``SYNC_CFG`` fields are listed below. Fields 23:16 and 31:24 are additions
+to the register map with a reset value of zero.
+
+=========== =========== ======= =====================================================
+Bits        Field       Reset   Description
+=========== =========== ======= =====================================================
+3:0         SYNC_THR    2       SM1, SM2 and postamble Hamming threshold
+11:8        RESYNC_THR  3       resync mark Hamming threshold
+23:16       TA_BACK     0       span widened backward, in units of 8 data bits
+31:24       TA_FWD      0       span widened forward, in units of 8 data bits
+=========== =========== ======= =====================================================
+
+A threshold of 7 or more can match the preamble pattern and must not be used.

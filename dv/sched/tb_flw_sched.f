@@ -1,0 +1,7 @@
+rtl/flw_pkg.sv
+rtl/flw_code_pkg.sv
+rtl/sched/flw_sched_pkg.sv
+rtl/common/flw_ram_sp.sv
+rtl/buf/flw_buf.sv
+rtl/sched/flw_sched.sv
+dv/sched/tb_flw_sched.sv

@@ -1,0 +1,831 @@
+// =============================================================================
+// tb_flw_sched.sv : scheduler and buffer bench with engine stand-ins
+// =============================================================================
+
+module tb_flw_sched;
+
+  import flw_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned LLR_ROWS_USED = 4;
+
+  int sectors = 100;
+  int row_gap = 2;
+  int det_min = 60;
+  int det_max = 250;
+  int iter_cycles = 12;
+  int fmt_min = 40;
+  int fmt_max = 160;
+  int converge_pct = 50;
+  int stall_at = -1;
+  int stall_len = 0;
+  int reset_at = -1;
+  int passes_limit = 3;
+  int round_limit = 10;
+  int total_limit = 30;
+  int last_pass_row = 90;
+  int release_row = 120;
+  string test_name = "sched";
+
+  // ===========================================================================
+  // Clock, reset and design
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  logic announce;
+  logic [TAG_W-1:0] announce_tag;
+  logic [LBA_W-1:0] announce_lba;
+  sync_event_t sync_event;
+  logic filling;
+  logic [ROW_W-1:0] fill_rows;
+  logic array_free;
+  logic queue_full;
+  predictor_set_t pred_snap;
+  limit_set_t limit_snap;
+  sample_owner_e [SLOTS-1:0] sample_owner;
+  llr_owner_e [SLOTS-1:0] llr_owner;
+  logic det_start;
+  det_cmd_t det_cmd;
+  logic det_stop;
+  logic det_done;
+  logic ldpc_start;
+  ldpc_cmd_t ldpc_cmd;
+  logic ldpc_stop;
+  logic ldpc_done;
+  ldpc_result_t ldpc_result;
+  logic fmt_start;
+  fmt_cmd_t fmt_cmd;
+  logic fmt_ready;
+  logic fmt_done;
+  logic lost;
+  logic forced;
+  logic [3:0] queue_depth;
+  logic busy;
+
+  sample_req_t fe_req;
+  sample_req_t det_sample_req;
+  logic [SAMPLE_ROW_W-1:0] det_sample_rdata;
+  llr_req_t det_llr_req;
+  logic [LLR_ROW_W-1:0] det_llr_rdata;
+  llr_req_t ldpc_llr_req;
+  logic [LLR_ROW_W-1:0] ldpc_llr_rdata;
+  llr_req_t fmt_llr_req;
+  logic [LLR_ROW_W-1:0] fmt_llr_rdata;
+
+  flw_sched u_sched (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_announce     (announce),
+      .i_announce_tag (announce_tag),
+      .i_announce_lba (announce_lba),
+      .i_event        (sync_event),
+      .i_filling      (filling),
+      .i_fill_rows    (fill_rows),
+      .o_array_free   (array_free),
+      .o_queue_full   (queue_full),
+      .i_pred_snap    (pred_snap),
+      .i_limit_snap   (limit_snap),
+      .i_last_pass_row(ROW_W'(last_pass_row)),
+      .i_release_row  (ROW_W'(release_row)),
+      .o_sample_owner (sample_owner),
+      .o_llr_owner    (llr_owner),
+      .o_det_start    (det_start),
+      .o_det_cmd      (det_cmd),
+      .o_det_stop     (det_stop),
+      .i_det_done     (det_done),
+      .o_ldpc_start   (ldpc_start),
+      .o_ldpc_cmd     (ldpc_cmd),
+      .o_ldpc_stop    (ldpc_stop),
+      .i_ldpc_done    (ldpc_done),
+      .i_ldpc_result  (ldpc_result),
+      .o_fmt_start    (fmt_start),
+      .o_fmt_cmd      (fmt_cmd),
+      .i_fmt_ready    (fmt_ready),
+      .i_fmt_done     (fmt_done),
+      .o_lost         (lost),
+      .o_forced       (forced),
+      .o_queue_depth  (queue_depth),
+      .o_busy         (busy)
+  );
+
+  flw_buf u_buf (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_sample_owner    (sample_owner),
+      .i_llr_owner       (llr_owner),
+      .i_fe_sample_req   (fe_req),
+      .i_det_sample_req  (det_sample_req),
+      .o_det_sample_rdata(det_sample_rdata),
+      .i_det_llr_req     (det_llr_req),
+      .o_det_llr_rdata   (det_llr_rdata),
+      .i_ldpc_llr_req    (ldpc_llr_req),
+      .o_ldpc_llr_rdata  (ldpc_llr_rdata),
+      .i_fmt_llr_req     (fmt_llr_req),
+      .o_fmt_llr_rdata   (fmt_llr_rdata)
+  );
+
+  // ===========================================================================
+  // Patterns
+  // ===========================================================================
+
+  function automatic logic [SAMPLE_ROW_W-1:0] sample_pattern(int tag, int row);
+    logic [SAMPLE_ROW_W-1:0] value;
+    for (int i = 0; i < SAMPLE_ROW_W / 16; i++) begin
+      value[16*i+:16] = {8'(tag), 8'(row)};
+    end
+    return value;
+  endfunction
+
+  localparam logic [7:0] CHANNEL_MARK = 8'hC1;
+  localparam logic [7:0] DECODER_MARK = 8'hD2;
+
+  function automatic logic [LLR_ROW_W-1:0] llr_pattern(int tag, logic [7:0] mark);
+    logic [LLR_ROW_W-1:0] value;
+    for (int i = 0; i < LLR_ROW_W / 16; i++) begin
+      value[16*i+:16] = {8'(tag), mark};
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+
+  typedef enum int {
+    OUT_NORMAL,
+    OUT_NO_SYNC,
+    OUT_TRUNCATED,
+    OUT_OVERRUN
+  } outcome_e;
+
+  typedef struct {
+    int tag;
+    outcome_e outcome;
+    bit lost_before;
+    sync_event_t last_event;
+  } expected_t;
+
+  expected_t expected[$];
+  int det_starts[int];
+  int det_stopped_after_round[int];
+  int rounds[int];
+  int iter_sum[int];
+  bit last_sz[int];
+  int last_changed[int];
+  int errors = 0;
+  int delivered = 0;
+  int lost_count = 0;
+  int forced_count = 0;
+  int status_only_forced = 0;
+  int generated = 0;
+  int det_stops = 0;
+  int ldpc_stops = 0;
+  bit lost_pending = 1'b0;
+  int bench_count = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // Queue occupancy seen by the bench, to predict lost sectors
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bench_count <= 0;
+    end else begin
+      bench_count <= bench_count + ((announce && (bench_count < 8)) ? 1 : 0) - (fmt_done ? 1 : 0);
+      if (announce && (queue_full != (bench_count == 8))) begin
+        fail($sformatf("queue full %0b, bench count %0d", queue_full, bench_count));
+      end
+      if (lost) lost_count <= lost_count + 1;
+      if (forced) forced_count <= forced_count + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Capture stand-in
+  // ===========================================================================
+
+  typedef enum int {
+    SY_GAP,
+    SY_ANNOUNCE,
+    SY_PRE,
+    SY_START,
+    SY_ROWS,
+    SY_END
+  } sync_state_e;
+
+  sync_state_e sy_state;
+  int sy_count;
+  int sy_row;
+  int sy_tag;
+  int sy_rows_target;
+  outcome_e sy_outcome;
+  bit sy_lost;
+  int next_tag = 0;
+  bit sy_first_after_reset;
+
+  always @(negedge clk) begin
+    announce   <= 1'b0;
+    sync_event <= '0;
+    fe_req.en  <= 1'b0;
+    fe_req.we  <= 1'b1;
+    if (!rst_n) begin
+      sy_state  <= SY_ANNOUNCE;
+      filling   <= 1'b0;
+      fill_rows <= '0;
+      lost_pending = 1'b0;
+      expected.delete();
+    end else begin
+      unique case (sy_state)
+        SY_GAP: begin
+          if (generated >= sectors) begin
+            sy_state <= SY_GAP;
+          end else if (sy_count == 0) begin
+            sy_state <= SY_ANNOUNCE;
+          end else begin
+            sy_count <= sy_count - 1;
+          end
+        end
+        SY_ANNOUNCE: begin
+          announce     <= 1'b1;
+          announce_tag <= TAG_W'(next_tag);
+          announce_lba <= LBA_W'(next_tag * 8);
+          sy_tag       <= next_tag;
+          sy_lost      <= queue_full;
+          if (queue_full) begin
+            lost_pending = 1'b1;
+          end else begin
+            int roll;
+            expected_t entry;
+            roll = $urandom_range(99);
+            entry.tag = next_tag;
+            entry.outcome = (roll < 8) ? OUT_NO_SYNC : ((roll < 16) ? OUT_TRUNCATED : OUT_NORMAL);
+            entry.lost_before = lost_pending;
+            entry.last_event = '0;
+            lost_pending = 1'b0;
+            det_starts.delete(next_tag);
+            rounds.delete(next_tag);
+            iter_sum.delete(next_tag);
+            last_sz.delete(next_tag);
+            last_changed.delete(next_tag);
+            det_stopped_after_round.delete(next_tag);
+            expected.push_back(entry);
+            sy_outcome <= entry.outcome;
+          end
+          next_tag  <= (next_tag + 1) % 256;
+          generated <= generated + 1;
+          sy_count  <= $urandom_range(2, 12);
+          sy_state  <= SY_PRE;
+        end
+        SY_PRE: begin
+          if (sy_count > 0) begin
+            sy_count <= sy_count - 1;
+          end else if (sy_lost) begin
+            sy_count <= 144 * row_gap;
+            sy_state <= SY_GAP;
+          end else if (sy_outcome == OUT_NO_SYNC) begin
+            sync_event.kind     <= SYNC_EVT_NO_DATA;
+            sync_event.frag.tag <= TAG_W'(sy_tag);
+            sync_event.no_sync  <= 1'b1;
+            sy_count            <= 100;
+            sy_state            <= SY_GAP;
+          end else if (!array_free) begin
+            sync_event.kind     <= SYNC_EVT_NO_DATA;
+            sync_event.frag.tag <= TAG_W'(sy_tag);
+            sync_event.overrun  <= 1'b1;
+            set_outcome(sy_tag, OUT_OVERRUN);
+            sy_count <= 144 * row_gap;
+            sy_state <= SY_GAP;
+          end else begin
+            sync_event.kind     <= SYNC_EVT_DATA_START;
+            sync_event.frag.tag <= TAG_W'(sy_tag);
+            filling             <= 1'b1;
+            fill_rows           <= '0;
+            sy_row              <= 0;
+            sy_rows_target      <= (sy_outcome == OUT_TRUNCATED) ? $urandom_range(0, 143) : 144;
+            sy_count            <= 2;
+            sy_state            <= SY_ROWS;
+          end
+        end
+        SY_ROWS: begin
+          if (sy_count > 0) begin
+            sy_count <= sy_count - 1;
+          end else if (sy_row < sy_rows_target) begin
+            fe_req.en    <= 1'b1;
+            fe_req.row   <= ROW_W'(sy_row);
+            fe_req.wdata <= sample_pattern(sy_tag, sy_row);
+            sy_row       <= sy_row + 1;
+            fill_rows    <= ROW_W'(sy_row + 1);
+            sy_count     <= row_gap - 1;
+          end else begin
+            sy_state <= SY_END;
+          end
+        end
+        SY_END: begin
+          sync_event.frag.tag <= TAG_W'(sy_tag);
+          if (sy_outcome == OUT_TRUNCATED) begin
+            sync_event.kind      <= SYNC_EVT_NO_DATA;
+            sync_event.truncated <= 1'b1;
+          end else begin
+            sync_event_t value;
+            value = '0;
+            value.kind = SYNC_EVT_DATA_END;
+            value.frag.tag = TAG_W'(sy_tag);
+            value.cycle_slip = 1'($urandom_range(1));
+            value.ta = 1'($urandom_range(1));
+            value.sm1_missed = 1'($urandom_range(1));
+            value.split = 1'($urandom_range(1));
+            value.erasure.erase_start = 17'($urandom_range(36000));
+            value.erasure.erase_len = 17'($urandom_range(800));
+            value.target = 16'($urandom);
+            sync_event <= value;
+            set_event(sy_tag, value);
+          end
+          filling  <= 1'b0;
+          sy_count <= $urandom_range(5, 40);
+          sy_state <= SY_GAP;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  function automatic void set_outcome(int tag, outcome_e outcome);
+    foreach (expected[i]) begin
+      if (expected[i].tag == tag) expected[i].outcome = outcome;
+    end
+  endfunction
+
+  function automatic void set_event(int tag, sync_event_t value);
+    foreach (expected[i]) begin
+      if (expected[i].tag == tag) expected[i].last_event = value;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Detector stand-in
+  // ===========================================================================
+
+  typedef enum int {
+    DT_IDLE,
+    DT_READ,
+    DT_WAIT_READ,
+    DT_RUN,
+    DT_WRITE,
+    DT_DRAIN,
+    DT_DONE
+  } det_state_e;
+
+  det_state_e dt_state;
+  int dt_count;
+  int dt_tag;
+  int dt_row;
+  bit dt_later;
+  bit dt_stop_seen;
+
+  always @(negedge clk) begin
+    det_done <= 1'b0;
+    det_sample_req.en <= 1'b0;
+    det_sample_req.we <= 1'b0;
+    det_llr_req.rd_en <= 1'b0;
+    det_llr_req.wr_en <= 1'b0;
+    if (!rst_n) begin
+      dt_state <= DT_IDLE;
+      dt_stop_seen <= 1'b0;
+    end else begin
+      if (det_stop) begin
+        if (dt_state == DT_IDLE) fail("det stop while idle");
+        det_stops++;
+        dt_stop_seen <= 1'b1;
+      end
+      unique case (dt_state)
+        DT_IDLE: begin
+          dt_stop_seen <= 1'b0;
+          if (det_start) begin
+            dt_later <= det_cmd.later;
+            dt_state <= DT_READ;
+          end
+        end
+        DT_READ: begin
+          det_sample_req.en       <= 1'b1;
+          det_sample_req.row      <= '0;
+          det_llr_req.rd_en       <= 1'b1;
+          det_llr_req.rd_row      <= '0;
+          det_llr_req.rd_quarters <= '1;
+          dt_count                <= BUF_READ_LATENCY - 1;
+          dt_state                <= DT_WAIT_READ;
+        end
+        DT_WAIT_READ: begin
+          if (dt_count > 0) begin
+            dt_count <= dt_count - 1;
+          end else begin
+            int tag;
+            tag = int'(det_sample_rdata[15:8]);
+            dt_tag <= tag;
+            if (det_sample_rdata != sample_pattern(tag, 0)) begin
+              fail($sformatf("det read a foreign sample row (tag %0d)", tag));
+            end
+            if (dt_later && (det_llr_rdata != llr_pattern(tag, DECODER_MARK))) begin
+              fail($sformatf("det later pass of tag %0d without decoder LLRs", tag));
+            end
+            det_starts[tag] = det_starts.exists(tag) ? det_starts[tag] + 1 : 1;
+            dt_count <= $urandom_range(det_min, det_max);
+            dt_state <= DT_RUN;
+          end
+        end
+        DT_RUN: begin
+          if ((dt_count == 0) || dt_stop_seen || det_stop) begin
+            dt_row   <= 0;
+            dt_state <= DT_WRITE;
+          end else begin
+            dt_count <= dt_count - 1;
+          end
+        end
+        DT_WRITE: begin
+          det_llr_req.wr_en       <= 1'b1;
+          det_llr_req.wr_row      <= ROW_W'(dt_row);
+          det_llr_req.wr_quarters <= '1;
+          det_llr_req.wr_data     <= llr_pattern(dt_tag, CHANNEL_MARK);
+          dt_row                  <= dt_row + 1;
+          if (dt_row == LLR_ROWS_USED - 1) begin
+            dt_count <= BUF_READ_LATENCY;
+            dt_state <= DT_DRAIN;
+          end
+        end
+        DT_DRAIN: begin
+          if (dt_count > 0) begin
+            dt_count <= dt_count - 1;
+          end else begin
+            det_done <= 1'b1;
+            if (dt_stop_seen && rounds.exists(dt_tag)) begin
+              det_stopped_after_round[dt_tag] = 1;
+            end
+            dt_state <= DT_IDLE;
+          end
+        end
+        default: begin
+        end
+      endcase
+      if (det_start && (dt_state != DT_IDLE)) fail("det start while busy");
+    end
+  end
+
+  // ===========================================================================
+  // Decoder stand-in
+  // ===========================================================================
+
+  typedef enum int {
+    LD_IDLE,
+    LD_READ,
+    LD_RUN,
+    LD_WRITE,
+    LD_DRAIN
+  } ldpc_state_e;
+
+  ldpc_state_e ld_state;
+  int ld_count;
+  int ld_tag;
+  int ld_row;
+  int ld_limit;
+  int ld_iters;
+  bit ld_converge;
+  bit ld_stop_seen;
+  bit ld_first;
+
+  always @(negedge clk) begin
+    ldpc_done <= 1'b0;
+    ldpc_llr_req.rd_en <= 1'b0;
+    ldpc_llr_req.wr_en <= 1'b0;
+    if (!rst_n) begin
+      ld_state <= LD_IDLE;
+      ld_stop_seen <= 1'b0;
+    end else begin
+      if (ldpc_stop) begin
+        if (ld_state == LD_IDLE) fail("ldpc stop while idle");
+        ldpc_stops++;
+        ld_stop_seen <= 1'b1;
+      end
+      unique case (ld_state)
+        LD_IDLE: begin
+          ld_stop_seen <= 1'b0;
+          if (ldpc_start) begin
+            ld_limit <= int'(ldpc_cmd.iter_limit);
+            ld_first <= ldpc_cmd.first_round;
+            if (ldpc_cmd.iter_limit == '0) fail("ldpc round with no iteration");
+            ldpc_llr_req.rd_en       <= 1'b1;
+            ldpc_llr_req.rd_row      <= '0;
+            ldpc_llr_req.rd_quarters <= '1;
+            ld_count                 <= BUF_READ_LATENCY;
+            ld_state                 <= LD_READ;
+          end
+        end
+        LD_READ: begin
+          if (ld_count > 1) begin
+            ld_count <= ld_count - 1;
+          end else begin
+            int tag;
+            int used;
+            int expect_limit;
+            tag = int'(ldpc_llr_rdata[15:8]);
+            ld_tag <= tag;
+            if (ldpc_llr_rdata != llr_pattern(tag, CHANNEL_MARK)) begin
+              fail($sformatf("ldpc read no channel LLRs (tag %0d)", tag));
+            end
+            used = iter_sum.exists(tag) ? iter_sum[tag] : 0;
+            expect_limit = (total_limit - used < round_limit) ? total_limit - used : round_limit;
+            if (expect_limit < 1) expect_limit = 1;
+            if ((ld_limit != expect_limit) && (ld_limit != 1)) begin
+              fail($sformatf("tag %0d round limit %0d, expected %0d", tag, ld_limit, expect_limit));
+            end
+            if (ld_first == rounds.exists(tag)) fail("first_round flag wrong");
+            ld_converge <= ($urandom_range(99) < converge_pct);
+            ld_iters <= 1;
+            ld_count <= iter_cycles;
+            ld_state <= LD_RUN;
+          end
+        end
+        LD_RUN: begin
+          if (ld_count > 0) begin
+            ld_count <= ld_count - 1;
+          end else if ((ld_converge && ($urandom_range(
+                  3
+              ) == 0)) || (ld_iters == ld_limit) || ld_stop_seen) begin
+            ld_row   <= 0;
+            ld_state <= LD_WRITE;
+          end else begin
+            ld_iters <= ld_iters + 1;
+            ld_count <= iter_cycles;
+          end
+        end
+        LD_WRITE: begin
+          ldpc_llr_req.wr_en       <= 1'b1;
+          ldpc_llr_req.wr_row      <= ROW_W'(ld_row);
+          ldpc_llr_req.wr_quarters <= '1;
+          ldpc_llr_req.wr_data     <= llr_pattern(ld_tag, DECODER_MARK);
+          ld_row                   <= ld_row + 1;
+          if (ld_row == LLR_ROWS_USED - 1) begin
+            ld_count <= BUF_READ_LATENCY;
+            ld_state <= LD_DRAIN;
+          end
+        end
+        LD_DRAIN: begin
+          if (ld_count > 0) begin
+            ld_count <= ld_count - 1;
+          end else begin
+            bit sz;
+            int changed;
+            sz = ld_converge && !ld_stop_seen;
+            changed = $urandom_range(400);
+            ldpc_result.syndrome_zero <= sz;
+            ldpc_result.iterations <= 6'(ld_iters);
+            ldpc_result.changed <= 16'(changed);
+            ldpc_done <= 1'b1;
+            rounds[ld_tag] = rounds.exists(ld_tag) ? rounds[ld_tag] + 1 : 1;
+            iter_sum[ld_tag] = (iter_sum.exists(ld_tag) ? iter_sum[ld_tag] : 0) + ld_iters;
+            last_sz[ld_tag] = sz;
+            last_changed[ld_tag] = changed;
+            ld_state <= LD_IDLE;
+          end
+        end
+        default: begin
+        end
+      endcase
+      if (ldpc_start && (ld_state != LD_IDLE)) fail("ldpc start while busy");
+    end
+  end
+
+  // ===========================================================================
+  // Formatter stand-in and delivery checks
+  // ===========================================================================
+
+  typedef enum int {
+    FM_IDLE,
+    FM_READ,
+    FM_RUN,
+    FM_DONE
+  } fmt_state_e;
+
+  fmt_state_e fm_state;
+  int fm_count;
+  int fm_row;
+  int fm_reads_left;
+  fmt_cmd_t fm_cmd;
+  bit stalled;
+
+  always @(negedge clk) begin
+    fmt_done <= 1'b0;
+    fmt_llr_req.rd_en <= 1'b0;
+    fmt_llr_req.wr_en <= 1'b0;
+    stalled = (stall_at >= 0) && (cycle >= longint'(stall_at)) && (cycle < longint'(stall_at) + longint'(stall_len));
+    if (!rst_n) begin
+      fm_state  <= FM_IDLE;
+      fmt_ready <= 1'b0;
+    end else begin
+      unique case (fm_state)
+        FM_IDLE: begin
+          fmt_ready <= !stalled;
+          if (fmt_start) begin
+            if (!fmt_ready) fail("fmt start while not ready");
+            fmt_ready <= 1'b0;
+            fm_cmd <= fmt_cmd;
+            check_delivery(fmt_cmd);
+            fm_row <= 0;
+            fm_reads_left <= 0;
+            fm_state <= fmt_cmd.has_data ? FM_READ : FM_RUN;
+            fm_count <= fmt_cmd.has_data ? 0 : 2;
+          end
+        end
+        FM_READ: begin
+          if (fm_row < LLR_ROWS_USED) begin
+            fmt_llr_req.rd_en       <= 1'b1;
+            fmt_llr_req.rd_row      <= ROW_W'(fm_row);
+            fmt_llr_req.rd_quarters <= '1;
+            fm_row                  <= fm_row + 1;
+          end
+          if (fm_row >= BUF_READ_LATENCY) begin
+            logic [7:0] mark;
+            mark = fmt_llr_rdata[7:0];
+            if ((int'(fmt_llr_rdata[15:8]) != int'(fm_cmd.tag))
+                || ((mark != DECODER_MARK) && (mark != CHANNEL_MARK))
+                || (fmt_llr_rdata != llr_pattern(
+                    int'(fm_cmd.tag), mark
+                ))) begin
+              fail($sformatf("fmt read a foreign LLR row for tag %0d", fm_cmd.tag));
+            end
+          end
+          if (fm_row == LLR_ROWS_USED + BUF_READ_LATENCY - 1) begin
+            fm_count <= $urandom_range(fmt_min, fmt_max);
+            fm_state <= FM_RUN;
+          end else if (fm_row >= LLR_ROWS_USED) begin
+            fm_row <= fm_row + 1;
+          end
+        end
+        FM_RUN: begin
+          if (fm_count > 0) begin
+            fm_count <= fm_count - 1;
+          end else begin
+            fmt_done <= 1'b1;
+            fm_state <= FM_IDLE;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  function automatic int saturate(int value, int limit);
+    return (value > limit) ? limit : value;
+  endfunction
+
+  function automatic void check_delivery(fmt_cmd_t cmd);
+    expected_t entry;
+    int tag;
+    status_t status;
+    if (expected.size() == 0) begin
+      fail($sformatf("delivery of tag %0d with nothing expected", cmd.tag));
+      return;
+    end
+    entry = expected.pop_front();
+    tag = entry.tag;
+    status = cmd.status;
+    delivered++;
+    if (int'(cmd.tag) != tag) begin
+      fail($sformatf("delivered tag %0d, expected %0d", cmd.tag, tag));
+      return;
+    end
+    if (cmd.lba != LBA_W'(tag * 8)) fail($sformatf("tag %0d LBA wrong", tag));
+    if (status.lost_before != entry.lost_before) fail($sformatf("tag %0d lost_before", tag));
+    if (status.crc_ok) fail("crc_ok set by the scheduler");
+    unique case (entry.outcome)
+      OUT_NO_SYNC: begin
+        if (cmd.has_data || !status.no_sync || (status.result != RESULT_NO_DATA))
+          fail($sformatf("tag %0d no-sync status wrong", tag));
+      end
+      OUT_TRUNCATED: begin
+        if (cmd.has_data || !status.truncated || (status.result != RESULT_NO_DATA))
+          fail($sformatf("tag %0d truncated status wrong", tag));
+      end
+      OUT_OVERRUN: begin
+        if (cmd.has_data || !status.overrun || (status.result != RESULT_NO_DATA))
+          fail($sformatf("tag %0d overrun status wrong", tag));
+      end
+      default: begin
+        int passes;
+        int iters;
+        passes = det_starts.exists(tag) ? det_starts[tag] : 0;
+        iters  = iter_sum.exists(tag) ? iter_sum[tag] : 0;
+        if (!cmd.has_data) begin
+          if (!status.forced || rounds.exists(tag) || (status.result != RESULT_NO_DATA))
+            fail($sformatf("tag %0d status-only without a forced first round", tag));
+          status_only_forced++;
+        end else begin
+          if (!rounds.exists(tag)) fail($sformatf("tag %0d delivered without a round", tag));
+          if (int'(status.passes) != saturate(passes, 7))
+            fail($sformatf("tag %0d passes %0d, expected %0d", tag, status.passes, passes));
+          if (int'(status.iterations) != saturate(iters, 127))
+            fail($sformatf("tag %0d iterations %0d, expected %0d", tag, status.iterations, iters));
+          if (status.syndrome_zero != (last_sz[tag] && !det_stopped_after_round.exists(tag)))
+            fail($sformatf("tag %0d syndrome_zero wrong", tag));
+          if (int'(status.changed) != saturate(last_changed[tag], 255))
+            fail($sformatf("tag %0d changed wrong", tag));
+          if (!status.forced && !last_sz[tag] && (passes < passes_limit) && (iters < total_limit))
+            fail($sformatf("tag %0d finished early", tag));
+          if ((status.cycle_slip != entry.last_event.cycle_slip)
+              || (status.ta != entry.last_event.ta)
+              || (status.sm1_missed != entry.last_event.sm1_missed)
+              || (status.split != entry.last_event.split)
+              || (status.erase_start != entry.last_event.erasure.erase_start[15:0])
+              || (status.erase_len != entry.last_event.erasure.erase_len[15:0]))
+            fail($sformatf("tag %0d capture flags not carried", tag));
+          if (status.result != RESULT_FAILED) fail("result of a data sector not left failed");
+        end
+        if (passes > passes_limit) fail($sformatf("tag %0d got %0d passes", tag, passes));
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    void'($value$plusargs("SECTORS=%d", sectors));
+    void'($value$plusargs("ROW_GAP=%d", row_gap));
+    void'($value$plusargs("DET_MIN=%d", det_min));
+    void'($value$plusargs("DET_MAX=%d", det_max));
+    void'($value$plusargs("ITER_CYCLES=%d", iter_cycles));
+    void'($value$plusargs("FMT_MIN=%d", fmt_min));
+    void'($value$plusargs("FMT_MAX=%d", fmt_max));
+    void'($value$plusargs("CONVERGE=%d", converge_pct));
+    void'($value$plusargs("STALL_AT=%d", stall_at));
+    void'($value$plusargs("STALL_LEN=%d", stall_len));
+    void'($value$plusargs("RESET_AT=%d", reset_at));
+    void'($value$plusargs("PASSES=%d", passes_limit));
+    void'($value$plusargs("ROUND=%d", round_limit));
+    void'($value$plusargs("TOTAL=%d", total_limit));
+    void'($value$plusargs("LAST_PASS_ROW=%d", last_pass_row));
+    void'($value$plusargs("RELEASE_ROW=%d", release_row));
+    void'($value$plusargs("TEST=%s", test_name));
+    pred_snap = '0;
+    for (int p = 0; p < PATTERNS; p++) begin
+      pred_snap.pattern[p] = 32'($urandom);
+    end
+    limit_snap.passes = 4'(passes_limit);
+    limit_snap.round_iters = 6'(round_limit);
+    limit_snap.total_iters = 7'(total_limit);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (reset_at >= 0) begin
+      wait (cycle >= longint'(reset_at));
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      det_starts.delete();
+      rounds.delete();
+      iter_sum.delete();
+      last_sz.delete();
+      last_changed.delete();
+      det_stopped_after_round.delete();
+      generated = 0;
+      rst_n = 1'b1;
+    end
+
+    // Run until every generated sector has left the queue
+    wait (generated >= sectors);
+    wait ((expected.size() == 0) && (bench_count == 0));
+    repeat (20) @(negedge clk);
+    if (busy || (queue_depth != 0)) fail("queue not empty at the end");
+    for (int s = 0; s < SLOTS; s++) begin
+      if ((sample_owner[s] != SAMPLE_FREE) || (llr_owner[s] != LLR_FREE))
+        fail($sformatf("slot %0d not free at the end", s));
+    end
+    $display("%s: %0d generated, %0d delivered, %0d lost, %0d forced (%0d status-only)", test_name,
+             sectors, delivered, lost_count, forced_count, status_only_forced);
+    $display("%s: %0d detector stops, %0d decoder stops", test_name, det_stops, ldpc_stops);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+# =============================================================================
+# dv/sched/tests.mk : scheduler and buffer benches
+# =============================================================================
+
+TESTS += sched_random sched_stall sched_forced sched_reset
+
+SCHED_BENCH_F := dv/sched/tb_flw_sched.f
+
+sched_random_TOP   := tb_flw_sched
+sched_random_F     := $(SCHED_BENCH_F)
+sched_random_C     :=
+sched_random_ARGS  := +TEST=sched_random +SECTORS=300
+sched_random_SEEDS := 1 2 3
+
+# Output stream stalled across more than eight announced sectors
+sched_stall_TOP   := tb_flw_sched
+sched_stall_F     := $(SCHED_BENCH_F)
+sched_stall_C     :=
+sched_stall_ARGS  := +TEST=sched_stall +SECTORS=60 +STALL_AT=3000 +STALL_LEN=20000
+sched_stall_SEEDS := 1 2 3
+
+# Slow engines, so that the release rows finish sectors by force
+sched_forced_TOP   := tb_flw_sched
+sched_forced_F     := $(SCHED_BENCH_F)
+sched_forced_C     :=
+sched_forced_ARGS  := +TEST=sched_forced +SECTORS=150 +DET_MIN=300 +DET_MAX=600 \
+                      +ITER_CYCLES=40 +CONVERGE=20
+sched_forced_SEEDS := 1 2 3
+
+# Reset in mid-traffic, with an announcement in the first cycle after it
+sched_reset_TOP   := tb_flw_sched
+sched_reset_F     := $(SCHED_BENCH_F)
+sched_reset_C     :=
+sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
+sched_reset_SEEDS := 1 2 3

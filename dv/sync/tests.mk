@@ -1,0 +1,64 @@
+# =============================================================================
+# dv/sync/tests.mk : sync unit benches
+# =============================================================================
+
+TESTS += sync_marks sync_slip sync_trunc sync_split sync_overrun sync_ta sync_rates
+
+SYNC_BENCH_F := dv/sync/tb_flw_sync.f
+
+# Marks found, SM1 corrupted, both marks corrupted
+sync_marks_TOP   := tb_flw_sync
+sync_marks_F     := $(SYNC_BENCH_F)
+sync_marks_C     :=
+sync_marks_ARGS  := +TEST=sync_marks
+sync_marks_SEEDS := 1 2 3
+
+# Postamble one bit late
+sync_slip_TOP   := tb_flw_sync
+sync_slip_F     := $(SYNC_BENCH_F)
+sync_slip_C     :=
+sync_slip_ARGS  := +TEST=sync_slip
+sync_slip_SEEDS := 1 2
+
+# Read gate falls inside the data field
+sync_trunc_TOP   := tb_flw_sync
+sync_trunc_F     := $(SYNC_BENCH_F)
+sync_trunc_C     :=
+sync_trunc_ARGS  := +TEST=sync_trunc
+sync_trunc_SEEDS := 1 2 3
+
+# Sectors split by wedges, continued on the resync mark
+sync_split_TOP   := tb_flw_sync
+sync_split_F     := $(SYNC_BENCH_F)
+sync_split_C     :=
+sync_split_ARGS  := +TEST=sync_split
+sync_split_SEEDS := 1 2 3
+
+# No free array at the mark, and a sector announced on a full queue
+sync_overrun_TOP   := tb_flw_sync
+sync_overrun_F     := $(SYNC_BENCH_F)
+sync_overrun_C     :=
+sync_overrun_ARGS  := +TEST=sync_overrun
+sync_overrun_SEEDS := 1 2
+
+# TA pulse inside the data field
+sync_ta_TOP   := tb_flw_sync
+sync_ta_F     := $(SYNC_BENCH_F)
+sync_ta_C     :=
+sync_ta_ARGS  := +TEST=sync_ta
+sync_ta_SEEDS := 1 2 3
+
+# Bottom zone rate and the shortest front-end latency the delay allows
+sync_rates_TOP   := tb_flw_sync
+sync_rates_F     := $(SYNC_BENCH_F)
+sync_rates_C     :=
+sync_rates_ARGS  := +TEST=sync_split +RATE_NUM=4 +LATENCY=18
+sync_rates_SEEDS := 1 2
+
+# Reset inside a data field, with words arriving in the first cycle after it
+TESTS += sync_reset
+sync_reset_TOP   := tb_flw_sync
+sync_reset_F     := $(SYNC_BENCH_F)
+sync_reset_C     :=
+sync_reset_ARGS  := +TEST=sync_reset +RESET_SECTOR=1 +RESET_DATA=12000
+sync_reset_SEEDS := 1 2

@@ -1,0 +1,4 @@
+rtl/flw_pkg.sv
+rtl/flw_code_pkg.sv
+rtl/common/flw_ram_sp.sv
+rtl/buf/flw_buf.sv

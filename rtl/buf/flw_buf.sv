@@ -1,0 +1,386 @@
+// =============================================================================
+// flw_buf.sv : three-slot sector buffer routed by owner
+// =============================================================================
+
+module flw_buf
+  import flw_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  sample_owner_e [       SLOTS-1:0] i_sample_owner,
+    input  llr_owner_e    [       SLOTS-1:0] i_llr_owner,
+    input  sample_req_t                      i_fe_sample_req,
+    input  sample_req_t                      i_det_sample_req,
+    output logic          [SAMPLE_ROW_W-1:0] o_det_sample_rdata,
+    input  llr_req_t                         i_det_llr_req,
+    output logic          [   LLR_ROW_W-1:0] o_det_llr_rdata,
+    input  llr_req_t                         i_ldpc_llr_req,
+    output logic          [   LLR_ROW_W-1:0] o_ldpc_llr_rdata,
+    input  llr_req_t                         i_fmt_llr_req,
+    output logic          [   LLR_ROW_W-1:0] o_fmt_llr_rdata
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_DEPTH = COLUMNS / BANKS;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned LLR_PORTS = 3;
+  localparam int unsigned PORT_DET = 0;
+  localparam int unsigned PORT_LDPC = 1;
+  localparam int unsigned PORT_FMT = 2;
+
+  typedef logic [SLOTS-1:0] slot_mask_t;
+
+  // ===========================================================================
+  // Owner decode
+  // ===========================================================================
+
+  slot_mask_t fe_sample_owned;
+  slot_mask_t det_sample_owned;
+  slot_mask_t [LLR_PORTS-1:0] llr_owned;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      fe_sample_owned[s]      = (i_sample_owner[s] == SAMPLE_FE);
+      det_sample_owned[s]     = (i_sample_owner[s] == SAMPLE_DET);
+      llr_owned[PORT_DET][s]  = (i_llr_owner[s] == LLR_DET);
+      llr_owned[PORT_LDPC][s] = (i_llr_owner[s] == LLR_LDPC);
+      llr_owned[PORT_FMT][s]  = (i_llr_owner[s] == LLR_FMT);
+    end
+  end
+
+  // ===========================================================================
+  // Request stage
+  // ===========================================================================
+
+  // The owner table of the request cycle travels with the request, so an
+  // owner change right after a unit's last request cannot redirect it. The
+  // RAM enables are also gated by reset, which drops a request in flight.
+  llr_req_t [LLR_PORTS-1:0] llr_req;
+  logic fe_en_r;
+  logic fe_we_r;
+  logic [ROW_W-1:0] fe_row_r;
+  logic [SAMPLE_ROW_W-1:0] fe_wdata_r;
+  logic det_en_r;
+  logic [ROW_W-1:0] det_row_r;
+  logic [LLR_PORTS-1:0] llr_rd_en_r;
+  logic [LLR_PORTS-1:0] llr_wr_en_r;
+  llr_req_t [LLR_PORTS-1:0] llr_req_r;
+  slot_mask_t fe_sel_r;
+  slot_mask_t det_sel_r;
+  slot_mask_t [LLR_PORTS-1:0] llr_sel_r;
+
+  assign llr_req[PORT_DET]  = i_det_llr_req;
+  assign llr_req[PORT_LDPC] = i_ldpc_llr_req;
+  assign llr_req[PORT_FMT]  = i_fmt_llr_req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_en_r     <= 1'b0;
+      det_en_r    <= 1'b0;
+      llr_rd_en_r <= '0;
+      llr_wr_en_r <= '0;
+    end else begin
+      fe_en_r  <= i_fe_sample_req.en;
+      det_en_r <= i_det_sample_req.en;
+      for (int p = 0; p < LLR_PORTS; p++) begin
+        llr_rd_en_r[p] <= llr_req[p].rd_en;
+        llr_wr_en_r[p] <= llr_req[p].wr_en && (p != PORT_FMT);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fe_we_r    <= i_fe_sample_req.we;
+    fe_row_r   <= i_fe_sample_req.row;
+    fe_wdata_r <= i_fe_sample_req.wdata;
+    det_row_r  <= i_det_sample_req.row;
+    fe_sel_r   <= fe_sample_owned;
+    det_sel_r  <= det_sample_owned;
+    for (int p = 0; p < LLR_PORTS; p++) begin
+      llr_req_r[p] <= llr_req[p];
+      llr_sel_r[p] <= llr_owned[p];
+    end
+
+    // The formatter never writes, so its write data need no register
+    llr_req_r[PORT_FMT].wr_data <= '0;
+  end
+
+  // ===========================================================================
+  // Arrays
+  // ===========================================================================
+
+  logic [SLOTS-1:0][SAMPLE_ROW_W-1:0] sample_rdata;
+  logic [SLOTS-1:0][BANKS-1:0][QUARTERS-1:0][LLR_QUARTER_W-1:0] llr_rdata;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+
+    // Sample array
+    logic sample_en;
+    logic sample_we;
+    logic [ROW_W-1:0] sample_addr;
+
+    always_comb begin
+      sample_en   = 1'b0;
+      sample_we   = 1'b0;
+      sample_addr = det_row_r;
+      if (fe_sel_r[s]) begin
+        sample_en   = fe_en_r;
+        sample_we   = fe_we_r;
+        sample_addr = fe_row_r;
+      end else if (det_sel_r[s]) begin
+        sample_en = det_en_r;
+      end
+    end
+
+    flw_ram_sp #(
+        .DEPTH(COLUMNS),
+        .WIDTH(SAMPLE_ROW_W)
+    ) u_sample (
+        .i_clk  (i_clk),
+        .i_en   (sample_en && i_rst_n),
+        .i_we   (sample_we),
+        .i_addr (sample_addr),
+        .i_wdata(fe_wdata_r),
+        .o_rdata(sample_rdata[s])
+    );
+
+    // LLR array, selected port
+    llr_req_t llr_slot_req;
+
+    always_comb begin
+      llr_slot_req       = llr_req_r[PORT_DET];
+      llr_slot_req.rd_en = 1'b0;
+      llr_slot_req.wr_en = 1'b0;
+      for (int p = 0; p < LLR_PORTS; p++) begin
+        if (llr_sel_r[p][s]) begin
+          llr_slot_req       = llr_req_r[p];
+          llr_slot_req.rd_en = llr_rd_en_r[p];
+          llr_slot_req.wr_en = llr_wr_en_r[p];
+        end
+      end
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
+        logic wr_hit;
+        logic rd_hit;
+        logic [BANK_ADDR_W-1:0] addr;
+
+        assign wr_hit = llr_slot_req.wr_en && (llr_slot_req.wr_row[0] == 1'(b))
+                      && llr_slot_req.wr_quarters[q];
+        assign rd_hit = llr_slot_req.rd_en && (llr_slot_req.rd_row[0] == 1'(b))
+                      && llr_slot_req.rd_quarters[q];
+        assign addr = wr_hit ? llr_slot_req.wr_row[ROW_W-1:1] : llr_slot_req.rd_row[ROW_W-1:1];
+
+        flw_ram_sp #(
+            .DEPTH(BANK_DEPTH),
+            .WIDTH(LLR_QUARTER_W)
+        ) u_llr (
+            .i_clk  (i_clk),
+            .i_en   ((wr_hit || rd_hit) && i_rst_n),
+            .i_we   (wr_hit),
+            .i_addr (addr),
+            .i_wdata(llr_slot_req.wr_data[q*LLR_QUARTER_W+:LLR_QUARTER_W]),
+            .o_rdata(llr_rdata[s][b][q])
+        );
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read return
+  // ===========================================================================
+
+  // Stage 2 holds which slot and bank answer each port's read
+  logic det_sample_rd_r;
+  slot_mask_t det_sample_slot_r;
+  logic [LLR_PORTS-1:0] llr_rd_r;
+  slot_mask_t [LLR_PORTS-1:0] llr_slot_r;
+  logic [LLR_PORTS-1:0] llr_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      det_sample_rd_r <= 1'b0;
+      llr_rd_r        <= '0;
+    end else begin
+      det_sample_rd_r <= det_en_r && (det_sel_r != '0);
+      for (int p = 0; p < LLR_PORTS; p++) begin
+        llr_rd_r[p] <= llr_rd_en_r[p] && (llr_sel_r[p] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    det_sample_slot_r <= det_sel_r;
+    for (int p = 0; p < LLR_PORTS; p++) begin
+      llr_slot_r[p] <= llr_sel_r[p];
+      llr_bank_r[p] <= llr_req_r[p].rd_row[0];
+    end
+  end
+
+  logic [SAMPLE_ROW_W-1:0] det_sample_mux;
+  logic [LLR_PORTS-1:0][LLR_ROW_W-1:0] llr_mux;
+
+  always_comb begin
+    det_sample_mux = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (det_sample_slot_r[s]) begin
+        det_sample_mux = sample_rdata[s];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LLR_PORTS; p++) begin
+      llr_mux[p] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (llr_slot_r[p][s]) begin
+          llr_mux[p] = llr_rdata[s][llr_bank_r[p]];
+        end
+      end
+    end
+  end
+
+  logic [SAMPLE_ROW_W-1:0] det_sample_rdata_r;
+  logic [LLR_PORTS-1:0][LLR_ROW_W-1:0] llr_rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (det_sample_rd_r) begin
+      det_sample_rdata_r <= det_sample_mux;
+    end
+    for (int p = 0; p < LLR_PORTS; p++) begin
+      if (llr_rd_r[p]) begin
+        llr_rdata_r[p] <= llr_mux[p];
+      end
+    end
+  end
+
+  assign o_det_sample_rdata = det_sample_rdata_r;
+  assign o_det_llr_rdata    = llr_rdata_r[PORT_DET];
+  assign o_ldpc_llr_rdata   = llr_rdata_r[PORT_LDPC];
+  assign o_fmt_llr_rdata    = llr_rdata_r[PORT_FMT];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Access and ownership rules, one expression each
+  logic rule_fe_one;
+  logic rule_det_sample_one;
+  logic rule_llr_one;
+  logic rule_fe_owns;
+  logic rule_fe_writes;
+  logic rule_det_sample_owns;
+  logic rule_det_sample_reads;
+  logic rule_llr_owns;
+  logic rule_llr_share;
+  logic rule_fmt_reads;
+  logic rule_rows;
+
+  always_comb begin
+    rule_fe_one = (fe_sample_owned & (fe_sample_owned - 1'b1)) == '0;
+    rule_det_sample_one = (det_sample_owned & (det_sample_owned - 1'b1)) == '0;
+    rule_llr_one = 1'b1;
+    rule_llr_owns = 1'b1;
+    rule_llr_share = 1'b1;
+    rule_rows           = (!i_fe_sample_req.en || (i_fe_sample_req.row < ROW_W'(COLUMNS)))
+                        && (!i_det_sample_req.en || (i_det_sample_req.row < ROW_W'(COLUMNS)));
+    for (int p = 0; p < LLR_PORTS; p++) begin
+      rule_llr_one = rule_llr_one && ((llr_owned[p] & (llr_owned[p] - 1'b1)) == '0);
+      rule_llr_owns = rule_llr_owns
+                    && (!(llr_req[p].rd_en || llr_req[p].wr_en) || (llr_owned[p] != '0));
+      rule_llr_share = rule_llr_share
+                     && (!(llr_req[p].rd_en && llr_req[p].wr_en)
+                         || (llr_req[p].rd_row[0] != llr_req[p].wr_row[0])
+                         || ((llr_req[p].rd_quarters & llr_req[p].wr_quarters) == '0));
+      rule_rows = rule_rows
+                && (!llr_req[p].rd_en || (llr_req[p].rd_row < ROW_W'(COLUMNS)))
+                && (!llr_req[p].wr_en || (llr_req[p].wr_row < ROW_W'(COLUMNS)));
+    end
+    rule_fe_owns          = !i_fe_sample_req.en || (fe_sample_owned != '0);
+    rule_fe_writes        = !i_fe_sample_req.en || i_fe_sample_req.we;
+    rule_det_sample_owns  = !i_det_sample_req.en || (det_sample_owned != '0);
+    rule_det_sample_reads = !i_det_sample_req.en || !i_det_sample_req.we;
+    rule_fmt_reads        = !i_fmt_llr_req.wr_en;
+  end
+
+  a_fe_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_fe_one);
+
+  a_det_sample_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_det_sample_one);
+
+  a_llr_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_llr_one);
+
+  a_fe_owns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_fe_owns);
+
+  a_fe_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_fe_writes);
+
+  a_det_sample_owns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_det_sample_owns);
+
+  a_det_sample_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_det_sample_reads);
+
+  a_llr_owns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_llr_owns);
+
+  a_llr_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_llr_share);
+
+  a_fmt_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_fmt_reads);
+
+  a_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_rows);
+
+`ifndef FORMAL
+  a_req_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        i_fe_sample_req.en,
+        i_det_sample_req.en,
+        i_det_llr_req.rd_en,
+        i_det_llr_req.wr_en,
+        i_ldpc_llr_req.rd_en,
+        i_ldpc_llr_req.wr_en,
+        i_fmt_llr_req.rd_en,
+        i_fmt_llr_req.wr_en
+      }
+  ));
+`endif
+
+`ifdef FORMAL
+  // Same rules in the single-expression form of the formal tools
+  f_fe_one :
+  assert property (@(posedge i_clk) !i_rst_n || rule_fe_one);
+  f_det_sample_one :
+  assert property (@(posedge i_clk) !i_rst_n || rule_det_sample_one);
+  f_llr_one :
+  assert property (@(posedge i_clk) !i_rst_n || rule_llr_one);
+  f_fe_owns :
+  assert property (@(posedge i_clk) !i_rst_n || rule_fe_owns);
+  f_fe_writes :
+  assert property (@(posedge i_clk) !i_rst_n || rule_fe_writes);
+  f_det_sample_owns :
+  assert property (@(posedge i_clk) !i_rst_n || rule_det_sample_owns);
+  f_det_sample_reads :
+  assert property (@(posedge i_clk) !i_rst_n || rule_det_sample_reads);
+  f_llr_owns :
+  assert property (@(posedge i_clk) !i_rst_n || rule_llr_owns);
+  f_llr_share :
+  assert property (@(posedge i_clk) !i_rst_n || rule_llr_share);
+  f_fmt_reads :
+  assert property (@(posedge i_clk) !i_rst_n || rule_fmt_reads);
+  f_rows :
+  assert property (@(posedge i_clk) !i_rst_n || rule_rows);
+`endif
+
+endmodule

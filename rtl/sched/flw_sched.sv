@@ -1,0 +1,768 @@
+// =============================================================================
+// flw_sched.sv : sector sequence, global iterations and delivery order
+// =============================================================================
+
+module flw_sched
+  import flw_pkg::*;
+  import flw_sched_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_announce,
+    input  logic           [TAG_W-1:0] i_announce_tag,
+    input  logic           [LBA_W-1:0] i_announce_lba,
+    input  sync_event_t                i_event,
+    input  logic                       i_filling,
+    input  logic           [ROW_W-1:0] i_fill_rows,
+    output logic                       o_array_free,
+    output logic                       o_queue_full,
+    input  predictor_set_t             i_pred_snap,
+    input  limit_set_t                 i_limit_snap,
+    input  logic           [ROW_W-1:0] i_last_pass_row,
+    input  logic           [ROW_W-1:0] i_release_row,
+    output sample_owner_e  [SLOTS-1:0] o_sample_owner,
+    output llr_owner_e     [SLOTS-1:0] o_llr_owner,
+    output logic                       o_det_start,
+    output det_cmd_t                   o_det_cmd,
+    output logic                       o_det_stop,
+    input  logic                       i_det_done,
+    output logic                       o_ldpc_start,
+    output ldpc_cmd_t                  o_ldpc_cmd,
+    output logic                       o_ldpc_stop,
+    input  logic                       i_ldpc_done,
+    input  ldpc_result_t               i_ldpc_result,
+    output logic                       o_fmt_start,
+    output fmt_cmd_t                   o_fmt_cmd,
+    input  logic                       i_fmt_ready,
+    input  logic                       i_fmt_done,
+    output logic                       o_lost,
+    output logic                       o_forced,
+    output logic           [      3:0] o_queue_depth,
+    output logic                       o_busy
+);
+
+  // ===========================================================================
+  // Queue geometry
+  // ===========================================================================
+
+  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned COUNT_W = PTR_W + 1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [QUEUE_DEPTH-1:0] entry_mask_t;
+
+  // Oldest entry of a mask, counted from the head
+  function automatic logic [PTR_W:0] oldest(input entry_mask_t mask, input ptr_t head);
+    logic [PTR_W:0] found;
+    ptr_t position;
+    found = '0;
+    for (int age = QUEUE_DEPTH - 1; age >= 0; age--) begin
+      position = head + ptr_t'(age);
+      if (mask[position]) begin
+        found = {1'b1, position};
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [SLOT_W:0] first_free_sample(input sample_owner_e [SLOTS-1:0] owner);
+    logic [SLOT_W:0] found;
+    found = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (owner[s] == SAMPLE_FREE) begin
+        found = {1'b1, SLOT_W'(s)};
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [SLOT_W:0] first_free_llr(input llr_owner_e [SLOTS-1:0] owner);
+    logic [SLOT_W:0] found;
+    found = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (owner[s] == LLR_FREE) begin
+        found = {1'b1, SLOT_W'(s)};
+      end
+    end
+    return found;
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  entry_ctrl_t [QUEUE_DEPTH-1:0] ctrl_r;
+  entry_ctrl_t [QUEUE_DEPTH-1:0] ctrl_nxt;
+  entry_info_t [QUEUE_DEPTH-1:0] info_r;
+  entry_info_t [QUEUE_DEPTH-1:0] info_nxt;
+  predictor_set_t pred_r[QUEUE_DEPTH];
+  ptr_t head_r;
+  ptr_t head_nxt;
+  ptr_t tail_r;
+  ptr_t tail_nxt;
+  ptr_t capture_r;
+  ptr_t capture_nxt;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic [SEQ_W-1:0] seq_r;
+  logic [SEQ_W-1:0] seq_nxt;
+  logic lost_pending_r;
+  logic lost_pending_nxt;
+  sample_owner_e [SLOTS-1:0] sample_owner_r;
+  sample_owner_e [SLOTS-1:0] sample_owner_nxt;
+  llr_owner_e [SLOTS-1:0] llr_owner_r;
+  llr_owner_e [SLOTS-1:0] llr_owner_nxt;
+  logic det_busy_r;
+  logic det_busy_nxt;
+  ptr_t det_entry_r;
+  ptr_t det_entry_nxt;
+  logic ldpc_busy_r;
+  logic ldpc_busy_nxt;
+  ptr_t ldpc_entry_r;
+  ptr_t ldpc_entry_nxt;
+  logic fmt_busy_r;
+  logic fmt_busy_nxt;
+
+  // Release candidate and fill conditions, registered
+  logic candidate_valid_r;
+  ptr_t candidate_r;
+  logic last_pass_hit_r;
+  logic release_hit_r;
+
+  logic queue_full;
+  logic sample_free_any;
+  logic llr_free_any;
+
+  assign queue_full = (count_r == COUNT_W'(QUEUE_DEPTH));
+
+  always_comb begin
+    sample_free_any = 1'b0;
+    llr_free_any    = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      sample_free_any = sample_free_any || (sample_owner_r[s] == SAMPLE_FREE);
+      llr_free_any    = llr_free_any || (llr_owner_r[s] == LLR_FREE);
+    end
+  end
+
+  // ===========================================================================
+  // Engine picks
+  // ===========================================================================
+
+  entry_mask_t det_ready;
+  entry_mask_t ldpc_ready;
+  entry_mask_t holds_sample;
+  logic [PTR_W:0] det_pick;
+  logic [PTR_W:0] ldpc_pick;
+  logic [PTR_W:0] candidate_pick;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      det_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_DET) && ctrl_r[i].has_sample
+                   && (ctrl_r[i].has_llr || llr_free_any)
+                   && !(candidate_valid_r && (candidate_r == PTR_W'(i))
+                        && (last_pass_hit_r || release_hit_r));
+      ldpc_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_LDPC);
+      holds_sample[i] = ctrl_r[i].has_sample && (ctrl_r[i].state != ENTRY_CAPTURE);
+    end
+    det_pick       = oldest(det_ready, head_r);
+    ldpc_pick      = oldest(ldpc_ready, head_r);
+    candidate_pick = oldest(holds_sample, head_r);
+  end
+
+  // ===========================================================================
+  // Round limits
+  // ===========================================================================
+
+  function automatic logic [5:0] round_limit(input logic [ITER_W-1:0] used, input logic single,
+                                             input logic [5:0] round_iters,
+                                             input logic [ITER_W-1:0] total_iters);
+    logic [ITER_W-1:0] remaining;
+    logic [ITER_W-1:0] limit;
+    remaining = (total_iters > used) ? (total_iters - used) : '0;
+    limit = (round_iters == '0) ? ITER_W'(1) : ITER_W'(round_iters);
+    if (remaining < limit) begin
+      limit = remaining;
+    end
+    if ((limit == '0) || single) begin
+      limit = ITER_W'(1);
+    end
+    return 6'(limit);
+  endfunction
+
+  function automatic logic passes_used(input logic [PASS_W-1:0] passes,
+                                       input logic [PASS_W-1:0] allowed);
+    return passes >= ((allowed == '0) ? PASS_W'(1) : allowed);
+  endfunction
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+
+  logic det_start_nxt;
+  det_cmd_t det_cmd_nxt;
+  logic det_stop_nxt;
+  logic ldpc_start_nxt;
+  ldpc_cmd_t ldpc_cmd_nxt;
+  logic ldpc_stop_nxt;
+  logic fmt_start_nxt;
+  fmt_cmd_t fmt_cmd_nxt;
+  logic lost_nxt;
+  logic forced_nxt;
+  logic [SLOT_W:0] sample_alloc;
+  logic [SLOT_W:0] llr_alloc;
+  logic [ITER_W:0] iteration_sum;
+  ptr_t index;
+
+  always_comb begin
+    ctrl_nxt         = ctrl_r;
+    info_nxt         = info_r;
+    head_nxt         = head_r;
+    tail_nxt         = tail_r;
+    capture_nxt      = capture_r;
+    count_nxt        = count_r;
+    seq_nxt          = seq_r;
+    lost_pending_nxt = lost_pending_r;
+    sample_owner_nxt = sample_owner_r;
+    llr_owner_nxt    = llr_owner_r;
+    det_busy_nxt     = det_busy_r;
+    det_entry_nxt    = det_entry_r;
+    ldpc_busy_nxt    = ldpc_busy_r;
+    ldpc_entry_nxt   = ldpc_entry_r;
+    fmt_busy_nxt     = fmt_busy_r;
+    det_start_nxt    = 1'b0;
+    det_cmd_nxt      = '0;
+    det_stop_nxt     = 1'b0;
+    ldpc_start_nxt   = 1'b0;
+    ldpc_cmd_nxt     = '0;
+    ldpc_stop_nxt    = 1'b0;
+    fmt_start_nxt    = 1'b0;
+    fmt_cmd_nxt      = '0;
+    lost_nxt         = 1'b0;
+    forced_nxt       = 1'b0;
+    sample_alloc     = first_free_sample(sample_owner_r);
+    llr_alloc        = first_free_llr(llr_owner_r);
+    iteration_sum    = '0;
+    index            = '0;
+
+    // Announcement
+    if (i_announce) begin
+      if (queue_full) begin
+        lost_nxt         = 1'b1;
+        lost_pending_nxt = 1'b1;
+      end else begin
+        ctrl_nxt[tail_r]             = '0;
+        ctrl_nxt[tail_r].state       = ENTRY_ANNOUNCED;
+        ctrl_nxt[tail_r].has_data    = 1'b1;
+        info_nxt[tail_r]             = '0;
+        info_nxt[tail_r].seq         = seq_r;
+        info_nxt[tail_r].tag         = i_announce_tag;
+        info_nxt[tail_r].lba         = i_announce_lba;
+        info_nxt[tail_r].limits      = i_limit_snap;
+        info_nxt[tail_r].lost_before = lost_pending_r;
+        lost_pending_nxt             = 1'b0;
+        tail_nxt                     = tail_r + 1'b1;
+        seq_nxt                      = seq_r + 1'b1;
+      end
+    end
+
+    // Capture events of flw_sync
+    index = capture_r;
+    unique case (i_event.kind)
+      SYNC_EVT_DATA_START: begin
+        ctrl_nxt[index].state                      = ENTRY_CAPTURE;
+        ctrl_nxt[index].has_sample                 = 1'b1;
+        ctrl_nxt[index].sample_slot                = sample_alloc[SLOT_W-1:0];
+        sample_owner_nxt[sample_alloc[SLOT_W-1:0]] = SAMPLE_FE;
+      end
+      SYNC_EVT_DATA_END, SYNC_EVT_NO_DATA: begin
+        info_nxt[index].sm1_missed = i_event.sm1_missed;
+        info_nxt[index].no_sync    = i_event.no_sync;
+        info_nxt[index].truncated  = i_event.truncated;
+        info_nxt[index].overrun    = i_event.overrun;
+        info_nxt[index].cycle_slip = i_event.cycle_slip;
+        info_nxt[index].itr_error  = i_event.itr_error;
+        info_nxt[index].split      = i_event.split;
+        info_nxt[index].ta         = i_event.ta;
+        info_nxt[index].erasure    = i_event.erasure;
+        info_nxt[index].target     = i_event.target;
+        if (i_event.kind == SYNC_EVT_DATA_END) begin
+          ctrl_nxt[index].state = ENTRY_WAIT_DET;
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_SCHED;
+        end else begin
+          ctrl_nxt[index].state    = ENTRY_DONE;
+          ctrl_nxt[index].has_data = 1'b0;
+          if (ctrl_r[index].has_sample) begin
+            ctrl_nxt[index].has_sample = 1'b0;
+            sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+          end
+        end
+        capture_nxt = capture_r + 1'b1;
+      end
+      default: begin
+      end
+    endcase
+
+    // Detector acknowledgement
+    if (det_busy_r && i_det_done) begin
+      index        = det_entry_r;
+      det_busy_nxt = 1'b0;
+      if (ctrl_r[index].stop_pending) begin
+        ctrl_nxt[index].stop_pending                = 1'b0;
+        ctrl_nxt[index].has_sample                  = 1'b0;
+        ctrl_nxt[index].state                       = ENTRY_DONE;
+        sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+        if (ctrl_r[index].had_round) begin
+          info_nxt[index].syndrome_zero = 1'b0;
+          llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_SCHED;
+        end else begin
+          ctrl_nxt[index].has_data = 1'b0;
+          ctrl_nxt[index].has_llr = 1'b0;
+          llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_FREE;
+        end
+      end else begin
+        ctrl_nxt[index].state = ENTRY_WAIT_LDPC;
+        llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_SCHED;
+        if (passes_used(
+                ctrl_r[index].passes, info_r[index].limits.passes
+            ) || ctrl_r[index].last_round) begin
+          ctrl_nxt[index].has_sample = 1'b0;
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+        end else begin
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_SCHED;
+        end
+      end
+    end
+
+    // Decoder acknowledgement
+    if (ldpc_busy_r && i_ldpc_done) begin
+      index = ldpc_entry_r;
+      ldpc_busy_nxt = 1'b0;
+      iteration_sum = {1'b0, ctrl_r[index].iterations} + (ITER_W + 1)'(i_ldpc_result.iterations);
+      ctrl_nxt[index].iterations = (iteration_sum > (ITER_W + 1)'({ITER_W{1'b1}}))
+                                 ? {ITER_W{1'b1}} : iteration_sum[ITER_W-1:0];
+      ctrl_nxt[index].had_round = 1'b1;
+      info_nxt[index].syndrome_zero = i_ldpc_result.syndrome_zero;
+      info_nxt[index].changed = (i_ldpc_result.changed > 16'd255) ? 8'd255
+                                                                  : i_ldpc_result.changed[7:0];
+      llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_SCHED;
+      if (i_ldpc_result.syndrome_zero || ctrl_r[index].last_round || passes_used(
+              ctrl_r[index].passes, info_r[index].limits.passes
+          ) || (ctrl_nxt[index].iterations >= info_r[index].limits.total_iters)) begin
+        ctrl_nxt[index].state = ENTRY_DONE;
+        if (ctrl_r[index].has_sample) begin
+          ctrl_nxt[index].has_sample = 1'b0;
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+        end
+      end else begin
+        ctrl_nxt[index].state = ENTRY_WAIT_DET;
+      end
+    end
+
+    // Detector start
+    if (!det_busy_r && det_pick[PTR_W]) begin
+      index = det_pick[PTR_W-1:0];
+      det_busy_nxt = 1'b1;
+      det_entry_nxt = index;
+      det_start_nxt = 1'b1;
+      ctrl_nxt[index].state = ENTRY_DET;
+      ctrl_nxt[index].passes = (ctrl_r[index].passes == '1) ? '1 : ctrl_r[index].passes + 1'b1;
+      sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_DET;
+      if (ctrl_r[index].has_llr) begin
+        llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_DET;
+      end else begin
+        ctrl_nxt[index].has_llr = 1'b1;
+        ctrl_nxt[index].llr_slot = llr_alloc[SLOT_W-1:0];
+        llr_owner_nxt[llr_alloc[SLOT_W-1:0]] = LLR_DET;
+      end
+      det_cmd_nxt.later      = ctrl_r[index].had_round;
+      det_cmd_nxt.erasure    = info_r[index].erasure;
+      det_cmd_nxt.target     = info_r[index].target;
+      det_cmd_nxt.predictors = pred_r[index];
+    end
+
+    // Decoder start
+    if (!ldpc_busy_r && ldpc_pick[PTR_W]) begin
+      index = ldpc_pick[PTR_W-1:0];
+      ldpc_busy_nxt = 1'b1;
+      ldpc_entry_nxt = index;
+      ldpc_start_nxt = 1'b1;
+      ctrl_nxt[index].state = ENTRY_LDPC;
+      llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_LDPC;
+      ldpc_cmd_nxt.iter_limit = round_limit(
+        ctrl_r[index].iterations,
+        ctrl_r[index].one_iteration,
+        info_r[index].limits.round_iters,
+        info_r[index].limits.total_iters
+      );
+      ldpc_cmd_nxt.first_round = !ctrl_r[index].had_round;
+    end
+
+    // Delivery in sequence order
+    index = head_r;
+    if (!fmt_busy_r && i_fmt_ready && (ctrl_r[index].state == ENTRY_DONE)) begin
+      fmt_busy_nxt = 1'b1;
+      fmt_start_nxt = 1'b1;
+      ctrl_nxt[index].state = ENTRY_DELIVER;
+      if (ctrl_r[index].has_data) begin
+        llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_FMT;
+      end
+      fmt_cmd_nxt.has_data = ctrl_r[index].has_data;
+      fmt_cmd_nxt.tag = info_r[index].tag;
+      fmt_cmd_nxt.lba = info_r[index].lba;
+      fmt_cmd_nxt.status.changed = info_r[index].changed;
+      fmt_cmd_nxt.status.erase_len = info_r[index].erasure.erase_len[15:0];
+      fmt_cmd_nxt.status.erase_start = info_r[index].erasure.erase_start[15:0];
+      fmt_cmd_nxt.status.lost_before = info_r[index].lost_before;
+      fmt_cmd_nxt.status.split = info_r[index].split;
+      fmt_cmd_nxt.status.itr_error = info_r[index].itr_error;
+      fmt_cmd_nxt.status.ta = info_r[index].ta;
+      fmt_cmd_nxt.status.cycle_slip = info_r[index].cycle_slip;
+      fmt_cmd_nxt.status.forced = ctrl_r[index].forced;
+      fmt_cmd_nxt.status.overrun = info_r[index].overrun;
+      fmt_cmd_nxt.status.truncated = info_r[index].truncated;
+      fmt_cmd_nxt.status.no_sync = info_r[index].no_sync;
+      fmt_cmd_nxt.status.sm1_missed = info_r[index].sm1_missed;
+      fmt_cmd_nxt.status.passes             = (ctrl_r[index].passes > PASS_W'(7)) ? 3'd7
+                                                                                  : ctrl_r[index].passes[2:0];
+      fmt_cmd_nxt.status.iterations = ctrl_r[index].iterations;
+      fmt_cmd_nxt.status.syndrome_zero = info_r[index].syndrome_zero && ctrl_r[index].had_round;
+      fmt_cmd_nxt.status.crc_ok = 1'b0;
+      fmt_cmd_nxt.status.result = ctrl_r[index].has_data ? RESULT_FAILED : RESULT_NO_DATA;
+    end
+
+    // Delivery acknowledgement
+    if (fmt_busy_r && i_fmt_done) begin
+      index        = head_r;
+      fmt_busy_nxt = 1'b0;
+      if (ctrl_r[index].has_llr) begin
+        llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_FREE;
+      end
+      ctrl_nxt[index] = '0;
+      head_nxt        = head_r + 1'b1;
+    end
+
+    // Forced release. A candidate that changes state in this cycle is taken
+    // in the next one, so a stop never meets the start of its own unit.
+    index = candidate_r;
+    if (release_hit_r && candidate_valid_r && ctrl_nxt[index].has_sample
+        && !ctrl_nxt[index].forced && (ctrl_nxt[index].state != ENTRY_CAPTURE)
+        && (ctrl_nxt[index].state == ctrl_r[index].state)) begin
+      forced_nxt                 = 1'b1;
+      ctrl_nxt[index].forced     = 1'b1;
+      ctrl_nxt[index].last_round = 1'b1;
+      unique case (ctrl_nxt[index].state)
+        ENTRY_WAIT_DET: begin
+          ctrl_nxt[index].has_sample                    = 1'b0;
+          ctrl_nxt[index].state                         = ENTRY_DONE;
+          sample_owner_nxt[ctrl_nxt[index].sample_slot] = SAMPLE_FREE;
+          if (!ctrl_nxt[index].had_round) begin
+            ctrl_nxt[index].has_data = 1'b0;
+            if (ctrl_nxt[index].has_llr) begin
+              ctrl_nxt[index].has_llr = 1'b0;
+              llr_owner_nxt[ctrl_nxt[index].llr_slot] = LLR_FREE;
+            end
+          end
+        end
+        ENTRY_DET: begin
+          ctrl_nxt[index].stop_pending = 1'b1;
+          det_stop_nxt                 = 1'b1;
+        end
+        ENTRY_WAIT_LDPC: begin
+          ctrl_nxt[index].has_sample    = 1'b0;
+          ctrl_nxt[index].one_iteration = 1'b1;
+          sample_owner_nxt[ctrl_nxt[index].sample_slot] = SAMPLE_FREE;
+        end
+        ENTRY_LDPC: begin
+          ctrl_nxt[index].has_sample                    = 1'b0;
+          ldpc_stop_nxt                                 = 1'b1;
+          sample_owner_nxt[ctrl_nxt[index].sample_slot] = SAMPLE_FREE;
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    count_nxt = count_r + COUNT_W'(i_announce && !queue_full) - COUNT_W'(fmt_busy_r && i_fmt_done);
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic det_start_r;
+  det_cmd_t det_cmd_r;
+  logic det_stop_r;
+  logic ldpc_start_r;
+  ldpc_cmd_t ldpc_cmd_r;
+  logic ldpc_stop_r;
+  logic fmt_start_r;
+  fmt_cmd_t fmt_cmd_r;
+  logic lost_r;
+  logic forced_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        ctrl_r[i] <= '0;
+      end
+      head_r            <= '0;
+      tail_r            <= '0;
+      capture_r         <= '0;
+      count_r           <= '0;
+      seq_r             <= '0;
+      lost_pending_r    <= 1'b0;
+      det_busy_r        <= 1'b0;
+      det_entry_r       <= '0;
+      ldpc_busy_r       <= 1'b0;
+      ldpc_entry_r      <= '0;
+      fmt_busy_r        <= 1'b0;
+      det_start_r       <= 1'b0;
+      det_stop_r        <= 1'b0;
+      ldpc_start_r      <= 1'b0;
+      ldpc_stop_r       <= 1'b0;
+      fmt_start_r       <= 1'b0;
+      lost_r            <= 1'b0;
+      forced_r          <= 1'b0;
+      candidate_valid_r <= 1'b0;
+      candidate_r       <= '0;
+      last_pass_hit_r   <= 1'b0;
+      release_hit_r     <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        sample_owner_r[s] <= SAMPLE_FREE;
+        llr_owner_r[s]    <= LLR_FREE;
+      end
+    end else begin
+      ctrl_r            <= ctrl_nxt;
+      head_r            <= head_nxt;
+      tail_r            <= tail_nxt;
+      capture_r         <= capture_nxt;
+      count_r           <= count_nxt;
+      seq_r             <= seq_nxt;
+      lost_pending_r    <= lost_pending_nxt;
+      sample_owner_r    <= sample_owner_nxt;
+      llr_owner_r       <= llr_owner_nxt;
+      det_busy_r        <= det_busy_nxt;
+      det_entry_r       <= det_entry_nxt;
+      ldpc_busy_r       <= ldpc_busy_nxt;
+      ldpc_entry_r      <= ldpc_entry_nxt;
+      fmt_busy_r        <= fmt_busy_nxt;
+      det_start_r       <= det_start_nxt;
+      det_stop_r        <= det_stop_nxt;
+      ldpc_start_r      <= ldpc_start_nxt;
+      ldpc_stop_r       <= ldpc_stop_nxt;
+      fmt_start_r       <= fmt_start_nxt;
+      lost_r            <= lost_nxt;
+      forced_r          <= forced_nxt;
+      candidate_valid_r <= candidate_pick[PTR_W];
+      candidate_r       <= candidate_pick[PTR_W-1:0];
+      last_pass_hit_r   <= !sample_free_any && i_filling && (i_fill_rows >= i_last_pass_row);
+      release_hit_r     <= !sample_free_any && i_filling && (i_fill_rows >= i_release_row);
+    end
+  end
+
+  // Descriptors and commands hold data only
+  always_ff @(posedge i_clk) begin
+    info_r     <= info_nxt;
+    det_cmd_r  <= det_cmd_nxt;
+    ldpc_cmd_r <= ldpc_cmd_nxt;
+    fmt_cmd_r  <= fmt_cmd_nxt;
+    if (i_announce && !queue_full) begin
+      pred_r[tail_r] <= i_pred_snap;
+    end
+  end
+
+  assign o_array_free   = sample_free_any;
+  assign o_queue_full   = queue_full;
+  assign o_sample_owner = sample_owner_r;
+  assign o_llr_owner    = llr_owner_r;
+  assign o_det_start    = det_start_r;
+  assign o_det_cmd      = det_cmd_r;
+  assign o_det_stop     = det_stop_r;
+  assign o_ldpc_start   = ldpc_start_r;
+  assign o_ldpc_cmd     = ldpc_cmd_r;
+  assign o_ldpc_stop    = ldpc_stop_r;
+  assign o_fmt_start    = fmt_start_r;
+  assign o_fmt_cmd      = fmt_cmd_r;
+  assign o_lost         = lost_r;
+  assign o_forced       = forced_r;
+  assign o_queue_depth  = 4'(count_r);
+  assign o_busy         = (count_r != '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Ownership and order rules, one expression each
+  logic rule_owner_unique;
+  logic rule_owner_claimed;
+  logic rule_active_owns;
+  logic rule_count;
+  logic rule_deliver_head;
+  logic rule_starts_idle;
+  logic rule_capture_owner;
+
+  logic [SEQ_W-1:0] delivered_seq_r;
+
+  // Owner of a slot number, free for a number past the last slot
+  function automatic sample_owner_e sample_owner_of(input slot_t slot);
+    sample_owner_of = SAMPLE_FREE;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot == slot_t'(s)) begin
+        sample_owner_of = sample_owner_r[s];
+      end
+    end
+  endfunction
+
+  function automatic llr_owner_e llr_owner_of(input slot_t slot);
+    llr_owner_of = LLR_FREE;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot == slot_t'(s)) begin
+        llr_owner_of = llr_owner_r[s];
+      end
+    end
+  endfunction
+
+  always_comb begin
+    int fe_samples;
+    int det_samples;
+    int det_llrs;
+    int ldpc_llrs;
+    int fmt_llrs;
+    fe_samples  = 0;
+    det_samples = 0;
+    det_llrs    = 0;
+    ldpc_llrs   = 0;
+    fmt_llrs    = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      fe_samples += int'(sample_owner_r[s] == SAMPLE_FE);
+      det_samples += int'(sample_owner_r[s] == SAMPLE_DET);
+      det_llrs += int'(llr_owner_r[s] == LLR_DET);
+      ldpc_llrs += int'(llr_owner_r[s] == LLR_LDPC);
+      fmt_llrs += int'(llr_owner_r[s] == LLR_FMT);
+    end
+    rule_owner_unique = (fe_samples <= 1) && (det_samples <= 1) && (det_llrs <= 1)
+                      && (ldpc_llrs <= 1) && (fmt_llrs <= 1);
+
+    // An owned array belongs to exactly one live entry, a free one to none
+    rule_owner_claimed = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      int sample_claims;
+      int llr_claims;
+      sample_claims = 0;
+      llr_claims    = 0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        sample_claims += int'((ctrl_r[i].state != ENTRY_EMPTY) && ctrl_r[i].has_sample
+                              && (ctrl_r[i].sample_slot == SLOT_W'(s)));
+        llr_claims += int'((ctrl_r[i].state != ENTRY_EMPTY) && ctrl_r[i].has_llr
+                           && (ctrl_r[i].llr_slot == SLOT_W'(s)));
+      end
+      rule_owner_claimed = rule_owner_claimed
+                         && (sample_claims == int'(sample_owner_r[s] != SAMPLE_FREE))
+                         && (llr_claims == int'(llr_owner_r[s] != LLR_FREE));
+    end
+
+    rule_active_owns   = 1'b1;
+    rule_capture_owner = 1'b1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (ctrl_r[i].state == ENTRY_CAPTURE) begin
+        rule_capture_owner = rule_capture_owner && ctrl_r[i].has_sample &&
+            (sample_owner_of(ctrl_r[i].sample_slot) == SAMPLE_FE);
+      end
+      if (ctrl_r[i].state == ENTRY_DET) begin
+        rule_active_owns = rule_active_owns && ctrl_r[i].has_llr &&
+            (llr_owner_of(ctrl_r[i].llr_slot) == LLR_DET) &&
+            (!ctrl_r[i].has_sample || (sample_owner_of(ctrl_r[i].sample_slot) == SAMPLE_DET));
+      end
+      if (ctrl_r[i].state == ENTRY_LDPC) begin
+        rule_active_owns = rule_active_owns && ctrl_r[i].has_llr &&
+            (llr_owner_of(ctrl_r[i].llr_slot) == LLR_LDPC);
+      end
+      if ((ctrl_r[i].state == ENTRY_DELIVER) && ctrl_r[i].has_data) begin
+        rule_active_owns = rule_active_owns && ctrl_r[i].has_llr &&
+            (llr_owner_of(ctrl_r[i].llr_slot) == LLR_FMT);
+      end
+    end
+
+    rule_count = (count_r <= COUNT_W'(QUEUE_DEPTH)) && (PTR_W'(tail_r - head_r) == PTR_W'(count_r));
+    rule_deliver_head = !fmt_start_nxt
+                      || ((info_r[head_r].seq == delivered_seq_r)
+                          && (ctrl_r[head_r].state == ENTRY_DONE));
+    rule_starts_idle = (!det_start_nxt || !det_busy_r) && (!ldpc_start_nxt || !ldpc_busy_r)
+                     && (!fmt_start_nxt || !fmt_busy_r);
+  end
+
+  // Sequence number of the next sector to deliver
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delivered_seq_r <= '0;
+    end else if (fmt_start_nxt) begin
+      delivered_seq_r <= delivered_seq_r + 1'b1;
+    end
+  end
+
+  a_owner_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_owner_unique);
+
+  a_owner_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_owner_claimed);
+
+  a_active_owns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_active_owns);
+
+  a_capture_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_capture_owner);
+
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_count);
+
+  a_deliver_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_deliver_head);
+
+  a_starts_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_starts_idle);
+
+  a_det_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_det_done || det_busy_r);
+
+  a_ldpc_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ldpc_done || ldpc_busy_r);
+
+  a_fmt_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_fmt_done || fmt_busy_r);
+
+  a_event_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_event.kind == SYNC_EVT_NONE)
+      || (((ctrl_r[capture_r].state == ENTRY_ANNOUNCED)
+           || (ctrl_r[capture_r].state == ENTRY_CAPTURE))
+          && (info_r[capture_r].tag == i_event.frag.tag)));
+
+  a_start_array_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_event.kind != SYNC_EVT_DATA_START) || sample_alloc[SLOT_W]);
+
+  a_det_llr_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !det_start_nxt || ctrl_r[det_pick[PTR_W-1:0]].has_llr || llr_alloc[SLOT_W]);
+
+`ifdef FORMAL
+  // Same rules in the single-expression form of the formal tools
+  f_owner_unique :
+  assert property (@(posedge i_clk) !i_rst_n || rule_owner_unique);
+  f_owner_claimed :
+  assert property (@(posedge i_clk) !i_rst_n || rule_owner_claimed);
+  f_active_owns :
+  assert property (@(posedge i_clk) !i_rst_n || rule_active_owns);
+  f_capture_owner :
+  assert property (@(posedge i_clk) !i_rst_n || rule_capture_owner);
+  f_count :
+  assert property (@(posedge i_clk) !i_rst_n || rule_count);
+  f_deliver_head :
+  assert property (@(posedge i_clk) !i_rst_n || rule_deliver_head);
+  f_starts_idle :
+  assert property (@(posedge i_clk) !i_rst_n || rule_starts_idle);
+`endif
+
+endmodule
