@@ -12,9 +12,12 @@ and a gearbox packs them into words of eight with a valid flag. Between four
 and eight outputs fall in one cycle.
 
 Timing is acquired feed-forward on the preamble. A single-bin DFT at the
-preamble tone (one quarter of the bit rate) is taken over two windows of 32
-outputs. The phase of the second window loads the accumulator (zero-phase
-start), and the phase difference of the two windows corrects the frequency.
+preamble tone (one quarter of the bit rate) is taken on the front-end samples
+as they arrive, over two windows of 32 bits. The interpolator works on the
+same samples delayed by ``SAMPLE_DELAY`` = 16 cycles, so the phase of the
+second window loads the accumulator (zero-phase start), and the phase
+difference of the two windows corrects the frequency, before the middle of the
+preamble reaches the interpolator.
 After acquisition a Mueller-Muller detector on the equalized samples and the
 tentative decisions of flw_eq drives a proportional-integral loop. In a hold
 the accumulator runs free at the last frequency.
@@ -45,6 +48,13 @@ Port              Dir   Type                         Description
 3. Phase accumulator
 ====================
 
+The accumulator, the interpolator and the tracking loop see ``i_sample``,
+``i_valid``, ``i_mode`` and ``i_hold`` through a register delay line of
+``SAMPLE_DELAY`` = 16 stages. In this section and in sections 4 and 6 the input
+word sampled at edge t is the one on ``i_sample`` at edge t - 16, and the mode
+and hold are delayed alike. Only the acquisition DFT of section 5 works on the
+undelayed samples.
+
 All phases are in ADC samples with 22 fraction bits. The accumulator holds the
 position ``p`` of the next output relative to sample 0 of the current input
 word. A register table ``T[k] = k * w + D`` for k = 0 to 8 is computed at each
@@ -59,15 +69,19 @@ The n outputs of the cycle are placed at ``q_0`` to ``q_{n-1}``. Output k uses
 the base sample ``m = floor(q_k)`` and the fraction ``mu = floor(256 frac(q_k))``
 (8 bits). ``D`` is a one-cycle step and is zero at every edge where the loop does
 not write it. ``p`` resets to zero and ``w`` to ``i_freq``. The positions
-registered at edge t belong to the input word sampled at edge t-2, with the words
-sampled at t-3 and t-1 as its neighbours. Outputs count only when those three
-words were valid.
+registered at edge t belong to the input word sampled at edge t-1, with the words
+sampled at t-2 and t as its neighbours. Outputs count only when those three
+words were valid. At the edge where the delayed mode enters ``MODE_GAIN_ACQ``
+(the delayed entry edge), ``p`` is set to zero, so the first output of the
+following edge lies on sample 0 of the word sampled at the delayed entry edge.
 
 The count invariant is checked in two ways. The accumulator flags an error when
 ``q_8 < 8`` (an output would be lost) or ``q_0 < -2`` (an output below the
 interpolator window). The running count of placed outputs, modulo 256, is
 compared after edge t+6 with eight times the words sent plus the gearbox fill,
-where t is the edge that placed them. Either error sets ``o_error`` until
+where t is the edge that placed them. A sample on ``i_sample`` at edge t
+therefore leaves on ``o_word`` after edge t+23 at the earliest, 16 cycles for
+the delay line and 7 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
 ``i_error_clear``, and a concurrent assertion fires on it.
 
 4. Interpolator
@@ -113,13 +127,53 @@ one word with ``valid`` high, and the rest stay.
 5. Acquisition
 ==============
 
-The acquisition starts at the edge where ``i_mode`` is ``MODE_GAIN_ACQ`` and was
-not in the previous cycle. At that edge ``w`` is loaded from ``i_freq``, the
-output count ``j`` is cleared and ``o_acq_done`` falls. Each output of the
-accumulator gets the next value of ``j``. Window 1 holds the outputs with
-``S <= j < S + 32`` and window 2 those with ``S + 32 <= j < S + 64``, where
-``S = ACQ_SKIP``. Each window sums its outputs into ``I`` and ``Q`` with the
-weights 1, -j, -1, j for ``j mod 4`` = 0, 1, 2, 3.
+5.1 Tone kernel
+---------------
+
+The reciprocal ``r = floor(2^42 / i_freq)`` (bits per sample, unsigned Q1.20)
+is formed by a restoring divider that produces one quotient bit per cycle. It
+restarts whenever ``i_freq`` changes and holds its result 22 cycles later, so
+``i_freq`` must be stable for 22 cycles before an acquisition starts. Values of
+``i_freq`` below 1.0 are not supported.
+
+The acquisition starts at the edge where the undelayed ``i_mode`` is
+``MODE_GAIN_ACQ`` and was not in the previous cycle (the entry edge E). The
+kernel phase ``kappa`` (bits, 10 integer and 20 fraction bits) of lane i of the
+word sampled at edge E + c is
+
+.. math::
+
+   \kappa = 8 c\, r + i\, r
+
+accumulated word by word. The accumulation stops once ``kappa`` of lane 0
+reaches 512. Because the accumulator restarts ``p`` at the delayed entry edge
+E + 16, output j of the interpolator after that edge lies on ``kappa = j``
+(within the rounding of ``r``). Window 1 holds the samples with
+``S <= floor(kappa) < S + 32`` and window 2 those with
+``S + 32 <= floor(kappa) < S + 64``, where ``S = ACQ_SKIP``. Samples are
+counted only between the entry edge and the next ``MODE_IDLE``, and a sample
+of a word with ``i_valid`` low counts as zero.
+
+The kernel index is ``k = floor((kappa mod 4) * 16 + 1/2) mod 64``, computed as
+``kappa`` bits 21 to 15 plus one, shifted right by one. The weights are read from
+the quarter-wave table ``T[m] = round(127 sin(m pi / 32))`` for m = 0 to 16
+(generated into the Farrow package). With ``q = floor(k / 16)`` and
+``m = k mod 16`` they are listed below.
+
+=== ====================== ======================
+q   real weight (cos)      imaginary weight (-sin)
+=== ====================== ======================
+0   ``T[16 - m]``          ``-T[m]``
+1   ``-T[m]``              ``-T[16 - m]``
+2   ``-T[16 - m]``         ``T[m]``
+3   ``T[m]``               ``T[16 - m]``
+=== ====================== ======================
+
+Each window sums sample times weight into ``I`` and ``Q`` (22 bits, exact), and
+the CORDIC takes ``floor(I / 256)`` and ``floor(Q / 256)`` (14 bits).
+
+5.2 Phase and load
+------------------
 
 The phase of a window is found by a vectoring CORDIC. The vector is first turned
 by a multiple of 90 degrees into ``x > 0, y >= 0``:
@@ -141,28 +195,49 @@ Then x and y are multiplied by 4 and z starts at 0. For i = 0 to 8, if
 ``e = clamp(floor((z - 2048 + 8) / 16), -128, 127)`` in units of 1/256 bit.
 A positive ``e`` means the outputs fall after the bit centres.
 
-The window sums are updated at the edge after an output leaves the
-interpolator. The CORDIC of a window starts at the edge after the one that
-completes its sum and runs three micro-rotations per edge. Three steps follow.
+The pipeline from a word to the load is given below for the word sampled at
+edge t that holds the last sample of window 2 (the word in which
+``floor(kappa)`` of the next word's lane 0 reaches ``S + 64``). Window 1 runs
+through the same stages.
 
-#. At the fifth edge after the one that completes the sum of window 2, the unit
-   takes ``e_2``, the drift
-   ``d = wrap_8(e_2 - e_1)`` and the count
-   ``M = clamp(j + 5 n - S - 48, 0, 255)``, where ``j`` is the output count
-   before the edge and ``n`` the count placed at the previous edge. ``wrap_8``
-   keeps the low eight bits as a signed value. ``M`` is the number of outputs
-   placed at the old frequency since the middle of window 2, with the cycles up
-   to the load predicted from ``n``.
-#. At the next edge the phase ``f = wrap_8(e_2 + floor(d M / 32))`` is formed.
-#. At the next edge ``w <- w - 8 d w_8`` (clamped as in tracking) and
+=========== ==========================================================
+Edge        Step
+=========== ==========================================================
+t           lane ``kappa``, window and index registered
+t+1         kernel weights registered
+t+2         products registered (8 x 8 bits)
+t+3         lane sums of each window registered
+t+4         window sums complete
+t+5         CORDIC loaded, three micro-rotations at each of t+6 to t+8
+t+9         ``e_2``, ``d`` and ``M`` registered (step 1)
+t+10        ``f`` registered (step 2)
+t+11        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
+=========== ==========================================================
+
+#. At step 1 the unit takes ``e_2``, the drift ``d = wrap_8(e_2 - e_1)`` and
+   ``M = clamp(J + 5 n - S - 48, -128, 127)``, where ``J`` is the number of
+   outputs placed from the edge after the delayed entry edge up to two edges
+   before step 1, and ``n`` the count placed at the edge before step 1.
+   ``wrap_8`` keeps the low eight bits as a signed value. ``M`` is the index of
+   the first output placed with the new values, counted from the middle of
+   window 2, so it is negative when the load lands before that middle.
+#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / 32))`` is formed.
+#. At step 3 ``w <- w - 8 d w_8`` (clamped as in tracking) and
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
-   rises.
+   rises. The first output placed with them is placed two edges later.
+
+Step 3 must come after the delayed entry edge E + 16. It comes at least 19
+cycles after E for ``i_freq`` of 1.0 and above, because window 2 spans 64 bits
+after E and a word holds at most 8 bits.
+Because the load acts on the delayed samples, it lands at the interpolator
+about ``(16 - 11) * 8 / w`` bits before the end of window 2. ``o_acq_done``
+falls at the delayed entry edge and in delayed ``MODE_IDLE``.
 
 6. Tracking
 ===========
 
-Tracking runs when ``o_acq_done`` is high, ``i_mode`` is ``MODE_SYNC_SEARCH`` or
-``MODE_DATA``, and ``i_hold`` is low. For each valid feedback word the samples
+Tracking runs when ``o_acq_done`` is high, the delayed mode is
+``MODE_SYNC_SEARCH`` or ``MODE_DATA``, and the delayed hold is low. For each valid feedback word the samples
 and ideal values are reduced to 8 bits, ``y_k = floor(sample_k / 4)`` and
 ``a_k = floor(ideal_k / 4)``, and one edge later the detector output
 
@@ -181,10 +256,10 @@ after ``Z`` is registered, the loop writes
    w &\leftarrow \mathrm{clamp}\left(w + \lfloor Z \cdot 2^{16} / 2^{\mathtt{KI\_SHIFT}} \rfloor,\
         \mathit{freq} - 2^{16},\ \mathit{freq} + 2^{16}\right)
 
-where ``freq`` is ``i_freq``. In ``MODE_IDLE`` the loop loads ``w`` from
-``i_freq`` at every edge and acquisition stops. When ``i_hold`` is high or
-``i_mode`` is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its value, so the
-accumulator runs free.
+where ``freq`` is ``i_freq``. In delayed ``MODE_IDLE`` and at the delayed entry
+edge the loop loads ``w`` from ``i_freq``. When the delayed hold is high or the
+delayed mode is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its value, so
+the accumulator runs free. An undelayed ``MODE_IDLE`` stops the acquisition.
 
 7. Registers
 ============
@@ -205,27 +280,32 @@ Bits        Field        Reset   Description
 The unit testbench (``make test-itr_acquisition``) drives an erf transition
 response at PW50/T of 1.0 with 1.5 LSB of white noise, a 128-bit 0011 preamble
 and a 36,864-bit random data field, and closes the timing loop through a
-behavioral slicer with a six-cycle delay. The table gives the residual timing
-error over the data field for the two seeds of the test.
+behavioral slicer with a six-cycle delay. Acquisition is entered at preamble
+bit 8. The timing error is taken from the accumulator positions of every
+output. The table gives, for seeds 1 and 2, the preamble bit at which the load
+takes effect, the error of the first output after it, the RMS error over
+bits 112 to 143 (the end of the preamble and SM1), and the RMS error over the
+data field. The test fails if the load lands at bit 112 or later or if the data
+field RMS reaches the target of 0.05 bit.
 
-============ ========== ============================== =============================
-Samples/bit  Offset     RMS error, seeds 1 and 2 (bit)  Error after the load (bit)
-============ ========== ============================== =============================
-2.000        +0.2 %     0.008, 0.022                   -0.003, 0.093
-2.000        -0.2 %     0.012, 0.014                   0.035, -0.003
-1.143        +0.2 %     0.024, 0.032                   -0.020, 0.059
-1.143        -0.2 %     0.017, 0.019                   -0.064, 0.001
-============ ========== ============================== =============================
+=========== ======= ============ ================ ================ ================
+Samples/bit Offset  Load at bit  After load (bit) Bits 112 to 143  Data field RMS
+=========== ======= ============ ================ ================ ================
+2.000       +0.2 %  80, 81       0.004, 0.007     0.009, 0.009     0.004, 0.005
+2.000       -0.2 %  82, 82       0.013, 0.004     0.035, 0.005     0.013, 0.004
+1.143       +0.2 %  75, 76       -0.002, 0.016    0.011, 0.041     0.016, 0.009
+1.143       -0.2 %  76, 77       -0.012, 0.006    0.056, 0.045     0.033, 0.021
+1.500       +0.1 %  76, 81       0.013, 0.003     0.016, 0.014     0.007, 0.007
+=========== ======= ============ ================ ================ ================
 
-The target is 0.05 bit RMS. The interpolator alone is measured by
-``make test-itr_interp_band`` with full-scale tones at random positions. Its
-worst error is 0.045 at 0.125 fs, 0.055 at 0.25 fs and 0.270 at 0.4375 fs
-(half the bit rate at 1.143 samples per bit), of the amplitude.
+The loop does not track until the delayed mode reaches ``MODE_SYNC_SEARCH``, so
+between the load and the end of the preamble the error drifts with the
+residual frequency error. At 1.143 samples per bit a window holds a non-integer
+number of periods of the tone's negative-frequency image, which biases each
+window phase by up to 0.014 bit and the drift ``d`` by up to twice that. This
+is the main part of the error over bits 112 to 143 at that rate.
 
-Note that the acquisition load comes late. In the testbench, with acquisition
-entered at bit 8 of the preamble, the load takes effect at bits 143 to 146 at
-2.0 samples per bit and at bits 194 to 197 at 1.143 samples per bit, counted
-from the first preamble bit. At both zone extremes this is after the start of
-SM1 (bit 128), and at 1.143 samples per bit after the end of SM2 (bit 191), so
-those marks are interpolated with the phase found before acquisition. The
-path from the last output of window 2 to the load is about 15 cycles.
+The interpolator alone is measured by ``make test-itr_interp_band`` with
+full-scale tones at random positions. Its worst error is 0.045 at 0.125 fs,
+0.055 at 0.25 fs and 0.270 at 0.4375 fs (half the bit rate at 1.143 samples per
+bit), of the amplitude.

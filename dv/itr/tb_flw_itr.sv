@@ -22,7 +22,8 @@ module tb_flw_itr;
   localparam int ENTRY_BITS = 8;  // preamble bits before the mode change
   localparam int FEEDBACK_DELAY = 6;  // cycles, as through the equalizer
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int CASES = 4;
+  localparam int CASES = 5;
+  localparam int LOCK_BIT = PREAMBLE_BITS - SM_BITS;  // load must land before SM1 is read
 
   localparam itr_cfg_t CFG = '{acq_skip: 8'd8, ki_shift: 5'd18, kp_shift: 5'd10};
 
@@ -181,13 +182,15 @@ module tb_flw_itr;
   // Timing error of every output, from the accumulator positions
   // ===========================================================================
 
-  // The phase stage places outputs for the word driven two cycles earlier, and
-  // its positions are kept less eight samples
+  // At a falling edge the phase stage holds the positions for the word driven
+  // one cycle earlier plus the sample delay, kept less eight samples
   longint word_index;
   bit measuring;
   int data_start_bit;
   int preamble_start_bit;
   real sum_square;
+  real mark_square;
+  longint mark_measured;
   real worst;
   longint measured;
   real error_at_preamble_end;
@@ -213,7 +216,8 @@ module tb_flw_itr;
         real position;
         real t;
         real error;
-        position = real'(8 * (word_index - 1)) + real'(dut.u_phase.place[k]) / real'(1 << PH_FRAC);
+        position = real'(8 * (word_index - longint'(SAMPLE_DELAY)))
+            + real'(dut.u_phase.place[k]) / real'(1 << PH_FRAC);
         t = phase_bits + position / samples_per_bit;
         error = wrap_bits(t);
         if ((t >= real'(preamble_start_bit + PREAMBLE_BITS)) && (error_at_preamble_end > 1.0)) begin
@@ -223,6 +227,11 @@ module tb_flw_itr;
           load_seen = 1'b1;
           error_at_load = error;
           load_bit = t - real'(preamble_start_bit);
+        end
+        if (load_seen && (t >= real'(preamble_start_bit + LOCK_BIT))
+            && (t < real'(preamble_start_bit + PREAMBLE_BITS + SM_BITS))) begin
+          mark_square += error * error;
+          mark_measured++;
         end
         if ((t >= real'(data_start_bit)) && (t < real'(data_start_bit + DATA_BITS))) begin
           sum_square += error * error;
@@ -245,6 +254,8 @@ module tb_flw_itr;
     longint data_word;
     longint last_word;
     real rms;
+    real mark_rms;
+    bit early;
 
     samples_per_bit = spb * (1.0 + offset);
     phase_bits = real'($urandom_range(999, 0)) / 1000.0;
@@ -262,9 +273,12 @@ module tb_flw_itr;
     entry_word = longint'((real'(LEAD_BITS + ENTRY_BITS) - phase_bits) * samples_per_bit / 8.0) + 1;
     search_word = longint'((real'(LEAD_BITS + PREAMBLE_BITS) - phase_bits) * samples_per_bit / 8.0);
     data_word = longint'((real'(data_start_bit) - phase_bits) * samples_per_bit / 8.0);
-    last_word   = longint'((real'(data_start_bit + DATA_BITS) - phase_bits) * samples_per_bit / 8.0) + 8;
+    last_word   = longint'((real'(data_start_bit + DATA_BITS) - phase_bits) * samples_per_bit / 8.0)
+        + 8 + SAMPLE_DELAY;
 
     sum_square = 0.0;
+    mark_square = 0.0;
+    mark_measured = 0;
     worst = 0.0;
     measured = 0;
     error_at_preamble_end = 2.0;
@@ -293,11 +307,14 @@ module tb_flw_itr;
     measuring = 1'b0;
 
     rms = $sqrt(sum_square / real'(measured));
-    passed = (rms < TARGET_RMS) && !itr_error && load_seen && (measured > DATA_BITS - 16);
+    mark_rms = (mark_measured > 0) ? $sqrt(mark_square / real'(mark_measured)) : 1.0;
+    early = load_seen && (load_bit < real'(LOCK_BIT));
+    passed = (rms < TARGET_RMS) && !itr_error && early && (measured > DATA_BITS - 16);
     $display(
-        "case %0d: %.3f samples/bit, offset %.2f%%, phase %.3f bit: load effective at preamble bit %.0f, error after load %.3f, at preamble end %.3f, data field rms %.4f max %.3f bit over %0d outputs, itr_error %0d: %s",
-        number, spb, offset * 100.0, phase_bits, load_bit, error_at_load, error_at_preamble_end,
-        rms, worst, measured, itr_error, passed ? "meets 0.05" : "MISSES 0.05");
+        "case %0d: %.3f samples/bit, offset %.2f%%, phase %.3f bit: load effective at preamble bit %.0f (%s), error after load %.3f, at preamble end %.3f, rms over bits %0d to %0d %.4f, data field rms %.4f max %.3f bit over %0d outputs, itr_error %0d: %s",
+        number, spb, offset * 100.0, phase_bits, load_bit, early ? "before SM1" : "LATE",
+        error_at_load, error_at_preamble_end, LOCK_BIT, PREAMBLE_BITS + SM_BITS - 1, mark_rms, rms,
+        worst, measured, itr_error, passed ? "meets 0.05" : "MISSES 0.05");
   endtask
 
   initial begin
@@ -322,9 +339,11 @@ module tb_flw_itr;
     all_passed &= passed;
     run_case(3, 8.0 / 7.0, -0.002, passed);
     all_passed &= passed;
+    run_case(4, 1.5, +0.001, passed);
+    all_passed &= passed;
 
     if (!all_passed) begin
-      $fatal(1, "residual timing error or count invariant failed");
+      $fatal(1, "late load, residual timing error or count invariant failed");
     end
     $display("PASS itr_acquisition");
     $finish;

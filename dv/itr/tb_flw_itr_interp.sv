@@ -26,7 +26,6 @@ module tb_flw_itr_interp;
   logic [LANES-1:0][MU_W-1:0] mu;
   logic [COUNT_W-1:0] count;
   logic [LANES-1:0][ITR_W-1:0] out_sample;
-  lane_tag_t [LANES-1:0] out_tag;
 
   always #1 clk = !clk;
 
@@ -38,10 +37,8 @@ module tb_flw_itr_interp;
       .i_count (COUNT_W'(LANES)),
       .i_select(select),
       .i_mu    (mu),
-      .i_tag   ('0),
       .o_count (count),
-      .o_sample(out_sample),
-      .o_tag   (out_tag)
+      .o_sample(out_sample)
   );
 
   int cycle = 0;

@@ -30,17 +30,16 @@ module flw_itr
 
   localparam int unsigned WIDE_W = 40;
   localparam int unsigned PIPE_DELAY = 5;
+  localparam int unsigned MIDDLE_W = 10;
+  localparam int unsigned LOOKAHEAD = 5;  // counts placed up to the first shifted output
 
   // ---------------------------------------------------------------------------
-  // Mode decode
+  // Mode decode at the front-end port
   // ---------------------------------------------------------------------------
 
   read_mode_e mode_r;
   logic acq_entry;
-  logic holding;
-  logic tracking;
-  acq_state_e acq_state_r;
-  logic acq_done_r;
+  logic acq_stop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -51,9 +50,84 @@ module flw_itr
   end
 
   assign acq_entry = (i_mode == MODE_GAIN_ACQ) && (mode_r != MODE_GAIN_ACQ);
-  assign holding = i_hold || (i_mode == MODE_HOLD);
+  assign acq_stop  = (i_mode == MODE_IDLE);
+
+  // ---------------------------------------------------------------------------
+  // Sample delay line
+  // ---------------------------------------------------------------------------
+
+  // The interpolator sees the samples and their mode SAMPLE_DELAY cycles late,
+  // so the acquisition result is loaded before the preamble's second half
+  // reaches it
+  typedef struct packed {
+    logic       valid;
+    logic       hold;
+    read_mode_e mode;
+  } delayed_control_t;
+
+  logic [LANES-1:0][FE_W-1:0] sample_delay_r[SAMPLE_DELAY];
+  delayed_control_t control_delay_r[SAMPLE_DELAY];
+  logic [LANES-1:0][FE_W-1:0] late_sample;
+  delayed_control_t late;
+
+  always_ff @(posedge i_clk) begin
+    sample_delay_r[0] <= i_sample;
+    for (int i = 1; i < SAMPLE_DELAY; i++) begin
+      sample_delay_r[i] <= sample_delay_r[i-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < SAMPLE_DELAY; i++) begin
+        control_delay_r[i] <= '{valid: 1'b0, hold: 1'b0, mode: MODE_IDLE};
+      end
+    end else begin
+      control_delay_r[0] <= '{valid: i_valid, hold: i_hold, mode: i_mode};
+      for (int i = 1; i < SAMPLE_DELAY; i++) begin
+        control_delay_r[i] <= control_delay_r[i-1];
+      end
+    end
+  end
+
+  assign late_sample = sample_delay_r[SAMPLE_DELAY-1];
+  assign late        = control_delay_r[SAMPLE_DELAY-1];
+
+  // ---------------------------------------------------------------------------
+  // Mode decode at the interpolator
+  // ---------------------------------------------------------------------------
+
+  read_mode_e late_mode_r;
+  logic late_entry;
+  logic late_idle;
+  logic holding;
+  logic tracking;
+  acq_state_e acq_state_r;
+  logic acq_done_r;
+  logic grid_clear_r;
+  logic grid_armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_mode_r  <= MODE_IDLE;
+      grid_clear_r <= 1'b0;
+      grid_armed_r <= 1'b0;
+    end else begin
+      late_mode_r  <= late.mode;
+      grid_clear_r <= late_entry;
+      if (late_idle) begin
+        grid_armed_r <= 1'b0;
+      end else if (late_entry) begin
+        grid_armed_r <= 1'b1;
+      end
+    end
+  end
+
+  assign late_entry = (late.mode == MODE_GAIN_ACQ) && (late_mode_r != MODE_GAIN_ACQ);
+  assign late_idle = (late.mode == MODE_IDLE);
+  assign holding = late.hold || (late.mode == MODE_HOLD);
   assign tracking  = acq_done_r && !holding
-                  && ((i_mode == MODE_SYNC_SEARCH) || (i_mode == MODE_DATA));
+                  && ((late.mode == MODE_SYNC_SEARCH) || (late.mode == MODE_DATA));
 
   // ---------------------------------------------------------------------------
   // Phase accumulator and interpolator
@@ -65,15 +139,14 @@ module flw_itr
   logic [LANES-1:0][SEL_W-1:0] phase_select;
   logic [LANES-1:0][MU_W-1:0] phase_mu;
   logic phase_range_error;
-  lane_tag_t [LANES-1:0] phase_tag;
   logic [COUNT_W-1:0] lane_count;
   logic [LANES-1:0][ITR_W-1:0] lane_sample;
-  lane_tag_t [LANES-1:0] lane_tag;
   logic [COUNT_W-1:0] gear_fill;
 
   flw_itr_phase u_phase (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_restart    (late_entry),
       .i_step       (step_r),
       .i_delta      (delta_r),
       .o_count      (phase_count),
@@ -85,15 +158,13 @@ module flw_itr
   flw_itr_interp u_interp (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_sample(i_sample),
-      .i_valid (i_valid),
+      .i_sample(late_sample),
+      .i_valid (late.valid),
       .i_count (phase_count),
       .i_select(phase_select),
       .i_mu    (phase_mu),
-      .i_tag   (phase_tag),
       .o_count (lane_count),
-      .o_sample(lane_sample),
-      .o_tag   (lane_tag)
+      .o_sample(lane_sample)
   );
 
   flw_itr_gearbox u_gearbox (
@@ -106,50 +177,22 @@ module flw_itr
   );
 
   // ---------------------------------------------------------------------------
-  // Acquisition windows
+  // Outputs placed since the restart
   // ---------------------------------------------------------------------------
 
-  logic [ACQ_CNT_W-1:0] output_index_r;
-  logic [ACQ_CNT_W:0] window_start;
-  logic armed_r;
-
-  assign window_start = (ACQ_CNT_W + 1)'(i_cfg.acq_skip);
-
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      logic [ACQ_CNT_W:0] index;
-      index = (ACQ_CNT_W + 1)'(output_index_r) + (ACQ_CNT_W + 1)'(k);
-      phase_tag[k].kernel = index[1:0];
-      if (!armed_r) begin
-        phase_tag[k].window = WIN_NONE;
-      end else if ((index >= window_start)
-                && (index < window_start + (ACQ_CNT_W + 1)'(ACQ_LEN))) begin
-        phase_tag[k].window = WIN_1;
-      end else if ((index >= window_start + (ACQ_CNT_W + 1)'(ACQ_LEN))
-                && (index < window_start + (ACQ_CNT_W + 1)'(2 * ACQ_LEN))) begin
-        phase_tag[k].window = WIN_2;
-      end else begin
-        phase_tag[k].window = WIN_NONE;
-      end
-    end
-  end
-
-  // Windows open only between an acquisition entry and the next idle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (i_mode == MODE_IDLE)) begin
-      armed_r <= 1'b0;
-    end else if (acq_entry) begin
-      armed_r <= 1'b1;
-    end
-  end
+  logic [ACQ_CNT_W-1:0] grid_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || acq_entry) begin
-      output_index_r <= '0;
-    end else if (output_index_r <= ACQ_CNT_W'((1 << ACQ_CNT_W) - 1 - LANES)) begin
-      output_index_r <= output_index_r + ACQ_CNT_W'(phase_count);
+    if (!i_rst_n || grid_clear_r) begin
+      grid_count_r <= '0;
+    end else if (grid_count_r <= ACQ_CNT_W'((1 << ACQ_CNT_W) - 1 - LANES)) begin
+      grid_count_r <= grid_count_r + ACQ_CNT_W'(phase_count);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Acquisition DFT on the undelayed samples
+  // ---------------------------------------------------------------------------
 
   logic acq_done;
   logic signed [TERR_W-1:0] error_1;
@@ -158,10 +201,12 @@ module flw_itr
   flw_itr_acq u_acq (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_clear  (acq_entry),
-      .i_count  (lane_count),
-      .i_sample (lane_sample),
-      .i_tag    (lane_tag),
+      .i_start  (acq_entry),
+      .i_stop   (acq_stop),
+      .i_freq   (i_freq),
+      .i_skip   (i_cfg.acq_skip),
+      .i_sample (i_sample),
+      .i_valid  (i_valid),
       .o_done   (acq_done),
       .o_error_1(error_1),
       .o_error_2(error_2)
@@ -173,30 +218,31 @@ module flw_itr
 
   logic signed [TERR_W-1:0] drift_r;
   logic signed [TERR_W-1:0] phase_error_r;
-  logic [TERR_W-1:0] since_middle_r;
+  logic signed [TERR_W-1:0] since_middle_r;
   logic signed [MU_W:0] step_msb;
-  logic signed [ACQ_CNT_W+2:0] since_middle;
-  logic signed [2*TERR_W:0] drift_phase;
+  logic signed [MIDDLE_W+2:0] since_middle;
+  logic signed [2*TERR_W-1:0] drift_phase;
+  logic acq_load;
 
   // Outputs still placed at the old frequency are predicted from the last count
   assign step_msb = {1'b0, step_r[FREQ_W-1-:MU_W]};
-  assign since_middle = (ACQ_CNT_W + 3)'(output_index_r) + (ACQ_CNT_W + 3)'(5 * phase_count)
-                      - (ACQ_CNT_W + 3)'(window_start) - (ACQ_CNT_W + 3)'(ACQ_LEN + ACQ_LEN / 2);
-  assign drift_phase = (2 * TERR_W + 1)'(drift_r) * $signed({1'b0, since_middle_r});
+  assign since_middle = (MIDDLE_W + 3)'(grid_count_r)
+                      + (MIDDLE_W + 3)'(LOOKAHEAD * phase_count)
+                      - (MIDDLE_W + 3)'(i_cfg.acq_skip)
+                      - (MIDDLE_W + 3)'(ACQ_LEN + ACQ_LEN / 2);
+  assign drift_phase = drift_r * since_middle_r;
+  assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acq_state_r    <= ACQ_IDLE;
-      acq_done_r     <= 1'b0;
       drift_r        <= '0;
       phase_error_r  <= '0;
       since_middle_r <= '0;
     end else if (acq_entry) begin
       acq_state_r <= ACQ_MEASURE;
-      acq_done_r  <= 1'b0;
-    end else if (i_mode == MODE_IDLE) begin
+    end else if (acq_stop) begin
       acq_state_r <= ACQ_IDLE;
-      acq_done_r  <= 1'b0;
     end else begin
       case (acq_state_r)
         ACQ_MEASURE: begin
@@ -204,10 +250,10 @@ module flw_itr
             acq_state_r   <= ACQ_PHASE;
             phase_error_r <= error_2;
             drift_r       <= error_2 - error_1;
-            if (since_middle < 0) begin
-              since_middle_r <= '0;
-            end else if (since_middle > (ACQ_CNT_W + 3)'(255)) begin
-              since_middle_r <= TERR_W'(255);
+            if (since_middle < -(MIDDLE_W + 3)'(128)) begin
+              since_middle_r <= TERR_W'(-128);
+            end else if (since_middle > (MIDDLE_W + 3)'(127)) begin
+              since_middle_r <= TERR_W'(127);
             end else begin
               since_middle_r <= TERR_W'(since_middle);
             end
@@ -219,12 +265,19 @@ module flw_itr
         end
         ACQ_LOAD: begin
           acq_state_r <= ACQ_IDLE;
-          acq_done_r  <= 1'b1;
         end
         default: begin
           acq_state_r <= ACQ_IDLE;
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || late_entry || late_idle) begin
+      acq_done_r <= 1'b0;
+    end else if (acq_load) begin
+      acq_done_r <= 1'b1;
     end
   end
 
@@ -328,7 +381,7 @@ module flw_itr
 
   always_comb begin
     step_target = step_wide;
-    if (acq_state_r == ACQ_LOAD) begin
+    if (acq_load) begin
       step_target = step_wide - freq_step_r;
     end else if (tracking && z_valid_r) begin
       step_target = step_wide + integral_r;
@@ -346,11 +399,11 @@ module flw_itr
       delta_r <= '0;
     end else begin
       delta_r <= '0;
-      if ((i_mode == MODE_IDLE) || acq_entry) begin
+      if (late_idle || late_entry) begin
         step_r <= STEP_W'(i_freq);
       end else if (!holding) begin
         step_r <= STEP_W'(step_target);
-        if (acq_state_r == ACQ_LOAD) begin
+        if (acq_load) begin
           delta_r <= -load_phase;
         end else if (tracking && z_valid_r) begin
           if (proportional_r > delta_limit) begin
@@ -388,7 +441,7 @@ module flw_itr
         phase_delay_r[i] <= '0;
       end
     end else begin
-      valid_history_r  <= {valid_history_r[1:0], i_valid};
+      valid_history_r  <= {valid_history_r[1:0], late.valid};
       phase_total_r    <= phase_total_r + ((&valid_history_r) ? TOTAL_W'(phase_count) : '0);
       word_count_r     <= word_count_r + (o_word.valid ? TOTAL_W'(LANES) : '0);
       phase_delay_r[0] <= phase_total_r;
@@ -422,6 +475,10 @@ module flw_itr
 
   a_phase_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !range_fault);
+
+  a_load_after_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acq_state_r == ACQ_LOAD) && !acq_stop && !acq_entry |-> grid_armed_r);
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_word.valid));

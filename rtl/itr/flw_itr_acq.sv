@@ -1,93 +1,314 @@
 // =============================================================================
-// flw_itr_acq.sv : preamble DFT windows and their phases
+// flw_itr_acq.sv : preamble tone DFT on the front-end samples
 // =============================================================================
 
 module flw_itr_acq
   import flw_pkg::*;
   import flw_itr_pkg::*;
+  import flw_farrow_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_clear,
-    input  logic        [COUNT_W-1:0]            i_count,
-    input  logic        [  LANES-1:0][ITR_W-1:0] i_sample,
-    input  lane_tag_t   [  LANES-1:0]            i_tag,
-    output logic                                 o_done,
-    output logic signed [ TERR_W-1:0]            o_error_1,
-    output logic signed [ TERR_W-1:0]            o_error_2
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_start,
+    input  logic                               i_stop,
+    input  logic        [FREQ_W-1:0]           i_freq,
+    input  logic        [       7:0]           i_skip,
+    input  logic        [ LANES-1:0][FE_W-1:0] i_sample,
+    input  logic                               i_valid,
+    output logic                               o_done,
+    output logic signed [TERR_W-1:0]           o_error_1,
+    output logic signed [TERR_W-1:0]           o_error_2
 );
 
   localparam int unsigned WINDOWS = 2;
-  localparam int unsigned LEN_W = 6;
+  localparam int unsigned STEP_COUNT_W = 5;
+  localparam int unsigned REMAINDER_W = FREQ_W + 1;
+  localparam int unsigned INDEX_IN_W = TONE_INDEX_W + 1;
+  localparam int unsigned PART_W = PRODUCT_W + 3;
+  localparam int unsigned KAPPA_HOLD = 1 << (KAPPA_INT_W - 1);
 
-  typedef logic signed [DFT_W-1:0] sum_t;
+  typedef logic [KAPPA_W-1:0] kappa_t;
+  typedef logic [KAPPA_INT_W-1:0] bits_t;
+  typedef logic signed [KERNEL_W-1:0] kernel_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [DFT_SUM_W-1:0] sum_t;
 
-  // ---------------------------------------------------------------------------
-  // Kernel weights 1, -j, -1, j per output
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+  // Reciprocal of the zone frequency
+  // ===========================================================================
 
-  sum_t real_part[WINDOWS];
-  sum_t imag_part[WINDOWS];
-  logic [LEN_W-1:0] taken[WINDOWS];
+  // Restoring division of 2^42 by ZONE_FREQ, one quotient bit per cycle. It
+  // restarts whenever i_freq changes, so the zone word must settle at least
+  // RECIP_W + 1 cycles before an acquisition starts.
+  logic [FREQ_W-1:0] divisor_r;
+  logic [REMAINDER_W-1:0] remainder_r;
+  logic [RECIP_W-2:0] quotient_r;
+  logic [STEP_COUNT_W-1:0] steps_left_r;
+  logic [RECIP_W-1:0] recip_r;
+  logic recip_ready_r;
+  logic [REMAINDER_W-1:0] remainder_shifted;
+  logic quotient_bit;
 
-  always_comb begin
-    for (int w = 0; w < WINDOWS; w++) begin
-      real_part[w] = '0;
-      imag_part[w] = '0;
-      taken[w]     = '0;
-      for (int k = 0; k < LANES; k++) begin
-        if ((k < int'(i_count)) && (int'(i_tag[k].window) == w + 1)) begin
-          taken[w] = taken[w] + 1'b1;
-          case (i_tag[k].kernel)
-            2'd0: real_part[w] = real_part[w] + DFT_W'($signed(i_sample[k]));
-            2'd1: imag_part[w] = imag_part[w] - DFT_W'($signed(i_sample[k]));
-            2'd2: real_part[w] = real_part[w] - DFT_W'($signed(i_sample[k]));
-            default: imag_part[w] = imag_part[w] + DFT_W'($signed(i_sample[k]));
-          endcase
-        end
+  assign remainder_shifted = remainder_r << 1;
+  assign quotient_bit = (remainder_shifted >= REMAINDER_W'(divisor_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_freq != divisor_r)) begin
+      divisor_r     <= i_freq;
+      remainder_r   <= REMAINDER_W'(1) << RECIP_W;
+      quotient_r    <= '0;
+      steps_left_r  <= STEP_COUNT_W'(RECIP_W);
+      recip_ready_r <= 1'b0;
+    end else if (steps_left_r != '0) begin
+      remainder_r <= quotient_bit ? remainder_shifted - REMAINDER_W'(divisor_r) : remainder_shifted;
+      quotient_r <= {quotient_r[RECIP_W-3:0], quotient_bit};
+      steps_left_r <= steps_left_r - 1'b1;
+      if (steps_left_r == STEP_COUNT_W'(1)) begin
+        recip_r       <= {quotient_r, quotient_bit};
+        recip_ready_r <= 1'b1;
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Window sums
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+  // Tone kernel phase
+  // ===========================================================================
+
+  // Phase of every sample in bits since the first sample of the entry word
+  kappa_t offset_r[TABLE_N];
+  kappa_t kappa_r;
+  kappa_t kappa_base;
+  kappa_t kappa_lane[TABLE_N];
+  logic armed_r;
+  logic armed;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < TABLE_N; k++) begin
+      offset_r[k] <= KAPPA_W'(k) * KAPPA_W'(recip_r);
+    end
+  end
+
+  assign kappa_base = i_start ? '0 : kappa_r;
+  assign armed = i_start || (armed_r && !i_stop);
+
+  always_comb begin
+    for (int k = 0; k < TABLE_N; k++) begin
+      kappa_lane[k] = kappa_base + offset_r[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kappa_r <= '0;
+      armed_r <= 1'b0;
+    end else begin
+      armed_r <= armed;
+      if (kappa_base[KAPPA_W-1-:KAPPA_INT_W] < bits_t'(KAPPA_HOLD)) begin
+        kappa_r <= kappa_lane[LANES];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: window and table index of each lane
+  // ===========================================================================
+
+  bits_t window_1_start;
+  bits_t window_2_start;
+  bits_t window_2_end;
+
+  assign window_1_start = bits_t'(i_skip);
+  assign window_2_start = bits_t'(i_skip) + bits_t'(ACQ_LEN);
+  assign window_2_end   = bits_t'(i_skip) + bits_t'(2 * ACQ_LEN);
+
+  bits_t first_whole;
+  bits_t next_whole;
+
+  assign first_whole = kappa_lane[0][KAPPA_W-1-:KAPPA_INT_W];
+  assign next_whole  = kappa_lane[LANES][KAPPA_W-1-:KAPPA_INT_W];
+
+  acq_window_e [LANES-1:0] window_1_r;
+  logic [LANES-1:0][INDEX_IN_W-1:0] index_1_r;
+  logic [LANES-1:0][FE_W-1:0] sample_1_r;
+  logic [WINDOWS-1:0] last_1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_1_r <= '{default: WIN_NONE};
+      last_1_r   <= '0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        bits_t whole;
+        whole = kappa_lane[k][KAPPA_W-1-:KAPPA_INT_W];
+        if (!armed) begin
+          window_1_r[k] <= WIN_NONE;
+        end else if ((whole >= window_1_start) && (whole < window_2_start)) begin
+          window_1_r[k] <= WIN_1;
+        end else if ((whole >= window_2_start) && (whole < window_2_end)) begin
+          window_1_r[k] <= WIN_2;
+        end else begin
+          window_1_r[k] <= WIN_NONE;
+        end
+      end
+      last_1_r[0] <= armed && (first_whole < window_2_start) && (next_whole >= window_2_start);
+      last_1_r[1] <= armed && (first_whole < window_2_end) && (next_whole >= window_2_end);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      index_1_r[k]  <= kappa_lane[k][RECIP_FRAC+1-:INDEX_IN_W];
+      sample_1_r[k] <= i_valid ? i_sample[k] : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: kernel weights cos and -sin from the quarter-wave table
+  // ===========================================================================
+
+  function automatic kernel_t sine_entry(input logic [TONE_INDEX_W-3:0] step, input logic mirror);
+    return mirror ? kernel_t'(TONE_SINE[TONE_QUARTER-int'(step)]) : kernel_t'(TONE_SINE[int'(step)]);
+  endfunction
+
+  acq_window_e [LANES-1:0] window_2_r;
+  kernel_t [LANES-1:0] real_weight_2_r;
+  kernel_t [LANES-1:0] imag_weight_2_r;
+  logic [LANES-1:0][FE_W-1:0] sample_2_r;
+  logic [WINDOWS-1:0] last_2_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      logic [TONE_INDEX_W-1:0] index;
+      logic [TONE_INDEX_W-3:0] step;
+      index = index_1_r[k][INDEX_IN_W-1:1] + TONE_INDEX_W'(index_1_r[k][0]);
+      step  = index[TONE_INDEX_W-3:0];
+      case (index[TONE_INDEX_W-1-:2])
+        2'd0: begin
+          real_weight_2_r[k] <= sine_entry(step, 1'b1);
+          imag_weight_2_r[k] <= -sine_entry(step, 1'b0);
+        end
+        2'd1: begin
+          real_weight_2_r[k] <= -sine_entry(step, 1'b0);
+          imag_weight_2_r[k] <= -sine_entry(step, 1'b1);
+        end
+        2'd2: begin
+          real_weight_2_r[k] <= -sine_entry(step, 1'b1);
+          imag_weight_2_r[k] <= sine_entry(step, 1'b0);
+        end
+        default: begin
+          real_weight_2_r[k] <= sine_entry(step, 1'b0);
+          imag_weight_2_r[k] <= sine_entry(step, 1'b1);
+        end
+      endcase
+    end
+    sample_2_r <= sample_1_r;
+  end
+
+  // ===========================================================================
+  // Stage 3: products
+  // ===========================================================================
+
+  acq_window_e [LANES-1:0] window_3_r;
+  product_t [LANES-1:0] real_product_3_r;
+  product_t [LANES-1:0] imag_product_3_r;
+  logic [WINDOWS-1:0] last_3_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      real_product_3_r[k] <= $signed(sample_2_r[k]) * real_weight_2_r[k];
+      imag_product_3_r[k] <= $signed(sample_2_r[k]) * imag_weight_2_r[k];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: lane sums per window
+  // ===========================================================================
+
+  part_t real_part_4_r[WINDOWS];
+  part_t imag_part_4_r[WINDOWS];
+  logic [WINDOWS-1:0] last_4_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WINDOWS; w++) begin
+      part_t real_part;
+      part_t imag_part;
+      real_part = '0;
+      imag_part = '0;
+      for (int k = 0; k < LANES; k++) begin
+        if (int'(window_3_r[k]) == w + 1) begin
+          real_part = real_part + PART_W'(real_product_3_r[k]);
+          imag_part = imag_part + PART_W'(imag_product_3_r[k]);
+        end
+      end
+      real_part_4_r[w] <= real_part;
+      imag_part_4_r[w] <= imag_part;
+    end
+  end
+
+  // Window tags are cleared at an entry, so no sample of an earlier
+  // acquisition still in the pipeline reaches the new sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      window_2_r <= '{default: WIN_NONE};
+      window_3_r <= '{default: WIN_NONE};
+      last_2_r   <= '0;
+      last_3_r   <= '0;
+      last_4_r   <= '0;
+    end else begin
+      window_2_r <= window_1_r;
+      window_3_r <= window_2_r;
+      last_2_r   <= last_1_r;
+      last_3_r   <= last_2_r;
+      last_4_r   <= last_3_r;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: window sums
+  // ===========================================================================
 
   sum_t real_sum_r[WINDOWS];
   sum_t imag_sum_r[WINDOWS];
-  logic [LEN_W-1:0] length_r[WINDOWS];
   logic [WINDOWS-1:0] start_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_start) begin
       for (int w = 0; w < WINDOWS; w++) begin
         real_sum_r[w] <= '0;
         imag_sum_r[w] <= '0;
-        length_r[w]   <= '0;
       end
       start_r <= '0;
     end else begin
       for (int w = 0; w < WINDOWS; w++) begin
-        real_sum_r[w] <= real_sum_r[w] + real_part[w];
-        imag_sum_r[w] <= imag_sum_r[w] + imag_part[w];
-        length_r[w]   <= length_r[w] + taken[w];
-        start_r[w]    <= (taken[w] != '0) && (length_r[w] + taken[w] == LEN_W'(ACQ_LEN));
+        real_sum_r[w] <= real_sum_r[w] + DFT_SUM_W'(real_part_4_r[w]);
+        imag_sum_r[w] <= imag_sum_r[w] + DFT_SUM_W'(imag_part_4_r[w]);
       end
+      start_r <= last_4_r;
     end
   end
 
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
   // Phase of each window
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
 
   logic [WINDOWS-1:0] done;
+  logic signed [DFT_W-1:0] real_scaled[WINDOWS];
+  logic signed [DFT_W-1:0] imag_scaled[WINDOWS];
+
+  always_comb begin
+    for (int w = 0; w < WINDOWS; w++) begin
+      real_scaled[w] = DFT_W'(real_sum_r[w] >>> DFT_SHIFT);
+      imag_scaled[w] = DFT_W'(imag_sum_r[w] >>> DFT_SHIFT);
+    end
+  end
 
   flw_itr_cordic u_cordic_1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(start_r[0]),
-      .i_real (real_sum_r[0]),
-      .i_imag (imag_sum_r[0]),
+      .i_real (real_scaled[0]),
+      .i_imag (imag_scaled[0]),
       .o_done (done[0]),
       .o_error(o_error_1)
   );
@@ -96,8 +317,8 @@ module flw_itr_acq
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(start_r[1]),
-      .i_real (real_sum_r[1]),
-      .i_imag (imag_sum_r[1]),
+      .i_real (real_scaled[1]),
+      .i_imag (imag_scaled[1]),
       .o_done (done[1]),
       .o_error(o_error_2)
   );
@@ -105,7 +326,7 @@ module flw_itr_acq
   logic first_ready_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_start) begin
       first_ready_r <= 1'b0;
     end else if (done[0]) begin
       first_ready_r <= 1'b1;
@@ -114,19 +335,21 @@ module flw_itr_acq
 
   assign o_done = done[1] && first_ready_r;
 
-
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
   // Assertions
-  // ---------------------------------------------------------------------------
-
-  a_window_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (length_r[0] <= LEN_W'(ACQ_LEN)) && (length_r[1] <= LEN_W'(ACQ_LEN)));
+  // ===========================================================================
 
   a_first_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done[1] |-> first_ready_r);
 
   a_window_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r[1] |-> (length_r[0] == LEN_W'(ACQ_LEN)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_1_r[1] |-> !last_1_r[0]);
+
+  a_start_after_reciprocal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> recip_ready_r);
+
+  a_kernel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kappa_r[KAPPA_W-1-:KAPPA_INT_W] < bits_t'(KAPPA_HOLD + LANES));
 
 endmodule

@@ -7,17 +7,15 @@ module flw_itr_interp
   import flw_itr_pkg::*;
   import flw_farrow_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic      [  LANES-1:0][ FE_W-1:0] i_sample,
-    input  logic                               i_valid,
-    input  logic      [COUNT_W-1:0]            i_count,
-    input  logic      [  LANES-1:0][SEL_W-1:0] i_select,
-    input  logic      [  LANES-1:0][ MU_W-1:0] i_mu,
-    input  lane_tag_t [  LANES-1:0]            i_tag,
-    output logic      [COUNT_W-1:0]            o_count,
-    output logic      [  LANES-1:0][ITR_W-1:0] o_sample,
-    output lane_tag_t [  LANES-1:0]            o_tag
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic [  LANES-1:0][ FE_W-1:0] i_sample,
+    input  logic                          i_valid,
+    input  logic [COUNT_W-1:0]            i_count,
+    input  logic [  LANES-1:0][SEL_W-1:0] i_select,
+    input  logic [  LANES-1:0][ MU_W-1:0] i_mu,
+    output logic [COUNT_W-1:0]            o_count,
+    output logic [  LANES-1:0][ITR_W-1:0] o_sample
 );
 
   localparam int unsigned SUM_W = 20;
@@ -92,7 +90,6 @@ module flw_itr_interp
 
   logic [LANES-1:0][TAPS-1:0][FE_W-1:0] tap_a_r;
   logic [LANES-1:0][MU_W-1:0] mu_a_r;
-  lane_tag_t [LANES-1:0] tag_a_r;
   logic [COUNT_W-1:0] count_a_r;
 
   always_ff @(posedge i_clk) begin
@@ -101,8 +98,7 @@ module flw_itr_interp
         tap_a_r[k][i] <= window[int'(i_select[k])+WINDOW_OFFSET+i];
       end
     end
-    mu_a_r  <= i_mu;
-    tag_a_r <= i_tag;
+    mu_a_r <= i_mu;
   end
 
   always_ff @(posedge i_clk) begin
@@ -119,7 +115,6 @@ module flw_itr_interp
 
   value_t [LANES-1:0][ORDER:0] v_b_r;
   logic [LANES-1:0][MU_W-1:0] mu_b_r;
-  lane_tag_t [LANES-1:0] tag_b_r;
   logic [COUNT_W-1:0] count_b_r;
 
   always_ff @(posedge i_clk) begin
@@ -133,8 +128,7 @@ module flw_itr_interp
         v_b_r[k][j] <= value_t'(sum >>> V_SHIFT);
       end
     end
-    mu_b_r  <= mu_a_r;
-    tag_b_r <= tag_a_r;
+    mu_b_r <= mu_a_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -148,8 +142,6 @@ module flw_itr_interp
   value_t [LANES-1:0] v0_d_r;
   logic [LANES-1:0][MU_W-1:0] mu_c_r;
   logic [LANES-1:0][MU_W-1:0] mu_d_r;
-  lane_tag_t [LANES-1:0] tag_c_r;
-  lane_tag_t [LANES-1:0] tag_d_r;
   logic [COUNT_W-1:0] count_c_r;
   logic [COUNT_W-1:0] count_d_r;
 
@@ -161,11 +153,8 @@ module flw_itr_interp
       u1_d_r[k] <= add_sat(v1_c_r[k], scale_mu(u2_c_r[k], mu_c_r[k]));
       v0_d_r[k] <= v0_c_r[k];
     end
-    mu_c_r  <= mu_b_r;
-    mu_d_r  <= mu_c_r;
-    tag_c_r <= tag_b_r;
-    tag_d_r <= tag_c_r;
-    o_tag   <= tag_d_r;
+    mu_c_r <= mu_b_r;
+    mu_d_r <= mu_c_r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -8,6 +8,7 @@ module flw_itr_phase
 (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
+    input  logic                                 i_restart,
     input  logic        [ STEP_W-1:0]            i_step,
     input  logic signed [   PH_W-1:0]            i_delta,
     output logic        [COUNT_W-1:0]            o_count,
@@ -66,7 +67,7 @@ module flw_itr_phase
       o_count       <= '0;
       o_range_error <= 1'b0;
     end else begin
-      position_r    <= position_nxt;
+      position_r    <= i_restart ? '0 : position_nxt;
       o_count       <= count;
       o_range_error <= range_error;
     end

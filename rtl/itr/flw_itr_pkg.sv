@@ -26,9 +26,19 @@ package flw_itr_pkg;
   // Acquisition and tracking
   // ===========================================================================
 
-  localparam int unsigned ACQ_LEN = 32;  // outputs per DFT window
+  localparam int unsigned SAMPLE_DELAY = 16;  // cycles from i_sample to the interpolator
+  localparam int unsigned ACQ_LEN = 32;  // bits per DFT window
   localparam int unsigned ACQ_CNT_W = 10;
+  localparam int unsigned RECIP_FRAC = 20;
+  localparam int unsigned RECIP_W = RECIP_FRAC + 1;  // bits per sample, Q1.20
+  localparam int unsigned KAPPA_INT_W = 10;
+  localparam int unsigned KAPPA_W = KAPPA_INT_W + RECIP_FRAC;  // tone kernel phase, bits
+  localparam int unsigned TONE_INDEX_W = 6;  // 64 kernel steps per tone period
+  localparam int unsigned KERNEL_W = 8;
+  localparam int unsigned PRODUCT_W = FE_W + KERNEL_W;
+  localparam int unsigned DFT_SHIFT = 8;
   localparam int unsigned DFT_W = 14;
+  localparam int unsigned DFT_SUM_W = DFT_W + DFT_SHIFT;
   localparam int unsigned CORDIC_W = 18;
   localparam int unsigned ANGLE_W = 14;  // CORDIC angle, 1/4096 bit
   localparam int unsigned TERR_W = 8;  // timing error, 1/256 bit
@@ -37,17 +47,11 @@ package flw_itr_pkg;
   localparam int unsigned FREQ_RANGE = 1 << 16;
   localparam int unsigned DELTA_MAX = 1 << 21;
 
-  // Lane tag carried with each output: DFT window and kernel phase
   typedef enum logic [1:0] {
     WIN_NONE = 2'd0,
     WIN_1    = 2'd1,
     WIN_2    = 2'd2
   } acq_window_e;
-
-  typedef struct packed {
-    acq_window_e window;
-    logic [1:0]  kernel;
-  } lane_tag_t;
 
   // ITR_CFG bits 17:0
   typedef struct packed {
