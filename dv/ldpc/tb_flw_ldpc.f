@@ -1,0 +1,2 @@
+dv/ldpc/flw_ldpc_ref_pkg.sv
+dv/ldpc/tb_flw_ldpc.sv

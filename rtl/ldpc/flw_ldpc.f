@@ -1,0 +1,10 @@
+rtl/flw_pkg.sv
+rtl/flw_code_pkg.sv
+rtl/ldpc/flw_ldpc_pkg.sv
+rtl/common/flw_ram_1r1w.sv
+rtl/ldpc/flw_ldpc_shifter.sv
+rtl/ldpc/flw_ldpc_rebuild.sv
+rtl/ldpc/flw_ldpc_check.sv
+rtl/ldpc/flw_ldpc_syndrome.sv
+rtl/ldpc/flw_ldpc_ctrl.sv
+rtl/ldpc/flw_ldpc.sv
