@@ -1,0 +1,1 @@
+dv/fmt/tb_flw_fmt.sv

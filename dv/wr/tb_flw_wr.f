@@ -1,0 +1,1 @@
+dv/wr/tb_flw_wr.sv
