@@ -37,10 +37,15 @@ KNOWN_TESTS := $(shell sed -e 's/\#.*//' $(KNOWN_FILE) 2>/dev/null)
 test_results = $(foreach s,$(or $($(1)_SEEDS),none),$(TEST_BUILD)/$(1)/seed$(s).result)
 ALL_RESULTS  := $(foreach t,$(TESTS),$(call test_results,$(t)))
 
+# Tests that name the same bench in NAME_BIN share one build, which is made
+# under bin/ with the NAME_TOP, NAME_F and NAME_C of that bench name.
+bin_of   = $(or $($(1)_BIN),$(1))
+res_name = $(patsubst %/,%,$(dir $(1)))
+
 # Build one bench. A failed build is recorded, so that each of its runs fails.
 # Under -Wno-fatal an elaboration-time $error is only a USERERROR warning, so
 # the log is searched for it too.
-$(TEST_BUILD)/%/build.stamp: FORCE
+$(TEST_BUILD)/bin/%/build.stamp: FORCE
 	@mkdir -p $(@D)
 	@rm -f $(@D)/build.failed
 	@$(VERILATOR) $(VERILATOR_FLAGS) --top-module $($*_TOP) \
@@ -51,15 +56,16 @@ $(TEST_BUILD)/%/build.stamp: FORCE
 
 # Run one seed. The result file holds the test, the seed and one of pass,
 # fail, build-error, timeout or no-seeds.
-$(TEST_BUILD)/%.result: $$(dir $$@)build.stamp FORCE
+$(TEST_BUILD)/%.result: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call res_name,$$*))/build.stamp FORCE
+	@mkdir -p $(@D)
 	@name=$(patsubst %/,%,$(dir $*)); seed=$(patsubst seed%,%,$(notdir $*)); \
-	dir=$(@D); log=$(@D)/seed$$seed.log; \
+	bin=$(TEST_BUILD)/bin/$(call bin_of,$(patsubst %/,%,$(dir $*))); log=$(@D)/seed$$seed.log; \
 	if [ "$$seed" = none ]; then \
 	  verdict=no-seeds; \
-	elif [ -e $$dir/build.failed ]; then \
+	elif [ -e $$bin/build.failed ]; then \
 	  verdict=build-error; \
 	else \
-	  timeout $(TEST_TIMEOUT) $$dir/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  timeout $(TEST_TIMEOUT) $$bin/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    $($(patsubst %/,%,$(dir $*))_ARGS) > $$log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 124 ]; then verdict=timeout; \
 	  elif [ $$rc -eq 0 ] && grep -Eq '^PASS( .*)?$$' $$log \

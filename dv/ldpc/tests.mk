@@ -11,3 +11,6 @@ $(foreach t,$(LDPC_TESTS),$(eval $(t)_F     := rtl/ldpc/flw_ldpc.f dv/ldpc/tb_fl
 $(foreach t,$(LDPC_TESTS),$(eval $(t)_C     :=))
 $(foreach t,$(LDPC_TESTS),$(eval $(t)_ARGS  := +test=$(t)))
 $(foreach t,$(LDPC_TESTS),$(eval $(t)_SEEDS := 1 2))
+
+# One build serves every test of this bench
+$(foreach t,$(LDPC_TESTS),$(eval $(t)_BIN := ldpc_decode))

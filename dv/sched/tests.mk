@@ -33,3 +33,6 @@ sched_reset_F     := $(SCHED_BENCH_F)
 sched_reset_C     :=
 sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
 sched_reset_SEEDS := 1 2 3
+
+# One build serves every test of this bench
+$(foreach t,sched_random sched_stall sched_forced sched_reset,$(eval $(t)_BIN := sched_random))

@@ -62,3 +62,6 @@ sync_reset_F     := $(SYNC_BENCH_F)
 sync_reset_C     :=
 sync_reset_ARGS  := +TEST=sync_reset +RESET_SECTOR=1 +RESET_DATA=12000
 sync_reset_SEEDS := 1 2
+
+# One build serves every test of this bench
+$(foreach t,sync_marks sync_slip sync_trunc sync_split sync_overrun sync_ta sync_rates sync_reset,$(eval $(t)_BIN := sync_marks))
