@@ -64,6 +64,17 @@ module tb_flw_fe;
     end
   endtask
 
+  // Preamble targets and levels whose exponents cover fractions 0 to 31 in the
+  // top octave, where a one-step error in the exponent table moves the sample
+  localparam int SWEEP_TARGET[32] = '{
+      127, 123, 127, 123, 127, 127, 123, 127, 121, 127, 127, 119, 117, 123, 121, 119,
+      127, 123, 127, 95, 119, 121, 123, 127, 121, 111, 107, 123, 117, 121, 121, 123
+  };
+  localparam int SWEEP_LEVEL[32] = '{
+      31, 30, 30, 29, 29, 28, 27, 27, 25, 26, 25, 23, 22, 23, 22, 21,
+      22, 21, 21, 31, 19, 19, 19, 19, 18, 16, 30, 17, 31, 16, 31, 31
+  };
+
   function automatic int lane(input int k);
     return int'($signed(sample[k]));
   endfunction
@@ -218,6 +229,30 @@ module tb_flw_fe;
     @(negedge clk);
     rst_n = 1'b1;
     check(!valid && (vga == 8'h80) && !ta, "outputs at reset values after reset");
+
+    // Acquired gain over every fraction of the exponent table
+    ta_en = 1'b0;
+    for (int f = 0; f < 32; f++) begin
+      int target;
+      int level;
+      target = SWEEP_TARGET[f];
+      level  = SWEEP_LEVEL[f];
+      cfg.amp_target = 8'(target);
+      reset_block();
+      for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? level : -level);
+      mode = MODE_IDLE;
+      repeat (4) @(negedge clk);
+      mode = MODE_GAIN_ACQ;
+      expected_exponent = log_code(target) - log_code(16 * level * 8) + 32 * 6;
+      check((expected_exponent & 31) == f, $sformatf("sweep case %0d has fraction %0d", f,
+                                                    expected_exponent & 31));
+      gain = linear_gain(expected_exponent);
+      repeat (8 + 5) @(negedge clk);
+      magnitude = (2 * level * gain + 32) >>> 6;
+      check(lane(0) == magnitude, $sformatf(
+            "sweep %0d: acquired sample %0d, expected %0d (exponent %0d)", f, lane(0), magnitude,
+            expected_exponent));
+    end
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS fe_directed");
