@@ -321,6 +321,16 @@ below decide what happens to a packet.
   bits not yet sent are dropped, the packet's remaining beats are discarded up
   to ``TLAST``, and the code is ``GATE_DROP``.
 * A write gate that is high when reset is released is ignored until it falls.
+* A packet whose sector has already underrun before any of its beats arrived
+  is drained without a status when it arrives, so that it does not hold back
+  the packets behind it. Only the most recent such tag is kept.
+
+Discarded beats are taken at the host's rate while the next sector's preamble
+is written, so a stray packet can make the next sector underrun. The cycles at
+which each data beat is needed, and so the exact underrun checks, are given in
+the write path unit section. The three low bits of a fragment length are
+ignored, and a length of zero, or one not smaller than the data that remain,
+makes the fragment the last one.
 
 One write status strobe is given per announced sector when its last bit has
 been accepted by the writer or when it ends early, and one for each discarded
