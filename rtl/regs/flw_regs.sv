@@ -32,6 +32,7 @@ module flw_regs
   output target_t                     o_target_snap,
   output predictor_set_t              o_pred_snap,
   output limit_set_t                  o_limit_snap,
+  output logic                        o_stat_clear,
 
   // Sector boundaries
   input  logic                        i_announce,
@@ -241,7 +242,7 @@ module flw_regs
       eq_shadow_r     <= EQ_TAPS_RESET;
       target_shadow_r <= TARGET_RESET[2*TARGET_W-1:0];
       pred_shadow_r   <= {PATTERNS{PRED_RESET}};
-      limit_shadow_r  <= limit_set_t'({LIMIT_RESET[22:16], LIMIT_RESET[13:8], LIMIT_RESET[3:0]});
+      limit_shadow_r  <= '{passes: LIMIT_RESET[3:0], round_iters: LIMIT_RESET[13:8], total_iters: LIMIT_RESET[22:16]};
     end else if (wr_en) begin
       for (int i = 0; i < EQ_WORDS; i++) begin
         if (is_addr(addr_r, REG_EQ_SHADOW + 12'(4 * i))) begin
@@ -257,10 +258,11 @@ module flw_regs
         end
       end
       if (is_addr(addr_r, REG_LIMIT_SHADOW)) begin
-        limit_shadow_r <= limit_set_t'(
-          {i_pstrb[2] ? i_pwdata[22:16] : limit_shadow_r.total_iters,
-           i_pstrb[1] ? i_pwdata[13:8]  : limit_shadow_r.round_iters,
-           i_pstrb[0] ? i_pwdata[3:0]   : limit_shadow_r.passes});
+        limit_shadow_r <= '{
+          passes:      i_pstrb[0] ? i_pwdata[3:0]   : limit_shadow_r.passes,
+          round_iters: i_pstrb[1] ? i_pwdata[13:8]  : limit_shadow_r.round_iters,
+          total_iters: i_pstrb[2] ? i_pwdata[22:16] : limit_shadow_r.total_iters
+        };
       end
     end
   end
@@ -270,7 +272,7 @@ module flw_regs
       eq_active_r     <= EQ_TAPS_RESET;
       target_active_r <= TARGET_RESET[2*TARGET_W-1:0];
       pred_active_r   <= {PATTERNS{PRED_RESET}};
-      limit_active_r  <= limit_set_t'({LIMIT_RESET[22:16], LIMIT_RESET[13:8], LIMIT_RESET[3:0]});
+      limit_active_r  <= '{passes: LIMIT_RESET[3:0], round_iters: LIMIT_RESET[13:8], total_iters: LIMIT_RESET[22:16]};
     end else begin
       if (apply[BANK_EQ])   eq_active_r     <= eq_shadow_r;
       if (apply[BANK_TGT])  target_active_r <= target_shadow_r;
@@ -302,6 +304,7 @@ module flw_regs
   logic                      deliver_failed;
 
   assign stat_clear     = wr_en && is_addr(addr_r, REG_STAT_CLEAR) && i_pwdata[0] && i_pstrb[0];
+  assign o_stat_clear   = stat_clear;
   assign deliver_data   = i_deliver_valid && (i_deliver_status.result != RESULT_NO_DATA);
   assign deliver_failed = i_deliver_valid && (i_deliver_status.result == RESULT_FAILED);
 

@@ -1,0 +1,1 @@
+dv/regs/tb_flw_regs.sv

@@ -1,0 +1,369 @@
+// =============================================================================
+// tb_flw_regs.sv : register block bench against the register map
+// =============================================================================
+
+module tb_flw_regs;
+
+  import flw_pkg::*;
+  import flw_regs_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200_000;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic                    psel = 1'b0;
+  logic                    penable = 1'b0;
+  logic                    pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0]   paddr = '0;
+  logic [APB_DATA_W-1:0]   pwdata = '0;
+  logic [3:0]              pstrb = '0;
+  logic [APB_DATA_W-1:0]   prdata;
+  logic                    pready;
+  logic                    pslverr;
+  logic                    irq;
+
+  cfg_t                    cfg;
+  eq_set_t                 eq_active;
+  target_t                 target_active;
+  predictor_set_t          pred_active;
+  limit_set_t              limit_active;
+  target_t                 target_snap;
+  predictor_set_t          pred_snap;
+  limit_set_t              limit_snap;
+  logic                    stat_clear;
+
+  logic                    announce = 1'b0;
+  logic                    read_idle = 1'b0;
+  logic                    deliver_valid = 1'b0;
+  status_t                 deliver_status = '0;
+  logic                    wst_valid = 1'b0;
+  logic [TAG_W-1:0]        wst_tag = '0;
+  write_status_e           wst_code = WST_OK;
+  logic                    lost = 1'b0;
+  logic                    itr_error = 1'b0;
+  logic                    ta_event = 1'b0;
+  logic                    det_busy = 1'b0;
+  logic                    ldpc_busy = 1'b0;
+  logic                    mse_valid = 1'b0;
+  logic [31:0]             mse = '0;
+  logic                    servo_valid = 1'b0;
+  servo_result_t           servo = '0;
+
+  int                      failures = 0;
+  int unsigned             cycles = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: bench hung");
+  end
+
+  flw_regs u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_psel           (psel),
+    .i_penable        (penable),
+    .i_pwrite         (pwrite),
+    .i_paddr          (paddr),
+    .i_pwdata         (pwdata),
+    .i_pstrb          (pstrb),
+    .o_prdata         (prdata),
+    .o_pready         (pready),
+    .o_pslverr        (pslverr),
+    .o_irq            (irq),
+    .o_cfg            (cfg),
+    .o_eq_active      (eq_active),
+    .o_target_active  (target_active),
+    .o_pred_active    (pred_active),
+    .o_limit_active   (limit_active),
+    .o_target_snap    (target_snap),
+    .o_pred_snap      (pred_snap),
+    .o_limit_snap     (limit_snap),
+    .o_stat_clear     (stat_clear),
+    .i_announce       (announce),
+    .i_read_idle      (read_idle),
+    .i_deliver_valid  (deliver_valid),
+    .i_deliver_status (deliver_status),
+    .i_wst_valid      (wst_valid),
+    .i_wst_tag        (wst_tag),
+    .i_wst_code       (wst_code),
+    .i_lost           (lost),
+    .i_itr_error      (itr_error),
+    .i_ta_event       (ta_event),
+    .i_det_busy       (det_busy),
+    .i_ldpc_busy      (ldpc_busy),
+    .i_mse_valid      (mse_valid),
+    .i_mse            (mse),
+    .i_servo_valid    (servo_valid),
+    .i_servo          (servo),
+    .i_read_busy      (1'b0),
+    .i_write_busy     (1'b0),
+    .i_queue_depth    (4'd0)
+  );
+
+  // ===========================================================================
+  // APB host
+  // ===========================================================================
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      failures++;
+      $error("%s", what);
+    end
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    check(pready, $sformatf("no ready in the access phase of %03h", addr));
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic        err;
+    apb(1'b1, addr, data, strb, rdata, err);
+    check(!err, $sformatf("error on write to %03h", addr));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] rdata;
+    logic        err;
+    apb(1'b0, addr, '0, 4'h0, rdata, err);
+    check(!err, $sformatf("error on read of %03h", addr));
+    check(rdata == value, $sformatf("%03h reads %08h, expected %08h", addr, rdata, value));
+  endtask
+
+  function automatic logic [31:0] zone_freq_reset(input int z);
+    return 32'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
+  endfunction
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    logic [31:0] rdata;
+    logic [31:0] value;
+    logic        err;
+
+    repeat (4) @(negedge clk);
+    check(!pready, "ready in reset");
+    rst_n = 1'b1;
+
+    // Reset values of the register map, the first access in the first cycle
+    // after reset
+    expect_reg(12'h000, 32'h464C_5752);
+    expect_reg(12'h004, 32'h0001_0000);
+    expect_reg(12'h008, 32'h0000_0000);
+    expect_reg(12'h00C, 32'h0000_0000);
+    expect_reg(12'h010, 32'h0000_0000);
+    expect_reg(12'h014, 32'h0000_0000);
+    expect_reg(12'h020, 32'h0000_0302);
+    expect_reg(12'h024, 32'h11A9_1E80);
+    expect_reg(12'h028, 32'h0000_224A);
+    expect_reg(12'h02C, 32'h0000_0000);
+    expect_reg(12'h030, 32'h0004_0808);
+    expect_reg(12'h034, 32'h0000_0006);
+    expect_reg(12'h038, 32'h0032_1030);
+    for (int z = 0; z < ZONES; z++) begin
+      expect_reg(12'(12'h040 + 8 * z), zone_freq_reset(z));
+      expect_reg(12'(12'h044 + 8 * z), 32'h008C_3A06);
+      expect_reg(12'(12'h080 + 4 * z), 32'h0000_0220);
+    end
+    expect_reg(12'h100, 32'h0000_0000);
+    expect_reg(12'h104, 32'hF302_0000);
+    expect_reg(12'h108, 32'h0000_0E52);
+    expect_reg(12'h10C, 32'h0000_0000);
+    expect_reg(12'h114, 32'hF302_0000);
+    expect_reg(12'h120, 32'h0000_010A);
+    expect_reg(12'h124, 32'h0000_010A);
+    for (int p = 0; p < PATTERNS; p++) begin
+      expect_reg(12'(12'h140 + 4 * p), 32'h0040_0000);
+      expect_reg(12'(12'h180 + 4 * p), 32'h0040_0000);
+    end
+    expect_reg(12'h1C0, 32'h001E_0A03);
+    expect_reg(12'h1C4, 32'h001E_0A03);
+    expect_reg(12'h300, 32'h0000_0002);
+
+    // Unmapped address and read-only write
+    apb(1'b0, 12'h7F0, '0, 4'h0, rdata, err);
+    check(err && (rdata == '0), "unmapped read gives an error and zero");
+    apb(1'b1, 12'h7F0, 32'hFFFF_FFFF, 4'hF, rdata, err);
+    check(err, "unmapped write gives an error");
+    apb(1'b1, 12'h000, 32'h1234_5678, 4'hF, rdata, err);
+    check(!err, "read-only write gives no error");
+    expect_reg(12'h000, 32'h464C_5752);
+
+    // Byte strobes and field masks
+    write_reg(12'h020, 32'hAABB_CCDD, 4'b0101);
+    expect_reg(12'h020, 32'h00BB_03DD);
+    write_reg(12'h008, 32'hFFFF_FFFF);
+    expect_reg(12'h008, 32'h0000_0307);
+    check(cfg.zone == 3'd7 && cfg.lms_en && cfg.ta_en, "CTRL fields reach the units");
+    check(cfg.freq == 24'(zone_freq_reset(7)), "zone 7 frequency selected");
+    write_reg(12'h008, 32'h0000_0002);
+    write_reg(12'h054, 32'hFFFF_FFFF);
+    expect_reg(12'h054, 32'h00FF_FF0F);
+    check(cfg.ctle == 4'hF && cfg.release_row == 8'hFF, "zone 2 control selected");
+
+    // Bank switch: shadows wait for a sector boundary
+    write_reg(12'h120, 32'h0000_2233);
+    write_reg(12'h1C0, 32'h0011_0504);
+    expect_reg(12'h124, 32'h0000_010A);
+    write_reg(12'h00C, 32'h0000_000A);
+    expect_reg(12'h00C, 32'h0000_000A);
+    expect_reg(12'h124, 32'h0000_010A);
+    @(negedge clk);
+    announce = 1'b1;
+    #0.1;
+    check(target_snap == 16'h2233, "snapshot sees the copied target in the boundary cycle");
+    @(negedge clk);
+    announce = 1'b0;
+    expect_reg(12'h00C, 32'h0000_0000);
+    expect_reg(12'h124, 32'h0000_2233);
+    expect_reg(12'h1C4, 32'h0011_0504);
+    check(limit_active.passes == 4'd4 && limit_active.round_iters == 6'd5, "limits active");
+
+    // Shadow written in the copy cycle: the old value is copied
+    write_reg(12'h00C, 32'h0000_0002);
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h120;
+    pwdata = 32'h0000_4455;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    read_idle = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    read_idle = 1'b0;
+    expect_reg(12'h124, 32'h0000_2233);
+    expect_reg(12'h120, 32'h0000_4455);
+
+    // Interrupt status: the bank switches above raised BANK
+    expect_reg(12'h010, 32'h0000_0400);
+    write_reg(12'h010, 32'h0000_07FF);
+    expect_reg(12'h010, 32'h0000_0000);
+
+    // Set wins over a clear in the same cycle
+    write_reg(12'h014, 32'h0000_0010);
+    @(negedge clk);
+    lost = 1'b1;
+    @(negedge clk);
+    lost = 1'b0;
+    expect_reg(12'h010, 32'h0000_0010);
+    repeat (2) @(negedge clk);
+    check(irq, "interrupt raised for an enabled status bit");
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h010;
+    pwdata = 32'h0000_0010;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    lost = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    lost = 1'b0;
+    expect_reg(12'h010, 32'h0000_0010);
+    write_reg(12'h010, 32'h0000_0010);
+    expect_reg(12'h010, 32'h0000_0000);
+    repeat (2) @(negedge clk);
+    check(!irq, "interrupt cleared");
+
+    // Counters from delivered sectors, and a clear that meets an event
+    for (int n = 0; n < 5; n++) begin
+      @(negedge clk);
+      deliver_valid = 1'b1;
+      deliver_status = '0;
+      deliver_status.result = (n < 3) ? RESULT_CORRECTED : RESULT_FAILED;
+      deliver_status.iterations = 7'(n + 3);
+      deliver_status.passes = 3'd2;
+    end
+    @(negedge clk);
+    deliver_valid = 1'b0;
+    expect_reg(12'h204, 32'd3);
+    expect_reg(12'h208, 32'd2);
+    expect_reg(12'h224, 32'h0000_0207);
+    expect_reg(12'h228, 32'd25);
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h22C;
+    pwdata = 32'h1;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    deliver_valid = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    deliver_valid = 1'b0;
+    expect_reg(12'h204, 32'd0);
+    expect_reg(12'h208, 32'd0);
+
+    // Write status and servo results
+    @(negedge clk);
+    wst_valid = 1'b1;
+    wst_tag = 8'h5A;
+    wst_code = WST_UNDERRUN;
+    @(negedge clk);
+    wst_valid = 1'b0;
+    expect_reg(12'h240, 32'h0000_015A);
+    expect_reg(12'h010, 32'h0000_0023);
+    @(negedge clk);
+    servo_valid = 1'b1;
+    servo.track = 16'h1234;
+    servo.pes = 16'hFFF0;
+    @(negedge clk);
+    servo_valid = 1'b0;
+    expect_reg(12'h304, 32'h0000_1234);
+    expect_reg(12'h31C, 32'h0000_FFF0);
+    expect_reg(12'h320, 32'h0001_0001);
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h034;
+    pwdata = 32'h3;
+    pstrb = 4'hF;
+    rst_n = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    check(!pready, "no ready while in reset");
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b1;
+    expect_reg(12'h034, 32'h0000_0006);
+    expect_reg(12'h124, 32'h0000_010A);
+    value = 32'h0;
+    expect_reg(12'h010, value);
+
+    if (failures != 0) $fatal(1, "%0d checks failed", failures);
+    $display("PASS regs_unit");
+    $finish;
+  end
+
+endmodule
