@@ -114,7 +114,8 @@ The map is given below. Reset values are hexadecimal.
      - ``DET_CFG``
      - RW
      - 00040808
-     - detector scale fields
+     - 7:0 extrinsic output scale, 13:8 a-priori scale, 19:16 share of the
+       decoder extrinsic in eighths
    * - 034
      - ``LDPC_CFG``
      - RW
@@ -164,8 +165,8 @@ The map is given below. Reset values are hexadecimal.
      - ``PRED_SHADOW[p]``
      - RW
      - 00400000
-     - pattern p: 7:0 ``p1``, 15:8 ``p2`` (signed Q1.6), 23:16 inverse
-       variance scale (Q2.6), 31:24 bias
+     - pattern p: 7:0 ``p1``, 15:8 ``p2`` (signed Q1.6), 23:16 whitening
+       gain (Q2.6, the square root of the inverse noise variance), 31:24 bias
    * - 180 + 4p
      - ``PRED_ACTIVE[p]``
      - RO

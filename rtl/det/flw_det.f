@@ -1,0 +1,10 @@
+rtl/flw_pkg.sv
+rtl/flw_code_pkg.sv
+rtl/det/flw_det_pkg.sv
+rtl/common/flw_ram_1r1w.sv
+rtl/det/flw_det_const.sv
+rtl/det/flw_det_bm.sv
+rtl/det/flw_det_acs.sv
+rtl/det/flw_det_llr.sv
+rtl/det/flw_det_engine.sv
+rtl/det/flw_det.sv
