@@ -138,7 +138,10 @@ def draw(args):
     if len(picked) < args.count:
         sys.exit(f"draw: only {len(picked)} candidate lines in rtl/{args.unit}")
 
-    number = sum(1 for row in rows if row["unit"] == args.unit)
+    # Numbers continue from the highest id of the unit, so that a row taken
+    # out of the table never has its id given again
+    number = max((int(row["id"].rsplit("-", 1)[1]) for row in rows
+                  if row["unit"] == args.unit), default=0)
     if not TABLE.exists():
         TABLE.write_text(HEADER)
     with TABLE.open("a") as table:
