@@ -15,3 +15,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/buf/flw_buf.sv" -match "*i_det_sample_re
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync.sv" -match "*i_zone_freq*"
 // Reserved bits of SYNC_CFG
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync_capture.sv" -match "*i_cfg*"
+
+// Acquisition-done and forced strobes are observed by the unit benches only
+lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv"
+// The specification ignores APB protection
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*i_pprot*"
+// LMS_EN and EQ_CFG wait for equalizer adaptation; the scheduler takes only
+// the tag and LBA of an announced fragment
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'announce_frag'*"

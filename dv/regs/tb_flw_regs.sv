@@ -25,9 +25,6 @@ module tb_flw_regs;
   cfg_t                    cfg;
   eq_set_t                 eq_active;
   target_t                 target_active;
-  predictor_set_t          pred_active;
-  limit_set_t              limit_active;
-  target_t                 target_snap;
   predictor_set_t          pred_snap;
   limit_set_t              limit_snap;
   logic                    stat_clear;
@@ -75,9 +72,6 @@ module tb_flw_regs;
     .o_cfg            (cfg),
     .o_eq_active      (eq_active),
     .o_target_active  (target_active),
-    .o_pred_active    (pred_active),
-    .o_limit_active   (limit_active),
-    .o_target_snap    (target_snap),
     .o_pred_snap      (pred_snap),
     .o_limit_snap     (limit_snap),
     .o_stat_clear     (stat_clear),
@@ -232,13 +226,14 @@ module tb_flw_regs;
     @(negedge clk);
     announce = 1'b1;
     #0.1;
-    check(target_snap == 16'h2233, "snapshot sees the copied target in the boundary cycle");
+    check(limit_snap == limit_set_t'({4'd4, 6'd5, 7'd17}),
+          "snapshot sees the copied limits in the boundary cycle");
     @(negedge clk);
     announce = 1'b0;
     expect_reg(12'h00C, 32'h0000_0000);
     expect_reg(12'h124, 32'h0000_2233);
     expect_reg(12'h1C4, 32'h0011_0504);
-    check(limit_active.passes == 4'd4 && limit_active.round_iters == 6'd5, "limits active");
+    check(target_active == 16'h2233, "target active");
 
     // Shadow written in the copy cycle: the old value is copied
     write_reg(12'h00C, 32'h0000_0002);

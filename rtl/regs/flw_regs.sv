@@ -25,11 +25,8 @@ module flw_regs
   output cfg_t                        o_cfg,
   output eq_set_t                     o_eq_active,
   output target_t                     o_target_active,
-  output predictor_set_t              o_pred_active,
-  output limit_set_t                  o_limit_active,
 
   // Values a sector announced in this cycle takes
-  output target_t                     o_target_snap,
   output predictor_set_t              o_pred_snap,
   output limit_set_t                  o_limit_snap,
   output logic                        o_stat_clear,
@@ -283,11 +280,8 @@ module flw_regs
 
   assign o_eq_active     = eq_active_r;
   assign o_target_active = target_active_r;
-  assign o_pred_active   = pred_active_r;
-  assign o_limit_active  = limit_active_r;
 
   // A sector announced in a boundary cycle already sees the copied set
-  assign o_target_snap = apply[BANK_TGT]  ? target_shadow_r : target_active_r;
   assign o_pred_snap   = apply[BANK_PRED] ? pred_shadow_r   : pred_active_r;
   assign o_limit_snap  = apply[BANK_LIM]  ? limit_shadow_r  : limit_active_r;
 
