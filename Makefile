@@ -13,7 +13,7 @@ TESTS :=
 -include scripts/code.mk
 include tools/tools.mk
 
-.PHONY: all lint test mutants clean FORCE
+.PHONY: all lint test sram mutants clean FORCE
 .DEFAULT_GOAL := all
 .SECONDEXPANSION:
 
@@ -92,8 +92,16 @@ define summarize
 	    exit (fail > 0 || runs == 0) }'
 endef
 
-test: $(ALL_RESULTS)
+test: code-check sram $(ALL_RESULTS)
 	$(call summarize,$(ALL_RESULTS))
+
+# SRAM bits of every RAM wrapper instance against the requirement's limit
+SRAM_LIMIT := 1500000
+
+sram:
+	@mkdir -p $(BUILD)
+	@$(SLANG) --quiet --top flw_top -f rtl/flw_top.f --ast-json $(BUILD)/flw_top.ast.json
+	@$(PYTHON) scripts/sram_bits.py $(BUILD)/flw_top.ast.json $(SRAM_LIMIT)
 
 test-%: $$(call test_results,$$*)
 	$(call summarize,$(call test_results,$*))
