@@ -3,7 +3,7 @@
    code.rst : QC-LDPC code section of the specification
    ===========================================================================
 
-7. Code
+Code
 =======
 
 The sector is protected by a quasi-cyclic LDPC code of length n = 36,864 and
@@ -18,7 +18,7 @@ The base matrix and the decoder schedule are generated once and compiled into
 the RTL as constant tables. The shifts of the information columns are chosen
 by the generator and are given only by those tables.
 
-7.1 Circulants and bit numbering
+Circulants and bit numbering
 --------------------------------
 
 Codeword bit n = 256j + i is bit i of block column j, and x_j denotes the
@@ -40,7 +40,7 @@ the 256 checks of layer r are
 
 where s_{r,j} is the shift of the circulant in layer r and column j.
 
-7.2 Layers and groups
+Layers and groups
 ---------------------
 
 Every layer belongs to one of three groups. The assignment is shown in the
@@ -69,7 +69,7 @@ that are consecutive in processing order (layers 11 and 0 count as
 consecutive). This is a property of the present tables and not a rule of the
 code.
 
-7.3 Parity part and encoding
+Parity part and encoding
 ----------------------------
 
 The parity columns are listed in the table below. A shift of 0 is the
@@ -105,7 +105,7 @@ and then the parity blocks in order:
 The last layer is then met without further work, because the twelve layers
 added together leave p_0 alone.
 
-7.4 Decoder schedule
+Decoder schedule
 --------------------
 
 An iteration processes the layers in order 0 to 11, one circulant per cycle,
@@ -121,7 +121,7 @@ the column that is shared with the previous layer last. Only parity columns
 are shared between consecutive layers, so a column written by the previous
 layer is read only in the last cycle of the layer.
 
-7.5 Constant tables
+Constant tables
 -------------------
 
 The tables are held in the package ``flw_code_pkg``. Its constants are listed
@@ -160,7 +160,7 @@ circulant of the column in processing order after this one, wrapping into the
 next iteration, and ``others[1]`` the one after that. A parity column of
 weight 2 leaves ``others[1]`` invalid.
 
-7.6 Generation and checks
+Generation and checks
 -------------------------
 
 The package is written by the generator ``scripts/gen_code.py`` (``make

@@ -82,7 +82,7 @@ branch B the cost is formed in the steps below.
 
 #. F(p) = 64 y(t) + P1(p) y(t-1) + P2(p) y(t-2).
 #. w = sat((4 F(p) - C(B)) >> 7, -128, 127), the whitened error in 1/16 units.
-#. v = min(|w| S(p) >> 6, 127), where the product is taken of the magnitude.
+#. v = min(abs(w) S(p) >> 6, 127), where the product is taken of the magnitude.
 #. cost = min((v * v >> 4) + W(p), 511).
 #. cost = 0 when bit t lies in the erasure span.
 
@@ -157,12 +157,12 @@ For each bit k, with the values of section 2.3, the field is formed as follows.
 
 #. The extrinsic value is x = L(k) - La(k).
 #. The detector part is D = 0 inside the erasure span. Otherwise it is
-   D = sign(x) * min((min(|x|, 255) * K_EXT + 32) >> 6, 15), rounding half up
+   D = sign(x) * min((min(abs(x), 255) * K_EXT + 32) >> 6, 15), rounding half up
    on the magnitude.
-#. On a later pass the decoder part is E = sign(e) * ((|e| * K_DEC + 4) >> 3),
+#. On a later pass the decoder part is E = sign(e) * ((abs(e) * K_DEC + 4) >> 3),
    with K_DEC in eighths and rounding half up. On a first pass E = 0.
 #. z = sat(D + E, -15, 15).
-#. The field is {h, |z|}, where h = 1 when z < 0, and when z = 0 h = 1 exactly
+#. The field is {h, abs(z)}, where h = 1 when z < 0, and when z = 0 h = 1 exactly
    when L(k) < 0.
 
 Inside the erasure span a first pass therefore writes magnitude 0 with the

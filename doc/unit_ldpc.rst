@@ -113,7 +113,7 @@ for every row i, the decoder forms the values below.
    the state and edge sign of layer L before this layer starts.
 #. APP = Q + R_old. The hard decision h is 1 when APP < 0, or when APP = 0 and
    the channel hard decision of the bit is 1.
-#. The edge sign is 1 when Q < 0, and the magnitude is min(|Q|, 15).
+#. The edge sign is 1 when Q < 0, and the magnitude is min(abs(Q), 15).
 #. The row accumulator starts the layer at min1 = min2 = 15, index = 0,
    sign = 0 and parity = 0. A magnitude strictly below min1 moves min1 to min2
    and becomes min1 with its position as index. Otherwise a magnitude strictly
