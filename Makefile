@@ -11,6 +11,7 @@ TESTS :=
 
 -include $(wildcard dv/*/tests.mk)
 -include scripts/code.mk
+-include model/model.mk
 include tools/tools.mk
 
 .PHONY: all lint test sram mutants clean FORCE
@@ -92,7 +93,7 @@ define summarize
 	    exit (fail > 0 || runs == 0) }'
 endef
 
-test: code-check sram $(ALL_RESULTS)
+test: code-check model-tables-check model-test sram $(ALL_RESULTS)
 	$(call summarize,$(ALL_RESULTS))
 
 # SRAM bits of every RAM wrapper instance against the requirement's limit

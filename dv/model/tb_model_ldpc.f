@@ -1,0 +1,1 @@
+dv/model/tb_model_ldpc.sv

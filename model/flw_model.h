@@ -1,0 +1,247 @@
+/* =============================================================================
+ * flw_model.h : bit-exact reference model
+ * ========================================================================== */
+
+#ifndef FLW_MODEL_H
+#define FLW_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "flw_wr_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ============================================================================
+ * Read path: LLR fields and samples
+ * ========================================================================== */
+
+/* FLW_FLOAT builds the floating-point reference. Its samples, metrics and
+ * LLRs are real-valued, with every rounding and saturation removed. */
+#ifdef FLW_FLOAT
+typedef float flw_sample_t;
+typedef struct {
+  uint8_t hard;
+  float value;
+} flw_field_t;
+#define FLW_FLOAT_ITERATIONS 50
+#else
+typedef int8_t flw_sample_t;  /* equalized sample, signed 6 bits */
+typedef uint8_t flw_field_t;  /* LLR field, bit 4 hard decision */
+#endif
+
+#define FLW_SEG_BITS     4608
+#define FLW_ENGINES      8
+#define FLW_WIN_BITS     64
+#define FLW_PATTERNS     16
+#define FLW_SECTOR_BEATS 1054
+
+/* ============================================================================
+ * Code tables
+ * ========================================================================== */
+
+/* Loads H of the code tables into the encoder, returns 0 on success */
+int flw_code_load(void);
+
+/* Position of a column in the schedule part of a layer, -1 without one */
+int flw_code_position(int layer, int column);
+
+int flw_code_edges(void);
+int flw_code_layer_start_of(int layer);
+int flw_code_layer_length_of(int layer);
+void flw_code_edge(int index, int *layer, int *column, int *shift);
+
+/* Layers and shifts of a column in group order, returns the weight */
+int flw_code_column(int column, int layers[3], int shifts[3]);
+
+/* ============================================================================
+ * Detector
+ * ========================================================================== */
+
+typedef struct {
+  int g1;                    /* target taps, signed Q2.5 */
+  int g2;
+  int p1[FLW_PATTERNS];      /* predictor taps, signed Q1.6 */
+  int p2[FLW_PATTERNS];
+  int scale[FLW_PATTERNS];   /* inverse-variance scale, unsigned Q2.6 */
+  int bias[FLW_PATTERNS];
+  int k_ext;                 /* DET_CFG fields */
+  int k_ap;
+  int k_dec;
+  int later;                 /* a-priori from the decoder form */
+  int erase_start;           /* span of data bits, empty when erase_len is 0 */
+  int erase_len;
+} flw_det_cfg_t;
+
+/* One pass over a sector, rewrites every field in channel form */
+void flw_det_pass(const flw_det_cfg_t *cfg, const flw_sample_t samples[FLW_N_BITS],
+                  flw_field_t llr[FLW_N_BITS]);
+
+/* ============================================================================
+ * Decoder
+ * ========================================================================== */
+
+typedef struct {
+  int syndrome_zero;
+  int iterations;   /* iterations begun */
+  int changed;      /* hard decisions that differ from the fields read */
+  int layers;       /* layers processed */
+  int circulants;   /* N_e, circulants processed */
+} flw_ldpc_result_t;
+
+/* One round on channel-form fields, rewrites every field in decoder form.
+ * alpha is the 3-bit normalization input (0 for no scaling), stop_cycle the
+ * first cycle after i_start with i_stop high, 0 for none. */
+void flw_ldpc_round(int iter_limit, int alpha, int stop_cycle, flw_field_t llr[FLW_N_BITS],
+                    flw_ldpc_result_t *result);
+
+/* Cycle of o_done after i_start for a round of the given circulants */
+int flw_ldpc_done_cycle(int circulants);
+
+/* ============================================================================
+ * Read formatter
+ * ========================================================================== */
+
+/* Status word fields, bit positions of status_t */
+#define FLW_STATUS_RESULT_MASK   0x3ULL
+#define FLW_STATUS_CRC_OK        (1ULL << 2)
+#define FLW_STATUS_SYNDROME_ZERO (1ULL << 3)
+#define FLW_STATUS_PASSES_SHIFT  11
+#define FLW_STATUS_FORCED        (1ULL << 18)
+#define FLW_STATUS_CHANGED_SHIFT 56
+
+enum { FLW_RESULT_CLEAN, FLW_RESULT_CORRECTED, FLW_RESULT_FAILED, FLW_RESULT_NO_DATA };
+
+/* Payload beats (TDATA) and the final status of one sector. The command's
+ * status supplies every field except crc_ok and result. Returns the number
+ * of beats, 1 for a status-only packet with a zero beat. */
+int flw_fmt_sector(const flw_field_t llr[FLW_N_BITS], uint64_t lba, int has_data,
+                   uint64_t status_in, uint32_t beats[FLW_SECTOR_BEATS], uint64_t *status_out);
+
+/* ============================================================================
+ * Equalizer
+ * ========================================================================== */
+
+#define FLW_LANES   8
+#define FLW_EQ_TAPS 16
+
+typedef struct {
+  int taps[FLW_EQ_TAPS];  /* signed Q1.6 */
+  int g1;                 /* target, signed Q2.5 */
+  int g2;
+  int history[FLW_EQ_TAPS];
+  int a1;                 /* last two decisions as NRZ */
+  int a2;
+  uint32_t mse;           /* saturating squared-error sum */
+} flw_eq_t;
+
+typedef struct {
+  int y[FLW_LANES];       /* full precision, 32 per NRZ unit */
+  int q[FLW_LANES];       /* slot sample, 8 per NRZ unit */
+  int decision[FLW_LANES];
+  int ideal[FLW_LANES];
+  int base;               /* error sums of the word */
+  int gain;
+  uint32_t square;        /* squared error of the word */
+} flw_eq_out_t;
+
+/* State after reset; taps and target are set by the caller */
+void flw_eq_reset(flw_eq_t *eq);
+
+/* One valid baud-rate word, lane 0 first */
+void flw_eq_word(flw_eq_t *eq, const int x[FLW_LANES], flw_eq_out_t *out);
+
+/* Adds a word's squared error in MODE_DATA */
+void flw_eq_mse_add(flw_eq_t *eq, uint32_t square);
+
+/* ============================================================================
+ * Plant
+ * ========================================================================== */
+
+typedef struct {
+  uint64_t state;
+} flw_rng_t;
+
+void flw_rng_seed(flw_rng_t *rng, uint64_t seed);
+uint64_t flw_rng_next(flw_rng_t *rng);
+double flw_rng_gauss(flw_rng_t *rng);
+
+/* Equalized samples of an NRZ sequence: erf transitions at pw50 (in bit
+ * periods), sampled on the bit boundaries, scaled to the monic target, with
+ * AWGN of sigma in NRZ units. The fixed build rounds to 6 bits. */
+void flw_plant_samples(const uint8_t bits[FLW_N_BITS], double pw50, double sigma,
+                       flw_rng_t *rng, flw_sample_t samples[FLW_N_BITS]);
+
+/* Target and predictor set for white noise of sigma on the plant above */
+void flw_plant_det_cfg(double pw50, double sigma, flw_det_cfg_t *cfg);
+
+/* Random payload, its codeword and its samples */
+int flw_plant_sector(flw_rng_t *rng, uint64_t lba, double pw50, double sigma,
+                     uint8_t payload[FLW_PAYLOAD_BYTES], uint8_t codeword[FLW_N_BITS],
+                     flw_sample_t samples[FLW_N_BITS]);
+
+/* ============================================================================
+ * DPI-C entry points of the read path (fixed-point build)
+ * ========================================================================== */
+
+/* Detector parameter vector, int param[FLW_DPI_PARAMS] */
+#define FLW_DPI_G1          0
+#define FLW_DPI_G2          1
+#define FLW_DPI_P1          2
+#define FLW_DPI_P2          (FLW_DPI_P1 + FLW_PATTERNS)
+#define FLW_DPI_SCALE       (FLW_DPI_P2 + FLW_PATTERNS)
+#define FLW_DPI_BIAS        (FLW_DPI_SCALE + FLW_PATTERNS)
+#define FLW_DPI_K_EXT       (FLW_DPI_BIAS + FLW_PATTERNS)
+#define FLW_DPI_K_AP        (FLW_DPI_K_EXT + 1)
+#define FLW_DPI_K_DEC       (FLW_DPI_K_EXT + 2)
+#define FLW_DPI_LATER       (FLW_DPI_K_EXT + 3)
+#define FLW_DPI_ERASE_START (FLW_DPI_K_EXT + 4)
+#define FLW_DPI_ERASE_LEN   (FLW_DPI_K_EXT + 5)
+#define FLW_DPI_PARAMS      (FLW_DPI_K_EXT + 6)
+
+/* Decoder result vector, int result[FLW_DPI_RESULTS] */
+#define FLW_DPI_SYNDROME_ZERO 0
+#define FLW_DPI_ITERATIONS    1
+#define FLW_DPI_CHANGED       2
+#define FLW_DPI_LAYERS        3
+#define FLW_DPI_CIRCULANTS    4
+#define FLW_DPI_RESULTS       5
+
+/* The testbench moves the sector image one element per call: the codeword
+ * and samples of the plant, the LLR fields and the detector parameters. */
+
+/* Loads H and runs the known-answer checks, returns the failures */
+int flw_dpi_rd_init(void);
+
+/* Random sector through the plant at PW50/T = 1.0, SNR in 1/100 dB.
+ * Returns the syndrome weight of the codeword. */
+int flw_dpi_plant_sector(int seed, int snr_centi_db);
+
+/* Target and predictor set that fits the plant, first-pass settings */
+void flw_dpi_plant_cfg(int snr_centi_db);
+
+int flw_dpi_codeword_bit(int k);
+int flw_dpi_sample(int k);
+void flw_dpi_set_sample(int k, int value);
+int flw_dpi_field(int k);
+void flw_dpi_set_field(int k, int value);
+int flw_dpi_param(int index);
+void flw_dpi_set_param(int index, int value);
+
+/* Units on the sector image, fields rewritten in place */
+void flw_dpi_det_pass(void);
+void flw_dpi_ldpc_round(int iter_limit, int alpha, int stop_cycle);
+int flw_dpi_ldpc_result(int index);
+
+/* Returns the beats of the packet, then read one by one */
+int flw_dpi_fmt_sector(long long lba, int has_data, long long status_in);
+int flw_dpi_fmt_beat(int index);
+long long flw_dpi_fmt_status(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,118 @@
+/* =============================================================================
+ * flw_plant.c : erf transition plant with AWGN for the read-path model
+ * ========================================================================== */
+
+#include <math.h>
+
+#include "flw_model.h"
+
+#define PULSE_SPAN 4
+#define SAMPLE_MAX 31
+
+/* ============================================================================
+ * Random numbers
+ * ========================================================================== */
+
+void flw_rng_seed(flw_rng_t *rng, uint64_t seed)
+{
+  rng->state = seed ^ 0x9E3779B97F4A7C15ULL;
+}
+
+/* splitmix64 */
+uint64_t flw_rng_next(flw_rng_t *rng)
+{
+  uint64_t z = (rng->state += 0x9E3779B97F4A7C15ULL);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
+  return z ^ (z >> 31);
+}
+
+static double uniform(flw_rng_t *rng)
+{
+  return ((double)(flw_rng_next(rng) >> 11) + 0.5) / 9007199254740992.0;
+}
+
+double flw_rng_gauss(flw_rng_t *rng)
+{
+  double u1 = uniform(rng);
+  double u2 = uniform(rng);
+  return sqrt(-2.0 * log(u1)) * cos(6.283185307179586 * u2);
+}
+
+/* ============================================================================
+ * Channel
+ * ========================================================================== */
+
+/* Pulse of one bit cell, (s(t) - s(t - 1)) / 2 with s an erf transition */
+static double pulse(double t, double pw50)
+{
+  double c = 2.0 * sqrt(log(2.0)) / pw50;
+  return (erf(c * t) - erf(c * (t - 1.0))) / 2.0;
+}
+
+void flw_plant_samples(const uint8_t bits[FLW_N_BITS], double pw50, double sigma,
+                       flw_rng_t *rng, flw_sample_t samples[FLW_N_BITS])
+{
+  double taps[2 * PULSE_SPAN + 1];
+  double main_tap = pulse(0.0, pw50);
+
+  for (int k = -PULSE_SPAN; k <= PULSE_SPAN; k++) {
+    taps[k + PULSE_SPAN] = pulse((double)k, pw50) / main_tap;
+  }
+
+  for (int n = 0; n < FLW_N_BITS; n++) {
+    double y = sigma * flw_rng_gauss(rng);
+    for (int k = -PULSE_SPAN; k <= PULSE_SPAN; k++) {
+      int bit = n - k;
+      if (bit >= 0 && bit < FLW_N_BITS) {
+        y += taps[k + PULSE_SPAN] * (bits[bit] ? 1.0 : -1.0);
+      }
+    }
+    y *= 8.0;
+#ifdef FLW_FLOAT
+    samples[n] = (float)y;
+#else
+    y = floor(y + 0.5);
+    y = y > SAMPLE_MAX ? SAMPLE_MAX : (y < -SAMPLE_MAX - 1 ? -SAMPLE_MAX - 1 : y);
+    samples[n] = (flw_sample_t)y;
+#endif
+  }
+}
+
+void flw_plant_det_cfg(double pw50, double sigma, flw_det_cfg_t *cfg)
+{
+  double main_tap = pulse(0.0, pw50);
+  int scale = (int)floor(64.0 / (sigma * sqrt(2.0)) + 0.5);
+
+  cfg->g1 = (int)floor(32.0 * pulse(1.0, pw50) / main_tap + 0.5);
+  cfg->g2 = (int)floor(32.0 * pulse(2.0, pw50) / main_tap + 0.5);
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    cfg->p1[p] = 0;
+    cfg->p2[p] = 0;
+    cfg->scale[p] = scale > 255 ? 255 : scale;
+    cfg->bias[p] = 0;
+  }
+  cfg->k_ext = 8;
+  cfg->k_ap = 8;
+  cfg->k_dec = 4;
+  cfg->later = 0;
+  cfg->erase_start = 0;
+  cfg->erase_len = 0;
+}
+
+int flw_plant_sector(flw_rng_t *rng, uint64_t lba, double pw50, double sigma,
+                     uint8_t payload[FLW_PAYLOAD_BYTES], uint8_t codeword[FLW_N_BITS],
+                     flw_sample_t samples[FLW_N_BITS])
+{
+  int weight;
+
+  if (flw_h_circulants() == 0 && flw_code_load() != 0) {
+    return -1;
+  }
+  for (int i = 0; i < FLW_PAYLOAD_BYTES; i++) {
+    payload[i] = (uint8_t)flw_rng_next(rng);
+  }
+  weight = flw_encode_sector(payload, lba, codeword);
+  flw_plant_samples(codeword, pw50, sigma, rng, samples);
+  return weight;
+}
