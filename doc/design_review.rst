@@ -34,8 +34,8 @@ that it is not yet written.
      - High
      - Sample and LLR arrays are owned separately, so delivery does not hold
        the samples. Processing gets a 10,622-cycle window.
-     - not yet written (200-sector run); ``sched_ctl`` checks the separate
-       ownership with stand-in engines
+     - ``sched_random`` (300 sectors with stand-in engines, separate
+       ownership); the 200-sector top-level run is not yet written
    * - 2
      - The output pass needs three layers' check state per column while only
        two read copies existed, so it took 211 to 290 cycles, or a third copy
@@ -43,14 +43,16 @@ that it is not yet written.
      - High
      - Layers in three groups (A B C A B C B A C A B C) with at most one
        circulant of a column per group, and three 1R1W banks.
-     - ``code-check`` (group rule); decoder unit test
+     - ``code-check`` (group rule); ``ldpc_decode`` and ``model_ldpc``
+       (output pass at one column per cycle, bit-exact)
    * - 3
      - On a later pass engine 1 overwrites the first window of its segment long
        before engine 0's last warm-up reads it as a-priori.
      - Medium
      - Each engine copies the next segment's first-window a-priori at pass
        start.
-     - detector unit test, later pass
+     - ``det_unit`` and ``model_det``, later passes at all seven segment
+       boundaries, bit-exact against the C model
    * - 4
      - A host stall mid-sector, resumed after the next write gate, made the
        next sector from two packets' halves with a valid CRC, so wrong data
@@ -58,52 +60,55 @@ that it is not yet written.
      - Critical
      - One packet per sector, tag and ``TLAST`` checked, late beats discarded
        to ``TLAST``, a gate high at reset release ignored until it falls.
-     - write path unit tests and top-level write tests
+     - ``wr_unit`` (underrun, short, long, wrong tag, reset mid-packet, each
+       followed by good sectors)
    * - 5
      - Convergence seen at the end of layer 11 while layer 0 of the next
        iteration had already written new edge signs, so the output pass mixed
        new signs with old state.
      - High
      - The decoder stops only at a layer boundary.
-     - decoder unit test, convergence at the iteration boundary
+     - ``ldpc_decode`` and ``ldpc_control``, convergence on layer 11
    * - 6
      - A thermal-asperity pop trained gain, timing and adaptation on saturated
        samples and the erasure started late.
      - Medium-high
      - Loops hold during the flag and a guard, the span is widened both ways,
        and the postamble check flags a slip.
-     - not yet written (top-level TA test); postamble slip in ``sync`` unit
-       test
+     - ``sync_ta`` (span widening), ``sync_slip`` (postamble one bit late);
+       the top-level TA test is not yet written
    * - 7
      - Feedback acquisition cannot lock within an 18-cycle preamble at the top
        zone.
      - High
      - Feed-forward gain and timing acquisition from the preamble.
-     - timing-recovery unit test at both zone extremes
+     - ``itr_acquisition`` at both zone extremes and +-0.2% offset
    * - 8
      - A forced release stopping a second pass halfway delivers raw detector
        decisions.
      - Low
      - A last-pass row stops new passes on the release candidate.
-     - ``sched_ctl`` forced-release case
+     - ``sched_forced``
    * - 9
      - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.
      - Medium
      - Six parallel comparisons and a one-hot select.
-     - not yet run (synthesis timing of the detector)
+     - ``make synth`` of the detector: met with 27 ps to spare by the
+       synthesis estimate, worst path in the backward recursion
    * - 10
      - Output stream stalled across many sectors overflows the sequence
        queue.
      - Medium
      - Eight-entry queue, lost-sector counter and interrupt.
-     - ``sched_ctl`` full-queue case
+     - ``sched_stall`` (output stalled across more than eight sectors)
    * - 11
      - A forced detector stop hands its array over while window writes are
        still queued.
      - Medium
      - Arrays are returned only after the last access, and owners change only
        after that acknowledgement.
-     - ownership assertions in the buffer; formal proof not yet written
+     - ownership assertions in ``flw_buf`` and ``flw_sched`` under every
+       ``sched_*`` test; the formal proof is not yet run
 
 Second review
 =============
@@ -126,21 +131,22 @@ A second reading of the plan found the cases below.
      - High
      - The first beat of a packet waits under backpressure until a sector is
        announced, and only then is its tag compared.
-     - write path unit test, early packet
+     - ``wr_unit`` back-to-back case with packets ahead of their gates
    * - 13
      - A sector forced out while waiting for its first detector pass owns no
        LLR array, yet it would be delivered as a data packet.
      - High
      - It is delivered as a failed status-only packet, and any LLR array it
        holds is freed.
-     - ``sched_ctl`` forced-release case
+     - ``sched_forced``
    * - 14
      - Each decoder round starts cold, and a later detector pass writes zeros
        over an erasure span, so the progress of earlier rounds is lost.
      - Medium
      - Later passes write the detector extrinsic plus a scaled copy of the
        stored decoder extrinsic, inside erasure spans too.
-     - detector unit test, later pass
+     - ``det_unit`` later pass; the scale is not yet settled by the float
+       model
    * - 15
      - A four-tap cubic interpolator has a gain of 0.29 at half the bit rate
        at the top zone, varying from bit to bit, and a floating-point
@@ -148,4 +154,6 @@ A second reading of the plan found the cases below.
      - Medium
      - A Farrow interpolator of more taps, optimized up to 0.44 of the sample
        rate.
-     - timing-recovery unit test
+     - ``itr_interp_band`` (0.270 at 0.4375 of the sample rate against 0.71
+       for the four-tap cubic); the float model does not yet interpolate
+       ideally
