@@ -377,6 +377,13 @@ module tb_flw_det;
       rst_n = 1'b1;
       if (busy || done) $error("%s: busy or done after reset", name);
       $display("%s: reset %0d cycles after start, %0d window writes", name, reset_after, writes);
+      // Nothing in flight may reach the ports once reset has ended
+      repeat (2 * LLR_LATENCY + BUF_READ_LATENCY) begin
+        if (llr_req.wr_en || llr_req.rd_en || sample_req.en) begin
+          $error("%s: port request after reset", name);
+        end
+        @(negedge clk);
+      end
       return;
     end
 
