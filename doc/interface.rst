@@ -82,7 +82,7 @@ table says otherwise.
    * - ``o_vga_code``
      - out
      - 8
-     - VGA gain code
+     - VGA gain code; the gain doubles every 32 codes, code 128 is 0 dB
    * - ``o_ctle_code``
      - out
      - 4
@@ -493,10 +493,10 @@ last decoder round.
 Reset
 =====
 
-The block has one clock domain, so a reset always resets all of it. While
-``i_rst_n`` is low, and in the cycle in which it is sampled low, every sector
-in flight is dropped, every array becomes free and the outputs take the values
-below. No port accepts a transfer while the block is in reset. The first
+The block has one clock domain, so a reset always resets all of it. At the
+first edge at which ``i_rst_n`` is sampled low, every sector in flight is
+dropped and every array becomes free, and from the cycle after that edge until
+reset ends the outputs hold the values below. No port accepts a transfer while the block is in reset. The first
 transfer can be accepted in the first cycle after ``i_rst_n`` is sampled high.
 
 .. list-table:: Outputs in reset

@@ -1,0 +1,163 @@
+..
+   ===========================================================================
+   plant.rst : testbench models of the media and analog front end
+   ===========================================================================
+
+##########################
+Fleawort-RDC plant models
+##########################
+
+.. sectnum::
+
+Design
+======
+
+The top-level testbench closes the loop around ``flw_top`` with behavioral
+models of everything outside the block. The writer takes the write bus and
+records transitions on a track. The read head samples the track through an
+erf transition response with noise, and the analog front end applies the
+block's VGA and CTLE codes before a 6-bit ADC delivers eight samples per
+cycle. The disk controller drives the gates, the descriptors, both AXI4-Stream
+ports and the APB4 registers.
+
+Time on the track is measured in bit periods T of the write clock, and bit
+cell k occupies the interval from k to k + 1.
+
+Writer
+======
+
+The writer asserts ``i_wb_ready`` in a share of the cycles equal to the zone's
+bits per cycle divided by eight, which gives the zone rate. Zone z has
+(28 + 3z) / 7 bits per cycle. In the regular pattern a counter adds 28 + 3z
+every cycle and the writer is ready in each cycle in which the counter passes
+56, after which 56 is subtracted. Tests can also use a random pattern with the
+same average share, or a writer that is always ready.
+
+The first bit of a fragment is written to the track cell that the disk
+controller gives for the fragment, and later bits go to the following cells.
+A bit b is stored as the magnetization a = 2b - 1. Where a differs from the
+previous cell, a transition is placed at
+
+.. math::
+
+   t_k = k - \frac{c_k}{32} + \delta_{\mathrm{NLTS}} + \sigma_j\,n_k
+
+where c_k is the precompensation code of the bit, n_k is a unit Gaussian
+drawn once when the bit is written, and the nonlinear transition shift
+:math:`\delta_{\mathrm{NLTS}}` applies only when cell k - 1 also holds a
+transition. A positive shift is late.
+
+Read head
+=========
+
+Readback
+--------
+
+The noiseless readback at time t is the sum over transitions
+
+.. math::
+
+   r(t) = \sum_k \frac{a_k - a_{k-1}}{2}\,
+          \mathrm{erf}\!\left(\frac{2\sqrt{\ln 2}\,(t - t_k)}{PW_{50}}\right)
+
+so an isolated transition has amplitude 1 and a 50% width of
+:math:`PW_{50}`. Transitions more than three :math:`PW_{50}` plus three bit
+periods away from t are taken as settled. The erf is evaluated with the
+rational approximation of Abramowitz and Stegun (7.1.26), whose absolute
+error is below 1.5e-7.
+
+Noise and SNR
+-------------
+
+The signal-to-noise ratio is
+
+.. math::
+
+   \mathrm{SNR} = 10 \log_{10} \frac{1}{\sigma^2}
+
+where :math:`\sigma` is the standard deviation of white Gaussian noise per
+bit-rate sample and the isolated transition amplitude is 1. The ADC samples
+at 8 / B samples per bit for B bits per cycle, so each sample gets independent
+noise of standard deviation :math:`\sigma \sqrt{8 / B}`. Low-pass filtering
+this noise to half the bit rate and sampling it once per bit gives
+:math:`\sigma` again.
+
+Timing
+------
+
+The read head samples at the write clock's bit rate scaled by 1 + f, where f
+is the frequency offset of the read clock (f = 0.002 for +0.2%). Successive
+samples are B (1 + f) / 8 bit periods apart. The first sample lies at a
+uniformly random fraction of one sample period after the starting position,
+which gives a random phase.
+
+Thermal asperity
+----------------
+
+A thermal-asperity pop at position :math:`t_0` adds
+:math:`A\,e^{-(t - t_0)/\tau}` for :math:`t \ge t_0` to the readback, with the
+amplitude A and the decay :math:`\tau` in bit periods set by the test.
+
+Servo wedges
+------------
+
+A servo wedge holds the fields of the servo format in the specification,
+written at four servo bits per cycle, so a servo bit lasts B / 4 bit periods in
+a zone of B bits per cycle. The wedge starts with 8 servo bits without
+transitions, followed by the servo preamble, the address mark, the Gray-coded
+track number and the wedge number as Manchester pairs, and the pad. Each burst
+is 32 servo bits of ``0011`` followed by 8 zero bits. The readback inside
+burst A, B, C or D is scaled by that burst's amplitude for the head offset x
+set by the test. The disk controller holds the servo gate high while the head
+is over a wedge.
+
+Analog front end
+================
+
+The front end works on the head samples in the order VGA, CTLE and ADC. Its
+laws are given in the table below, with x the VGA input, y its output and
+z the CTLE output of sample n.
+
+.. list-table:: Front-end laws
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Stage
+     - Law
+   * - VGA
+     - Gain in dB g = -12 + 24 code / 256. The applied gain settles toward g
+       in dB with a first-order time constant of 16 cycles,
+       :math:`G_{n+1} = G_n + (g - G_n)/16` once per cycle, and
+       :math:`y = 10^{G/20} x`.
+   * - CTLE
+     - :math:`z_n = y_n + (c / 16)\,(y_n - y_{n-1})` at the sample rate, with
+       c the 4-bit code. The DC gain is 1 and the gain at half the sample
+       rate is 1 + c / 8.
+   * - ADC
+     - Code :math:`\mathrm{round}(16 z)`, clipped to -32 and 31. An input of 1
+       is 16 LSB.
+
+The VGA and CTLE codes are sampled every cycle and apply to the eight samples
+of that cycle.
+
+Note that the VGA slope of 24 / 256 dB per code differs from the 32 codes per
+octave (about 0.19 dB per code) that the front-end section assumes when the
+digital gain hands back to the VGA. A test can set another slope and offset
+with the plusargs ``+vga_db_per_code`` and ``+vga_db_at_zero``.
+
+Disk controller
+===============
+
+The disk controller raises the write gate with a fragment descriptor, waits
+until the writer has taken every transfer of the fragment and lowers the gate
+a few cycles later. Between the fragments of a split sector it holds the servo
+gate high for a random time. For a read it raises the read gate between 1 and
+63 bits before the first preamble bit passes the head and lowers it after the
+postamble.
+
+The AXI4-Stream source of write data sends queued packets with a random share
+of idle cycles between beats and never takes ``TVALID`` back before a beat is
+accepted. It can hold a packet back at a chosen beat. The sink of read data
+asserts ``TREADY`` at random, checks that ``TVALID``, ``TDATA`` and ``TUSER``
+hold while a beat waits, and collects each packet with its tag and status.
+The APB4 host performs one access at a time with a random ``PPROT``.

@@ -1,0 +1,164 @@
+..
+   ===========================================================================
+   testplan.rst : top-level test plan
+   ===========================================================================
+
+#############################
+Fleawort-RDC top-level tests
+#############################
+
+.. sectnum::
+
+Design
+======
+
+The top-level testbench ``flw_tb_top`` drives ``flw_top`` through the plant
+models of the plant section and checks it against the bit-exact C reference
+model, which is called over DPI-C. The model computes the CRC-64 with the LBA
+seed, the scrambler and the staircase encoder, and loads H from
+``CODE_COLUMN_CIRCS`` of ``flw_code_pkg`` at the start of every run. Every
+codeword it produces is checked for zero syndrome against H, and a model self
+test checks the CRC-64/ECMA-182 check value and the scrambler's first 16 key
+bits before any test starts.
+
+One bench serves every test, and the plusarg ``+test=NAME`` selects the
+sequence. Every test ends with ``PASS NAME`` or stops with ``$fatal``, and a
+cycle watchdog ends a hung run.
+
+Checks
+======
+
+The checks below run in every test.
+
+.. list-table:: Checks of every test
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Fragment bits
+     - Every write-gate window carries exactly the fields of its fragment,
+       with the data bits equal to the model's codeword.
+   * - Precompensation
+     - The code of every bit equals the zone table entry of the bit and its
+       two predecessors, counting bits before the fragment as zero.
+   * - Syndrome
+     - The data field taken from the write bus has zero syndrome against H.
+   * - Write bus flow
+     - ``o_wb_valid`` never falls between the first and the last transfer of
+       a fragment, and no transfer happens with the write gate low.
+   * - Write status
+     - Every strobe matches exactly one expected strobe by tag and code, and
+       no expected strobe is missing at the end. An ``OK`` strobe follows the
+       last transfer of its sector.
+   * - Reset
+     - From the first edge of a reset the outputs hold the values of the
+       Reset section, and no port completes a transfer at an edge that
+       samples ``i_rst_n`` low.
+   * - Read stream
+     - ``TVALID`` is not taken back, ``TDATA`` and ``TUSER`` hold while a beat
+       waits, the tag is the same on every beat and the status is zero before
+       the last beat.
+
+Tests
+=====
+
+The tests are registered in ``dv/top/tests.mk``. The table gives their
+stimulus. Status codes are those of the write status table. The host sends
+the first 24 beats of every packet without idle cycles, because the write
+path declares an underrun at information block b when fewer than 8b + 16
+beats have been taken (write path section, Underrun). Idle cycles apply to the
+later beats.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_wr_random``
+     - Ten sectors with random payloads, LBAs and tags in random zones with
+       random precompensation tables set over APB, and a host with 0 to 40%
+       idle cycles. Every sector is ``OK``. ``WR_LAST`` and ``CNT_WRITTEN``
+       are read at the end.
+   * - ``top_wr_framing``
+     - An underrun at beat 700 (``UNDERRUN``, 2,800 payload bytes kept), a
+       packet of 600 beats (``SHORT``), a packet of 1,074 beats (``LONG``), a
+       packet of 4 beats whose tag no sector announced (``DISCARDED``), a gate
+       that falls after 1,500 transfers (``GATE_DROP``, prefix of the fields)
+       and a continuation with no sector in progress (``GATE_DROP``, nothing
+       written). The next packet is queued right behind each faulty one, and
+       the next write gate rises once the faulty packet has been taken to its
+       ``TLAST``. That sector must be ``OK``. ``IRQ.WRITE`` and ``o_irq`` are
+       checked and cleared at the end.
+   * - ``top_wr_reset``
+     - A reset 4 beats before the end of a sector's packet, while the
+       sector is on the write bus, with the write gate held high through the
+       release. The rest of the packet must be discarded against the next
+       sector (``DISCARDED``), which is ``OK``. A second reset is followed in
+       its first cycle by a waiting AXI beat, an APB read of ``ID`` and a
+       write-gate rise, and that sector must be ``OK``.
+   * - ``top_wr_backpressure``
+     - Five sectors with a writer that is always ready, random or regular at
+       the rates of zones 7 and 0, and a host with 50% idle cycles.
+   * - ``top_wr_early``
+     - Two packets are queued 3,000 cycles before the first write gate. No
+       beat may be taken before it, and both sectors are ``OK``.
+   * - ``top_wr_split``
+     - Sectors split into two and three fragments around servo wedges, and a
+       continuation with another tag between two fragments, which is ignored
+       with ``GATE_DROP`` while the sector goes on to ``OK``.
+   * - ``top_readback``
+     - Five sectors written in a random zone and read back through the media
+       at 24 dB SNR, PW50/T of 1.0, random phase, a frequency offset within
+       +-0.2% and a sink with 30% stall cycles. Every sector must be delivered
+       once and in order, each good sector with the written payload. The last
+       sector is read with a wrong LBA and must be failed with
+       ``syndrome_zero`` set and ``crc_ok`` clear.
+
+``top_readback`` needs the integrated read path and is listed as a known
+failure until it is in place.
+
+Cover points
+============
+
+Each point below is reached by the directed sequence of the named test. The
+bench does not yet collect them in a coverage database.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Point
+     - Test
+   * - Every write status code
+     - ``top_wr_framing``
+   * - Packet queued behind a short, long, underrun and discarded packet
+     - ``top_wr_framing``
+   * - Random zone and precompensation table, changed three times per run
+     - ``top_wr_random``
+   * - Writer always ready, random and regular
+     - ``top_wr_backpressure``
+   * - Two and three fragments, ignored continuation
+     - ``top_wr_split``
+   * - Reset mid-packet with the gate high at release
+     - ``top_wr_reset``
+   * - AXI beat, APB access and write gate in the first cycle after reset
+     - ``top_wr_reset``
+   * - Write data waiting before the write gate
+     - ``top_wr_early``
+   * - Read-back with a wrong LBA
+     - ``top_readback``
+
+Not yet covered
+===============
+
+The following parts of the end-to-end plan have no test yet: thermal-asperity
+pops and servo wedges on read-back, a split sector read at the maximum
+frequency offset, a reset in the middle of read traffic, the output stream
+stalled across more than eight announced sectors, and the report of SRAM bits.
+A gate rise with ``i_frag_cont`` low while a sector is in progress is not
+tested. A discarded packet long enough that the announced sector runs dry
+before its own packet arrives is not tested either, because the interface
+section leaves open whether that sector's packet is then discarded or
+written into it.

@@ -1,0 +1,5 @@
+dv/top/flw_tb_if.sv
+dv/top/flw_tb_pkg.sv
+dv/top/flw_tb_plant_pkg.sv
+dv/top/flw_tb_ctrl_pkg.sv
+dv/top/flw_tb_top.sv
