@@ -189,4 +189,12 @@ module flw_det_llr
   assign o_valid = valid_r[STAGES-1];
   assign o_entry = entry_r[STAGES-1];
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Nothing in flight survives a reset
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_valid [* STAGES]);
+
 endmodule

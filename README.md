@@ -1,0 +1,99 @@
+# Fleawort-RDC
+
+Fleawort-RDC is a read/write channel for perpendicular-recording hard drives.
+It takes 4 KB sectors at zone rates of 1.6 to 2.8 Gb/s on one 400 MHz clock,
+with a QC-LDPC write path, all-digital interpolated timing recovery, a
+16-state noise-predictive soft detector and a layered min-sum decoder with
+global iterations. The RTL is SystemVerilog, and the specification is in
+`doc/` (start with the interface specification).
+
+```
+            +-----------------------------------------------------------+
+ ADC 8x6b ->| fe -> itr -> eq -> sync --rows--> buf (3 slots)            |
+ VGA, CTLE <-|  ^----- gain, timing, baseline --|      |  ^  |  ^       |
+            |                                   det <-+  |  |  |       |
+            |        sched: sequence, ownership, ldpc <---+--+  |       |
+            |                global iterations   fmt <----------+--> AXI out
+ AXI in --->| wr: CRC, scrambler, encoder, fields, precomp --> write bus  |
+ gates ---->| servo (ADC under servo gate)        regs <--> APB, irq     |
+            +-----------------------------------------------------------+
+```
+
+## Features
+
+| Unit | What it does |
+|---|---|
+| `flw_wr` | AXI4-Stream packets to the write bus: CRC-64 seeded with the LBA, scrambler, systematic QC-LDPC encoder, preamble and sync marks, resync fields for split sectors, precompensation from a 3-bit pattern history, framing errors with write status |
+| `flw_fe` | DC offset and baseline correction, feed-forward gain acquisition through a digital gain with hand-back to the VGA code, slow VGA tracking, CTLE code, thermal-asperity flag |
+| `flw_itr` | Eight-tap cubic Farrow interpolator, feed-forward phase and frequency acquisition on the raw samples ahead of a delayed interpolator path, Mueller-Muller proportional-integral tracking, output-count invariant |
+| `flw_eq` | 16-tap FIR toward a 3-tap monic target, decision-feedback slicer, error sums for the front-end loops, squared-error statistic |
+| `flw_sync` | Mode sequencer, SM1, SM2 and resync marks with a Hamming threshold, data-field rows, postamble check, split and truncated sectors, erasure span |
+| `flw_buf` | Three slots of sample and LLR arrays in single-port RAMs, routed by owner |
+| `flw_det` | 16-state max-log-MAP detector with pattern-dependent noise prediction, eight radix-4 engines over 64-bit windows, a-priori input on later passes |
+| `flw_ldpc` | Layered normalized min-sum on a 12 x 144 base matrix of 256 x 256 circulants, one circulant per cycle, no a-posteriori memory, exact syndrome |
+| `flw_sched` | Eight-entry in-order sector sequence, array ownership with acknowledgement, global iterations, early stop, forced release |
+| `flw_fmt` | Descrambler, CRC check, AXI4-Stream output with per-sector status |
+| `flw_servo` | Servo address mark, Gray track and wedge numbers, burst DFT and position error |
+| `flw_regs` | APB4 registers, four banked parameter groups switched at sector boundaries, statistics and interrupts |
+
+Software sees the block through `include/flw_regs.h`.
+
+## Build and test
+
+The test command, which `.ci/run` calls after installing what it uses, is
+
+```
+make -k -j$(nproc) PYTHON=build/venv/bin/python lint test elab mutants
+```
+
+| Target | What it runs |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on the top and on every unit's file list, waivers in `rtl/lint.vlt` |
+| `test` | code-table check, SRAM count, and every unit and top-level test on fixed seeds from random initial state |
+| `elab` | synthesis lint of the whole block (no latch, loop, undriven or multiply driven net) |
+| `mutants` | the deliberate test bugs of `dv/mutants.tsv`, each on a copy of the tree |
+| `synth` | synthesis of every unit and of the block at the slow ASAP7 corner, with area per unit |
+
+The synthesis, layout, simulation and equivalence tools and their targets
+are described in `tools/`.
+
+## Measured results
+
+Each figure below names the make target that measured it. Synthesis figures
+are the synthesis tool's own estimate of the layout at the slow ASAP7 corner,
+with the RAM wrappers left out as black boxes; no place and route has been run
+on the block.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Rank of H | 3,072 | 3,072, no 4-cycle, no 6-cycle | `make code-check` |
+| SRAM, depth x width of every RAM instance | under 1.5 Mbit | 1,430,528 bits in 41 instances | `make sram` (in `make test`) |
+| Decoder iteration | 432 cycles without stalls | 421 cycles, output pass about 160 | `make test-ldpc_decode` |
+| Detector pass | about 2,420 cycles | 2,420 cycles | `make test-det_unit` |
+| Detector and decoder against the C model | bit-exact | bit-exact on every written field | `make test-model_det test-model_ldpc` |
+| Fixed-point C model against the float model at a sector failure rate of 1e-2, PW50/T 1.0, one pass and 50 iterations | within 0.3 dB | 0.052 dB (400 sectors a point) | `make errate ERRATE_SNRS="5.20 5.25 5.30 5.35 5.40 5.45" ERRATE_SECTORS=400 ERRATE_SEED=2` |
+| Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 75 to 82 | `make test-itr_acquisition` |
+| Residual timing error over the data field | under 5% RMS of a bit | 0.4% to 3.3% | `make test-itr_acquisition` |
+| Interpolator error at 0.4375 of the sample rate | | 0.270 (a four-tap cubic gives 0.71) | `make test-itr_interp_band` |
+| Whole block at 400 MHz | 2,500 ps | missed by 21 ps, 189,404 um2, 1,377,032 cells | `make synth` |
+
+Cell area per unit from `make synth`:
+
+| Unit | Area (um2) | Cells | Slack at 2,500 ps |
+|---|---|---|---|
+| `flw_det` | 142,572 | 1,059,762 | 3 ps |
+| `flw_ldpc` | 23,352 | 169,538 | 447 ps |
+| `flw_buf` | 5,998 | 39,316 | 210 ps |
+| `flw_itr` | 5,090 | 35,807 | 6 ps |
+| `flw_wr` | 4,141 | 29,659 | 35 ps |
+| `flw_sched` | 3,256 | 22,141 | 12 ps |
+| `flw_eq` | 2,916 | 20,555 | 23 ps |
+| `flw_regs` | 1,555 | 11,065 | 71 ps |
+| `flw_sync` | 1,289 | 8,733 | 802 ps |
+| `flw_fmt` | 695 | 5,350 | 6 ps |
+| `flw_servo` | 499 | 3,421 | 425 ps |
+| `flw_fe` | 434 | 3,156 | 6 ps |
+
+## Known issues
+
+KNOWN
