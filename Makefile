@@ -14,7 +14,7 @@ TESTS :=
 -include model/model.mk
 include tools/tools.mk
 
-.PHONY: all lint test sram mutants clean FORCE
+.PHONY: all lint test summary sram mutants clean FORCE
 .DEFAULT_GOAL := all
 .SECONDEXPANSION:
 
@@ -103,6 +103,10 @@ sram:
 	@mkdir -p $(BUILD)
 	@$(SLANG) --quiet --top flw_top -f rtl/flw_top.f --ast-json $(BUILD)/flw_top.ast.json
 	@$(PYTHON) scripts/sram_bits.py $(BUILD)/flw_top.ast.json $(SRAM_LIMIT)
+
+# The summary of the last run, from the result files it left
+summary:
+	$(call summarize,$(wildcard $(ALL_RESULTS)))
 
 test-%: $$(call test_results,$$*)
 	$(call summarize,$(call test_results,$*))

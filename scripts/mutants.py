@@ -221,19 +221,19 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_one, rows))
 
-    killed = failed = 0
-    unwaived = False
+    killed = waived_count = failed = 0
     for row, verdict in zip(rows, verdicts):
         note = f"  waived: {row['waiver']}" if row["waiver"] and verdict != "killed" else ""
         print(f"{row['id']:<12} {row['kind']:<8} {row['test']:<20} {verdict:<12}"
               f" {row['file']}:{row['line']}{note}")
         if verdict == "killed":
             killed += 1
+        elif row["waiver"]:
+            waived_count += 1
         else:
             failed += 1
-            unwaived = unwaived or not row["waiver"]
-    print(f"{killed} passed, {failed} failed")
-    return 1 if unwaived else 0
+    print(f"mutants: {killed} killed, {waived_count} not killed and waived, {failed} not killed")
+    return 1 if failed else 0
 
 
 def main():
