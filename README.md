@@ -96,4 +96,20 @@ Cell area per unit from `make synth`:
 
 ## Known issues
 
-KNOWN
+Each line is a missing feature, an unmet target, a failing test or a known
+weakness, with its reason.
+
+- `top_readback` fails and is listed in `dv/known_failures.txt`: sectors written through the plant model and read back at the top level do not yet decode, so no end-to-end data check, no 200-sector back-to-back run and no decoder-occupancy figure exist yet.
+- The whole block misses 2,500 ps by 21 ps in the synthesis estimate (`make synth`), on a path in the timing acquisition's DFT (`flw_itr_acq`). No fix has been tried yet.
+- Several units meet 2,500 ps by less than 40 ps in the synthesis estimate (detector 3 ps, formatter, interpolator and front end 6 ps, scheduler 12 ps), and no place and route has been run (`make pnr` needs the RAM wrappers tiled from the PDK macros, which is not done, so synthesis areas leave the RAMs out).
+- The detector is 142,572 um2, three quarters of the block; about 45% of it is the read multiplexers of its window storage. A rotating window store would remove most of them.
+- Equalizer and target adaptation (LMS) is not built; `CTRL.LMS_EN` and `EQ_CFG` have no effect, and the reset taps are a fixed design for PW50/T of 1.0.
+- At 1.143 samples per bit and -0.2% offset the RMS timing error over the end of the preamble and SM1 is 5.6% of a bit (`make test-itr_acquisition`), because the acquisition windows hold no whole number of periods of the tone's image.
+- The acquisition windows of a continuation's 64-bit resync field are not covered by any test, and the front end's mode reaches the interpolator two cycles early.
+- `flw_sync` takes the front-end latency as a fixed parameter (`TRACK_DELAY`); a latency change in the front end must be matched there.
+- The share of the decoder extrinsic on later detector passes (`DET_CFG` bits 19:16) has not been settled with the floating-point model, and the floating-point model does not yet use ideal interpolation.
+- Not yet run: coverage, the formal proofs of slot ownership and delivery order (a bounded check of the scheduler reached 13 steps at queue depth 4 without a counterexample, which is not a proof), gate-level and start-from-X simulation of the netlist, and equivalence of a routed netlist.
+- Top-level tests not yet written: a thermal-asperity pop mid-sector, a servo wedge inside a read and a split sector at the maximum offset, read gate dropped while sectors decode, a bank switch mid-sector, reset in mid-read, and the output stream stalled across more than eight sectors (covered only by the scheduler bench).
+- Two mutants are waived in `dv/mutants.tsv`: `servo-002` (equivalent, because equal operands give a zero magnitude whatever the sign) and `itr-002` (needs a bit-exact acquisition model).
+- The servo fields have no check bits, so a track or wedge number decoded wrongly at low SNR goes unflagged.
+- A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
