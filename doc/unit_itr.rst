@@ -206,12 +206,13 @@ Edge        Step
 t           lane ``kappa``, window and index registered
 t+1         kernel weights registered
 t+2         products registered (8 x 8 bits)
-t+3         lane sums of each window registered
-t+4         window sums complete
-t+5         CORDIC loaded, three micro-rotations at each of t+6 to t+8
-t+9         ``e_2``, ``d`` and ``M`` registered (step 1)
-t+10        ``f`` registered (step 2)
-t+11        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
+t+3         sums of lanes 0 to 3 and 4 to 7 of each window registered
+t+4         lane sums of each window registered
+t+5         window sums complete
+t+6         CORDIC loaded, three micro-rotations at each of t+7 to t+9
+t+10        ``e_2``, ``d`` and ``M`` registered (step 1)
+t+11        ``f`` registered (step 2)
+t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
 =========== ==========================================================
 
 #. At step 1 the unit takes ``e_2``, the drift ``d = wrap_8(e_2 - e_1)`` and
@@ -226,11 +227,11 @@ t+11        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
 
-Step 3 must come after the delayed entry edge E + 16. It comes at least 19
+Step 3 must come after the delayed entry edge E + 16. It comes at least 20
 cycles after E for ``i_freq`` of 1.0 and above, because window 2 spans 64 bits
 after E and a word holds at most 8 bits.
 Because the load acts on the delayed samples, it lands at the interpolator
-about ``(16 - 11) * 8 / w`` bits before the end of window 2. ``o_acq_done``
+about ``(16 - 12) * 8 / w`` bits before the end of window 2. ``o_acq_done``
 falls at the delayed entry edge and in delayed ``MODE_IDLE``.
 
 6. Tracking

@@ -222,27 +222,47 @@ module flw_itr_acq
   end
 
   // ===========================================================================
-  // Stage 4: lane sums per window
+  // Stage 4: lane sums per window, in two halves of four lanes
   // ===========================================================================
 
-  part_t real_part_4_r[WINDOWS];
-  part_t imag_part_4_r[WINDOWS];
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_LANES = LANES / HALVES;
+
+  part_t real_half_4_r[WINDOWS][HALVES];
+  part_t imag_half_4_r[WINDOWS][HALVES];
   logic [WINDOWS-1:0] last_4_r;
 
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < WINDOWS; w++) begin
-      part_t real_part;
-      part_t imag_part;
-      real_part = '0;
-      imag_part = '0;
-      for (int k = 0; k < LANES; k++) begin
-        if (int'(window_3_r[k]) == w + 1) begin
-          real_part = real_part + PART_W'(real_product_3_r[k]);
-          imag_part = imag_part + PART_W'(imag_product_3_r[k]);
+      for (int h = 0; h < HALVES; h++) begin
+        part_t real_half;
+        part_t imag_half;
+        real_half = '0;
+        imag_half = '0;
+        for (int k = h * HALF_LANES; k < (h + 1) * HALF_LANES; k++) begin
+          if (int'(window_3_r[k]) == w + 1) begin
+            real_half = real_half + PART_W'(real_product_3_r[k]);
+            imag_half = imag_half + PART_W'(imag_product_3_r[k]);
+          end
         end
+        real_half_4_r[w][h] <= real_half;
+        imag_half_4_r[w][h] <= imag_half;
       end
-      real_part_4_r[w] <= real_part;
-      imag_part_4_r[w] <= imag_part;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: lane sums per window
+  // ===========================================================================
+
+  part_t real_part_5_r[WINDOWS];
+  part_t imag_part_5_r[WINDOWS];
+  logic [WINDOWS-1:0] last_5_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WINDOWS; w++) begin
+      real_part_5_r[w] <= real_half_4_r[w][0] + real_half_4_r[w][1];
+      imag_part_5_r[w] <= imag_half_4_r[w][0] + imag_half_4_r[w][1];
     end
   end
 
@@ -255,17 +275,19 @@ module flw_itr_acq
       last_2_r   <= '0;
       last_3_r   <= '0;
       last_4_r   <= '0;
+      last_5_r   <= '0;
     end else begin
       window_2_r <= window_1_r;
       window_3_r <= window_2_r;
       last_2_r   <= last_1_r;
       last_3_r   <= last_2_r;
       last_4_r   <= last_3_r;
+      last_5_r   <= last_4_r;
     end
   end
 
   // ===========================================================================
-  // Stage 5: window sums
+  // Stage 6: window sums
   // ===========================================================================
 
   sum_t real_sum_r[WINDOWS];
@@ -281,10 +303,10 @@ module flw_itr_acq
       start_r <= '0;
     end else begin
       for (int w = 0; w < WINDOWS; w++) begin
-        real_sum_r[w] <= real_sum_r[w] + DFT_SUM_W'(real_part_4_r[w]);
-        imag_sum_r[w] <= imag_sum_r[w] + DFT_SUM_W'(imag_part_4_r[w]);
+        real_sum_r[w] <= real_sum_r[w] + DFT_SUM_W'(real_part_5_r[w]);
+        imag_sum_r[w] <= imag_sum_r[w] + DFT_SUM_W'(imag_part_5_r[w]);
       end
-      start_r <= last_4_r;
+      start_r <= last_5_r;
     end
   end
 
