@@ -72,8 +72,8 @@ on the block.
 | Detector pass | about 2,420 cycles | 2,420 cycles | `make test-det_unit` |
 | Detector and decoder against the C model | bit-exact | bit-exact on every written field | `make test-model_det test-model_ldpc` |
 | Fixed-point C model against the float model at a sector failure rate of 1e-2, PW50/T 1.0, one pass and 50 iterations | within 0.3 dB | 0.052 dB (400 sectors a point) | `make errate ERRATE_SNRS="5.20 5.25 5.30 5.35 5.40 5.45" ERRATE_SECTORS=400 ERRATE_SEED=2` |
-| Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 75 to 82 | `make test-itr_acquisition` |
-| Residual timing error over the data field | under 5% RMS of a bit | 0.4% to 3.3% | `make test-itr_acquisition` |
+| Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 81 to 86 | `make test-itr_acquisition` |
+| Residual timing error over the data field | under 5% RMS of a bit | 0.5% to 3.6% | `make test-itr_acquisition` |
 | Interpolator error at 0.4375 of the sample rate | | 0.270 (a four-tap cubic gives 0.71) | `make test-itr_interp_band` |
 | Whole block at 400 MHz | 2,500 ps | missed by 21 ps, 189,404 um2, 1,377,032 cells | `make synth` |
 
@@ -100,11 +100,11 @@ Each line is a missing feature, an unmet target, a failing test or a known
 weakness, with its reason.
 
 - `top_readback` fails and is listed in `dv/known_failures.txt`: sectors written through the plant model and read back at the top level do not yet decode, so no end-to-end data check, no 200-sector back-to-back run and no decoder-occupancy figure exist yet.
-- The whole block misses 2,500 ps by 21 ps in the synthesis estimate (`make synth`), on a path in the timing acquisition's DFT (`flw_itr_acq`). No fix has been tried yet.
+- The whole block missed 2,500 ps by 21 ps in the synthesis estimate (`make synth`), on the lane sums of the timing acquisition's DFT (`flw_itr_acq`). Those sums now take two stages; the synthesis figures in the tables are from before that change and have not been re-run.
 - Several units meet 2,500 ps by less than 40 ps in the synthesis estimate (detector 3 ps, formatter, interpolator and front end 6 ps, scheduler 12 ps), and no place and route has been run (`make pnr` needs the RAM wrappers tiled from the PDK macros, which is not done, so synthesis areas leave the RAMs out).
 - The detector is 142,572 um2, three quarters of the block; about 45% of it is the read multiplexers of its window storage. A rotating window store would remove most of them.
 - Equalizer and target adaptation (LMS) is not built; `CTRL.LMS_EN` and `EQ_CFG` have no effect, and the reset taps are a fixed design for PW50/T of 1.0.
-- At 1.143 samples per bit and -0.2% offset the RMS timing error over the end of the preamble and SM1 is 5.6% of a bit (`make test-itr_acquisition`), because the acquisition windows hold no whole number of periods of the tone's image.
+- At 1.143 samples per bit and -0.2% offset the RMS timing error over the end of the preamble and SM1 is 5.8% of a bit (`make test-itr_acquisition`), because the acquisition windows hold no whole number of periods of the tone's image.
 - The acquisition windows of a continuation's 64-bit resync field are not covered by any test, and the front end's mode reaches the interpolator two cycles early.
 - `flw_sync` takes the front-end latency as a fixed parameter (`TRACK_DELAY`); a latency change in the front end must be matched there.
 - The share of the decoder extrinsic on later detector passes (`DET_CFG` bits 19:16) has not been settled with the floating-point model, and the floating-point model does not yet use ideal interpolation.
