@@ -98,7 +98,7 @@ The map is given below. Reset values are hexadecimal.
    * - 024
      - ``FE_CFG``
      - RW
-     - 11A91E80
+     - 12791580
      - front-end loop fields
    * - 028
      - ``ITR_CFG``

@@ -103,6 +103,17 @@ The baseline accumulator adds the baseline error of flw_eq in the same way, with
 ``i_err_valid`` is high, the loops are not frozen and ``i_mode`` is
 ``MODE_SYNC_SEARCH`` or ``MODE_DATA``. A positive error raises the correction.
 
+The baseline error returns about 31 cycles after the correction that caused it
+(front end, interpolator and equalizer), so the baseline loop must stay well
+below one correction step per 30 cycles. At ``BASE_SHIFT`` 6 it oscillates by
+about one NRZ unit on a read-back signal, and the reset value is therefore 9.
+The offset loop removes the low-frequency content of the data itself, so its
+reset ``OFF_SHIFT`` of 14 keeps it well below the baseline loop.
+
+The reset ``AMP_TARGET`` of 21 is the mean magnitude of the 0011 preamble at
+PW50/T of 1.0 when an NRZ unit is 32 LSBs, which is the level the default
+equalizer taps expect.
+
 4.3 Gain acquisition and hand-back
 ----------------------------------
 
@@ -167,16 +178,16 @@ guard and ``lp``.
 ============
 
 The ``FE_CFG`` fields are listed below. The reset value of the register is
-``0x11A91E80``.
+``0x12791580``.
 
 =========== ============ ======= ==================================================
 Bits        Field        Reset   Description
 =========== ============ ======= ==================================================
 7:0         VGA_INIT     0x80    VGA code after reset
-15:8        AMP_TARGET   0x1E    target mean ``|s|`` of the preamble, FE LSBs
+15:8        AMP_TARGET   0x15    target mean ``|s|`` of the preamble, FE LSBs
 17:16       GAIN_WIN     1       measurement window of ``4 * 2^GAIN_WIN`` cycles
-21:18       OFF_SHIFT    10      offset loop gain shift
-25:22       BASE_SHIFT   6       baseline loop gain shift
+21:18       OFF_SHIFT    14      offset loop gain shift
+25:22       BASE_SHIFT   9       baseline loop gain shift
 29:26       VGA_DELAY    4       analog VGA response delay, cycles
 31:30       TRK_SEL      0       VGA tracking threshold ``2^(12 + 2 TRK_SEL)``
 =========== ============ ======= ==================================================

@@ -196,7 +196,6 @@ module flw_top
   itr_word_t                        itr_word;
   timing_feedback_t                 feedback;
   eq_word_t                         eq_word;
-  target_t                          eq_target;
 
   flw_fe u_fe (
     .i_clk       (i_clk),
@@ -218,14 +217,31 @@ module flw_top
     .o_ta        (ta)
   );
 
+  // The mode and hold follow the ADC port, so they are delayed by the front
+  // end's latency to stay with the samples the interpolator sees
+  localparam int unsigned FE_LATENCY = 2;
+
+  read_mode_e [FE_LATENCY-1:0]      itr_mode_r;
+  logic [FE_LATENCY-1:0]            itr_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      itr_mode_r <= {FE_LATENCY{MODE_IDLE}};
+      itr_hold_r <= '0;
+    end else begin
+      itr_mode_r <= {itr_mode_r[FE_LATENCY-2:0], mode};
+      itr_hold_r <= {itr_hold_r[FE_LATENCY-2:0], hold};
+    end
+  end
+
   flw_itr u_itr (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_sample      (fe_sample),
     .i_valid       (fe_valid),
     .i_freq        (cfg.freq),
-    .i_mode        (mode),
-    .i_hold        (hold),
+    .i_mode        (itr_mode_r[FE_LATENCY-1]),
+    .i_hold        (itr_hold_r[FE_LATENCY-1]),
     .i_cfg         (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg[$bits(flw_itr_pkg::itr_cfg_t)-1:0])),
     .i_feedback    (feedback),
     .i_error_clear (stat_clear),
@@ -248,7 +264,7 @@ module flw_top
     .o_gain_err    (gain_err),
     .o_mse         (mse),
     .o_mse_valid   (mse_valid),
-    .o_target_snap (eq_target)
+    .o_target_snap ()
   );
 
   // ===========================================================================
@@ -288,6 +304,9 @@ module flw_top
   logic [LLR_ROW_W-1:0]             fmt_llr_rdata;
 
   // ADC word to eq_word_t takes 31 edges: fe 2, itr 23, eq 4, hand-offs 2
+  // The equalizer's target snapshot is taken when the gate falls, after the
+  // capture side has closed the sector, so the capture side takes the active
+  // target, which holds for the whole sector
   flw_sync #(
     .TRACK_DELAY (33)
   ) u_sync (
@@ -300,7 +319,7 @@ module flw_top
     .i_word          (eq_word),
     .i_ta            (ta),
     .i_itr_error     (itr_error_event),
-    .i_target        (eq_target),
+    .i_target        (target_active),
     .i_array_free    (array_free),
     .i_queue_full    (queue_full),
     .o_mode          (mode),

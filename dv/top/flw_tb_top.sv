@@ -724,7 +724,8 @@ module flw_tb_top;
 
     media.start_read(real'(sectors[0].track_start) - 500.0, zone_bits_per_cycle(zone));
     foreach (sectors[i]) begin
-      real start = real'(sectors[i].track_start) - real'($urandom_range(63, 1));
+      // The preamble must reach the ADC port within 4 bits of the gate
+      real start = real'(sectors[i].track_start) - real'($urandom_range(4, 0));
       real stop = real'(sectors[i].track_start + SECTOR_BITS) + 24.0;
       while (media.read_position < start) @(posedge clk);
       tb.frag_tag  <= sectors[i].tag;

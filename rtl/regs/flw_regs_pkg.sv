@@ -54,7 +54,7 @@ package flw_regs_pkg;
   localparam logic [31:0] LIMIT_RESET       = 32'h001E_0A03;
 
   // Unit words whose fields are given in the unit sections
-  localparam logic [31:0] FE_CFG_RESET      = 32'h11A9_1E80;
+  localparam logic [31:0] FE_CFG_RESET      = 32'h1279_1580;
   localparam logic [31:0] ITR_CFG_RESET     = 32'h0000_224A;
   localparam logic [31:0] EQ_CFG_RESET      = 32'h0000_0000;
   localparam logic [31:0] DET_CFG_RESET     = 32'h0004_0808;
