@@ -75,6 +75,7 @@ on the block.
 | Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 81 to 86 | `make test-itr_acquisition` |
 | Residual timing error over the data field | under 5% RMS of a bit | 0.5% to 3.6% | `make test-itr_acquisition` |
 | Interpolator error at 0.4375 of the sample rate | | 0.270 (a four-tap cubic gives 0.71) | `make test-itr_interp_band` |
+| Sectors written and read back through the plant at 24 dB SNR, PW50/T 1.0, random phase and up to +-0.2% offset | every sector good | 32 of 35 clean with the written payload, 3 lost timing lock (seeds 1 to 7) | `make test-top_readback top_readback_SEEDS="1 2 3 4 5 6 7"` |
 | Whole block at 400 MHz | 2,500 ps | missed by 21 ps, 189,404 um2, 1,377,032 cells | `make synth` |
 
 Cell area per unit from `make synth`:
@@ -99,7 +100,9 @@ Cell area per unit from `make synth`:
 Each line is a missing feature, an unmet target, a failing test or a known
 weakness, with its reason.
 
-- `top_readback` fails and is listed in `dv/known_failures.txt`: sectors written through the plant model and read back at the top level do not yet decode, so no end-to-end data check, no 200-sector back-to-back run and no decoder-occupancy figure exist yet.
+- `top_readback` fails and is listed in `dv/known_failures.txt`: about one sector in eleven read back through the plant loses timing lock after acquisition, because the drift estimate is noisy at 24 dB and the tracking loop's pull-in range is narrow. The loop gains are in ADC samples rather than bits, so no one setting suits both zone extremes.
+- The 200-sector back-to-back run and the decoder-occupancy figure do not exist yet.
+- The equalizer's squared-error sum and target snapshot follow the mode at the ADC port, about 31 cycles ahead of the samples they measure, so `LAST_MSE` is offset from the data field. The sync unit takes the active target directly for that reason.
 - The whole block missed 2,500 ps by 21 ps in the synthesis estimate (`make synth`), on the lane sums of the timing acquisition's DFT (`flw_itr_acq`). Those sums now take two stages; the synthesis figures in the tables are from before that change and have not been re-run.
 - Several units meet 2,500 ps by less than 40 ps in the synthesis estimate (detector 3 ps, formatter, interpolator and front end 6 ps, scheduler 12 ps), and no place and route has been run (`make pnr` needs the RAM wrappers tiled from the PDK macros, which is not done, so synthesis areas leave the RAMs out).
 - The detector is 142,572 um2, three quarters of the block; about 45% of it is the read multiplexers of its window storage. A rotating window store would remove most of them.
