@@ -75,7 +75,7 @@ on the block.
 | Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 81 to 86 | `make test-itr_acquisition` |
 | Residual timing error over the data field | under 5% RMS of a bit | 0.5% to 3.6% | `make test-itr_acquisition` |
 | Interpolator error at 0.4375 of the sample rate | | 0.270 (a four-tap cubic gives 0.71) | `make test-itr_interp_band` |
-| Sectors written and read back through the plant at 24 dB SNR, PW50/T 1.0, random phase and up to +-0.2% offset | every sector good | 32 of 35 clean with the written payload, 3 lost timing lock (seeds 1 to 7) | `make test-top_readback top_readback_SEEDS="1 2 3 4 5 6 7"` |
+| Sectors written and read back through the plant at 24 dB SNR, PW50/T 1.0, random phase and up to +-0.2% offset | every sector as written | 25 of 28 clean with the written payload, 3 lost timing lock; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7) | `make test-top_readback top_readback_SEEDS="1 2 3 4 5 6 7"` |
 | Whole block at 400 MHz | 2,500 ps | missed by 21 ps, 189,404 um2, 1,377,032 cells | `make synth` |
 
 Cell area per unit from `make synth`:
