@@ -76,7 +76,7 @@ on the block.
 | Residual timing error over the data field | under 5% RMS of a bit | 0.5% to 3.6% | `make test-itr_acquisition` |
 | Interpolator error at 0.4375 of the sample rate | | 0.270 (a four-tap cubic gives 0.71) | `make test-itr_interp_band` |
 | Sectors written and read back through the plant at 24 dB SNR, PW50/T 1.0, random phase and up to +-0.2% offset | every sector as written | 25 of 28 clean with the written payload, 3 lost timing lock; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7) | `make test-top_readback top_readback_SEEDS="1 2 3 4 5 6 7"` |
-| Whole block at 400 MHz | 2,500 ps | missed by 21 ps, 189,404 um2, 1,377,032 cells | `make synth` |
+| Whole block at 400 MHz | 2,500 ps | met with 8 ps to spare, 189,949 um2, 1,380,449 cells | `make synth` |
 
 Cell area per unit from `make synth`:
 
@@ -85,7 +85,7 @@ Cell area per unit from `make synth`:
 | `flw_det` | 142,572 | 1,059,762 | 3 ps |
 | `flw_ldpc` | 23,352 | 169,538 | 447 ps |
 | `flw_buf` | 5,998 | 39,316 | 210 ps |
-| `flw_itr` | 5,090 | 35,807 | 6 ps |
+| `flw_itr` | 5,090 | 35,531 | 42 ps |
 | `flw_wr` | 4,141 | 29,659 | 35 ps |
 | `flw_sched` | 3,256 | 22,141 | 12 ps |
 | `flw_eq` | 2,916 | 20,555 | 23 ps |
@@ -103,8 +103,8 @@ weakness, with its reason.
 - `top_readback` fails and is listed in `dv/known_failures.txt`: about one sector in eleven read back through the plant loses timing lock after acquisition, because the drift estimate is noisy at 24 dB and the tracking loop's pull-in range is narrow. The loop gains are in ADC samples rather than bits, so no one setting suits both zone extremes.
 - The 200-sector back-to-back run and the decoder-occupancy figure do not exist yet.
 - The equalizer's squared-error sum and target snapshot follow the mode at the ADC port, about 31 cycles ahead of the samples they measure, so `LAST_MSE` is offset from the data field. The sync unit takes the active target directly for that reason.
-- The whole block missed 2,500 ps by 21 ps in the synthesis estimate (`make synth`), on the lane sums of the timing acquisition's DFT (`flw_itr_acq`). Those sums now take two stages; the synthesis figures in the tables are from before that change and have not been re-run.
-- Several units meet 2,500 ps by less than 40 ps in the synthesis estimate (detector 3 ps, formatter, interpolator and front end 6 ps, scheduler 12 ps), and no place and route has been run (`make pnr` needs the RAM wrappers tiled from the PDK macros, which is not done, so synthesis areas leave the RAMs out).
+- The whole block meets 2,500 ps by only 8 ps in the synthesis estimate (`make synth`). It missed by 21 ps on the timing acquisition's lane sums until those were split over two stages. The unit figures other than `flw_itr` come from the run before that change.
+- Several units meet 2,500 ps by less than 40 ps in the synthesis estimate (detector 3 ps, formatter and front end 6 ps, scheduler 12 ps), and no place and route has been run (`make pnr` needs the RAM wrappers tiled from the PDK macros, which is not done, so synthesis areas leave the RAMs out).
 - The detector is 142,572 um2, three quarters of the block; about 45% of it is the read multiplexers of its window storage. A rotating window store would remove most of them.
 - Equalizer and target adaptation (LMS) is not built; `CTRL.LMS_EN` and `EQ_CFG` have no effect, and the reset taps are a fixed design for PW50/T of 1.0.
 - At 1.143 samples per bit and -0.2% offset the RMS timing error over the end of the preamble and SM1 is 5.8% of a bit (`make test-itr_acquisition`), because the acquisition windows hold no whole number of periods of the tone's image.
