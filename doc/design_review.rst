@@ -82,7 +82,9 @@ that it is not yet written.
        zone.
      - High
      - Feed-forward gain and timing acquisition from the preamble.
-     - ``itr_acquisition`` at both zone extremes and +-0.2% offset
+     - ``itr_acquisition`` at both zone extremes and +-0.2% offset (load at
+       preamble bits 81 to 86); ``top_readback`` through the plant, where
+       about one sector in eleven still loses lock after acquisition
    * - 8
      - A forced release stopping a second pass halfway delivers raw detector
        decisions.
