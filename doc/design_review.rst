@@ -12,9 +12,10 @@ Design review
 Findings
 ========
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each finding below came with a failing case worked
-through the plan, and each was fixed in the plan before the RTL was written.
+Before design work the plan was read against the requirements alone, and
+concrete cases were worked through it step by step. Each finding below came
+with such a failing case, and each was fixed in the plan before the RTL was
+written.
 The last column names the test or run that covers the case, or says plainly
 that it is not yet written.
 
