@@ -4,6 +4,9 @@
 
 package flw_pkg;
 
+  // Constants and fields are kept in aligned columns
+  // verilog_format: off
+
   // ===========================================================================
   // Ports and sample widths
   // ===========================================================================
@@ -316,4 +319,5 @@ package flw_pkg;
     target_t              target;     // snapshot at the end of the data field
   } sync_event_t;
 
+  // verilog_format: on
 endpackage

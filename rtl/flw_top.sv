@@ -6,133 +6,133 @@ module flw_top
   import flw_pkg::*;
   import flw_regs_pkg::*;
 (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // ADC and analog control
-  input  logic [LANES-1:0][ADC_W-1:0]       i_adc_data,
-  output logic [VGA_W-1:0]                  o_vga_code,
-  output logic [CTLE_W-1:0]                 o_ctle_code,
+    // ADC and analog control
+    input  logic [ LANES-1:0][ADC_W-1:0] i_adc_data,
+    output logic [ VGA_W-1:0]            o_vga_code,
+    output logic [CTLE_W-1:0]            o_ctle_code,
 
-  // Write bus
-  output logic                              o_wb_valid,
-  input  logic                              i_wb_ready,
-  output logic [LANES-1:0]                  o_wb_nrz,
-  output logic [LANES-1:0][PRECOMP_W-1:0]   o_wb_precomp,
+    // Write bus
+    output logic                            o_wb_valid,
+    input  logic                            i_wb_ready,
+    output logic [LANES-1:0]                o_wb_nrz,
+    output logic [LANES-1:0][PRECOMP_W-1:0] o_wb_precomp,
 
-  // Gates and fragment descriptor
-  input  logic                              i_read_gate,
-  input  logic                              i_write_gate,
-  input  logic                              i_servo_gate,
-  input  logic [LBA_W-1:0]                  i_frag_lba,
-  input  logic [TAG_W-1:0]                  i_frag_tag,
-  input  logic                              i_frag_cont,
-  input  logic [FRAG_LEN_W-1:0]             i_frag_len,
+    // Gates and fragment descriptor
+    input logic                  i_read_gate,
+    input logic                  i_write_gate,
+    input logic                  i_servo_gate,
+    input logic [     LBA_W-1:0] i_frag_lba,
+    input logic [     TAG_W-1:0] i_frag_tag,
+    input logic                  i_frag_cont,
+    input logic [FRAG_LEN_W-1:0] i_frag_len,
 
-  // Write data
-  input  logic                              i_wr_tvalid,
-  output logic                              o_wr_tready,
-  input  logic [AXI_W-1:0]                  i_wr_tdata,
-  input  logic                              i_wr_tlast,
-  input  logic [TAG_W-1:0]                  i_wr_tuser,
-  output logic                              o_wst_valid,
-  output logic [TAG_W-1:0]                  o_wst_tag,
-  output logic [2:0]                        o_wst_code,
+    // Write data
+    input  logic             i_wr_tvalid,
+    output logic             o_wr_tready,
+    input  logic [AXI_W-1:0] i_wr_tdata,
+    input  logic             i_wr_tlast,
+    input  logic [TAG_W-1:0] i_wr_tuser,
+    output logic             o_wst_valid,
+    output logic [TAG_W-1:0] o_wst_tag,
+    output logic [      2:0] o_wst_code,
 
-  // Read data
-  output logic                              o_rd_tvalid,
-  input  logic                              i_rd_tready,
-  output logic [AXI_W-1:0]                  o_rd_tdata,
-  output logic                              o_rd_tlast,
-  output logic [RD_TUSER_W-1:0]             o_rd_tuser,
+    // Read data
+    output logic                  o_rd_tvalid,
+    input  logic                  i_rd_tready,
+    output logic [     AXI_W-1:0] o_rd_tdata,
+    output logic                  o_rd_tlast,
+    output logic [RD_TUSER_W-1:0] o_rd_tuser,
 
-  // Registers
-  input  logic                              i_psel,
-  input  logic                              i_penable,
-  input  logic                              i_pwrite,
-  input  logic [APB_ADDR_W-1:0]             i_paddr,
-  input  logic [APB_DATA_W-1:0]             i_pwdata,
-  input  logic [APB_DATA_W/8-1:0]           i_pstrb,
-  input  logic [2:0]                        i_pprot,
-  output logic [APB_DATA_W-1:0]             o_prdata,
-  output logic                              o_pready,
-  output logic                              o_pslverr,
-  output logic                              o_irq
+    // Registers
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic [             2:0] i_pprot,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
+    output logic                    o_irq
 );
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  cfg_t                             cfg;
-  eq_set_t                          eq_active;
-  target_t                          target_active;
-  predictor_set_t                   pred_snap;
-  limit_set_t                       limit_snap;
-  logic                             stat_clear;
+  cfg_t                       cfg;
+  eq_set_t                    eq_active;
+  target_t                    target_active;
+  predictor_set_t             pred_snap;
+  limit_set_t                 limit_snap;
+  logic                       stat_clear;
 
-  logic                             announce;
-  frag_t                            announce_frag;
-  logic                             read_idle;
-  logic                             deliver_valid;
-  status_t                          deliver_status;
-  logic                             wst_valid;
-  logic [TAG_W-1:0]                 wst_tag;
-  write_status_e                    wst_code;
-  logic                             lost;
-  logic                             itr_error;
-  logic                             itr_error_r;
-  logic                             itr_error_event;
-  logic                             ta;
-  logic                             ta_r;
-  logic                             det_busy;
-  logic                             ldpc_busy;
-  logic                             mse_valid;
-  logic [31:0]                      mse;
-  logic                             servo_valid;
-  servo_result_t                    servo_result;
-  logic                             sched_busy;
-  logic                             write_busy;
-  logic [3:0]                       queue_depth;
+  logic                       announce;
+  frag_t                      announce_frag;
+  logic                       read_idle;
+  logic                       deliver_valid;
+  status_t                    deliver_status;
+  logic                       wst_valid;
+  logic           [TAG_W-1:0] wst_tag;
+  write_status_e              wst_code;
+  logic                       lost;
+  logic                       itr_error;
+  logic                       itr_error_r;
+  logic                       itr_error_event;
+  logic                       ta;
+  logic                       ta_r;
+  logic                       det_busy;
+  logic                       ldpc_busy;
+  logic                       mse_valid;
+  logic           [     31:0] mse;
+  logic                       servo_valid;
+  servo_result_t              servo_result;
+  logic                       sched_busy;
+  logic                       write_busy;
+  logic           [      3:0] queue_depth;
 
   flw_regs u_regs (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_psel           (i_psel),
-    .i_penable        (i_penable),
-    .i_pwrite         (i_pwrite),
-    .i_paddr          (i_paddr),
-    .i_pwdata         (i_pwdata),
-    .i_pstrb          (i_pstrb),
-    .o_prdata         (o_prdata),
-    .o_pready         (o_pready),
-    .o_pslverr        (o_pslverr),
-    .o_irq            (o_irq),
-    .o_cfg            (cfg),
-    .o_eq_active      (eq_active),
-    .o_target_active  (target_active),
-    .o_pred_snap      (pred_snap),
-    .o_limit_snap     (limit_snap),
-    .o_stat_clear     (stat_clear),
-    .i_announce       (announce),
-    .i_read_idle      (read_idle),
-    .i_deliver_valid  (deliver_valid),
-    .i_deliver_status (deliver_status),
-    .i_wst_valid      (wst_valid),
-    .i_wst_tag        (wst_tag),
-    .i_wst_code       (wst_code),
-    .i_lost           (lost),
-    .i_itr_error      (itr_error_event),
-    .i_ta_event       (ta && !ta_r),
-    .i_det_busy       (det_busy),
-    .i_ldpc_busy      (ldpc_busy),
-    .i_mse_valid      (mse_valid),
-    .i_mse            (mse),
-    .i_servo_valid    (servo_valid),
-    .i_servo          (servo_result),
-    .i_read_busy      (sched_busy || !read_idle),
-    .i_write_busy     (write_busy),
-    .i_queue_depth    (queue_depth)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .o_prdata        (o_prdata),
+      .o_pready        (o_pready),
+      .o_pslverr       (o_pslverr),
+      .o_irq           (o_irq),
+      .o_cfg           (cfg),
+      .o_eq_active     (eq_active),
+      .o_target_active (target_active),
+      .o_pred_snap     (pred_snap),
+      .o_limit_snap    (limit_snap),
+      .o_stat_clear    (stat_clear),
+      .i_announce      (announce),
+      .i_read_idle     (read_idle),
+      .i_deliver_valid (deliver_valid),
+      .i_deliver_status(deliver_status),
+      .i_wst_valid     (wst_valid),
+      .i_wst_tag       (wst_tag),
+      .i_wst_code      (wst_code),
+      .i_lost          (lost),
+      .i_itr_error     (itr_error_event),
+      .i_ta_event      (ta && !ta_r),
+      .i_det_busy      (det_busy),
+      .i_ldpc_busy     (ldpc_busy),
+      .i_mse_valid     (mse_valid),
+      .i_mse           (mse),
+      .i_servo_valid   (servo_valid),
+      .i_servo         (servo_result),
+      .i_read_busy     (sched_busy || !read_idle),
+      .i_write_busy    (write_busy),
+      .i_queue_depth   (queue_depth)
   );
 
   // The interpolator's error flag is sticky until the statistics clear, so
@@ -158,24 +158,24 @@ module flw_top
   assign frag = '{lba: i_frag_lba, tag: i_frag_tag, cont: i_frag_cont, len: i_frag_len};
 
   flw_wr u_wr (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_write_gate (i_write_gate),
-    .i_frag       (frag),
-    .i_precomp    (cfg.precomp),
-    .i_wr_tvalid  (i_wr_tvalid),
-    .o_wr_tready  (o_wr_tready),
-    .i_wr_tdata   (i_wr_tdata),
-    .i_wr_tlast   (i_wr_tlast),
-    .i_wr_tuser   (i_wr_tuser),
-    .o_wst_valid  (wst_valid),
-    .o_wst_tag    (wst_tag),
-    .o_wst_code   (wst_code),
-    .o_wb_valid   (o_wb_valid),
-    .i_wb_ready   (i_wb_ready),
-    .o_wb_nrz     (o_wb_nrz),
-    .o_wb_precomp (o_wb_precomp),
-    .o_busy       (write_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_write_gate(i_write_gate),
+      .i_frag      (frag),
+      .i_precomp   (cfg.precomp),
+      .i_wr_tvalid (i_wr_tvalid),
+      .o_wr_tready (o_wr_tready),
+      .i_wr_tdata  (i_wr_tdata),
+      .i_wr_tlast  (i_wr_tlast),
+      .i_wr_tuser  (i_wr_tuser),
+      .o_wst_valid (wst_valid),
+      .o_wst_tag   (wst_tag),
+      .o_wst_code  (wst_code),
+      .o_wb_valid  (o_wb_valid),
+      .i_wb_ready  (i_wb_ready),
+      .o_wb_nrz    (o_wb_nrz),
+      .o_wb_precomp(o_wb_precomp),
+      .o_busy      (write_busy)
   );
 
   assign o_wst_valid = wst_valid;
@@ -186,43 +186,43 @@ module flw_top
   // Read front end
   // ===========================================================================
 
-  read_mode_e                       mode;
-  logic                             hold;
-  logic [LANES-1:0][FE_W-1:0]       fe_sample;
-  logic                             fe_valid;
-  logic                             err_valid;
-  logic signed [flw_eq_pkg::ERR_SUM_W-1:0] base_err;
-  logic signed [flw_eq_pkg::ERR_SUM_W-1:0] gain_err;
-  itr_word_t                        itr_word;
-  timing_feedback_t                 feedback;
-  eq_word_t                         eq_word;
+  read_mode_e                                             mode;
+  logic                                                   hold;
+  logic             [                LANES-1:0][FE_W-1:0] fe_sample;
+  logic                                                   fe_valid;
+  logic                                                   err_valid;
+  logic signed      [flw_eq_pkg::ERR_SUM_W-1:0]           base_err;
+  logic signed      [flw_eq_pkg::ERR_SUM_W-1:0]           gain_err;
+  itr_word_t                                              itr_word;
+  timing_feedback_t                                       feedback;
+  eq_word_t                                               eq_word;
 
   flw_fe u_fe (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_adc       (i_adc_data),
-    .i_mode      (mode),
-    .i_hold      (hold),
-    .i_ctle      (cfg.ctle),
-    .i_cfg       (flw_fe_pkg::fe_cfg_t'(cfg.fe_cfg)),
-    .i_ta_en     (cfg.ta_en),
-    .i_ta_cfg    (flw_fe_pkg::ta_cfg_t'(cfg.ta_cfg[$bits(flw_fe_pkg::ta_cfg_t)-1:0])),
-    .i_err_valid (err_valid),
-    .i_base_err  (base_err),
-    .i_gain_err  (gain_err),
-    .o_vga_code  (o_vga_code),
-    .o_ctle_code (o_ctle_code),
-    .o_sample    (fe_sample),
-    .o_valid     (fe_valid),
-    .o_ta        (ta)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_adc      (i_adc_data),
+      .i_mode     (mode),
+      .i_hold     (hold),
+      .i_ctle     (cfg.ctle),
+      .i_cfg      (flw_fe_pkg::fe_cfg_t'(cfg.fe_cfg)),
+      .i_ta_en    (cfg.ta_en),
+      .i_ta_cfg   (flw_fe_pkg::ta_cfg_t'(cfg.ta_cfg[$bits(flw_fe_pkg::ta_cfg_t)-1:0])),
+      .i_err_valid(err_valid),
+      .i_base_err (base_err),
+      .i_gain_err (gain_err),
+      .o_vga_code (o_vga_code),
+      .o_ctle_code(o_ctle_code),
+      .o_sample   (fe_sample),
+      .o_valid    (fe_valid),
+      .o_ta       (ta)
   );
 
   // The mode and hold follow the ADC port, so they are delayed by the front
   // end's latency to stay with the samples the interpolator sees
   localparam int unsigned FE_LATENCY = 2;
 
-  read_mode_e [FE_LATENCY-1:0]      itr_mode_r;
-  logic [FE_LATENCY-1:0]            itr_hold_r;
+  read_mode_e [FE_LATENCY-1:0] itr_mode_r;
+  logic       [FE_LATENCY-1:0] itr_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,36 +235,36 @@ module flw_top
   end
 
   flw_itr u_itr (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_sample      (fe_sample),
-    .i_valid       (fe_valid),
-    .i_freq        (cfg.freq),
-    .i_mode        (itr_mode_r[FE_LATENCY-1]),
-    .i_hold        (itr_hold_r[FE_LATENCY-1]),
-    .i_cfg         (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg[$bits(flw_itr_pkg::itr_cfg_t)-1:0])),
-    .i_feedback    (feedback),
-    .i_error_clear (stat_clear),
-    .o_word        (itr_word),
-    .o_acq_done    (),
-    .o_error       (itr_error)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sample     (fe_sample),
+      .i_valid      (fe_valid),
+      .i_freq       (cfg.freq),
+      .i_mode       (itr_mode_r[FE_LATENCY-1]),
+      .i_hold       (itr_hold_r[FE_LATENCY-1]),
+      .i_cfg        (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg[$bits(flw_itr_pkg::itr_cfg_t)-1:0])),
+      .i_feedback   (feedback),
+      .i_error_clear(stat_clear),
+      .o_word       (itr_word),
+      .o_acq_done   (),
+      .o_error      (itr_error)
   );
 
   flw_eq u_eq (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_word        (itr_word),
-    .i_taps        (eq_active),
-    .i_target      (target_active),
-    .i_mode        (mode),
-    .o_word        (eq_word),
-    .o_feedback    (feedback),
-    .o_err_valid   (err_valid),
-    .o_base_err    (base_err),
-    .o_gain_err    (gain_err),
-    .o_mse         (mse),
-    .o_mse_valid   (mse_valid),
-    .o_target_snap ()
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_word       (itr_word),
+      .i_taps       (eq_active),
+      .i_target     (target_active),
+      .i_mode       (mode),
+      .o_word       (eq_word),
+      .o_feedback   (feedback),
+      .o_err_valid  (err_valid),
+      .o_base_err   (base_err),
+      .o_gain_err   (gain_err),
+      .o_mse        (mse),
+      .o_mse_valid  (mse_valid),
+      .o_target_snap()
   );
 
   // ===========================================================================
@@ -274,11 +274,11 @@ module flw_top
   sync_event_t                      sync_event;
   sample_req_t                      fe_sample_req;
   logic                             filling;
-  logic [ROW_W-1:0]                 fill_rows;
+  logic          [       ROW_W-1:0] fill_rows;
   logic                             array_free;
   logic                             queue_full;
-  sample_owner_e [SLOTS-1:0]        sample_owner;
-  llr_owner_e [SLOTS-1:0]           llr_owner;
+  sample_owner_e [       SLOTS-1:0] sample_owner;
+  llr_owner_e    [       SLOTS-1:0] llr_owner;
 
   logic                             det_start;
   det_cmd_t                         det_cmd;
@@ -295,94 +295,94 @@ module flw_top
   logic                             fmt_done;
 
   sample_req_t                      det_sample_req;
-  logic [SAMPLE_ROW_W-1:0]          det_sample_rdata;
+  logic          [SAMPLE_ROW_W-1:0] det_sample_rdata;
   llr_req_t                         det_llr_req;
-  logic [LLR_ROW_W-1:0]             det_llr_rdata;
+  logic          [   LLR_ROW_W-1:0] det_llr_rdata;
   llr_req_t                         ldpc_llr_req;
-  logic [LLR_ROW_W-1:0]             ldpc_llr_rdata;
+  logic          [   LLR_ROW_W-1:0] ldpc_llr_rdata;
   llr_req_t                         fmt_llr_req;
-  logic [LLR_ROW_W-1:0]             fmt_llr_rdata;
+  logic          [   LLR_ROW_W-1:0] fmt_llr_rdata;
 
   // ADC word to eq_word_t takes 31 edges: fe 2, itr 23, eq 4, hand-offs 2
   // The equalizer's target snapshot is taken when the gate falls, after the
   // capture side has closed the sector, so the capture side takes the active
   // target, which holds for the whole sector
   flw_sync #(
-    .TRACK_DELAY (33)
+      .TRACK_DELAY(33)
   ) u_sync (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_read_gate     (i_read_gate),
-    .i_frag          (frag),
-    .i_zone_freq     (cfg.freq),
-    .i_sync_cfg      (cfg.sync_cfg),
-    .i_word          (eq_word),
-    .i_ta            (ta),
-    .i_itr_error     (itr_error_event),
-    .i_target        (target_active),
-    .i_array_free    (array_free),
-    .i_queue_full    (queue_full),
-    .o_mode          (mode),
-    .o_hold          (hold),
-    .o_announce      (announce),
-    .o_announce_frag (announce_frag),
-    .o_event         (sync_event),
-    .o_sample_req    (fe_sample_req),
-    .o_filling       (filling),
-    .o_fill_rows     (fill_rows),
-    .o_read_idle     (read_idle)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_read_gate    (i_read_gate),
+      .i_frag         (frag),
+      .i_zone_freq    (cfg.freq),
+      .i_sync_cfg     (cfg.sync_cfg),
+      .i_word         (eq_word),
+      .i_ta           (ta),
+      .i_itr_error    (itr_error_event),
+      .i_target       (target_active),
+      .i_array_free   (array_free),
+      .i_queue_full   (queue_full),
+      .o_mode         (mode),
+      .o_hold         (hold),
+      .o_announce     (announce),
+      .o_announce_frag(announce_frag),
+      .o_event        (sync_event),
+      .o_sample_req   (fe_sample_req),
+      .o_filling      (filling),
+      .o_fill_rows    (fill_rows),
+      .o_read_idle    (read_idle)
   );
 
   flw_sched u_sched (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_announce      (announce),
-    .i_announce_tag  (announce_frag.tag),
-    .i_announce_lba  (announce_frag.lba),
-    .i_event         (sync_event),
-    .i_filling       (filling),
-    .i_fill_rows     (fill_rows),
-    .o_array_free    (array_free),
-    .o_queue_full    (queue_full),
-    .i_pred_snap     (pred_snap),
-    .i_limit_snap    (limit_snap),
-    .i_last_pass_row (cfg.last_pass_row),
-    .i_release_row   (cfg.release_row),
-    .o_sample_owner  (sample_owner),
-    .o_llr_owner     (llr_owner),
-    .o_det_start     (det_start),
-    .o_det_cmd       (det_cmd),
-    .o_det_stop      (det_stop),
-    .i_det_done      (det_done),
-    .o_ldpc_start    (ldpc_start),
-    .o_ldpc_cmd      (ldpc_cmd),
-    .o_ldpc_stop     (ldpc_stop),
-    .i_ldpc_done     (ldpc_done),
-    .i_ldpc_result   (ldpc_result),
-    .o_fmt_start     (fmt_start),
-    .o_fmt_cmd       (fmt_cmd),
-    .i_fmt_ready     (fmt_ready),
-    .i_fmt_done      (fmt_done),
-    .o_lost          (lost),
-    .o_forced        (),
-    .o_queue_depth   (queue_depth),
-    .o_busy          (sched_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_announce     (announce),
+      .i_announce_tag (announce_frag.tag),
+      .i_announce_lba (announce_frag.lba),
+      .i_event        (sync_event),
+      .i_filling      (filling),
+      .i_fill_rows    (fill_rows),
+      .o_array_free   (array_free),
+      .o_queue_full   (queue_full),
+      .i_pred_snap    (pred_snap),
+      .i_limit_snap   (limit_snap),
+      .i_last_pass_row(cfg.last_pass_row),
+      .i_release_row  (cfg.release_row),
+      .o_sample_owner (sample_owner),
+      .o_llr_owner    (llr_owner),
+      .o_det_start    (det_start),
+      .o_det_cmd      (det_cmd),
+      .o_det_stop     (det_stop),
+      .i_det_done     (det_done),
+      .o_ldpc_start   (ldpc_start),
+      .o_ldpc_cmd     (ldpc_cmd),
+      .o_ldpc_stop    (ldpc_stop),
+      .i_ldpc_done    (ldpc_done),
+      .i_ldpc_result  (ldpc_result),
+      .o_fmt_start    (fmt_start),
+      .o_fmt_cmd      (fmt_cmd),
+      .i_fmt_ready    (fmt_ready),
+      .i_fmt_done     (fmt_done),
+      .o_lost         (lost),
+      .o_forced       (),
+      .o_queue_depth  (queue_depth),
+      .o_busy         (sched_busy)
   );
 
   flw_buf u_buf (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_sample_owner     (sample_owner),
-    .i_llr_owner        (llr_owner),
-    .i_fe_sample_req    (fe_sample_req),
-    .i_det_sample_req   (det_sample_req),
-    .o_det_sample_rdata (det_sample_rdata),
-    .i_det_llr_req      (det_llr_req),
-    .o_det_llr_rdata    (det_llr_rdata),
-    .i_ldpc_llr_req     (ldpc_llr_req),
-    .o_ldpc_llr_rdata   (ldpc_llr_rdata),
-    .i_fmt_llr_req      (fmt_llr_req),
-    .o_fmt_llr_rdata    (fmt_llr_rdata)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sample_owner    (sample_owner),
+      .i_llr_owner       (llr_owner),
+      .i_fe_sample_req   (fe_sample_req),
+      .i_det_sample_req  (det_sample_req),
+      .o_det_sample_rdata(det_sample_rdata),
+      .i_det_llr_req     (det_llr_req),
+      .o_det_llr_rdata   (det_llr_rdata),
+      .i_ldpc_llr_req    (ldpc_llr_req),
+      .o_ldpc_llr_rdata  (ldpc_llr_rdata),
+      .i_fmt_llr_req     (fmt_llr_req),
+      .o_fmt_llr_rdata   (fmt_llr_rdata)
   );
 
   // ===========================================================================
@@ -390,52 +390,52 @@ module flw_top
   // ===========================================================================
 
   flw_det u_det (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_start         (det_start),
-    .i_cmd           (det_cmd),
-    .i_ext_scale     (cfg.det_cfg[7:0]),
-    .i_apriori_scale (cfg.det_cfg[13:8]),
-    .i_dec_scale     (cfg.det_cfg[19:16]),
-    .i_stop          (det_stop),
-    .o_busy          (det_busy),
-    .o_done          (det_done),
-    .o_sample_req    (det_sample_req),
-    .i_sample_rdata  (det_sample_rdata),
-    .o_llr_req       (det_llr_req),
-    .i_llr_rdata     (det_llr_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (det_start),
+      .i_cmd          (det_cmd),
+      .i_ext_scale    (cfg.det_cfg[7:0]),
+      .i_apriori_scale(cfg.det_cfg[13:8]),
+      .i_dec_scale    (cfg.det_cfg[19:16]),
+      .i_stop         (det_stop),
+      .o_busy         (det_busy),
+      .o_done         (det_done),
+      .o_sample_req   (det_sample_req),
+      .i_sample_rdata (det_sample_rdata),
+      .o_llr_req      (det_llr_req),
+      .i_llr_rdata    (det_llr_rdata)
   );
 
   flw_ldpc u_ldpc (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_start     (ldpc_start),
-    .i_cmd       (ldpc_cmd),
-    .i_alpha     (cfg.ldpc_cfg[2:0]),
-    .i_stop      (ldpc_stop),
-    .o_busy      (ldpc_busy),
-    .o_done      (ldpc_done),
-    .o_result    (ldpc_result),
-    .o_llr_req   (ldpc_llr_req),
-    .i_llr_rdata (ldpc_llr_rdata)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (ldpc_start),
+      .i_cmd      (ldpc_cmd),
+      .i_alpha    (cfg.ldpc_cfg[2:0]),
+      .i_stop     (ldpc_stop),
+      .o_busy     (ldpc_busy),
+      .o_done     (ldpc_done),
+      .o_result   (ldpc_result),
+      .o_llr_req  (ldpc_llr_req),
+      .i_llr_rdata(ldpc_llr_rdata)
   );
 
   flw_fmt u_fmt (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_start      (fmt_start),
-    .i_cmd        (fmt_cmd),
-    .o_ready      (fmt_ready),
-    .o_done       (fmt_done),
-    .o_llr_req    (fmt_llr_req),
-    .i_llr_rdata  (fmt_llr_rdata),
-    .o_rd_tvalid  (o_rd_tvalid),
-    .i_rd_tready  (i_rd_tready),
-    .o_rd_tdata   (o_rd_tdata),
-    .o_rd_tlast   (o_rd_tlast),
-    .o_rd_tuser   (o_rd_tuser),
-    .o_stat_valid (deliver_valid),
-    .o_stat       (deliver_status)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (fmt_start),
+      .i_cmd       (fmt_cmd),
+      .o_ready     (fmt_ready),
+      .o_done      (fmt_done),
+      .o_llr_req   (fmt_llr_req),
+      .i_llr_rdata (fmt_llr_rdata),
+      .o_rd_tvalid (o_rd_tvalid),
+      .i_rd_tready (i_rd_tready),
+      .o_rd_tdata  (o_rd_tdata),
+      .o_rd_tlast  (o_rd_tlast),
+      .o_rd_tuser  (o_rd_tuser),
+      .o_stat_valid(deliver_valid),
+      .o_stat      (deliver_status)
   );
 
   // ===========================================================================
@@ -443,21 +443,24 @@ module flw_top
   // ===========================================================================
 
   flw_servo u_servo (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_servo_gate (i_servo_gate),
-    .i_adc        (i_adc_data),
-    .i_cfg        (cfg.servo_cfg),
-    .o_valid      (servo_valid),
-    .o_result     (servo_result)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_servo_gate(i_servo_gate),
+      .i_adc       (i_adc_data),
+      .i_cfg       (cfg.servo_cfg),
+      .o_valid     (servo_valid),
+      .o_result    (servo_result)
   );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  a_no_write_ready_in_reset: assert property (@(posedge i_clk) !i_rst_n |=> !o_wr_tready);
-  a_no_read_valid_in_reset: assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_tvalid);
-  a_no_wb_valid_in_reset: assert property (@(posedge i_clk) !i_rst_n |=> !o_wb_valid);
+  a_no_write_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_wr_tready);
+  a_no_read_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_tvalid);
+  a_no_wb_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_wb_valid);
 
 endmodule

@@ -9,45 +9,45 @@ module tb_flw_regs;
 
   localparam int unsigned WATCHDOG = 200_000;
 
-  logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
-  logic                    psel = 1'b0;
-  logic                    penable = 1'b0;
-  logic                    pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0]   paddr = '0;
-  logic [APB_DATA_W-1:0]   pwdata = '0;
-  logic [3:0]              pstrb = '0;
-  logic [APB_DATA_W-1:0]   prdata;
-  logic                    pready;
-  logic                    pslverr;
-  logic                    irq;
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  logic                            psel = 1'b0;
+  logic                            penable = 1'b0;
+  logic                            pwrite = 1'b0;
+  logic           [APB_ADDR_W-1:0] paddr = '0;
+  logic           [APB_DATA_W-1:0] pwdata = '0;
+  logic           [           3:0] pstrb = '0;
+  logic           [APB_DATA_W-1:0] prdata;
+  logic                            pready;
+  logic                            pslverr;
+  logic                            irq;
 
-  cfg_t                    cfg;
-  eq_set_t                 eq_active;
-  target_t                 target_active;
-  predictor_set_t          pred_snap;
-  limit_set_t              limit_snap;
-  logic                    stat_clear;
+  cfg_t                            cfg;
+  eq_set_t                         eq_active;
+  target_t                         target_active;
+  predictor_set_t                  pred_snap;
+  limit_set_t                      limit_snap;
+  logic                            stat_clear;
 
-  logic                    announce = 1'b0;
-  logic                    read_idle = 1'b0;
-  logic                    deliver_valid = 1'b0;
-  status_t                 deliver_status = '0;
-  logic                    wst_valid = 1'b0;
-  logic [TAG_W-1:0]        wst_tag = '0;
-  write_status_e           wst_code = WST_OK;
-  logic                    lost = 1'b0;
-  logic                    itr_error = 1'b0;
-  logic                    ta_event = 1'b0;
-  logic                    det_busy = 1'b0;
-  logic                    ldpc_busy = 1'b0;
-  logic                    mse_valid = 1'b0;
-  logic [31:0]             mse = '0;
-  logic                    servo_valid = 1'b0;
-  servo_result_t           servo = '0;
+  logic                            announce = 1'b0;
+  logic                            read_idle = 1'b0;
+  logic                            deliver_valid = 1'b0;
+  status_t                         deliver_status = '0;
+  logic                            wst_valid = 1'b0;
+  logic           [     TAG_W-1:0] wst_tag = '0;
+  write_status_e                   wst_code = WST_OK;
+  logic                            lost = 1'b0;
+  logic                            itr_error = 1'b0;
+  logic                            ta_event = 1'b0;
+  logic                            det_busy = 1'b0;
+  logic                            ldpc_busy = 1'b0;
+  logic                            mse_valid = 1'b0;
+  logic           [          31:0] mse = '0;
+  logic                            servo_valid = 1'b0;
+  servo_result_t                   servo = '0;
 
-  int                      failures = 0;
-  int unsigned             cycles = 0;
+  int                              failures = 0;
+  int unsigned                     cycles = 0;
 
   always #1 clk = ~clk;
 
@@ -57,43 +57,43 @@ module tb_flw_regs;
   end
 
   flw_regs u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_psel           (psel),
-    .i_penable        (penable),
-    .i_pwrite         (pwrite),
-    .i_paddr          (paddr),
-    .i_pwdata         (pwdata),
-    .i_pstrb          (pstrb),
-    .o_prdata         (prdata),
-    .o_pready         (pready),
-    .o_pslverr        (pslverr),
-    .o_irq            (irq),
-    .o_cfg            (cfg),
-    .o_eq_active      (eq_active),
-    .o_target_active  (target_active),
-    .o_pred_snap      (pred_snap),
-    .o_limit_snap     (limit_snap),
-    .o_stat_clear     (stat_clear),
-    .i_announce       (announce),
-    .i_read_idle      (read_idle),
-    .i_deliver_valid  (deliver_valid),
-    .i_deliver_status (deliver_status),
-    .i_wst_valid      (wst_valid),
-    .i_wst_tag        (wst_tag),
-    .i_wst_code       (wst_code),
-    .i_lost           (lost),
-    .i_itr_error      (itr_error),
-    .i_ta_event       (ta_event),
-    .i_det_busy       (det_busy),
-    .i_ldpc_busy      (ldpc_busy),
-    .i_mse_valid      (mse_valid),
-    .i_mse            (mse),
-    .i_servo_valid    (servo_valid),
-    .i_servo          (servo),
-    .i_read_busy      (1'b0),
-    .i_write_busy     (1'b0),
-    .i_queue_depth    (4'd0)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .o_irq           (irq),
+      .o_cfg           (cfg),
+      .o_eq_active     (eq_active),
+      .o_target_active (target_active),
+      .o_pred_snap     (pred_snap),
+      .o_limit_snap    (limit_snap),
+      .o_stat_clear    (stat_clear),
+      .i_announce      (announce),
+      .i_read_idle     (read_idle),
+      .i_deliver_valid (deliver_valid),
+      .i_deliver_status(deliver_status),
+      .i_wst_valid     (wst_valid),
+      .i_wst_tag       (wst_tag),
+      .i_wst_code      (wst_code),
+      .i_lost          (lost),
+      .i_itr_error     (itr_error),
+      .i_ta_event      (ta_event),
+      .i_det_busy      (det_busy),
+      .i_ldpc_busy     (ldpc_busy),
+      .i_mse_valid     (mse_valid),
+      .i_mse           (mse),
+      .i_servo_valid   (servo_valid),
+      .i_servo         (servo),
+      .i_read_busy     (1'b0),
+      .i_write_busy    (1'b0),
+      .i_queue_depth   (4'd0)
   );
 
   // ===========================================================================
@@ -238,13 +238,13 @@ module tb_flw_regs;
     // Shadow written in the copy cycle: the old value is copied
     write_reg(12'h00C, 32'h0000_0002);
     @(negedge clk);
-    psel = 1'b1;
+    psel   = 1'b1;
     pwrite = 1'b1;
-    paddr = 12'h120;
+    paddr  = 12'h120;
     pwdata = 32'h0000_4455;
-    pstrb = 4'hF;
+    pstrb  = 4'hF;
     @(negedge clk);
-    penable = 1'b1;
+    penable   = 1'b1;
     read_idle = 1'b1;
     @(negedge clk);
     psel = 1'b0;
@@ -268,11 +268,11 @@ module tb_flw_regs;
     repeat (2) @(negedge clk);
     check(irq, "interrupt raised for an enabled status bit");
     @(negedge clk);
-    psel = 1'b1;
+    psel   = 1'b1;
     pwrite = 1'b1;
-    paddr = 12'h010;
+    paddr  = 12'h010;
     pwdata = 32'h0000_0010;
-    pstrb = 4'hF;
+    pstrb  = 4'hF;
     @(negedge clk);
     penable = 1'b1;
     lost = 1'b1;
@@ -312,11 +312,11 @@ module tb_flw_regs;
     expect_reg(12'h214, 32'd1);
     expect_reg(12'h208, 32'd3);
     @(negedge clk);
-    psel = 1'b1;
+    psel   = 1'b1;
     pwrite = 1'b1;
-    paddr = 12'h22C;
+    paddr  = 12'h22C;
     pwdata = 32'h1;
-    pstrb = 4'hF;
+    pstrb  = 4'hF;
     @(negedge clk);
     penable = 1'b1;
     deliver_valid = 1'b1;
@@ -331,8 +331,8 @@ module tb_flw_regs;
     // Write status and servo results
     @(negedge clk);
     wst_valid = 1'b1;
-    wst_tag = 8'h5A;
-    wst_code = WST_UNDERRUN;
+    wst_tag   = 8'h5A;
+    wst_code  = WST_UNDERRUN;
     @(negedge clk);
     wst_valid = 1'b0;
     expect_reg(12'h240, 32'h0000_015A);
@@ -340,7 +340,7 @@ module tb_flw_regs;
     @(negedge clk);
     servo_valid = 1'b1;
     servo.track = 16'h1234;
-    servo.pes = 16'hFFF0;
+    servo.pes   = 16'hFFF0;
     @(negedge clk);
     servo_valid = 1'b0;
     expect_reg(12'h304, 32'h0000_1234);
@@ -349,12 +349,12 @@ module tb_flw_regs;
 
     // Reset in mid-traffic, then an access in the first cycle after it
     @(negedge clk);
-    psel = 1'b1;
+    psel   = 1'b1;
     pwrite = 1'b1;
-    paddr = 12'h034;
+    paddr  = 12'h034;
     pwdata = 32'h3;
-    pstrb = 4'hF;
-    rst_n = 1'b0;
+    pstrb  = 4'hF;
+    rst_n  = 1'b0;
     @(negedge clk);
     penable = 1'b1;
     @(negedge clk);

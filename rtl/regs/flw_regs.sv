@@ -6,64 +6,64 @@ module flw_regs
   import flw_pkg::*;
   import flw_regs_pkg::*;
 (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // APB4
-  input  logic                        i_psel,
-  input  logic                        i_penable,
-  input  logic                        i_pwrite,
-  input  logic [APB_ADDR_W-1:0]       i_paddr,
-  input  logic [APB_DATA_W-1:0]       i_pwdata,
-  input  logic [APB_DATA_W/8-1:0]     i_pstrb,
-  output logic [APB_DATA_W-1:0]       o_prdata,
-  output logic                        o_pready,
-  output logic                        o_pslverr,
-  output logic                        o_irq,
+    // APB4
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
+    output logic                    o_irq,
 
-  // Configuration
-  output cfg_t                        o_cfg,
-  output eq_set_t                     o_eq_active,
-  output target_t                     o_target_active,
+    // Configuration
+    output cfg_t    o_cfg,
+    output eq_set_t o_eq_active,
+    output target_t o_target_active,
 
-  // Values a sector announced in this cycle takes
-  output predictor_set_t              o_pred_snap,
-  output limit_set_t                  o_limit_snap,
-  output logic                        o_stat_clear,
+    // Values a sector announced in this cycle takes
+    output predictor_set_t o_pred_snap,
+    output limit_set_t     o_limit_snap,
+    output logic           o_stat_clear,
 
-  // Sector boundaries
-  input  logic                        i_announce,
-  input  logic                        i_read_idle,
+    // Sector boundaries
+    input logic i_announce,
+    input logic i_read_idle,
 
-  // Events and statistics
-  input  logic                        i_deliver_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  status_t                     i_deliver_status,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                        i_wst_valid,
-  input  logic [TAG_W-1:0]            i_wst_tag,
-  input  write_status_e               i_wst_code,
-  input  logic                        i_lost,
-  input  logic                        i_itr_error,
-  input  logic                        i_ta_event,
-  input  logic                        i_det_busy,
-  input  logic                        i_ldpc_busy,
-  input  logic                        i_mse_valid,
-  input  logic [31:0]                 i_mse,
-  input  logic                        i_servo_valid,
-  input  servo_result_t               i_servo,
-  input  logic                        i_read_busy,
-  input  logic                        i_write_busy,
-  input  logic [3:0]                  i_queue_depth
+    // Events and statistics
+    input logic                      i_deliver_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input status_t                   i_deliver_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      i_wst_valid,
+    input logic          [TAG_W-1:0] i_wst_tag,
+    input write_status_e             i_wst_code,
+    input logic                      i_lost,
+    input logic                      i_itr_error,
+    input logic                      i_ta_event,
+    input logic                      i_det_busy,
+    input logic                      i_ldpc_busy,
+    input logic                      i_mse_valid,
+    input logic          [     31:0] i_mse,
+    input logic                      i_servo_valid,
+    input servo_result_t             i_servo,
+    input logic                      i_read_busy,
+    input logic                      i_write_busy,
+    input logic          [      3:0] i_queue_depth
 );
 
-  localparam int unsigned BANKS     = 4;
-  localparam int unsigned EQ_WORDS  = FIR_TAPS / 4;
-  localparam int unsigned BANK_EQ   = 0;
-  localparam int unsigned BANK_TGT  = 1;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned EQ_WORDS = FIR_TAPS / 4;
+  localparam int unsigned BANK_EQ = 0;
+  localparam int unsigned BANK_TGT = 1;
   localparam int unsigned BANK_PRED = 2;
-  localparam int unsigned BANK_LIM  = 3;
-  localparam int unsigned COUNTERS  = 11;
+  localparam int unsigned BANK_LIM = 3;
+  localparam int unsigned COUNTERS = 11;
 
   typedef enum int unsigned {
     CNT_CLEAN     = 0,
@@ -83,16 +83,16 @@ module flw_regs
   // APB phases
   // ===========================================================================
 
-  logic                    setup;
-  logic                    access;
-  logic                    wr_en;
-  logic [APB_ADDR_W-1:0]   addr_r;
-  logic [APB_DATA_W-1:0]   wmask;
-  logic                    pready_r;
-  logic                    pslverr_r;
-  logic [APB_DATA_W-1:0]   prdata_r;
-  logic [APB_DATA_W-1:0]   prdata_nxt;
-  logic                    hit_nxt;
+  logic                  setup;
+  logic                  access;
+  logic                  wr_en;
+  logic [APB_ADDR_W-1:0] addr_r;
+  logic [APB_DATA_W-1:0] wmask;
+  logic                  pready_r;
+  logic                  pslverr_r;
+  logic [APB_DATA_W-1:0] prdata_r;
+  logic [APB_DATA_W-1:0] prdata_nxt;
+  logic                  hit_nxt;
 
   assign setup  = i_psel && !i_penable;
   assign access = i_psel && i_penable && pready_r;
@@ -141,32 +141,32 @@ module flw_regs
   // Plain read-write registers
   // ===========================================================================
 
-  logic [31:0]                       ctrl_r;
-  logic [31:0]                       sync_cfg_r;
-  logic [31:0]                       fe_cfg_r;
-  logic [31:0]                       itr_cfg_r;
-  logic [31:0]                       eq_cfg_r;
-  logic [31:0]                       det_cfg_r;
-  logic [31:0]                       ldpc_cfg_r;
-  logic [31:0]                       ta_cfg_r;
-  logic [31:0]                       servo_cfg_r;
-  logic [ZONES-1:0][23:0]            zone_freq_r;
-  logic [ZONES-1:0][31:0]            zone_ctrl_r;
-  logic [ZONES-1:0][15:0]            zone_precomp_r;
-  logic [IRQ_BITS-1:0]               irq_enable_r;
+  logic [        31:0]       ctrl_r;
+  logic [        31:0]       sync_cfg_r;
+  logic [        31:0]       fe_cfg_r;
+  logic [        31:0]       itr_cfg_r;
+  logic [        31:0]       eq_cfg_r;
+  logic [        31:0]       det_cfg_r;
+  logic [        31:0]       ldpc_cfg_r;
+  logic [        31:0]       ta_cfg_r;
+  logic [        31:0]       servo_cfg_r;
+  logic [   ZONES-1:0][23:0] zone_freq_r;
+  logic [   ZONES-1:0][31:0] zone_ctrl_r;
+  logic [   ZONES-1:0][15:0] zone_precomp_r;
+  logic [IRQ_BITS-1:0]       irq_enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctrl_r         <= '0;
-      sync_cfg_r     <= SYNC_CFG_RESET;
-      fe_cfg_r       <= FE_CFG_RESET;
-      itr_cfg_r      <= ITR_CFG_RESET;
-      eq_cfg_r       <= EQ_CFG_RESET;
-      det_cfg_r      <= DET_CFG_RESET;
-      ldpc_cfg_r     <= LDPC_CFG_RESET;
-      ta_cfg_r       <= TA_CFG_RESET;
-      servo_cfg_r    <= SERVO_CFG_RESET;
-      irq_enable_r   <= '0;
+      ctrl_r       <= '0;
+      sync_cfg_r   <= SYNC_CFG_RESET;
+      fe_cfg_r     <= FE_CFG_RESET;
+      itr_cfg_r    <= ITR_CFG_RESET;
+      eq_cfg_r     <= EQ_CFG_RESET;
+      det_cfg_r    <= DET_CFG_RESET;
+      ldpc_cfg_r   <= LDPC_CFG_RESET;
+      ta_cfg_r     <= TA_CFG_RESET;
+      servo_cfg_r  <= SERVO_CFG_RESET;
+      irq_enable_r <= '0;
       for (int z = 0; z < ZONES; z++) begin
         zone_freq_r[z]    <= ZONE_FREQ_RESET[z];
         zone_ctrl_r[z]    <= ZONE_CTRL_RESET;
@@ -176,17 +176,16 @@ module flw_regs
       if (is_addr(addr_r, REG_CTRL)) begin
         ctrl_r <= merge(ctrl_r, i_pwdata, wmask) & 32'h0000_0307;
       end
-      if (is_addr(addr_r, REG_SYNC_CFG))  sync_cfg_r  <= merge(sync_cfg_r, i_pwdata, wmask);
-      if (is_addr(addr_r, REG_FE_CFG))    fe_cfg_r    <= merge(fe_cfg_r, i_pwdata, wmask);
-      if (is_addr(addr_r, REG_ITR_CFG))   itr_cfg_r   <= merge(itr_cfg_r, i_pwdata, wmask);
-      if (is_addr(addr_r, REG_EQ_CFG))    eq_cfg_r    <= merge(eq_cfg_r, i_pwdata, wmask);
-      if (is_addr(addr_r, REG_DET_CFG))   det_cfg_r   <= merge(det_cfg_r, i_pwdata, wmask);
-      if (is_addr(addr_r, REG_LDPC_CFG))  ldpc_cfg_r  <= merge(ldpc_cfg_r, i_pwdata, wmask);
-      if (is_addr(addr_r, REG_TA_CFG))    ta_cfg_r    <= merge(ta_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_SYNC_CFG)) sync_cfg_r <= merge(sync_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_FE_CFG)) fe_cfg_r <= merge(fe_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_ITR_CFG)) itr_cfg_r <= merge(itr_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_EQ_CFG)) eq_cfg_r <= merge(eq_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_DET_CFG)) det_cfg_r <= merge(det_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_LDPC_CFG)) ldpc_cfg_r <= merge(ldpc_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_TA_CFG)) ta_cfg_r <= merge(ta_cfg_r, i_pwdata, wmask);
       if (is_addr(addr_r, REG_SERVO_CFG)) servo_cfg_r <= merge(servo_cfg_r, i_pwdata, wmask);
       if (is_addr(addr_r, REG_IRQ_ENABLE)) begin
-        irq_enable_r <= merge({21'd0, irq_enable_r}, i_pwdata, wmask)
-                        [IRQ_BITS-1:0];
+        irq_enable_r <= merge({21'd0, irq_enable_r}, i_pwdata, wmask) [IRQ_BITS-1:0];
       end
       for (int z = 0; z < ZONES; z++) begin
         if (is_addr(addr_r, REG_ZONE_BASE + 12'(8 * z))) begin
@@ -206,23 +205,24 @@ module flw_regs
   // Parameter banks
   // ===========================================================================
 
-  eq_set_t              eq_shadow_r;
-  eq_set_t              eq_active_r;
-  target_t              target_shadow_r;
-  target_t              target_active_r;
-  predictor_set_t       pred_shadow_r;
-  predictor_set_t       pred_active_r;
-  limit_set_t           limit_shadow_r;
-  limit_set_t           limit_active_r;
-  logic [BANKS-1:0]     pending_r;
-  logic [BANKS-1:0]     pending_set;
-  logic                 boundary;
-  logic [BANKS-1:0]     apply;
+  eq_set_t                    eq_shadow_r;
+  eq_set_t                    eq_active_r;
+  target_t                    target_shadow_r;
+  target_t                    target_active_r;
+  predictor_set_t             pred_shadow_r;
+  predictor_set_t             pred_active_r;
+  limit_set_t                 limit_shadow_r;
+  limit_set_t                 limit_active_r;
+  logic           [BANKS-1:0] pending_r;
+  logic           [BANKS-1:0] pending_set;
+  logic                       boundary;
+  logic           [BANKS-1:0] apply;
 
-  assign boundary    = i_announce || i_read_idle;
-  assign pending_set = (wr_en && is_addr(addr_r, REG_BANK_SWITCH))
-                     ? (i_pwdata[BANKS-1:0] & {BANKS{i_pstrb[0]}}) : '0;
-  assign apply       = boundary ? pending_r : '0;
+  assign boundary = i_announce || i_read_idle;
+  assign pending_set = (wr_en && is_addr(
+      addr_r, REG_BANK_SWITCH
+  )) ? (i_pwdata[BANKS-1:0] & {BANKS{i_pstrb[0]}}) : '0;
+  assign apply = boundary ? pending_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,10 +236,14 @@ module flw_regs
   // values so that a channel read after reset works without set-up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eq_shadow_r     <= EQ_TAPS_RESET;
+      eq_shadow_r <= EQ_TAPS_RESET;
       target_shadow_r <= TARGET_RESET[2*TARGET_W-1:0];
-      pred_shadow_r   <= {PATTERNS{PRED_RESET}};
-      limit_shadow_r  <= '{passes: LIMIT_RESET[3:0], round_iters: LIMIT_RESET[13:8], total_iters: LIMIT_RESET[22:16]};
+      pred_shadow_r <= {PATTERNS{PRED_RESET}};
+      limit_shadow_r <= '{
+          passes: LIMIT_RESET[3:0],
+          round_iters: LIMIT_RESET[13:8],
+          total_iters: LIMIT_RESET[22:16]
+      };
     end else if (wr_en) begin
       for (int i = 0; i < EQ_WORDS; i++) begin
         if (is_addr(addr_r, REG_EQ_SHADOW + 12'(4 * i))) begin
@@ -256,9 +260,9 @@ module flw_regs
       end
       if (is_addr(addr_r, REG_LIMIT_SHADOW)) begin
         limit_shadow_r <= '{
-          passes:      i_pstrb[0] ? i_pwdata[3:0]   : limit_shadow_r.passes,
-          round_iters: i_pstrb[1] ? i_pwdata[13:8]  : limit_shadow_r.round_iters,
-          total_iters: i_pstrb[2] ? i_pwdata[22:16] : limit_shadow_r.total_iters
+            passes: i_pstrb[0] ? i_pwdata[3:0] : limit_shadow_r.passes,
+            round_iters: i_pstrb[1] ? i_pwdata[13:8] : limit_shadow_r.round_iters,
+            total_iters: i_pstrb[2] ? i_pwdata[22:16] : limit_shadow_r.total_iters
         };
       end
     end
@@ -266,15 +270,19 @@ module flw_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eq_active_r     <= EQ_TAPS_RESET;
+      eq_active_r <= EQ_TAPS_RESET;
       target_active_r <= TARGET_RESET[2*TARGET_W-1:0];
-      pred_active_r   <= {PATTERNS{PRED_RESET}};
-      limit_active_r  <= '{passes: LIMIT_RESET[3:0], round_iters: LIMIT_RESET[13:8], total_iters: LIMIT_RESET[22:16]};
+      pred_active_r <= {PATTERNS{PRED_RESET}};
+      limit_active_r <= '{
+          passes: LIMIT_RESET[3:0],
+          round_iters: LIMIT_RESET[13:8],
+          total_iters: LIMIT_RESET[22:16]
+      };
     end else begin
-      if (apply[BANK_EQ])   eq_active_r     <= eq_shadow_r;
-      if (apply[BANK_TGT])  target_active_r <= target_shadow_r;
-      if (apply[BANK_PRED]) pred_active_r   <= pred_shadow_r;
-      if (apply[BANK_LIM])  limit_active_r  <= limit_shadow_r;
+      if (apply[BANK_EQ]) eq_active_r <= eq_shadow_r;
+      if (apply[BANK_TGT]) target_active_r <= target_shadow_r;
+      if (apply[BANK_PRED]) pred_active_r <= pred_shadow_r;
+      if (apply[BANK_LIM]) limit_active_r <= limit_shadow_r;
     end
   end
 
@@ -282,16 +290,16 @@ module flw_regs
   assign o_target_active = target_active_r;
 
   // A sector announced in a boundary cycle already sees the copied set
-  assign o_pred_snap   = apply[BANK_PRED] ? pred_shadow_r   : pred_active_r;
-  assign o_limit_snap  = apply[BANK_LIM]  ? limit_shadow_r  : limit_active_r;
+  assign o_pred_snap     = apply[BANK_PRED] ? pred_shadow_r : pred_active_r;
+  assign o_limit_snap    = apply[BANK_LIM] ? limit_shadow_r : limit_active_r;
 
   // ===========================================================================
   // Statistics
   // ===========================================================================
 
   logic [COUNTERS-1:0][31:0] count_r;
-  logic [31:0]               wr_last_r;
-  logic [31:0]               written_r;
+  logic [        31:0]       wr_last_r;
+  logic [        31:0]       written_r;
   logic                      itr_error_r;
   logic                      stat_clear;
   logic                      deliver_data;
@@ -312,25 +320,25 @@ module flw_regs
     end else begin
       if (i_deliver_valid) begin
         case (i_deliver_status.result)
-          RESULT_CLEAN:     count_r[CNT_CLEAN]     <= count_r[CNT_CLEAN] + 32'd1;
+          RESULT_CLEAN:     count_r[CNT_CLEAN] <= count_r[CNT_CLEAN] + 32'd1;
           RESULT_CORRECTED: count_r[CNT_CORRECTED] <= count_r[CNT_CORRECTED] + 32'd1;
-          RESULT_FAILED:    count_r[CNT_FAILED]    <= count_r[CNT_FAILED] + 32'd1;
-          default:          count_r[CNT_NO_DATA]   <= count_r[CNT_NO_DATA] + 32'd1;
+          RESULT_FAILED:    count_r[CNT_FAILED] <= count_r[CNT_FAILED] + 32'd1;
+          default:          count_r[CNT_NO_DATA] <= count_r[CNT_NO_DATA] + 32'd1;
         endcase
         if (i_deliver_status.forced) begin
           count_r[CNT_FORCED] <= count_r[CNT_FORCED] + 32'd1;
         end
       end
       if (deliver_data) begin
-        count_r[CNT_LAST_ITER] <= {21'd0, i_deliver_status.passes, 1'b0,
-                                   i_deliver_status.iterations};
-        count_r[CNT_ITER_SUM]  <= count_r[CNT_ITER_SUM]
-                                + {25'd0, i_deliver_status.iterations};
+        count_r[CNT_LAST_ITER] <= {
+          21'd0, i_deliver_status.passes, 1'b0, i_deliver_status.iterations
+        };
+        count_r[CNT_ITER_SUM] <= count_r[CNT_ITER_SUM] + {25'd0, i_deliver_status.iterations};
       end
-      if (i_lost)      count_r[CNT_LOST]      <= count_r[CNT_LOST] + 32'd1;
-      if (i_det_busy)  count_r[CNT_DET_BUSY]  <= count_r[CNT_DET_BUSY] + 32'd1;
+      if (i_lost) count_r[CNT_LOST] <= count_r[CNT_LOST] + 32'd1;
+      if (i_det_busy) count_r[CNT_DET_BUSY] <= count_r[CNT_DET_BUSY] + 32'd1;
       if (i_ldpc_busy) count_r[CNT_LDPC_BUSY] <= count_r[CNT_LDPC_BUSY] + 32'd1;
-      if (i_mse_valid) count_r[CNT_LAST_MSE]  <= i_mse;
+      if (i_mse_valid) count_r[CNT_LAST_MSE] <= i_mse;
       if (i_itr_error) itr_error_r <= 1'b1;
     end
   end
@@ -351,9 +359,9 @@ module flw_regs
   // Servo results
   // ===========================================================================
 
-  servo_result_t servo_r;
-  logic          servo_valid_r;
-  logic [15:0]   servo_count_r;
+  servo_result_t        servo_r;
+  logic                 servo_valid_r;
+  logic          [15:0] servo_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -390,8 +398,9 @@ module flw_regs
     irq_set[IRQ_BANK]    = |apply;
   end
 
-  assign irq_clear = (wr_en && is_addr(addr_r, REG_IRQ_STATUS))
-                   ? (i_pwdata[IRQ_BITS-1:0] & wmask[IRQ_BITS-1:0]) : '0;
+  assign irq_clear = (wr_en && is_addr(
+      addr_r, REG_IRQ_STATUS
+  )) ? (i_pwdata[IRQ_BITS-1:0] & wmask[IRQ_BITS-1:0]) : '0;
 
   // Set wins over a clear in the same cycle
   always_ff @(posedge i_clk) begin
@@ -425,40 +434,55 @@ module flw_regs
   always_comb begin
     prdata_nxt = '0;
     hit_nxt    = 1'b1;
-    case ({i_paddr[APB_ADDR_W-1:2], 2'b00})
-      REG_ID:            prdata_nxt = ID_VALUE;
-      REG_VERSION:       prdata_nxt = VERSION_VALUE;
-      REG_CTRL:          prdata_nxt = ctrl_r;
-      REG_BANK_SWITCH:   prdata_nxt = {28'd0, pending_r};
-      REG_IRQ_STATUS:    prdata_nxt = {21'd0, irq_status_r};
-      REG_IRQ_ENABLE:    prdata_nxt = {21'd0, irq_enable_r};
-      REG_STATUS:        prdata_nxt = {24'd0, i_queue_depth, 1'b0, i_write_busy,
-                                       i_read_busy, itr_error_r};
-      REG_SYNC_CFG:      prdata_nxt = sync_cfg_r;
-      REG_FE_CFG:        prdata_nxt = fe_cfg_r;
-      REG_ITR_CFG:       prdata_nxt = itr_cfg_r;
-      REG_EQ_CFG:        prdata_nxt = eq_cfg_r;
-      REG_DET_CFG:       prdata_nxt = det_cfg_r;
-      REG_LDPC_CFG:      prdata_nxt = ldpc_cfg_r;
-      REG_TA_CFG:        prdata_nxt = ta_cfg_r;
+    case ({
+      i_paddr[APB_ADDR_W-1:2], 2'b00
+    })
+      REG_ID: prdata_nxt = ID_VALUE;
+      REG_VERSION: prdata_nxt = VERSION_VALUE;
+      REG_CTRL: prdata_nxt = ctrl_r;
+      REG_BANK_SWITCH: prdata_nxt = {28'd0, pending_r};
+      REG_IRQ_STATUS: prdata_nxt = {21'd0, irq_status_r};
+      REG_IRQ_ENABLE: prdata_nxt = {21'd0, irq_enable_r};
+      REG_STATUS: prdata_nxt = {24'd0, i_queue_depth, 1'b0, i_write_busy, i_read_busy, itr_error_r};
+      REG_SYNC_CFG: prdata_nxt = sync_cfg_r;
+      REG_FE_CFG: prdata_nxt = fe_cfg_r;
+      REG_ITR_CFG: prdata_nxt = itr_cfg_r;
+      REG_EQ_CFG: prdata_nxt = eq_cfg_r;
+      REG_DET_CFG: prdata_nxt = det_cfg_r;
+      REG_LDPC_CFG: prdata_nxt = ldpc_cfg_r;
+      REG_TA_CFG: prdata_nxt = ta_cfg_r;
       REG_TARGET_SHADOW: prdata_nxt = {16'd0, target_shadow_r};
       REG_TARGET_ACTIVE: prdata_nxt = {16'd0, target_active_r};
-      REG_LIMIT_SHADOW:  prdata_nxt = {9'd0, limit_shadow_r.total_iters, 2'd0,
-                                       limit_shadow_r.round_iters, 4'd0, limit_shadow_r.passes};
-      REG_LIMIT_ACTIVE:  prdata_nxt = {9'd0, limit_active_r.total_iters, 2'd0,
-                                       limit_active_r.round_iters, 4'd0, limit_active_r.passes};
-      REG_STAT_CLEAR:    prdata_nxt = '0;
-      REG_WR_LAST:       prdata_nxt = wr_last_r;
-      REG_CNT_WRITTEN:   prdata_nxt = written_r;
-      REG_SERVO_CFG:     prdata_nxt = servo_cfg_r;
-      12'h304:           prdata_nxt = {16'd0, servo_r.track};
-      12'h308:           prdata_nxt = {16'd0, servo_r.wedge};
-      12'h30C:           prdata_nxt = {16'd0, servo_r.burst[0]};
-      12'h310:           prdata_nxt = {16'd0, servo_r.burst[1]};
-      12'h314:           prdata_nxt = {16'd0, servo_r.burst[2]};
-      12'h318:           prdata_nxt = {16'd0, servo_r.burst[3]};
-      12'h31C:           prdata_nxt = {16'd0, servo_r.pes};
-      12'h320:           prdata_nxt = {servo_count_r, 14'd0, servo_r.am_missed, servo_valid_r};
+      REG_LIMIT_SHADOW:
+      prdata_nxt = {
+        9'd0,
+        limit_shadow_r.total_iters,
+        2'd0,
+        limit_shadow_r.round_iters,
+        4'd0,
+        limit_shadow_r.passes
+      };
+      REG_LIMIT_ACTIVE:
+      prdata_nxt = {
+        9'd0,
+        limit_active_r.total_iters,
+        2'd0,
+        limit_active_r.round_iters,
+        4'd0,
+        limit_active_r.passes
+      };
+      REG_STAT_CLEAR: prdata_nxt = '0;
+      REG_WR_LAST: prdata_nxt = wr_last_r;
+      REG_CNT_WRITTEN: prdata_nxt = written_r;
+      REG_SERVO_CFG: prdata_nxt = servo_cfg_r;
+      12'h304: prdata_nxt = {16'd0, servo_r.track};
+      12'h308: prdata_nxt = {16'd0, servo_r.wedge};
+      12'h30C: prdata_nxt = {16'd0, servo_r.burst[0]};
+      12'h310: prdata_nxt = {16'd0, servo_r.burst[1]};
+      12'h314: prdata_nxt = {16'd0, servo_r.burst[2]};
+      12'h318: prdata_nxt = {16'd0, servo_r.burst[3]};
+      12'h31C: prdata_nxt = {16'd0, servo_r.pes};
+      12'h320: prdata_nxt = {servo_count_r, 14'd0, servo_r.am_missed, servo_valid_r};
       default: begin
         hit_nxt = 1'b0;
         for (int z = 0; z < ZONES; z++) begin
@@ -534,11 +558,14 @@ module flw_regs
   // ===========================================================================
 
   // No transfer is accepted in reset, and every access completes at once
-  a_no_ready_in_reset: assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
-  a_zero_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && !i_penable) |=> o_pready);
-  a_error_only_with_ready: assert property (@(posedge i_clk) o_pslverr |-> o_pready);
-  a_pending_cleared: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+  a_zero_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |=> o_pready);
+  a_error_only_with_ready :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+  a_pending_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (boundary && !pending_set[BANK_LIM] && pending_r[BANK_LIM]) |=> !pending_r[BANK_LIM]);
 
 endmodule

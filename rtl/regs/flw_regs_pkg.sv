@@ -4,6 +4,9 @@
 
 package flw_regs_pkg;
 
+  // Constants and fields are kept in aligned columns
+  // verilog_format: off
+
   import flw_pkg::*;
 
   // ===========================================================================
@@ -122,4 +125,5 @@ package flw_regs_pkg;
     logic                 am_missed;
   } servo_result_t;
 
+  // verilog_format: on
 endpackage
