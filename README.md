@@ -8,15 +8,15 @@ global iterations. The RTL is SystemVerilog, and the specification is in
 `doc/` (start with the interface specification).
 
 ```
-            +-----------------------------------------------------------+
- ADC 8x6b ->| fe -> itr -> eq -> sync --rows--> buf (3 slots)            |
- VGA, CTLE <-|  ^----- gain, timing, baseline --|      |  ^  |  ^       |
-            |                                   det <-+  |  |  |       |
-            |        sched: sequence, ownership, ldpc <---+--+  |       |
-            |                global iterations   fmt <----------+--> AXI out
- AXI in --->| wr: CRC, scrambler, encoder, fields, precomp --> write bus  |
- gates ---->| servo (ADC under servo gate)        regs <--> APB, irq     |
-            +-----------------------------------------------------------+
+              +----------------------------------------------------------+
+  ADC 8x6b -->| fe --> itr --> eq --> sync --rows--> buf (3 slots)         |
+  VGA, CTLE <-|  ^-- gain, timing, baseline --+          |    ^    |      |
+              |                                         det --+    |      |
+              |  sched: sequence, ownership,            ldpc <-----+      |
+              |         global iterations               fmt ------------->|--> AXI out
+  AXI in ---->|  wr: CRC, scrambler, encoder, fields, precomp ----------->|--> write bus
+  gates ----->|  servo (ADC under servo gate)      regs <----------------->|<-> APB, irq
+              +----------------------------------------------------------+
 ```
 
 ## Features
@@ -108,7 +108,7 @@ weakness, with its reason.
 - The detector is 142,572 um2, three quarters of the block; about 45% of it is the read multiplexers of its window storage. A rotating window store would remove most of them.
 - Equalizer and target adaptation (LMS) is not built; `CTRL.LMS_EN` and `EQ_CFG` have no effect, and the reset taps are a fixed design for PW50/T of 1.0.
 - At 1.143 samples per bit and -0.2% offset the RMS timing error over the end of the preamble and SM1 is 5.8% of a bit (`make test-itr_acquisition`), because the acquisition windows hold no whole number of periods of the tone's image.
-- The acquisition windows of a continuation's 64-bit resync field are not covered by any test, and the front end's mode reaches the interpolator two cycles early.
+- The acquisition windows of a continuation's 64-bit resync field are not covered by any test.
 - `flw_sync` takes the front-end latency as a fixed parameter (`TRACK_DELAY`); a latency change in the front end must be matched there.
 - The share of the decoder extrinsic on later detector passes (`DET_CFG` bits 19:16) has not been settled with the floating-point model, and the floating-point model does not yet use ideal interpolation.
 - Not yet run: coverage, the formal proofs of slot ownership and delivery order (a bounded check of the scheduler reached 13 steps at queue depth 4 without a counterexample, which is not a proof), gate-level and start-from-X simulation of the netlist, and equivalence of a routed netlist.
