@@ -1,1 +1,2 @@
+dv/model/flw_model_dpi_pkg.sv
 dv/model/tb_model_det.sv
