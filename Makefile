@@ -9,7 +9,7 @@ BUILD     := build
 
 TESTS :=
 
--include $(wildcard dv/*/tests.mk)
+-include $(wildcard dv/*/tests*.mk)
 -include scripts/code.mk
 -include model/model.mk
 include tools/tools.mk

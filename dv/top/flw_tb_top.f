@@ -1,3 +1,4 @@
++incdir+dv/top
 dv/top/flw_tb_if.sv
 dv/top/flw_tb_pkg.sv
 dv/top/flw_tb_plant_pkg.sv

@@ -1,0 +1,141 @@
+// =============================================================================
+// flw_tb_tests_read.svh : top-level read-back tests
+// =============================================================================
+
+// Plant settings of the read-back tests
+task automatic set_read_channel(real snr_db, real offset);
+  void'($value$plusargs("vga_db_per_code=%f", afe.vga_db_per_code));
+  void'($value$plusargs("vga_db_at_zero=%f", afe.vga_db_at_zero));
+  media.pw50 = 1.0;
+  media.snr_db = snr_db;
+  media.jitter_rms = 0.02;
+  media.nlts = 0.05;
+  media.read_offset = offset;
+endtask
+
+// Writes count good sectors at the zone and appends them to sectors
+task automatic write_sectors(int count, ref flw_tb_sector sectors[$]);
+  for (int i = 0; i < count; i++) begin
+    flw_tb_sector sector = new_sector();
+    void'(queue_packet(sector));
+    write_sector(sector);
+    sectors.push_back(sector);
+  end
+endtask
+
+// Reads the sectors in one pass over the track, each under its own read gate
+task automatic read_sectors(flw_tb_sector sectors[$], logic [LBA_W-1:0] read_lba[$], int zone);
+  media.start_read(real'(sectors[0].track_start) - 500.0, zone_bits_per_cycle(zone));
+  foreach (sectors[i]) begin
+    // The preamble must reach the ADC port within 4 bits of the gate
+    real start = real'(sectors[i].track_start) - real'($urandom_range(4, 0));
+    real stop = real'(sectors[i].track_start + SECTOR_BITS) + 24.0;
+    while (media.read_position < start) @(posedge clk);
+    tb.frag_tag  <= sectors[i].tag;
+    tb.frag_lba  <= read_lba[i];
+    tb.frag_cont <= 1'b0;
+    tb.frag_len  <= '0;
+    tb.read_gate <= 1'b1;
+    while (media.read_position < stop) @(posedge clk);
+    tb.read_gate <= 1'b0;
+  end
+  media.reading = 1'b0;
+  $display("read-back: offset %0.5f, %0d ADC samples clipped", media.read_offset, afe.clipped);
+endtask
+
+task automatic wait_read_packets(int count, int limit);
+  int waited = 0;
+  while (sink.packets.size() < count && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
+task automatic test_readback();
+  flw_tb_sector             sectors [$];
+  logic         [LBA_W-1:0] read_lba[$];
+  int                       count = 5;
+  int                       zone = $urandom_range(7);
+
+  set_read_channel(24.0, (uniform() - 0.5) * 0.004);
+  set_zone(zone, PRECOMP_RESET);
+  writer.set_rate(zone, READY_ZONE);
+  sink.ready_percent = 70;
+  write_sectors(count, sectors);
+  foreach (sectors[i]) read_lba.push_back(sectors[i].lba);
+
+  // The last sector is read with a wrong LBA and must fail on its CRC
+  read_lba[count-1] ^= 48'h1;
+
+  read_sectors(sectors, read_lba, zone);
+  wait_read_packets(count, 200_000);
+  check_read_packets(sectors, count - 1);
+endtask
+
+function automatic void check_read_packets(flw_tb_sector sectors[$], int wrong_lba_index);
+  if (sink.packets.size() != sectors.size()) begin
+    fail($sformatf(
+         "%0d read packets delivered for %0d sectors", sink.packets.size(), sectors.size()));
+  end
+  foreach (sink.packets[i]) begin
+    flw_tb_read_packet packet = sink.packets[i];
+    status_t           word = status_t'(packet.status);
+    bit                good = (word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED);
+    string             name;
+
+    if (i >= sectors.size()) break;
+    name = $sformatf("read sector %0d tag %0d", i, sectors[i].tag);
+    if (packet.tag != sectors[i].tag) begin
+      fail($sformatf("%s: delivered tag %0d out of order", name, packet.tag));
+      continue;
+    end
+    if (good && !(word.crc_ok && word.syndrome_zero)) begin
+      fail($sformatf("%s: result %0d without crc_ok and syndrome_zero", name, word.result));
+    end
+    if (i == wrong_lba_index) begin
+      if (word.result != RESULT_FAILED || word.crc_ok || !word.syndrome_zero) begin
+        fail($sformatf(
+             "%s: wrong LBA gave result %0d crc_ok %0d syndrome_zero %0d",
+             name,
+             word.result,
+             word.crc_ok,
+             word.syndrome_zero
+             ));
+      end
+    end else if (!good) begin
+      fail($sformatf("%s: result %0d status %016h at high SNR", name, word.result, packet.status
+           ));
+    end
+    if (word.result == RESULT_NO_DATA) begin
+      if (packet.data.size() != 1)
+        fail($sformatf("%s: status-only packet of %0d beats", name, packet.data.size()));
+      continue;
+    end
+    if (packet.data.size() != SECTOR_BEATS) begin
+      fail($sformatf("%s: %0d beats", name, packet.data.size()));
+      continue;
+    end
+    if (good) begin
+      for (int beat = 0; beat < SECTOR_BEATS; beat++) begin
+        logic [31:0] word_expected;
+        for (int b = 0; b < 4; b++) word_expected[8*b+:8] = sectors[i].payload[4*beat+b];
+        if (packet.data[beat] != word_expected) begin
+          fail($sformatf(
+               "%s: beat %0d is %08h, written %08h", name, beat, packet.data[beat], word_expected
+               ));
+          break;
+        end
+      end
+    end
+  end
+  if (sink.errors != 0) fail($sformatf("%0d read stream protocol errors", sink.errors));
+endfunction
+
+
+task automatic run_read_test(string name, inout bit found);
+  found = 1'b1;
+  case (name)
+    "top_readback": test_readback();
+    default:        found = 1'b0;
+  endcase
+endtask
