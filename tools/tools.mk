@@ -24,7 +24,8 @@ SYNTH_LIBS := $(addprefix $(ASAP7_LIB)/, \
                 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
               $(sort $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib))
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_THREADS  ?= $(shell nproc)
+SYNTH_THREADS  ?= 4
+SYNTH_SCRIPT   := tools/synth.tcl
 
 # The RAM wrappers stand in for the macros as black boxes until their bodies
 # are tiled from fakeram cells. Drop them from this list at that point.
@@ -35,7 +36,7 @@ GATESYN_SYNTH_FLAGS = $(addprefix --lib ,$(SYNTH_LIBS)) \
                       $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters \
                       --sdc $(SYNTH_SDC) --reset i_rst_n --same-polarity --threads $(SYNTH_THREADS)
 
-.PHONY: elab synth gatesyn-check
+.PHONY: elab synth synth-check gatesyn-check
 
 gatesyn-check:
 	@command -v $(GATESYN) > /dev/null || { echo "$(GATESYN) not found on PATH"; exit 1; }
@@ -48,26 +49,56 @@ elab: gatesyn-check
 	  --no-three-state -f $(ELAB_F)
 	@echo "elab clean: $(ELAB_TOP)"
 
-# One run per unit and one for the block; each prints its area from --stat
-# and the timing estimate. A unit that misses the clock fails the target.
-synth: gatesyn-check
+# Shell text that synthesizes $$top from $$list into $(SYNTH_DIR)/$$top.* and
+# prints one line of area, cells and slack from FLOW-040. A failed run, a
+# missing figure or a missed clock adds the top to $$failed.
+define synth_one
+  out=$(SYNTH_DIR)/$$top; \
+  if [ ! -f $$list ]; then echo "synth: $$list is missing"; failed="$$failed $$top"; \
+  elif ! SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
+      SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) \
+      $(GATESYN) $(SYNTH_SCRIPT) $$top $$list $$out > $$out.log 2>&1; then \
+    echo "synth: $$top failed, see $$out.log"; failed="$$failed $$top"; \
+  else \
+    result=$$(sed -n 's/.*\[FLOW-040\] //p' $$out.log); \
+    cells=$$(echo "$$result" | sed -n 's/^\([0-9]*\) cells.*/\1/p'); \
+    area=$$(sed -n "s/^ *Chip area for module '\\\\$$top': *//p" $$out.log); \
+    slack=$$(echo "$$result" | sed -n -e 's/.* met with \([0-9.]*\) ps to spare.*/\1/p' \
+      -e 's/.* missed by \([0-9.]*\) ps.*/-\1/p'); \
+    if [ -z "$$cells" ] || [ -z "$$area" ] || [ -z "$$slack" ]; then \
+      echo "synth: $$top report lacks area, cells or slack, see $$out.log"; failed="$$failed $$top"; \
+    else \
+      printf '%-14s %12.1f um2 %9d cells  slack %6s ps%s\n' $$top $$area $$cells $$slack \
+        "$$(awk -v s=$$slack -v m=$(SYNTH_MARGIN) 'BEGIN { if (s < m) print "  (under " m " ps)" }')"; \
+      case "$$slack" in -*) failed="$$failed $$top(timing)";; esac; \
+    fi; \
+  fi
+endef
+
+# Slack that placement and the clock tree are expected to take; a unit under
+# it is flagged in the table but does not fail the target
+SYNTH_MARGIN ?= 125
+
+synth-check: gatesyn-check
 	@test -d $(ASAP7_LIB) || { echo "synth: no ASAP7 Liberty folder at $(ASAP7_LIB)"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
+
+# One run per unit and one for the block. The worst paths of each run are in
+# the report_estimate section of build/synth/TOP.log.
+synth: synth-check
 	@failed=; \
 	for entry in $(SYNTH_UNITS:%=%:) $(SYNTH_F):$(SYNTH_TOP); do \
 	  list=$${entry%%:*}; top=$${entry#*:}; top=$${top:-$$(basename $$list .f)}; \
-	  out=$(SYNTH_DIR)/$$top; \
-	  if [ ! -f $$list ]; then echo "synth: $$list is missing"; failed="$$failed $$top"; continue; fi; \
-	  if ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) -o $$out.v --stat $$out.stat \
-	      -f $$list > $$out.log 2>&1; then \
-	    echo "synth: $$top failed, see $$out.log"; failed="$$failed $$top"; continue; fi; \
-	  area=$$(sed -n "s/^ *Chip area for module '\\\\$$top': *//p" $$out.stat); \
-	  timing=$$(sed -n 's/.*\[FLOW-040\] //p' $$out.log); \
-	  if [ -z "$$area" ] || [ -z "$$timing" ]; then \
-	    echo "synth: $$top report lacks area or timing, see $$out.log"; failed="$$failed $$top"; continue; fi; \
-	  printf '%-12s %12s um2  %s\n' $$top "$$area" "$$timing"; \
-	  case "$$timing" in *" is met "*) ;; *) failed="$$failed $$top(timing)";; esac; \
+	  $(synth_one); \
 	done; \
+	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
+
+# One unit by its top, as in make synth-flw_det, or the block as synth-flw_top
+synth-%: synth-check
+	@failed=; top=$*; \
+	if [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
+	else list=rtl/$(patsubst flw_%,%,$*)/$*.f; fi; \
+	$(synth_one); \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
 
 # =============================================================================
