@@ -33,9 +33,14 @@ at the next sector boundary. The bit reads as one while the request is pending.
 A sector boundary is the cycle in which a sector is announced by the read gate,
 or any cycle in which the read gate is low and no sector is between its
 announcement and the end of its data field. A request written in cycle ``t``
-is applied at the first boundary after cycle ``t``. A sector keeps the active
-set of its announcement cycle for all of its processing. The active sets can
-be read back.
+is applied at the first boundary after cycle ``t``. A sector keeps the
+predictor and limit sets of its announcement cycle for all of its processing.
+The active equalizer and target sets are the coefficients of the equalizer,
+which adapt while ``CTRL.LMS_EN`` is set. A switch of either group loads the
+shadow set over the adapted values in the boundary cycle, and adaptation
+continues from the loaded values. The detector takes the target that the
+equalizer held at the end of the sector's data field, as the equalizer section
+states. The active sets can be read back.
 
 Register map
 ------------
@@ -65,7 +70,8 @@ The map is given below. Reset values are hexadecimal.
      - ``CTRL``
      - RW
      - 00000000
-     - 2:0 ``ZONE``, 8 ``LMS_EN``, 9 ``TA_EN``
+     - 2:0 ``ZONE``, 8 ``LMS_EN`` (equalizer and target adaptation),
+       9 ``TA_EN``
    * - 00C
      - ``BANK_SWITCH``
      - RW1S
@@ -108,8 +114,8 @@ The map is given below. Reset values are hexadecimal.
    * - 02C
      - ``EQ_CFG``
      - RW
-     - 00000000
-     - adaptation fields
+     - 00000042
+     - 3:0 ``TAP_STEP``, 7:4 ``TARGET_STEP``, right shifts of the LMS steps
    * - 030
      - ``DET_CFG``
      - RW
@@ -150,7 +156,8 @@ The map is given below. Reset values are hexadecimal.
      - ``EQ_ACTIVE[i]``
      - RO
      - as shadow
-     - active taps, same layout
+     - active taps as the equalizer uses them, adapted while ``LMS_EN``
+       is set, same layout
    * - 120
      - ``TARGET_SHADOW``
      - RW
@@ -160,7 +167,8 @@ The map is given below. Reset values are hexadecimal.
      - ``TARGET_ACTIVE``
      - RO
      - as shadow
-     - active target
+     - active target as the equalizer uses it, adapted while ``LMS_EN`` is
+       set
    * - 140 + 4p
      - ``PRED_SHADOW[p]``
      - RW
@@ -226,7 +234,7 @@ The map is given below. Reset values are hexadecimal.
      - ``LAST_MSE``
      - RO
      - 00000000
-     - squared-error sum of the last data field, as the equalizer section
+     - squared-error sum of the last complete data field (see below)
    * - 224
      - ``LAST_ITERS``
      - RO
@@ -283,6 +291,16 @@ The map is given below. Reset values are hexadecimal.
      - RO
      - 00000000
      - 0 valid, 1 address mark missed, 31:16 wedge count
+
+``LAST_MSE`` is the sum over the 36,864 samples of the data field of the
+last sector whose data field ended of ``min(|y - ideal|, 127)^2``. Here ``y``
+is the 10-bit equalizer output before quantization and ``ideal`` the target
+applied to the tentative decisions of the slicer, both in units of 1/32 of an
+NRZ unit, with the taps and the target that equalized each sample. The
+samples are exactly those of data bits 0 to 36,863, in both fragments of a
+split sector. The register is written when data word 4,607 has been
+equalized, before the sector is delivered, and keeps its value across a
+sector whose data field is cut short.
 
 The equalizer taps reset to an MMSE design for PW50/T of 1.0 sampled at the
 bit centres, so that ``EQ_SHADOW[0..3]`` reset to ``00000000``, ``F3020000``,

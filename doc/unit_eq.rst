@@ -10,52 +10,70 @@ monic target ``1 + g1 D + g2 D^2``, quantizes the result to the 6-bit slot
 format and takes tentative decisions with a two-tap decision-feedback slicer.
 The equalized samples and decisions go to flw_sync. The full-precision samples
 and their ideal target values go back to flw_itr for the timing detector, and
-the error sums go to flw_fe for the baseline and gain loops. The unit also sums
-the squared error of every data field and keeps a snapshot of the target at the
-end of it.
+the error sums go to flw_fe for the baseline and gain loops.
 
-Adaptation of the taps and the target (``CTRL.LMS_EN``) is not built in this
-release. The taps and the target are used as the active register sets give
-them.
+The taps and the two free target taps adapt together by LMS while
+``CTRL.LMS_EN`` is set and a data field is read. One of the 18 coefficients is
+updated per word, in a fixed round-robin order, through one shared 8 x 8
+gradient multiplier. The first target tap stays at one, so the joint solution
+cannot collapse to zero. Every coefficient is held in an accumulator with
+eight bits below its register LSB, and the filter and slicer use its upper
+eight bits.
+
+The capture side of flw_sync marks which samples belong to the data field.
+From these marks the unit sums the squared error of exactly the 36,864 data
+samples of each sector (``LAST_MSE``) and keeps the target that the detector
+uses for the sector.
 
 2. Ports
 ========
 
 The ports are listed below.
 
-================== ===== ============================ =========================================
-Port               Dir   Type                         Description
-================== ===== ============================ =========================================
-``i_clk``          in    logic                        clock
-``i_rst_n``        in    logic                        synchronous reset, active low
-``i_word``         in    ``itr_word_t``               baud-rate word from flw_itr
-``i_taps``         in    ``eq_set_t``                 active equalizer taps, signed Q1.6
-``i_target``       in    ``target_t``                 active target, signed Q2.5
-``i_mode``         in    ``read_mode_e``              read-path mode from flw_sync
-``o_word``         out   ``eq_word_t``                equalized word toward flw_sync
-``o_feedback``     out   ``timing_feedback_t``        timing detector inputs toward flw_itr
-``o_err_valid``    out   logic                        error sums valid
-``o_base_err``     out   signed [14]                  baseline error toward flw_fe
-``o_gain_err``     out   signed [14]                  gain error toward flw_fe
-``o_mse``          out   [31:0]                       squared-error sum of the data field
-``o_mse_valid``    out   logic                        one-cycle strobe, data field ended
-``o_target_snap``  out   ``target_t``                 target at the end of the data field
-================== ===== ============================ =========================================
+==================== ===== ============================ =========================================
+Port                 Dir   Type                         Description
+==================== ===== ============================ =========================================
+``i_clk``            in    logic                        clock
+``i_rst_n``          in    logic                        synchronous reset, active low
+``i_word``           in    ``itr_word_t``               baud-rate word from flw_itr
+``i_bank_taps``      in    ``eq_set_t``                 equalizer shadow set, signed Q1.6
+``i_bank_target``    in    ``target_t``                 target shadow set, signed Q2.5
+``i_load_taps``      in    logic                        load the equalizer shadow set
+``i_load_target``    in    logic                        load the target shadow set
+``i_lms_en``         in    logic                        ``CTRL.LMS_EN``
+``i_cfg``            in    ``eq_cfg_t``                 ``EQ_CFG`` fields
+``i_hold``           in    logic                        hold of the loops (wedge or TA), ADC time
+``i_data_mark``      in    ``data_mark_t``              data-field mark from flw_sync
+``o_word``           out   ``eq_word_t``                equalized word toward flw_sync
+``o_feedback``       out   ``timing_feedback_t``        timing detector inputs toward flw_itr
+``o_err_valid``      out   logic                        error sums valid
+``o_base_err``       out   signed [14]                  baseline error toward flw_fe
+``o_gain_err``       out   signed [14]                  gain error toward flw_fe
+``o_taps``           out   ``eq_set_t``                 active taps, read back as ``EQ_ACTIVE``
+``o_target``         out   ``target_t``                 active target, read back as ``TARGET_ACTIVE``
+``o_capture_target`` out   ``target_t``                 target of the word in the capture stage
+``o_mse``            out   [31:0]                       squared-error sum of the last data field
+``o_mse_valid``      out   logic                        one-cycle strobe, data field ended
+``o_target_snap``    out   ``target_t``                 target of the word that ended the data field
+==================== ===== ============================ =========================================
+
+Every output is driven from a flop.
 
 3. Filter and quantization
 ==========================
 
-Samples are numbered in arrival order, lane 0 of a word first. For sample n
-the filter output in full-precision units (32 per NRZ unit, ``EQ_FULL_W`` bits)
-is
+Samples are numbered in arrival order, lane 0 of a word first, and words are
+numbered from 0 for the first valid word after reset. For sample n of word w
+the filter output in full-precision units (32 per NRZ unit, ``EQ_FULL_W``
+bits) is
 
 .. math::
 
    y[n] = \mathrm{sat}_{10}\left(\left\lfloor \left(\textstyle\sum_{i=0}^{15}
-   h_i\, x[n - i] + 32\right) / 64 \right\rfloor\right)
+   h_i(w)\, x[n - i] + 32\right) / 64 \right\rfloor\right)
 
-where ``h_i`` is tap i of ``eq_set_t`` and samples before the first valid word
-after reset are zero. The slot sample is
+where ``h_i(w)`` is tap i as used by word w (section 6.3) and samples before
+the first valid word after reset are zero. The slot sample is
 ``q[n] = sat_6(floor((y[n] + 2) / 4))``, so ``EQ_UNIT`` is 8. ``sat_10`` and
 ``sat_6`` clamp to the signed range of their widths, so the rounding is half up.
 
@@ -63,7 +81,8 @@ after reset are zero. The slot sample is
 ==========================
 
 The decision ``b[n]`` is 1 for NRZ ``a[n] = +1`` and 0 for ``a[n] = -1``. With
-the target taps as signed integers (units of 1/32, the same as ``y``),
+the target taps ``g1(w)`` and ``g2(w)`` of word w as signed integers (units of
+1/32, the same as ``y``),
 
 .. math::
 
@@ -71,17 +90,18 @@ the target taps as signed integers (units of 1/32, the same as ``y``),
    \mathit{ideal}[n] = 32\, a[n] + g_1 a[n-1] + g_2 a[n-2]
 
 Decisions before the first valid word after reset are 0 (``a = -1``). The
-error is ``err[n] = y[n] - ideal[n]``.
+error is ``err[n] = y[n] - ideal[n]``. Every lane of a word uses the same
+taps and the same target.
 
 5. Outputs
 ==========
 
 A word sampled on ``i_word`` at edge t gives ``o_word`` and ``o_feedback``
-after edge t+4, both with ``valid`` high for one cycle. ``o_word`` carries ``q`` and
-``b`` of the eight samples. ``o_feedback`` carries ``y`` as ``sample`` and
-``ideal``.
+after edge t+4, both with ``valid`` high for one cycle. ``o_word`` carries
+``q`` and ``b`` of the eight samples. ``o_feedback`` carries ``y`` as
+``sample`` and ``ideal``.
 
-Two edges later ``o_err_valid`` is high with the sums over the word
+After edge t+6 ``o_err_valid`` is high with the sums over the word
 
 .. math::
 
@@ -90,16 +110,185 @@ Two edges later ``o_err_valid`` is high with the sums over the word
 
 each clamped to 14 bits signed, with ``sgn(0) = 0``.
 
-The squared error ``sum_k min(|err_k|, 127)^2`` of the word is registered one
-edge after the error sums and added at the next edge, if ``i_mode`` is
-``MODE_DATA`` at that edge, to a 32-bit sum that saturates at its maximum. The sum is cleared at the edge where ``i_mode`` enters
-``MODE_GAIN_ACQ``. At the edge where ``i_mode`` leaves ``MODE_DATA``,
-``o_mse`` takes the sum, ``o_mse_valid`` is high for one cycle, and
-``o_target_snap`` takes ``i_target``. The register map shows ``o_mse`` as
-``LAST_MSE``.
+After edge t+5 ``o_capture_target`` holds the target that word w used, so the
+capture side of flw_sync, which holds word w in that cycle, sees the target
+of the word it processes.
 
-6. Registers
+6. Adaptation
+=============
+
+6.1 Coefficient state
+---------------------
+
+The state holds 18 accumulators of 16 bits, signed: ``H_0`` to ``H_15`` for
+the taps (Q1.14) and ``G_1`` and ``G_2`` for the target (Q2.13). The
+coefficient used by the datapath is the accumulator shifted right by eight
+bits with the fraction dropped,
+
+.. math::
+
+   h_i = \lfloor H_i / 256 \rfloor, \qquad g_j = \lfloor G_j / 256 \rfloor
+
+and ``o_taps`` and ``o_target`` show these values of the current state.
+Loading a register value v sets the accumulator to ``256 v + 128``, so that
+the fraction starts at one half and the coefficient moves by one LSB only
+after half an LSB of net gradient in either direction. At reset the
+accumulators load the reset values of ``EQ_SHADOW`` and ``TARGET_SHADOW``.
+
+6.2 Gradient
+------------
+
+Word w updates coefficient ``r(w) = w mod 18``. Indices 0 to 15 are the taps,
+16 is ``g1`` and 17 is ``g2``. The counter w counts every valid word since
+reset, whether or not the update is applied, so the index does not depend on
+the enables or on loads. The gradient is taken at lane 7 of the word, sample
+``n = 8w + 7``.
+
+The signed 8-bit error and operand are
+
+.. math::
+
+   e = \mathrm{clamp}(\mathit{err}[n], -127, 127), \qquad
+   u = \begin{cases}
+     x[n - r] & r < 16 \\
+     -64\, a[n-1] & r = 16 \\
+     -64\, a[n-2] & r = 17
+   \end{cases}
+
+where ``x[n - r]`` is the 8-bit input sample (lane ``7 - r`` of word w for
+``r`` up to 7, lane ``15 - r`` of word ``w - 1`` above) and ``a[n-1]``,
+``a[n-2]`` are the decisions of lanes 6 and 5 of word w as NRZ. The product
+``p = e u`` is a signed 16-bit value. With the step ``s`` (``TAP_STEP`` for
+``r < 16``, ``TARGET_STEP`` otherwise) the increment is
+
+.. math::
+
+   \Delta = \begin{cases} p & s = 0 \\
+   \lfloor (p + 2^{s-1}) / 2^{s} \rfloor & s > 0 \end{cases}
+
+and the update sets the accumulator of ``r`` to
+``clamp(A - Δ, -32768, 32767)``. The sign convention makes both kinds of
+coefficient descend the squared error: a tap moves against ``e x``, and a
+target tap moves with ``e a`` because the target enters the error with a
+negative sign. The step fields are read when the increment is formed, seven
+edges after the word is sampled, so they must be changed only while no data
+field is being read.
+
+6.3 Update timing
+-----------------
+
+The update computed from word w is applied at the edge that samples word
+``w + 12`` (``LMS_DELAY``), if it is enabled (section 6.4) and not discarded by
+a load (section 6.5). Word w is filtered and sliced with the state after the
+edge that samples it. A change therefore takes effect between two words, for
+all eight lanes and for the taps and the target together, and never in the
+middle of a word. Each coefficient is updated at most once in 18 words, so an
+update always sees the previous update of the same coefficient. The 12-word
+delay leaves room for the gradient pipeline and for the mark of word
+``w + 1`` at the highest word rate.
+
+6.4 Enable and freeze
+---------------------
+
+Whether the update of word w is applied is decided at the edge that samples
+the data mark of word ``w + 1`` (section 7.1). The update is enabled when, at
+that edge, all of the following hold:
+
+* the mark has ``emit`` set, which means that lane 7 of word w is a data-field
+  sample;
+* the mark has ``erased`` low, so the data word lies outside the erasure span
+  known at that point;
+* ``i_lms_en`` is high;
+* ``i_hold`` is low at that edge and at each of the 64 edges before it
+  (``HOLD_TAIL``).
+
+``i_hold`` is in the time of the ADC port and covers the wedge hold and the TA
+flag with its guard. A sample reaches this decision about 35 cycles after it
+was at the ADC port, so the 64-edge tail keeps adaptation frozen until every
+sample seen under the hold or the TA has passed, and the lead of the flag
+freezes the words just before it. Outside the data field there is no mark
+with ``emit`` set, so the preamble, the sync marks, the postamble and the
+wedge never adapt the coefficients.
+
+6.5 Loads
+---------
+
+A high ``i_load_taps`` at an edge loads the 16 tap accumulators from
+``i_bank_taps``, and a high ``i_load_target`` loads ``G_1`` and ``G_2`` from
+``i_bank_target`` (section 6.1). flw_regs raises them in the cycle in which a
+bank switch is applied at a sector boundary. A word sampled at the load edge
+or later uses the loaded values. Every update computed from a word sampled
+before a load edge, of either group, is discarded, so the adapted values never
+leak into the loaded set and adaptation continues from the loaded values.
+
+7. Data-field statistics
+========================
+
+7.1 Data marks
+--------------
+
+flw_sync returns one mark for every valid word of ``o_word``. The mark of the
+word sampled on ``i_word`` at edge t is sampled at edge t+7. Its fields are
+listed in the table below.
+
+========== ================================================================
+Field      Meaning
+========== ================================================================
+``emit``   the word completes data word m of the sector
+``first``  m is 0
+``last``   m is 4,607
+``erased`` m lies in the erasure span that the capture side holds
+``offset`` lane of the first bit of data word m in the word before
+========== ================================================================
+
+Data word m is made of lanes ``offset`` to 7 of the previous word and lanes 0
+to ``offset - 1`` of the marked word (none of it when ``offset`` is 0), so
+every data sample is counted exactly once. Lane 7 of word w is a data sample
+exactly when the mark of word ``w + 1`` has ``emit`` set.
+
+7.2 Squared-error sum
+---------------------
+
+For every sample the squared error is ``min(|err[n]|, 127)^2``. At each mark
+with ``emit`` set, the squared errors of the eight samples of data word m are
+added to a 32-bit sum, which restarts from them when ``first`` is set. The sum
+of a full data field is at most 36,864 x 127^2, so it cannot overflow. When
+``last`` is set, the sum including data word 4,607 is placed on ``o_mse`` and
+the target of the marked word on ``o_target_snap`` after the edge that follows
+the mark edge, with ``o_mse_valid`` high for that cycle. The register map
+shows ``o_mse`` as ``LAST_MSE``. A sector whose data field is cut short gives
+no strobe, and ``LAST_MSE`` keeps the previous value.
+
+7.3 Target of the sector
+------------------------
+
+The detector uses one target for the whole sector. It is the target of the
+word that completes data word 4,607, which flw_sync takes from
+``o_capture_target`` with that word. ``o_target_snap`` holds the same value.
+When the target adapts during the data field, the detector therefore sees the
+most recent target, which is the one the last samples of the sector were
+equalized toward.
+
+8. Registers
 ============
 
-The unit reads the active equalizer set (``EQ_ACTIVE``) and target set
-(``TARGET_ACTIVE``). ``EQ_CFG`` has no field used by this release.
+The unit uses ``CTRL.LMS_EN``, the equalizer and target shadow sets through
+the bank switch, and the fields of ``EQ_CFG`` listed below. ``EQ_ACTIVE`` and
+``TARGET_ACTIVE`` read ``o_taps`` and ``o_target``.
+
+====== =============== ======= ===================================================
+Bits   Field           Reset   Description
+====== =============== ======= ===================================================
+3:0    ``TAP_STEP``    2       step of the tap updates, a right shift (section 6.2)
+7:4    ``TARGET_STEP`` 4       step of the target updates, a right shift
+====== =============== ======= ===================================================
+
+9. Convergence
+==============
+
+A read with adaptation must bring the squared error below that of the fixed
+reset taps when the plant differs from the design point. On the plant at
+PW50/T of 0.9 and of 1.15, starting from the reset taps and target with the
+reset steps, ``LAST_MSE`` of the fourth sector read with ``LMS_EN`` set and of
+every later sector must be below the mean ``LAST_MSE`` of the same read with
+``LMS_EN`` low. With ``LMS_EN`` low the taps and the target must not change.
