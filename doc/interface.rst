@@ -393,9 +393,7 @@ read path searches for the sync marks until the data field starts, the search
 window of the sync unit section ends, or the gate falls.
 
 If the sequence queue already holds eight sectors when a sector is announced,
-that sector is not queued and never delivered. The lost-sector counter is
-incremented, ``IRQ.LOST`` is set, and the next delivered sector carries the
-``lost_before`` status flag.
+that sector is lost (see Output stream stalled).
 
 A fragment with ``len`` not zero ends after ``len`` data bits. The read path
 then holds its loops until the gate rises again with ``i_frag_cont`` high and
@@ -490,14 +488,132 @@ round with ``changed`` zero and corrected otherwise. Every other sector with a
 data field is failed, and its payload is the descrambled hard decisions of its
 last decoder round.
 
+Sector sequence
+---------------
+
+Every sector announced while fewer than eight sectors are queued takes a place
+in the sequence queue. It keeps that place until the last beat of its packet
+has been accepted, so the sector whose packet is in flight counts in the queue.
+``STATUS`` gives the queue depth. The detector and the decoder can work on two
+sectors at once, but packets leave in the order of announcement, and a sector
+that finishes early waits for the older ones.
+
+A sector takes the limit and predictor sets that are active in its
+announcement cycle and keeps them until it is delivered. Its samples meet the
+equalizer coefficients that were loaded up to its announcement, as adapted
+since, and the detector takes the target of the end of its data field (see
+Parameter banks).
+
+The statistics and interrupts of each sector are updated when its packet is
+delivered, or, for a lost sector, when it is announced (see Statistics).
+
+Read gate dropped with sectors in process
+-----------------------------------------
+
+A fall of the read gate ends only the capture of the sector that is in its
+data field, if there is one. Sectors whose data field is complete keep their
+arrays, run their detector passes and decoder rounds up to their limits as
+with the gate high, and are delivered in order, each exactly once. A sector
+whose mark has not been found when the gate falls is delivered as a
+status-only packet with ``no_sync``. No sector is released by force while the
+gate is low, because no array is being filled. ``STATUS`` shows the read path
+busy until the last queued packet has been accepted.
+
+Read gate dropped inside a data field
+-------------------------------------
+
+A gate that falls after the first mark of a sector has been found and before
+its last data bit, in a fragment whose ``len`` is zero, truncates the sector.
+The sample array is freed without a detector pass, and the sector is
+delivered in its place in the order as a status-only packet. Its status word
+has ``result`` no data, ``truncated`` set and ``crc_ok``, ``syndrome_zero``,
+``iterations``, ``passes`` and ``changed`` zero. The flags found before the
+fall (``sm1_missed``, ``split``, ``ta`` with the erasure span, ``itr_error``)
+are reported as found, and ``cycle_slip`` is clear. The packet counts in
+``CNT_NO_DATA`` and sets ``IRQ.DONE`` only.
+
+The same outcome holds when a new sector is announced while a split sector
+waits for its continuation, and when the resync mark of a continuation is not
+found. A gate fall at the end of a fragment whose ``len`` is not zero is the
+normal end of that fragment.
+
+Output stream stalled
+---------------------
+
+While ``i_rd_tready`` is low the formatter holds its beat and the queued
+sectors keep decoding. A finished sector with a data field keeps its LLR array
+until its packet has been sent, so at most three such sectors can wait for
+delivery. Later sectors keep their sample arrays while they wait for an LLR
+array, and each of them is released by force when a newer sector is captured
+into the last free sample array. They are delivered as failed status-only
+packets with ``forced``, so a stall does not cause an overrun.
+
+A sector announced while eight sectors are queued is lost. It is never
+delivered, ``CNT_LOST`` is incremented and ``IRQ.LOST`` is set. The next
+sector that is queued after it carries ``lost_before``, which therefore marks
+the place in the order where one or more sectors are missing. When the
+stream accepts beats again, the queued sectors are delivered in order. As an
+example, a stall that begins while the queue is empty and lasts over the
+announcement of n > 8 sectors loses the last n - 8 of them, and the first
+sector announced after the stall ends carries ``lost_before``.
+
+Forced release
+--------------
+
+A sector is released by force when a newer sector is being captured into the
+last free sample array and the capture has written the release row of the
+zone's ``ZONE_CTRL``. The released sector is the oldest sector that holds a
+sample array and is not being captured. Once the capture has written the
+last-pass row, that sector starts no further detector pass. A sector is
+released at most once, and the release frees its sample array so that the
+next sector finds one.
+
+The released sector finishes with the decisions of its last decoder round, as
+listed below, and its status has ``forced`` set. It is reported clean or
+corrected only when that round ended with zero syndrome and the CRC of the
+payload matches, and failed otherwise. It counts in ``CNT_FORCED`` and sets
+``IRQ.FORCED`` when it is delivered.
+
+.. list-table:: Forced release
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Sector when released
+     - Outcome
+   * - Waiting for a detector pass, after a decoder round
+     - delivered with the decisions of its last round
+   * - Waiting for the decoder
+     - one decoder round of exactly one iteration, then delivered with its
+       decisions
+   * - In a decoder round
+     - the round ends at its next layer boundary and writes its decisions,
+       which are delivered
+   * - No decoder round yet (waiting for or in its first pass)
+     - the pass, if any, is stopped, and the sector is delivered as a failed
+       status-only packet with ``passes`` as started and ``iterations`` zero
+   * - In a later detector pass
+     - the pass is stopped and the sector is failed, with ``syndrome_zero``
+       clear. The windows that the pass has written hold the detector's
+       decisions and the rest the decisions of the last decoder round.
+
+A detector pass lasts a little over 2,304 cycles, which is 37 rows of data at
+1.6 Gb/s and 64 rows at 2.8 Gb/s. When the release row is at least that many rows past the
+last-pass row, a pass that was running when the capture began has ended before
+the release row, so the last case of the table does not occur. The reset
+values of ``ZONE_CTRL`` (last-pass row 58, release row 140) meet this in every
+zone.
+
 Reset
 =====
 
-The block has one clock domain, so a reset always resets all of it. At the
-first edge at which ``i_rst_n`` is sampled low, every sector in flight is
-dropped and every array becomes free, and from the cycle after that edge until
-reset ends the outputs hold the values below. No port accepts a transfer while the block is in reset. The first
-transfer can be accepted in the first cycle after ``i_rst_n`` is sampled high.
+The block has one clock domain, so a reset always resets all of it. Reset
+begins at the first edge at which ``i_rst_n`` is sampled low and ends at the
+first edge at which it is sampled high, called edge E below. At the first low
+edge every sector in flight is dropped without a packet or a write status,
+every array becomes free and the registers take their reset values. From the
+cycle after that edge until edge E the outputs hold the values below, so no
+port completes a transfer while the block is in reset, and inputs offered in
+reset are neither taken nor remembered.
 
 .. list-table:: Outputs in reset
    :header-rows: 1
@@ -514,10 +630,45 @@ transfer can be accepted in the first cycle after ``i_rst_n`` is sampled high.
    * - ``o_ctle_code``
      - zone 0 CTLE reset value
 
-The registers return to their reset values. A gate that is high when reset is
-released is ignored until it falls, so a sector in progress at reset is never
-resumed. Host data beats presented in the first cycles after reset are treated
-as the first beat of a packet.
+Inputs sampled at edge E are taken as in normal operation. The ports behave
+as below in the first cycles after reset, so that every port can be used in
+the cycle that ends at edge E.
+
+.. list-table:: Ports after reset
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Behaviour
+   * - APB
+     - A setup phase sampled at edge E is taken, and its access phase
+       completes in the next cycle with ``o_pready`` high. An access phase
+       that was already in progress when reset ended completes in the same
+       way, one cycle after edge E, as if its setup phase had been sampled
+       there.
+   * - Read, write and servo gates
+     - A gate sampled high at edge E is ignored until it falls, so a sector
+       or wedge in progress at reset is never resumed. A gate sampled low at
+       edge E and high at a later edge is a rise.
+   * - Write data stream
+     - ``o_wr_tready`` stays low until a sector is announced by a write gate.
+       The first beat offered after reset is taken as the first beat of a
+       packet, also when it is the rest of a packet cut by reset.
+   * - Write bus and write status
+     - ``o_wb_valid`` and ``o_wst_valid`` stay low until a sector announced
+       after reset is written.
+   * - Read data stream
+     - A packet in flight at reset is cut without ``TLAST``, and the sink must
+       drop what it has of it. ``o_rd_tvalid`` stays low until a sector
+       announced after reset is delivered.
+   * - ADC and VGA code
+     - Samples are ignored and the VGA code keeps its reset value until a
+       read gate rise.
+   * - CTLE code
+     - Follows the ``ZONE_CTRL`` CTLE field of the selected zone one cycle
+       later.
+   * - Interrupt
+     - ``o_irq`` stays low until an enabled status bit is set after reset.
 
 Errors and special cases
 ========================
@@ -540,23 +691,32 @@ The outcome of each error and special case is given below.
      - loops held, reacquisition on the resync field, same arrays continue,
        ``split`` set
    * - Read gate dropped with sectors in process
-     - they finish and are delivered in order
+     - they finish and are delivered in order, each once (see Read gate
+       dropped with sectors in process)
    * - Read gate dropped inside a data field
-     - status-only packet with ``truncated``
+     - status-only packet with ``truncated`` and result no data (see Read gate
+       dropped inside a data field)
    * - No sample array free at data start
      - status-only packet with ``overrun``, ``IRQ.OVERRUN``
    * - Sample array needed while all three are busy
-     - oldest sector finished by force and delivered with ``forced``; a sector
-       forced before its first decoder round is a failed status-only packet
+     - oldest sector finished by force with the decisions of its last decoder
+       round and delivered with ``forced``, ``IRQ.FORCED``; a sector forced
+       before its first decoder round is a failed status-only packet (see
+       Forced release)
    * - Bank switch requested mid-sector
-     - takes effect for the next sector
+     - the sector keeps the old sets, and the next sector announced takes the
+       new ones (see Parameter banks)
    * - Write input runs dry inside a sector
      - zeros written, late beats discarded to ``TLAST``, ``UNDERRUN``,
        ``IRQ.WRITE``
    * - Write packet short, long or with a wrong tag
      - padded, cut or discarded at ``TLAST``, write status code, ``IRQ.WRITE``
-   * - Sequence queue full when a sector is announced
-     - lost-sector counter, ``lost_before`` on the next sector, ``IRQ.LOST``
+   * - Sequence queue full when a sector is announced, for example under
+       a stalled output stream
+     - sector never delivered, ``CNT_LOST``, ``lost_before`` on the next
+       sector queued, ``IRQ.LOST`` (see Output stream stalled)
+   * - Reset in mid-operation
+     - sectors in flight dropped, every port idle until reset ends (see Reset)
    * - Postamble one bit early or late, or missing
      - ``cycle_slip``
    * - Interpolator count differs from the phase advance

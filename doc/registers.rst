@@ -27,20 +27,114 @@ Parameter banks
 ---------------
 
 The equalizer, target, predictor and limit groups each have a shadow set,
-written over APB, and an active set used by the hardware. Setting bit ``g`` of
-``BANK_SWITCH`` requests that shadow group ``g`` be copied to the active group
-at the next sector boundary. The bit reads as one while the request is pending.
-A sector boundary is the cycle in which a sector is announced by the read gate,
+written over APB, and an active set. Setting bit ``g`` of ``BANK_SWITCH``
+requests that shadow group ``g`` be copied to the active group at the next
+sector boundary, and the bit reads as one while the request is pending. A
+sector boundary is the cycle in which a sector is announced by the read gate,
 or any cycle in which the read gate is low and no sector is between its
-announcement and the end of its data field. A request written in cycle ``t``
-is applied at the first boundary after cycle ``t``. A sector keeps the
-predictor and limit sets of its announcement cycle for all of its processing.
+announcement and the end of its data field.
+
+A request written in cycle ``t`` (the access phase of the write) is applied at
+the first boundary after cycle ``t``. In the cycle after that boundary the
+``BANK_SWITCH`` bit reads zero, ``IRQ_STATUS.BANK`` is set and the predictor
+and limit sets read back the new values. A sector announced in the boundary
+cycle already takes the new sets, and a sector keeps the predictor and limit
+sets of its announcement cycle for all of its processing.
+
 The active equalizer and target sets are the coefficients of the equalizer,
 which adapt while ``CTRL.LMS_EN`` is set. A switch of either group loads the
-shadow set over the adapted values in the boundary cycle, and adaptation
-continues from the loaded values. The detector takes the target that the
-equalizer held at the end of the sector's data field, as the equalizer section
-states. The active sets can be read back.
+shadow set over the adapted values, and adaptation continues from the loaded
+values. The load travels with the samples: the samples that reach the ADC port
+before the boundary cycle are equalized with the old coefficients and those
+from the boundary cycle on with the loaded ones. ``EQ_ACTIVE`` and
+``TARGET_ACTIVE`` show the loaded values once the load has reached the
+equalizer, a fixed number of cycles after the boundary that equals the
+latency of the samples from the ADC port to the equalizer (``EQ_LOAD_DELAY``
+of ``flw_top``). The detector takes the target that the equalizer held at the end of
+the sector's data field, as the equalizer section states.
+
+A request written while a sector is between its announcement and the end of
+its data field is therefore applied at the announcement of the next sector,
+or earlier, when the gate is low after the data field has ended. The sector
+in progress keeps its sets, and its samples meet the old coefficients up to
+the end of its data field. The next sector takes the new sets. A test can see
+the switch in ``BANK_SWITCH``, in the active registers and in
+``IRQ_STATUS.BANK``, and it can see the limits at work in the ``passes`` and
+``iterations`` status fields of each sector and in ``LAST_ITERS`` and
+``ITER_TOTAL``. No counter counts switches.
+
+Statistics
+----------
+
+The counters at ``200`` to ``234`` are 32 bits wide and wrap. Writing one to
+bit 0 of ``STAT_CLEAR`` clears all of them at once. The sector counters,
+``LAST_ITERS`` and ``ITER_TOTAL`` include a delivered packet from the second
+cycle after the edge at which its last beat is accepted. ``CNT_LOST`` includes
+a lost sector from the second cycle after its announcement, which is the
+cycle after the gate is first seen high.
+
+``CYCLES``, ``DET_BUSY`` and ``LDPC_BUSY`` measure the occupancy of the
+detector and the decoder. They advance only while ``STAT_CTRL.COUNT`` is set,
+which it is after reset. ``CYCLES`` counts every clock cycle, and
+``DET_BUSY`` and ``LDPC_BUSY`` count the cycles in which the unit is busy,
+from the cycle after the start of a pass or round through the cycle of its
+completion. The occupancy of the decoder over a window is
+``LDPC_BUSY / CYCLES``. To measure it, software writes ``STAT_CLEAR`` to open
+the window, which starts the three counters from zero in the next cycle, and
+clears ``STAT_CTRL.COUNT`` to close it. The three counters then hold their
+values and can be read one after the other as one consistent set. Setting
+``COUNT`` again continues them from those values.
+
+Interrupts
+----------
+
+Each bit of ``IRQ_STATUS`` is set by the event in the table below and stays
+set until software writes one to it. A bit of a delivered packet or of a lost
+sector is set in the same cycle as the counters of the same event. ``o_irq``
+is high while any bit that is set in ``IRQ_STATUS`` is also set in
+``IRQ_ENABLE``. It follows ``IRQ_STATUS`` in the same cycle and a write of
+``IRQ_ENABLE`` one cycle later.
+
+.. list-table:: Interrupt events
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - ``DONE``
+     - any packet delivered
+   * - 1
+     - ``FAILED``
+     - a packet delivered with result failed
+   * - 2
+     - ``NO_SYNC``
+     - a packet delivered with ``no_sync``
+   * - 3
+     - ``OVERRUN``
+     - a packet delivered with ``overrun``
+   * - 4
+     - ``LOST``
+     - a sector lost on a full queue
+   * - 5
+     - ``WRITE``
+     - a write status other than ``OK``
+   * - 6
+     - ``ITR``
+     - ``STATUS.ITR_ERROR`` set
+   * - 7
+     - ``SERVO``
+     - a servo result
+   * - 8
+     - ``TA``
+     - start of a thermal asperity
+   * - 9
+     - ``FORCED``
+     - a packet delivered with ``forced``
+   * - 10
+     - ``BANK``
+     - a bank copied to its active set
 
 Register map
 ------------
@@ -94,7 +188,9 @@ The map is given below. Reset values are hexadecimal.
      - RO
      - 00000000
      - 0 ``ITR_ERROR`` (sticky, cleared by writing ``STAT_CLEAR``),
-       1 read busy, 2 write busy, 7:4 queue depth
+       1 read busy (gate high, a sector in capture or waiting for its
+       continuation, or a sector queued),
+       2 write busy, 7:4 queue depth
    * - 020
      - ``SYNC_CFG``
      - RW
@@ -224,12 +320,12 @@ The map is given below. Reset values are hexadecimal.
      - ``DET_BUSY``
      - RO
      - 00000000
-     - detector busy cycles
+     - detector busy cycles counted while ``STAT_CTRL.COUNT`` is set
    * - 21C
      - ``LDPC_BUSY``
      - RO
      - 00000000
-     - decoder busy cycles
+     - decoder busy cycles counted while ``STAT_CTRL.COUNT`` is set
    * - 220
      - ``LAST_MSE``
      - RO
@@ -239,7 +335,8 @@ The map is given below. Reset values are hexadecimal.
      - ``LAST_ITERS``
      - RO
      - 00000000
-     - last delivered sector: 6:0 iterations, 10:8 passes
+     - last delivered sector whose result is not no data: 6:0 iterations,
+       10:8 passes
    * - 228
      - ``ITER_TOTAL``
      - RO
@@ -249,8 +346,18 @@ The map is given below. Reset values are hexadecimal.
      - ``STAT_CLEAR``
      - WO
      - 00000000
-     - writing one to bit 0 clears the counters at 200 to 228 and
-       ``STATUS.ITR_ERROR``
+     - writing one to bit 0 clears the counters at 200 to 228, ``CYCLES``
+       and ``STATUS.ITR_ERROR``
+   * - 230
+     - ``STAT_CTRL``
+     - RW
+     - 00000001
+     - 0 ``COUNT``: ``CYCLES``, ``DET_BUSY`` and ``LDPC_BUSY`` advance
+   * - 234
+     - ``CYCLES``
+     - RO
+     - 00000000
+     - clock cycles counted while ``STAT_CTRL.COUNT`` is set
    * - 240
      - ``WR_LAST``
      - RO

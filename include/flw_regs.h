@@ -43,6 +43,8 @@
 #define FLW_LAST_ITERS          0x224u
 #define FLW_ITER_TOTAL          0x228u
 #define FLW_STAT_CLEAR          0x22Cu
+#define FLW_STAT_CTRL           0x230u
+#define FLW_CYCLES              0x234u
 #define FLW_WR_LAST             0x240u
 #define FLW_CNT_WRITTEN         0x244u
 #define FLW_SERVO_CFG           0x300u
@@ -82,6 +84,10 @@
 #define FLW_STATUS_WRITE_BUSY   (1u << 2)
 #define FLW_STATUS_DEPTH_SHIFT  4
 #define FLW_STATUS_DEPTH_MASK   0x000000F0u
+
+/* STAT_CLEAR and STAT_CTRL */
+#define FLW_STAT_CLEAR_ALL      (1u << 0)
+#define FLW_STAT_CTRL_COUNT     (1u << 0)
 
 /* ZONE_CTRL */
 #define FLW_ZONE_CTLE_MASK      0x0000000Fu
