@@ -9,6 +9,16 @@ BUILD     := build
 
 TESTS :=
 
+# Verilator's C++ goes through ccache where it is installed, so that the
+# mutant builds reuse the objects of the unmutated benches
+CCACHE := $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE         := $(CCACHE)
+export CCACHE_DIR       ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR   := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+
 -include $(wildcard dv/*/tests*.mk)
 -include scripts/code.mk
 -include model/model.mk
@@ -66,15 +76,17 @@ $(TEST_BUILD)/%.result: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call res_name,$$*))
 	elif [ -e $$bin/build.failed ]; then \
 	  verdict=build-error; \
 	else \
+	  start=$$(date +%s); \
 	  timeout $(TEST_TIMEOUT) $$bin/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    $($(patsubst %/,%,$(dir $*))_ARGS) > $$log 2>&1; rc=$$?; \
+	  elapsed=" in $$(( $$(date +%s) - start )) s"; \
 	  if [ $$rc -eq 124 ]; then verdict=timeout; \
 	  elif [ $$rc -eq 0 ] && grep -Eq '^PASS( .*)?$$' $$log \
 	    && ! grep -Eq '%Error|%Fatal|ERROR|Assertion failed' $$log; then verdict=pass; \
 	  else verdict=fail; fi; \
 	fi; \
 	echo "$$name $$seed $$verdict" > $@; \
-	echo "$$verdict: $$name seed $$seed ($$log)"
+	echo "$$verdict: $$name seed $$seed$$elapsed ($$log)"
 
 # Summary over result files: known failures are listed apart and do not count
 define summarize
@@ -108,6 +120,10 @@ sram:
 summary:
 	$(call summarize,$(wildcard $(ALL_RESULTS)))
 
+# Seeds of one test, for the mutant runner
+seeds-%:
+	@echo $(or $($*_SEEDS),none)
+
 test-%: $$(call test_results,$$*)
 	$(call summarize,$(call test_results,$*))
 
@@ -140,9 +156,12 @@ lint:
 # Mutants and housekeeping
 # =============================================================================
 
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= $(shell nproc)
 
-mutants:
+# The unmutated benches are built first, so that ccache holds their objects
+MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ && NF > 6 { print $$7 }' dv/mutants.tsv | sort -u)
+
+mutants: $(foreach t,$(MUTANT_TESTS),$(TEST_BUILD)/bin/$(call bin_of,$(t))/build.stamp)
 	$(PYTHON) scripts/mutants.py run -j $(MUTANT_JOBS)
 
 clean:

@@ -182,25 +182,28 @@ def run_one(row):
     target.write_text("".join(lines))
 
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    with (dest / "mutant.log").open("w") as log:
-        try:
-            subprocess.run(
-                ["make", "-C", str(dest), "-j2", f"test-{row['test']}", "BUILD=build"],
-                stdout=log, stderr=subprocess.STDOUT, env=env, timeout=TIMEOUT_S,
-            )
-        except subprocess.TimeoutExpired:
-            return "timeout"
-
-    results = [p.read_text().split() for p in (dest / "build" / "test" / row["test"]).glob("*.result")]
-    verdicts = {r[2] for r in results if len(r) == 3}
-    if not results or len(verdicts) == 0:
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    make = ["make", "-s", "-C", str(dest), "BUILD=build"]
+    seeds = subprocess.run(make + [f"seeds-{row['test']}"], capture_output=True, text=True,
+                           env=env).stdout.split()
+    if not seeds or seeds == ["none"]:
         return "no result"
-    if "build-error" in verdicts:
-        return "build-error"
-    if "timeout" in verdicts:
-        return "timeout"
-    if "fail" in verdicts:
-        return "killed"
+
+    # Seeds run in order and the first one that fails kills the mutant
+    with (dest / "mutant.log").open("w") as log:
+        for seed in seeds:
+            result = dest / "build" / "test" / row["test"] / f"seed{seed}.result"
+            try:
+                subprocess.run(make + [str(result.relative_to(dest))], stdout=log,
+                               stderr=subprocess.STDOUT, env=env, timeout=TIMEOUT_S)
+            except subprocess.TimeoutExpired:
+                return "timeout"
+            fields = result.read_text().split() if result.exists() else []
+            verdict = fields[2] if len(fields) == 3 else "no result"
+            if verdict == "fail":
+                return "killed"
+            if verdict != "pass":
+                return verdict
     return "survived"
 
 
