@@ -38,9 +38,9 @@ TEST_BUILD   := $(BUILD)/test
 TEST_TIMEOUT ?= 1800
 KNOWN_FILE   := dv/known_failures.txt
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal \
+VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal \
                    --x-assign unique --x-initial unique \
-                   -j 0 -O2 -CFLAGS -O2
+                   -O2 -CFLAGS -O2
 
 KNOWN_TESTS := $(shell sed -e 's/\#.*//' $(KNOWN_FILE) 2>/dev/null)
 
@@ -62,6 +62,8 @@ $(TEST_BUILD)/bin/%/build.stamp: FORCE
 	@$(VERILATOR) $(VERILATOR_FLAGS) --top-module $($*_TOP) \
 	  $(addprefix -f ,$($*_F)) $($*_C) --Mdir $(@D)/obj -o ../sim \
 	  > $(@D)/build.log 2>&1 || touch $(@D)/build.failed
+	@[ -e $(@D)/build.failed ] || $(MAKE) -s -C $(@D)/obj -f V$($*_TOP).mk \
+	  >> $(@D)/build.log 2>&1 || touch $(@D)/build.failed
 	@! grep -q '%Warning-USER\(ERROR\|FATAL\)' $(@D)/build.log || touch $(@D)/build.failed
 	@touch $@
 
