@@ -25,27 +25,83 @@ are kept in a per-engine 1R1W RAM of 32 words of 224 bits.
 State metrics are kept modulo 2^14, so the recursion holds no normalization.
 Each radix-4 step is a single-cycle loop that adds, selects the smallest of
 four candidates with six parallel comparisons and a one-hot select, and
-registers the result. The branch metrics are formed in a six-stage pipeline
-ahead of each recursion.
+registers the result. A step that starts a window has its initial metrics
+loaded into that register in the cycle before, so the start select follows
+the comparisons and its control has the whole cycle to arrive. The branch metrics are formed in a four-stage pipeline ahead of
+each recursion: input register, whitened error, pattern weight, and branch
+cost with the radix-4 sum.
 
 1.1 Storage
 -----------
 
 The storage of the detector is listed in the table below. Only the forward
 metrics exceed 4,096 bits per instance, so they alone sit behind the RAM
-wrapper.
+wrapper. Every other store is built from flops.
 
 ================== ========= ======= ======= ===========================================
 Store              Instances Depth   Width   Content
 ================== ========= ======= ======= ===========================================
 Forward metrics    8         32      224     16 metrics of 14 bits, one word per bit pair
-Window ring        8         4       652     66 samples and 64 a-priori values, flops
-Next-segment copy  8         1       256     a-priori values of the next segment, flops
-Window output      8         2       320     assembly and hold of one window, flops
+Capture register   8         1       652     66 samples and 64 a-priori values
+Acquisition stack  8         1       652     66 samples and 64 a-priori values
+Forward stack      8         32      20      two samples and two a-priori values
+Backward stack     8         32      20      two samples and two a-priori values
+Next-segment copy  8         1       256     a-priori values of the next segment
+Window output      8         2       320     assembly and hold of one window
 ================== ========= ======= ======= ===========================================
 
-The forward metrics hold 57,344 bits of SRAM in all. Slot w mod 4 of the ring
-holds window w, with the last two samples of window w - 1 ahead of its own 64.
+The forward metrics hold 57,344 bits of SRAM in all.
+
+1.2 Window store
+----------------
+
+Every recursion reads its bit pair at a fixed place in the window store, so
+no store is read through an address multiplexer. The acquisition reads each
+window first, the forward recursion a period later and the backward
+recursion a period after that, and each hands the pairs it reads to the
+next. The passage of window w through the store of one engine is given in
+the table below, with the periods of section 3.2 counted at the steps. The
+reads run four cycles, the depth of the branch-metric pipeline, ahead of
+the steps.
+
+.. list-table:: Passage of one window
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Store
+     - Holds window w
+     - Written and read
+   * - Capture register
+     - from its arrival in period w - 2 to the arrival of window w + 1
+     - written whole, with the last two samples of window w - 1 ahead of its
+       own 64
+   * - Acquisition stack
+     - period w - 1
+     - loaded whole from the capture register in the cycle before the first
+       acquisition read of the window, then shifted by one pair a cycle, so
+       that its top holds the pair that the acquisition reads (pair 31 first)
+   * - Forward stack
+     - periods w - 1 and w
+     - pushed with each pair as the acquisition reads it, and popped in bit
+       order by the forward recursion
+   * - Backward stack
+     - periods w and w + 1
+     - pushed with each forward pair two cycles after its read, and popped
+       last pair first by the backward recursion
+
+A stack of 32 entries serves two windows at once because it turns round
+every period. In one period it is pushed at entry 0 and read at entry 31 while
+it shifts up, and in the next it is pushed at entry 31 and read at entry 0
+while it shifts down, so the pair pushed last in a period is the first read
+in the next. A forward stack entry holds the two samples of its pair, and the
+two samples before the pair come from a register of the pair read before. A
+backward stack entry holds the two samples before its pair. The two samples
+of the pair itself come from the entry read the cycle before, or for pair 31
+from the entry of pair 0 of the next window, which is pushed in that cycle.
+
+The forward warm-up window w = -1 never passes the acquisition. It goes from
+the capture register straight into the forward stack when window 0 arrives,
+and the register of the earlier samples is cleared at the same time.
 
 2. Arithmetic
 =============
@@ -218,9 +274,9 @@ engine e in cycle c of period P. Requests for a window outside the sector
 Cycle c      Port          Request
 ============ ============= ==================================================
 e            sample, LLR   window P + 2 (P = -1 to 70), window -1 (P = -2)
-8 + e        LLR read      first window of the next segment (P = -2 only)
+8 + e        sample, LLR   window 0 (P = -2 only)
 9 + e        LLR write     window P - 2 (P = 2 to 73)
-16 + e       sample, LLR   window 0 (P = -2 only)
+16 + e       LLR read      first window of the next segment (P = -2 only)
 ============ ============= ==================================================
 
 A read and a write therefore never share a cycle. No LLR field of the segment

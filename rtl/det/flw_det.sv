@@ -180,13 +180,14 @@ module flw_det
     int cycle;
     s = '0;
 
-    // Ring reads, BM_LATENCY ahead of the steps
+    // Store reads, BM_LATENCY ahead of the steps
     ahead = tick + BM_LATENCY;
     period = period_of(ahead);
     cycle = cycle_of(ahead);
     s.fwd_rd = (period >= -1) && (period <= WINDOWS - 1);
     s.fwd_rd_win = WIN_W'(period);
     s.fwd_rd_pair = PAIR_W'(cycle);
+    s.acq_load = (cycle == PAIRS - 1) && (period >= PERIOD_FIRST) && (period <= WINDOWS - 2);
     s.acq_rd = (period >= 0) && (period <= WINDOWS - 1);
     s.acq_rd_win = WIN_W'(period + 1);
     s.acq_rd_pair = PAIR_W'(PAIRS - 1 - cycle);
@@ -197,16 +198,18 @@ module flw_det
     s.bwd_rd_win = WIN_W'(period - 1);
     s.bwd_rd_pair = PAIR_W'(PAIRS - 1 - cycle);
 
-    // Forward and acquisition steps
+    // Forward and acquisition steps; the start flags come a cycle ahead
+    period = period_of(tick + 1);
+    cycle = cycle_of(tick + 1);
+    s.fwd_zero = (period == -1) && (cycle == 0);
+    s.fwd_first = (period == 0) && (cycle == 0);
+    s.acq_zero = (cycle == 0);
     period = period_of(tick);
     cycle = cycle_of(tick);
     s.fwd_step = (period >= -1) && (period <= WINDOWS - 1);
-    s.fwd_zero = (period == -1) && (cycle == 0);
-    s.fwd_first = (period == 0) && (cycle == 0);
     s.acq_step = (period >= 0) && (period <= WINDOWS - 1);
-    s.acq_zero = (cycle == 0);
-    s.init_load = (cycle == 0) && (period >= 1) && (period <= WINDOWS);
-    s.init_last = (period == WINDOWS);
+    s.init_load = (cycle == PAIRS - 1) && (period >= 0) && (period <= WINDOWS - 1);
+    s.init_last = (period == WINDOWS - 1);
     s.hold_load = (cycle == HOLD_CYCLE) && (period >= 2) && (period <= WINDOWS + 1);
 
     // Forward metric writes, one cycle after the step
@@ -223,7 +226,7 @@ module flw_det
     period = period_of(tick - BWD_DELAY);
     cycle = cycle_of(tick - BWD_DELAY);
     s.bwd_step = (tick >= BWD_DELAY) && (period >= 1) && (period <= WINDOWS);
-    s.bwd_init = (cycle == 0);
+    s.bwd_init = (cycle_of(tick + 1 - BWD_DELAY) == 0);
     s.bwd_entry = PAIR_W'(PAIRS - 1 - cycle);
     return s;
   endfunction
@@ -278,12 +281,12 @@ module flw_det
       engine = cycle;
       window = (period == PERIOD_FIRST) ? -1 : period + 2;
       r.capture = (period >= PERIOD_FIRST) && (period <= WINDOWS - 2);
-    end else if ((cycle >= 2 * ENGINES) && (cycle < 3 * ENGINES) && (period == PERIOD_FIRST)) begin
-      engine = cycle - 2 * ENGINES;
+    end else if ((cycle >= ENGINES) && (cycle < 2 * ENGINES) && (period == PERIOD_FIRST)) begin
+      engine = cycle - ENGINES;
       window = 0;
       r.capture = 1'b1;
-    end else if ((cycle >= ENGINES) && (cycle < 2 * ENGINES) && (period == PERIOD_FIRST)) begin
-      engine   = cycle - ENGINES;
+    end else if ((cycle >= 2 * ENGINES) && (cycle < 3 * ENGINES) && (period == PERIOD_FIRST)) begin
+      engine   = cycle - 2 * ENGINES;
       window   = WINDOWS;
       r.copy   = later && (engine != ENGINES - 1);
       r.llr_rd = r.copy;

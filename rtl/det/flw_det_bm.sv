@@ -15,8 +15,10 @@ module flw_det_bm
 
   localparam int unsigned PROD_W = PRED_W + EQ_W;
   localparam int unsigned SUM_W = CONST_W + 2;
-  localparam int unsigned SCALED_W = ERR_W + NOISE_W;
-  localparam int unsigned SQUARE_W = 2 * WHITE_W;
+  localparam int unsigned MAG_W = ERR_W;
+  localparam int unsigned SCALED_W = MAG_W + NOISE_W - 1;
+  localparam int unsigned SQUARE_W = 2 * WHITE_W + 1;
+  localparam int unsigned CHANNEL_W = COST_W;
 
   // ===========================================================================
   // B0: input register
@@ -32,22 +34,36 @@ module flw_det_bm
   assign o_aux.erased = in_r.erased;
 
   // ===========================================================================
-  // B1: predictor products and a-priori value
+  // B1: whitened error and a-priori value
   // ===========================================================================
 
-  logic signed [PROD_W-1:0] prod1_r[2][PATTERNS];
-  logic signed [PROD_W-1:0] prod2_r[2][PATTERNS];
-  sample_t y0_r[2];
+  logic signed [ERR_W-1:0] err_r[2][BRANCHES];
   logic signed [LA_W-1:0] la_r[2];
   logic [1:0] erased_b1_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
       for (int p = 0; p < PATTERNS; p++) begin
-        prod1_r[k][p] <= $signed(i_param.p1[p]) * $signed(in_r.y[1+k]);
-        prod2_r[k][p] <= $signed(i_param.p2[p]) * $signed(in_r.y[k]);
+        logic signed [PROD_W-1:0] prod1;
+        logic signed [PROD_W-1:0] prod2;
+        logic signed [ SUM_W-1:0] filtered;
+        prod1 = $signed(i_param.p1[p]) * $signed(in_r.y[1+k]);
+        prod2 = $signed(i_param.p2[p]) * $signed(in_r.y[k]);
+        filtered = (SUM_W'(in_r.y[2+k]) <<< 8) + (SUM_W'(prod1) <<< 2) + (SUM_W'(prod2) <<< 2);
+        for (int j = 0; j < 2; j++) begin
+          logic signed [SUM_W-1:0] sum;
+          logic signed [SUM_W-8:0] shifted;
+          sum = filtered - SUM_W'($signed(i_param.bconst[2*p+j]));
+          shifted = (SUM_W - 7)'(sum >>> 7);
+          if (shifted > 127) begin
+            err_r[k][2*p+j] <= 8'sd127;
+          end else if (shifted < -128) begin
+            err_r[k][2*p+j] <= -8'sd128;
+          end else begin
+            err_r[k][2*p+j] <= ERR_W'(shifted);
+          end
+        end
       end
-      y0_r[k] <= $signed(in_r.y[2+k]);
       if (i_param.later) begin
         la_r[k] <= LA_W'($signed(in_r.e[k]) * $signed({1'b0, i_param.k_ap}));
       end else begin
@@ -58,92 +74,68 @@ module flw_det_bm
   end
 
   // ===========================================================================
-  // B2: whitened error
+  // B2: pattern weight and a-priori cost of the four bit pairs
   // ===========================================================================
 
-  logic signed [ERR_W-1:0] err_r[2][BRANCHES];
-  logic signed [LA_W-1:0] la_b2_r[2];
+  logic [WHITE_W-1:0] white_r[2][BRANCHES];
+  logic [GAMMA_W-1:0] apriori_r[4];
   logic [1:0] erased_b2_r;
 
+  // The magnitude is taken as (err ^ sign) + sign, and the sign term is added
+  // to the product rather than ahead of the multiplier.
   always_ff @(posedge i_clk) begin
+    logic [LA_W-1:0] cost_one [2];
+    logic [LA_W-1:0] cost_zero[2];
     for (int k = 0; k < 2; k++) begin
       for (int b = 0; b < BRANCHES; b++) begin
-        logic signed [SUM_W-1:0] sum;
-        logic signed [SUM_W-8:0] shifted;
-        sum = (SUM_W'(y0_r[k]) <<< 8) + (SUM_W'(prod1_r[k][b>>1]) <<< 2)
-            + (SUM_W'(prod2_r[k][b>>1]) <<< 2) - SUM_W'($signed(i_param.bconst[b]));
-        shifted = (SUM_W - 7)'(sum >>> 7);
-        if (shifted > 127) begin
-          err_r[k][b] <= 8'sd127;
-        end else if (shifted < -128) begin
-          err_r[k][b] <= -8'sd128;
-        end else begin
-          err_r[k][b] <= ERR_W'(shifted);
-        end
+        logic [MAG_W-1:0] flipped;
+        logic [SCALED_W-1:0] scaled;
+        flipped = MAG_W'(err_r[k][b]) ^ {MAG_W{err_r[k][b][ERR_W-1]}};
+        scaled  = (SCALED_W'(flipped) * SCALED_W'(i_param.scale[b>>1])
+                + (err_r[k][b][ERR_W-1] ? SCALED_W'(i_param.scale[b>>1]) : '0)) >> 6;
+        white_r[k][b] <= (scaled > 127) ? WHITE_W'(127) : WHITE_W'(scaled);
       end
+      cost_one[k]  = la_r[k][LA_W-1] ? '0 : LA_W'(la_r[k]);
+      cost_zero[k] = la_r[k][LA_W-1] ? LA_W'(-la_r[k]) : '0;
     end
-    la_b2_r <= la_r;
+    for (int u = 0; u < 4; u++) begin
+      apriori_r[u] <= GAMMA_W'(u[0] ? cost_one[0] : cost_zero[0])
+                    + GAMMA_W'(u[1] ? cost_one[1] : cost_zero[1]);
+    end
     erased_b2_r <= erased_b1_r;
   end
 
   // ===========================================================================
-  // B3: pattern weight
+  // B3: branch costs and radix-4 branch metric
   // ===========================================================================
 
-  logic [WHITE_W-1:0] white_r[2][BRANCHES];
-  logic signed [LA_W-1:0] la_b3_r[2];
-  logic [1:0] erased_b3_r;
+  // (v * v >> 4) + W is formed as (v * v + 16 W) >> 4, so the bias joins
+  // the squarer's partial products.
+  logic [CHANNEL_W-1:0] channel[2][BRANCHES];
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int k = 0; k < 2; k++) begin
-      for (int b = 0; b < BRANCHES; b++) begin
-        logic [ERR_W-1:0] magnitude;
-        logic [SCALED_W-1:0] scaled;
-        magnitude = err_r[k][b][ERR_W-1] ? ERR_W'(-err_r[k][b]) : ERR_W'(err_r[k][b]);
-        scaled = (magnitude * i_param.scale[b>>1]) >> 6;
-        white_r[k][b] <= (scaled > 127) ? 7'd127 : WHITE_W'(scaled);
-      end
-    end
-    la_b3_r <= la_b2_r;
-    erased_b3_r <= erased_b2_r;
-  end
-
-  // ===========================================================================
-  // B4: branch cost
-  // ===========================================================================
-
-  logic [BRANCH_W-1:0] cost_r[2][BRANCHES];
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 2; k++) begin
-      logic [LA_W-1:0] cost_one;
-      logic [LA_W-1:0] cost_zero;
-      cost_one  = la_b3_r[k][LA_W-1] ? '0 : LA_W'(la_b3_r[k]);
-      cost_zero = la_b3_r[k][LA_W-1] ? LA_W'(-la_b3_r[k]) : '0;
       for (int b = 0; b < BRANCHES; b++) begin
         logic [SQUARE_W-1:0] square;
-        logic [SQUARE_W-1:0] channel;
-        logic [  COST_W-1:0] cost;
-        square  = white_r[k][b] * white_r[k][b];
-        channel = (square >> 4) + SQUARE_W'(i_param.bias[b>>1]);
-        cost    = (channel > SQUARE_W'(COST_MAX)) ? COST_W'(COST_MAX) : COST_W'(channel);
-        if (erased_b3_r[k]) begin
-          cost = '0;
+        square = (SQUARE_W'(white_r[k][b]) * SQUARE_W'(white_r[k][b])
+               + (SQUARE_W'(i_param.bias[b>>1]) << 4)) >> 4;
+        if (erased_b2_r[k]) begin
+          channel[k][b] = '0;
+        end else if (square > SQUARE_W'(COST_MAX)) begin
+          channel[k][b] = CHANNEL_W'(COST_MAX);
+        end else begin
+          channel[k][b] = CHANNEL_W'(square);
         end
-        cost_r[k][b] <= BRANCH_W'(cost) + ((b >= 16) ? BRANCH_W'(cost_one) : BRANCH_W'(cost_zero));
       end
     end
   end
-
-  // ===========================================================================
-  // B5: radix-4 branch metric
-  // ===========================================================================
 
   // Branch of bit t is {b(t), s}; branch of bit t+1 is {b(t+1), b(t), s[3:1]}
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < STATES; s++) begin
       for (int u = 0; u < 4; u++) begin
-        o_gamma[s][u] <= GAMMA_W'(cost_r[0][(u%2)*16+s]) + GAMMA_W'(cost_r[1][u*8+(s>>1)]);
+        o_gamma[s][u] <= GAMMA_W'(channel[0][(u%2)*16+s]) + GAMMA_W'(channel[1][u*8+(s>>1)])
+                       + apriori_r[u];
       end
     end
   end

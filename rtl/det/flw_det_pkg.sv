@@ -18,8 +18,7 @@ package flw_det_pkg;
   localparam int WINDOWS = SEG_BITS / WIN_BITS;  // 72
   localparam int PAIRS = WIN_BITS / 2;  // 32
   localparam int PAIR_W = $clog2(PAIRS);
-  localparam int SLOTS_RING = 4;  // window ring
-  localparam int RING_SAMPLES = WIN_BITS + 2;  // two earlier samples
+  localparam int WIN_SAMPLES = WIN_BITS + 2;  // two earlier samples
   localparam int STATES = 16;
   localparam int BRANCHES = 32;
 
@@ -28,7 +27,7 @@ package flw_det_pkg;
   localparam int PERIOD_LAST = WINDOWS + 1;  // 73
   localparam int TICK_W = 12;
   localparam int WIN_W = 8;  // signed window number
-  localparam int BM_LATENCY = 6;  // ring read to ACS
+  localparam int BM_LATENCY = 4;  // store read to ACS
   localparam int BWD_DELAY = 2;  // backward after forward
   localparam int WR_CYCLE = 9;  // first write slot
   localparam int HOLD_CYCLE = 7;  // window output complete
@@ -41,7 +40,6 @@ package flw_det_pkg;
   localparam int unsigned METRIC_W = 14;  // modulo state metric
   localparam int unsigned COST_W = 9;  // saturated channel cost
   localparam int unsigned COST_MAX = 511;
-  localparam int unsigned BRANCH_W = 10;  // channel plus a-priori cost
   localparam int unsigned GAMMA_W = 11;  // radix-4 branch metric
   localparam int unsigned CONST_W = 18;  // branch constant, 1/2048 units
   localparam int unsigned ERR_W = 8;  // whitened error, 1/16 units
@@ -84,6 +82,12 @@ package flw_det_pkg;
     logic [1:0]     erased;
   } bm_in_t;
 
+  // Stack entry of one bit pair: two samples and the pair's a-priori values
+  typedef struct packed {
+    sample_t [1:0]  y;
+    apriori_t [1:0] e;
+  } store_pair_t;
+
   // Output-stage companions of one bit pair
   typedef struct packed {
     apriori_t [1:0] e;
@@ -101,6 +105,7 @@ package flw_det_pkg;
     logic                    fwd_rd;
     logic signed [WIN_W-1:0] fwd_rd_win;
     logic [PAIR_W-1:0]       fwd_rd_pair;
+    logic                    acq_load;     // acquisition stack takes a window
     logic                    acq_rd;
     logic signed [WIN_W-1:0] acq_rd_win;
     logic [PAIR_W-1:0]       acq_rd_pair;
@@ -108,16 +113,16 @@ package flw_det_pkg;
     logic signed [WIN_W-1:0] bwd_rd_win;
     logic [PAIR_W-1:0]       bwd_rd_pair;
     logic                    fwd_step;
-    logic                    fwd_zero;     // start of the forward warm-up
-    logic                    fwd_first;    // start of window 0
+    logic                    fwd_zero;     // next step starts the forward warm-up
+    logic                    fwd_first;    // next step starts window 0
     logic                    alpha_we;
     logic [PAIR_W-1:0]       alpha_waddr;
     logic                    acq_step;
-    logic                    acq_zero;
-    logic                    init_load;
+    logic                    acq_zero;     // next step starts a window
+    logic                    init_load;    // last acquisition step of a window
     logic                    init_last;    // last window of the segment
     logic                    bwd_step;
-    logic                    bwd_init;
+    logic                    bwd_init;     // next step starts a window
     logic [PAIR_W-1:0]       bwd_entry;
     logic                    alpha_re;
     logic [PAIR_W-1:0]       alpha_raddr;
