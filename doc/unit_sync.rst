@@ -45,6 +45,7 @@ Port                Dir   Type                         Description
 ``o_announce``      out   logic                        a new sector is announced, one cycle
 ``o_announce_frag`` out   ``frag_t``                   descriptor of the announced sector
 ``o_event``         out   ``sync_event_t``             capture event toward flw_sched
+``o_data_mark``     out   ``data_mark_t``              data-field mark of each word toward flw_eq
 ``o_sample_req``    out   ``sample_req_t``             row writes to the owned sample array
 ``o_filling``       out   logic                        a sample array is being filled
 ``o_fill_rows``     out   [ROW_W-1:0]                  rows written to that array
@@ -202,6 +203,21 @@ is in the time of the ADC port while ``p`` lags by the pipeline delay.
 ``itr_error`` is set when ``i_itr_error`` is high in any cycle while the sector
 is active. ``split`` is set when a continuation fragment is taken. The target
 snapshot is ``i_target`` in the cycle in which the last data word is captured.
+flw_eq drives ``i_target`` with the target of the word being processed, so
+the snapshot is the target that equalized the word completing data word
+4,607.
+
+4.7 Data marks
+--------------
+
+Every word processed by the capture side gives one mark on ``o_data_mark``,
+two cycles after the word was on ``i_word``. ``emit`` is high when the word
+completes data word m, ``first`` when m is 0 and ``last`` when m is 4,607.
+``offset`` is the lane of the first bit of data word m in the word before.
+``erased`` is high when a span has been seen in the sector and ``m`` lies in
+words ``erase_start / 8`` to ``end / 8 - 1`` as they stand in that cycle.
+``first``, ``last`` and ``erased`` are low when ``emit`` is low. flw_eq uses
+the marks for its squared-error sum and its adaptation.
 
 5. Sector outcome
 =================

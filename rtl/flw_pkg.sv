@@ -304,6 +304,15 @@ package flw_pkg;
     SYNC_EVT_NO_DATA    = 3'd4   // no sync mark, truncated or overrun
   } sync_event_e;
 
+  // Data-field mark of one stream word, flw_sync to flw_eq
+  typedef struct packed {
+    logic                 emit;       // the word completes a data word
+    logic                 first;      // data word 0
+    logic                 last;       // data word 4,607
+    logic                 erased;     // the data word lies in the erasure span
+    logic [2:0]           offset;     // first lane of the data word in the word before
+  } data_mark_t;
+
   typedef struct packed {
     sync_event_e          kind;
     frag_t                frag;

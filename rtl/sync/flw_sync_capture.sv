@@ -19,6 +19,7 @@ module flw_sync_capture
     input  target_t                 i_target,
     input  logic                    i_array_free,
     output logic                    o_data_start,
+    output data_mark_t              o_data_mark,
     output sync_event_t             o_event,
     output sample_req_t             o_sample_req,
     output logic                    o_filling,
@@ -483,6 +484,23 @@ module flw_sync_capture
   // ===========================================================================
   // Rows and outputs
   // ===========================================================================
+
+  // Data-field mark of the word in this stage, back to the equalizer
+  data_mark_t data_mark_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_mark_r <= '0;
+    end else begin
+      data_mark_r.emit   <= emit;
+      data_mark_r.first  <= emit && (words_r == '0);
+      data_mark_r.last   <= emit && (words_r == word_idx_t'(DATA_WORDS - 1));
+      data_mark_r.erased <= emit && ta_seen_r && (words_r >= ta_start_r) && (words_r < ta_end_r);
+      data_mark_r.offset <= offset_r;
+    end
+  end
+
+  assign o_data_mark = data_mark_r;
 
   logic [ROW_WORDS-1:0][LANES*EQ_W-1:0] row_r;
   logic row_write_r;
