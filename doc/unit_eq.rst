@@ -36,10 +36,10 @@ Port                 Dir   Type                         Description
 ``i_clk``            in    logic                        clock
 ``i_rst_n``          in    logic                        synchronous reset, active low
 ``i_word``           in    ``itr_word_t``               baud-rate word from flw_itr
-``i_bank_taps``      in    ``eq_set_t``                 equalizer shadow set, signed Q1.6
-``i_bank_target``    in    ``target_t``                 target shadow set, signed Q2.5
-``i_load_taps``      in    logic                        load the equalizer shadow set
-``i_load_target``    in    logic                        load the target shadow set
+``i_bank_taps``      in    ``eq_set_t``                 switched equalizer set, signed Q1.6
+``i_bank_target``    in    ``target_t``                 switched target set, signed Q2.5
+``i_load_taps``      in    logic                        load the switched equalizer set
+``i_load_target``    in    logic                        load the switched target set
 ``i_lms_en``         in    logic                        ``CTRL.LMS_EN``
 ``i_cfg``            in    ``eq_cfg_t``                 ``EQ_CFG`` fields
 ``i_hold``           in    logic                        hold of the loops (wedge or TA), ADC time
@@ -215,9 +215,11 @@ wedge never adapt the coefficients.
 
 A high ``i_load_taps`` at an edge loads the 16 tap accumulators from
 ``i_bank_taps``, and a high ``i_load_target`` loads ``G_1`` and ``G_2`` from
-``i_bank_target`` (section 6.1). flw_regs raises them in the cycle in which a
-bank switch is applied at a sector boundary. A word sampled at the load edge
-or later uses the loaded values. Every update computed from a word sampled
+``i_bank_target`` (section 6.1). They are raised ``EQ_LOAD_DELAY`` (27) cycles
+after the cycle in which flw_regs applies a bank switch at a sector boundary,
+which is the latency of the samples from the ADC port to ``i_word``, so the
+previous sector's last samples are still equalized with the old set. A word
+sampled at the load edge or later uses the loaded values. Every update computed from a word sampled
 before a load edge, of either group, is discarded, so the adapted values never
 leak into the loaded set and adaptation continues from the loaded values.
 

@@ -23,6 +23,7 @@ rtl/det/flw_det_bm.sv
 rtl/det/flw_det_const.sv
 rtl/det/flw_det_engine.sv
 rtl/det/flw_det_llr.sv
+rtl/eq/flw_eq_lms.sv
 rtl/eq/flw_eq.sv
 rtl/fe/flw_fe.sv
 rtl/fmt/flw_fmt.sv

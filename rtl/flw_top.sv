@@ -65,6 +65,10 @@ module flw_top
   // ===========================================================================
 
   cfg_t                       cfg;
+  eq_set_t                    eq_bank;
+  target_t                    target_bank;
+  logic                       eq_switch;
+  logic                       target_switch;
   eq_set_t                    eq_active;
   target_t                    target_active;
   predictor_set_t             pred_snap;
@@ -109,8 +113,12 @@ module flw_top
       .o_pslverr       (o_pslverr),
       .o_irq           (o_irq),
       .o_cfg           (cfg),
-      .o_eq_active     (eq_active),
-      .o_target_active (target_active),
+      .o_eq_bank       (eq_bank),
+      .o_target_bank   (target_bank),
+      .o_eq_switch     (eq_switch),
+      .o_target_switch (target_switch),
+      .i_eq_active     (eq_active),
+      .i_target_active (target_active),
       .o_pred_snap     (pred_snap),
       .o_limit_snap    (limit_snap),
       .o_stat_clear    (stat_clear),
@@ -250,22 +258,53 @@ module flw_top
       .o_error      (itr_error)
   );
 
-  flw_eq u_eq (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_word       (itr_word),
-      .i_taps       (eq_active),
-      .i_target     (target_active),
-      .i_mode       (mode),
-      .o_word       (eq_word),
-      .o_feedback   (feedback),
-      .o_err_valid  (err_valid),
-      .o_base_err   (base_err),
-      .o_gain_err   (gain_err),
-      .o_mse        (mse),
-      .o_mse_valid  (mse_valid),
-      .o_target_snap()
+  // A bank switch reaches the equalizer with the first samples of the
+  // boundary cycle: front end, interpolator and the two hand-offs
+  localparam int unsigned EQ_LOAD_DELAY = 27;
+
+  data_mark_t                     data_mark;
+  target_t                        capture_target;
+  logic       [EQ_LOAD_DELAY-1:0] eq_load_r;
+  logic       [EQ_LOAD_DELAY-1:0] target_load_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eq_load_r     <= '0;
+      target_load_r <= '0;
+    end else begin
+      eq_load_r     <= {eq_load_r[EQ_LOAD_DELAY-2:0], eq_switch};
+      target_load_r <= {target_load_r[EQ_LOAD_DELAY-2:0], target_switch};
+    end
+  end
+
+  flw_eq #(
+      .TAPS_RESET  (EQ_TAPS_RESET),
+      .TARGET_RESET(TARGET_RESET[2*TARGET_W-1:0])
+  ) u_eq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_word          (itr_word),
+      .i_bank_taps     (eq_bank),
+      .i_bank_target   (target_bank),
+      .i_load_taps     (eq_load_r[EQ_LOAD_DELAY-1]),
+      .i_load_target   (target_load_r[EQ_LOAD_DELAY-1]),
+      .i_lms_en        (cfg.lms_en),
+      .i_cfg           (flw_eq_pkg::eq_cfg_t'(cfg.eq_cfg[$bits(flw_eq_pkg::eq_cfg_t)-1:0])),
+      .i_hold          (hold),
+      .i_data_mark     (data_mark),
+      .o_word          (eq_word),
+      .o_feedback      (feedback),
+      .o_err_valid     (err_valid),
+      .o_base_err      (base_err),
+      .o_gain_err      (gain_err),
+      .o_taps          (eq_active),
+      .o_target        (target_active),
+      .o_capture_target(capture_target),
+      .o_mse           (mse),
+      .o_mse_valid     (mse_valid),
+      .o_target_snap   ()
   );
+
 
   // ===========================================================================
   // Sync, sequence and slots
@@ -304,9 +343,6 @@ module flw_top
   logic          [   LLR_ROW_W-1:0] fmt_llr_rdata;
 
   // ADC word to eq_word_t takes 31 edges: fe 2, itr 23, eq 4, hand-offs 2
-  // The equalizer's target snapshot is taken when the gate falls, after the
-  // capture side has closed the sector, so the capture side takes the active
-  // target, which holds for the whole sector
   flw_sync #(
       .TRACK_DELAY(33)
   ) u_sync (
@@ -319,7 +355,7 @@ module flw_top
       .i_word         (eq_word),
       .i_ta           (ta),
       .i_itr_error    (itr_error_event),
-      .i_target       (target_active),
+      .i_target       (capture_target),
       .i_array_free   (array_free),
       .i_queue_full   (queue_full),
       .o_mode         (mode),
@@ -327,6 +363,7 @@ module flw_top
       .o_announce     (announce),
       .o_announce_frag(announce_frag),
       .o_event        (sync_event),
+      .o_data_mark    (data_mark),
       .o_sample_req   (fe_sample_req),
       .o_filling      (filling),
       .o_fill_rows    (fill_rows),

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_flw_eq.sv : random-word bench for flw_eq against a reference
+// tb_flw_eq.sv : random-word bench for flw_eq with fixed taps
 // =============================================================================
 
 module tb_flw_eq;
@@ -9,19 +9,24 @@ module tb_flw_eq;
 
   localparam int WORDS = 4000;
   localparam int LATENCY = 6;
-  localparam int WATCHDOG_CYCLES = 20000;
+  localparam int WATCHDOG_CYCLES = 40000;
 
   logic clk = 1'b0;
   logic rst_n;
   itr_word_t word;
   eq_set_t taps;
   target_t target;
-  read_mode_e mode;
+  logic load_taps;
+  logic load_target;
+  data_mark_t data_mark;
   eq_word_t out_word;
   timing_feedback_t feedback;
   logic err_valid;
   logic signed [ERR_SUM_W-1:0] base_err;
   logic signed [ERR_SUM_W-1:0] gain_err;
+  eq_set_t active_taps;
+  target_t active_target;
+  target_t capture_target;
   logic [MSE_W-1:0] mse;
   logic mse_valid;
   target_t target_snap;
@@ -29,20 +34,28 @@ module tb_flw_eq;
   always #1 clk = !clk;
 
   flw_eq dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_word       (word),
-      .i_taps       (taps),
-      .i_target     (target),
-      .i_mode       (mode),
-      .o_word       (out_word),
-      .o_feedback   (feedback),
-      .o_err_valid  (err_valid),
-      .o_base_err   (base_err),
-      .o_gain_err   (gain_err),
-      .o_mse        (mse),
-      .o_mse_valid  (mse_valid),
-      .o_target_snap(target_snap)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_word          (word),
+      .i_bank_taps     (taps),
+      .i_bank_target   (target),
+      .i_load_taps     (load_taps),
+      .i_load_target   (load_target),
+      .i_lms_en        (1'b0),
+      .i_cfg           ('0),
+      .i_hold          (1'b0),
+      .i_data_mark     (data_mark),
+      .o_word          (out_word),
+      .o_feedback      (feedback),
+      .o_err_valid     (err_valid),
+      .o_base_err      (base_err),
+      .o_gain_err      (gain_err),
+      .o_taps          (active_taps),
+      .o_target        (active_target),
+      .o_capture_target(capture_target),
+      .o_mse           (mse),
+      .o_mse_valid     (mse_valid),
+      .o_target_snap   (target_snap)
   );
 
   // ===========================================================================
@@ -57,11 +70,11 @@ module tb_flw_eq;
     int y[LANES];
     int ideal[LANES];
     bit b[LANES];
+    target_t target;
   } expect_t;
 
   expect_t expected[$];
-  longint mse_model;
-  bit mse_seen = 1'b0;
+  int mse_seen = 0;
   int errors = 0;
 
   function automatic int clamp(input int value, input int low, input int high);
@@ -99,6 +112,7 @@ module tb_flw_eq;
         e.ideal[k] = 32 * levels[levels.size()-1] + g1 * a1 + g2 * a2;
       end
     end
+    e.target = target;
     expected.push_back(e);
   endfunction
 
@@ -114,28 +128,64 @@ module tb_flw_eq;
   end
 
   // ===========================================================================
+  // Data-field marks, as the capture side returns them
+  // ===========================================================================
+
+  // Data word m of a field starting at stream sample first_sample completes
+  // with the stream word after the one holding its first bit
+  int stream_words = 0;
+  int field_first_sample = -1;
+  int field_words = 0;
+  data_mark_t mark_pipe[2];
+  int field_squares[$];
+
+  function automatic data_mark_t mark_of(input int s);
+    data_mark_t mark;
+    int m;
+    mark = '0;
+    mark.offset = 3'(field_first_sample % LANES);
+    if (field_first_sample < 0) return mark;
+    m = s - 1 - field_first_sample / LANES;
+    if (m >= 0 && m < field_words) begin
+      mark.emit  = 1'b1;
+      mark.first = (m == 0);
+      mark.last  = (m == field_words - 1);
+    end
+    return mark;
+  endfunction
+
+  always @(negedge clk) begin
+    data_mark = mark_pipe[1];
+    mark_pipe[1] = mark_pipe[0];
+    mark_pipe[0] = '0;
+    if (rst_n && out_word.valid) begin
+      mark_pipe[0] = mark_of(stream_words);
+      stream_words++;
+    end
+  end
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 
   expect_t checked[$];
+  int square_of[$];
+  target_t capture_expect[$];
 
   always @(negedge clk) begin
     if (rst_n && err_valid) begin
       expect_t last;
       int base;
       int gain;
-      int square;
       if (checked.size() == 0) $fatal(1, "error sums with no word before them");
-      last   = checked.pop_front();
-      base   = 0;
-      gain   = 0;
-      square = 0;
+      last = checked.pop_front();
+      base = 0;
+      gain = 0;
       for (int k = 0; k < LANES; k++) begin
         int error;
         error = last.y[k] - last.ideal[k];
         base += error;
         gain += (last.ideal[k] > 0) ? error : (last.ideal[k] < 0) ? -error : 0;
-        square += clamp((error < 0) ? -error : error, 0, 127) ** 2;
       end
       if ((int'(base_err) != clamp(
               base, -8192, 8191
@@ -145,7 +195,13 @@ module tb_flw_eq;
         errors++;
         $display("error sums %0d/%0d %0d/%0d", base_err, base, gain_err, gain);
       end
-      if (mode == MODE_DATA) mse_model += square;
+    end
+
+    if (rst_n && capture_expect.size() != 0) begin
+      if (capture_target != capture_expect.pop_front()) begin
+        errors++;
+        $display("capture target %h", capture_target);
+      end
     end
 
     if (rst_n && out_word.valid) begin
@@ -153,6 +209,7 @@ module tb_flw_eq;
       if (expected.size() == 0) $fatal(1, "output word with none expected");
       e = expected.pop_front();
       for (int k = 0; k < LANES; k++) begin
+        int error;
         if ((int'($signed(
                 out_word.sample[k]
             )) != e.q[k]) || (out_word.decision[k] != e.b[k]) || (int'($signed(
@@ -167,15 +224,23 @@ module tb_flw_eq;
                      $signed(feedback.sample[k]), e.y[k], $signed(feedback.ideal[k]), e.ideal[k]);
           end
         end
+        error = e.y[k] - e.ideal[k];
+        square_of.push_back(clamp((error < 0) ? -error : error, 0, 127) ** 2);
       end
+      capture_expect.push_back(e.target);
       checked.push_back(e);
     end
 
     if (rst_n && mse_valid) begin
-      mse_seen = 1'b1;
-      if ((longint'(mse) != mse_model) || (target_snap != target)) begin
+      longint sum;
+      int first;
+      sum   = 0;
+      first = field_first_sample;
+      for (int n = first; n < first + LANES * field_words; n++) sum += square_of[n];
+      mse_seen++;
+      if ((longint'(mse) != sum) || (target_snap != target)) begin
         errors++;
-        $display("mse %0d/%0d", mse, mse_model);
+        $display("mse %0d/%0d snapshot %h/%h", mse, sum, target_snap, target);
       end
     end
   end
@@ -197,33 +262,50 @@ module tb_flw_eq;
     word = '0;
   endtask
 
+  task automatic load();
+    @(negedge clk);
+    load_taps   = 1'b1;
+    load_target = 1'b1;
+    @(negedge clk);
+    load_taps   = 1'b0;
+    load_target = 1'b0;
+  endtask
+
+  // Data field of the given length from a random lane of the next stream words
+  task automatic data_field(input int words, input int valid_percent);
+    repeat (LATENCY + 6) @(negedge clk);
+    field_first_sample = LANES * (stream_words + 2) + int'($urandom_range(LANES - 1, 0));
+    field_words = words;
+    drive((words + 4) * 100 / valid_percent + 40, valid_percent);
+    repeat (LATENCY + 6) @(negedge clk);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     word = '0;
-    mode = MODE_IDLE;
-    mse_model = 0;
+    load_taps = 1'b0;
+    load_target = 1'b0;
     for (int i = 0; i < FIR_TAPS; i++) taps.tap[i] = TAP_W'($urandom_range(255, 0) >> 2);
     taps.tap[6] = TAP_W'(64);
     target.g1   = TARGET_W'($urandom_range(80, 0) - 40);
     target.g2   = TARGET_W'($urandom_range(40, 0) - 20);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    load();
+    if ((active_taps != taps) || (active_target != target)) $fatal(1, "loaded set not active");
     levels.push_back(-1);
     levels.push_back(-1);
 
-    mode = MODE_GAIN_ACQ;
     drive(20, 90);
-    repeat (LATENCY + 6) @(negedge clk);
-    mode = MODE_DATA;
-    drive(WORDS / 2, 88);
-    repeat (LATENCY + 4) @(negedge clk);
-    mode = MODE_IDLE;
-    repeat (4) @(negedge clk);
-    if (!mse_seen) $fatal(1, "no squared-error strobe at the end of the data field");
+    data_field(WORDS / 2, 88);
+    if (mse_seen != 1) $fatal(1, "no squared-error strobe at the end of the data field");
 
     // Extreme taps and back-to-back words
     for (int i = 0; i < FIR_TAPS; i++) taps.tap[i] = TAP_W'($urandom_range(1, 0) ? 127 : 128);
-    drive(WORDS / 2, 100);
+    target.g1 = TARGET_W'($urandom_range(255, 0));
+    load();
+    data_field(WORDS / 2, 100);
+    if (mse_seen != 2) $fatal(1, "no squared-error strobe at the end of the second field");
     repeat (LATENCY + 4) @(negedge clk);
 
     if (expected.size() != 0) $fatal(1, "%0d words never left the equalizer", expected.size());

@@ -1,5 +1,5 @@
 # =============================================================================
-# dv/eq/tests.mk : equalizer bench against a reference in the bench
+# dv/eq/tests.mk : equalizer benches, reference in the bench and C model
 # =============================================================================
 
 TESTS += eq_directed
@@ -9,3 +9,12 @@ eq_directed_F     := rtl/eq/flw_eq.f dv/eq/tb_flw_eq.f
 eq_directed_C     :=
 eq_directed_ARGS  :=
 eq_directed_SEEDS := 1 2 3
+
+# Adaptation trajectories over whole sectors against the C model
+TESTS += eq_lms
+
+eq_lms_TOP   := tb_flw_eq_lms
+eq_lms_F     := rtl/eq/flw_eq.f dv/eq/tb_flw_eq_lms.f
+eq_lms_C     := model/flw_rfe.c
+eq_lms_ARGS  :=
+eq_lms_SEEDS := 1 2

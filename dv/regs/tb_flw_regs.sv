@@ -23,6 +23,10 @@ module tb_flw_regs;
   logic                            irq;
 
   cfg_t                            cfg;
+  eq_set_t                         eq_bank;
+  target_t                         target_bank;
+  logic                            eq_switch;
+  logic                            target_switch;
   eq_set_t                         eq_active;
   target_t                         target_active;
   predictor_set_t                  pred_snap;
@@ -51,6 +55,25 @@ module tb_flw_regs;
 
   always #1 clk = ~clk;
 
+  // Active sets as the equalizer holds them with adaptation off, loaded one
+  // cycle after the switch as the top's load delay does at its shortest
+  logic eq_load_r;
+  logic target_load_r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eq_load_r     <= 1'b0;
+      target_load_r <= 1'b0;
+      eq_active     <= EQ_TAPS_RESET;
+      target_active <= TARGET_RESET[2*TARGET_W-1:0];
+    end else begin
+      eq_load_r     <= eq_switch;
+      target_load_r <= target_switch;
+      if (eq_load_r) eq_active <= eq_bank;
+      if (target_load_r) target_active <= target_bank;
+    end
+  end
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) $fatal(1, "watchdog: bench hung");
@@ -70,8 +93,12 @@ module tb_flw_regs;
       .o_pslverr       (pslverr),
       .o_irq           (irq),
       .o_cfg           (cfg),
-      .o_eq_active     (eq_active),
-      .o_target_active (target_active),
+      .o_eq_bank       (eq_bank),
+      .o_target_bank   (target_bank),
+      .o_eq_switch     (eq_switch),
+      .o_target_switch (target_switch),
+      .i_eq_active     (eq_active),
+      .i_target_active (target_active),
       .o_pred_snap     (pred_snap),
       .o_limit_snap    (limit_snap),
       .o_stat_clear    (stat_clear),
@@ -171,7 +198,7 @@ module tb_flw_regs;
     expect_reg(12'h020, 32'h0000_0302);
     expect_reg(12'h024, 32'h1279_1580);
     expect_reg(12'h028, 32'h0000_224A);
-    expect_reg(12'h02C, 32'h0000_0000);
+    expect_reg(12'h02C, 32'h0000_0042);
     expect_reg(12'h030, 32'h0004_0808);
     expect_reg(12'h034, 32'h0000_0006);
     expect_reg(12'h038, 32'h0032_1030);

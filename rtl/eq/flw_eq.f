@@ -1,3 +1,4 @@
 rtl/flw_pkg.sv
 rtl/eq/flw_eq_pkg.sv
+rtl/eq/flw_eq_lms.sv
 rtl/eq/flw_eq.sv

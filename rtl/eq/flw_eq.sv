@@ -1,25 +1,42 @@
 // =============================================================================
-// flw_eq.sv : FIR equalizer, slicer and error sums
+// flw_eq.sv : FIR equalizer, slicer, error sums and statistics
 // =============================================================================
 
 module flw_eq
   import flw_pkg::*;
   import flw_eq_pkg::*;
-(
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  itr_word_t                        i_word,
-    input  eq_set_t                          i_taps,
-    input  target_t                          i_target,
-    input  read_mode_e                       i_mode,
+#(
+    parameter eq_set_t TAPS_RESET   = '0,
+    parameter target_t TARGET_RESET = '0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Words and control
+    input itr_word_t  i_word,
+    input eq_set_t    i_bank_taps,
+    input target_t    i_bank_target,
+    input logic       i_load_taps,
+    input logic       i_load_target,
+    input logic       i_lms_en,
+    input eq_cfg_t    i_cfg,
+    input logic       i_hold,
+    input data_mark_t i_data_mark,
+
+    // Equalized words and loop errors
     output eq_word_t                         o_word,
     output timing_feedback_t                 o_feedback,
     output logic                             o_err_valid,
     output logic signed      [ERR_SUM_W-1:0] o_base_err,
     output logic signed      [ERR_SUM_W-1:0] o_gain_err,
-    output logic             [    MSE_W-1:0] o_mse,
-    output logic                             o_mse_valid,
-    output target_t                          o_target_snap
+
+    // Coefficients and statistics
+    output eq_set_t             o_taps,
+    output target_t             o_target,
+    output target_t             o_capture_target,
+    output logic    [MSE_W-1:0] o_mse,
+    output logic                o_mse_valid,
+    output target_t             o_target_snap
 );
 
   localparam int unsigned GROUPS = FIR_TAPS / GROUP;
@@ -77,6 +94,28 @@ module flw_eq
   end
 
   // ---------------------------------------------------------------------------
+  // Target of each word along the pipeline
+  // ---------------------------------------------------------------------------
+
+  // Stage k holds the target of the word sampled k edges earlier, so the
+  // slicer, the ideal values and the capture side all see that word's target
+  localparam int unsigned SLICE_STAGE = 2;
+  localparam int unsigned IDEAL_STAGE = 3;
+  localparam int unsigned CAPTURE_STAGE = 5;
+  localparam int unsigned MARK_STAGE = 6;
+
+  target_t target_r[1:MARK_STAGE];
+
+  always_ff @(posedge i_clk) begin
+    target_r[1] <= o_target;
+    for (int s = 2; s <= MARK_STAGE; s++) begin
+      target_r[s] <= target_r[s-1];
+    end
+  end
+
+  assign o_capture_target = target_r[CAPTURE_STAGE];
+
+  // ---------------------------------------------------------------------------
   // FIR: groups of four products, then the sum
   // ---------------------------------------------------------------------------
 
@@ -92,7 +131,7 @@ module flw_eq
         sum = '0;
         for (int i = g * GROUP; i < (g + 1) * GROUP; i++) begin
           logic signed [2*TAP_W-1:0] product;
-          product = $signed(i_taps.tap[i]) * history[2*LANES+k-i];
+          product = $signed(o_taps.tap[i]) * history[2*LANES+k-i];
           sum = sum + PARTIAL_W'(product);
         end
         partial_r[k][g] <= sum;
@@ -135,14 +174,18 @@ module flw_eq
 
   full_t g1;
   full_t g2;
+  full_t ideal_g1;
+  full_t ideal_g2;
   full_t threshold[PATTERNS_DFE];
   full_t sample_r[LANES];
   logic [EQ_W-1:0] quantized_r[LANES];
   logic [PATTERNS_DFE-1:0] above_r[LANES];
   logic slice_valid_r;
 
-  assign g1 = full_t'($signed(i_target.g1));
-  assign g2 = full_t'($signed(i_target.g2));
+  assign g1 = full_t'($signed(target_r[SLICE_STAGE].g1));
+  assign g2 = full_t'($signed(target_r[SLICE_STAGE].g2));
+  assign ideal_g1 = full_t'($signed(target_r[IDEAL_STAGE].g1));
+  assign ideal_g2 = full_t'($signed(target_r[IDEAL_STAGE].g2));
 
   // Pattern index is {b[n-1], b[n-2]}
   always_comb begin
@@ -201,7 +244,7 @@ module flw_eq
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       ideal[k] = (decision[k+2] ? full_t'(UNIT_FULL) : -full_t'(UNIT_FULL))
-               + (decision[k+1] ? g1 : -g1) + (decision[k] ? g2 : -g2);
+               + (decision[k+1] ? ideal_g1 : -ideal_g1) + (decision[k] ? ideal_g2 : -ideal_g2);
     end
   end
 
@@ -237,8 +280,6 @@ module flw_eq
   logic error_valid_r;
   logic [2*SQUARE_MAG_W-1:0] lane_square_r[LANES];
   logic lane_square_valid_r;
-  logic [SQUARE_W-1:0] square_r;
-  logic square_valid_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
@@ -277,60 +318,115 @@ module flw_eq
   end
 
   always_ff @(posedge i_clk) begin
-    logic [SQUARE_W-1:0] square;
-    square = '0;
-    for (int k = 0; k < LANES; k++) begin
-      square = square + SQUARE_W'(lane_square_r[k]);
-    end
-    square_r <= square;
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_valid_r       <= 1'b0;
       o_err_valid         <= 1'b0;
       lane_square_valid_r <= 1'b0;
-      square_valid_r      <= 1'b0;
     end else begin
       error_valid_r       <= o_feedback.valid;
       o_err_valid         <= error_valid_r;
       lane_square_valid_r <= error_valid_r;
-      square_valid_r      <= lane_square_valid_r;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Squared-error sum and target snapshot
+  // Squared-error sum of the data field and target snapshot
   // ---------------------------------------------------------------------------
 
-  read_mode_e mode_r;
+  logic [2*SQUARE_MAG_W-1:0] prev_square_r[LANES];
+  logic [SQUARE_W-1:0] data_square_r;
+  logic mark_emit_r;
+  logic mark_first_r;
+  logic mark_last_r;
+  target_t snap_r;
   logic [MSE_W-1:0] mse_r;
-  logic [MSE_W:0] mse_sum;
+  logic [MSE_W-1:0] mse_sum;
 
-  assign mse_sum = (MSE_W + 1)'(mse_r) + (MSE_W + 1)'(square_r);
+  // Data word: lanes from the offset up of the word before, lanes below it of this one
+  always_ff @(posedge i_clk) begin
+    logic [SQUARE_W-1:0] square;
+    square = '0;
+    for (int k = 0; k < LANES; k++) begin
+      if (k >= int'(i_data_mark.offset)) begin
+        square = square + SQUARE_W'(prev_square_r[k]);
+      end else begin
+        square = square + SQUARE_W'(lane_square_r[k]);
+      end
+    end
+    data_square_r <= square;
+    if (lane_square_valid_r) begin
+      prev_square_r <= lane_square_r;
+    end
+    if (i_data_mark.last) begin
+      snap_r <= target_r[MARK_STAGE];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r        <= MODE_IDLE;
+      mark_emit_r  <= 1'b0;
+      mark_first_r <= 1'b0;
+      mark_last_r  <= 1'b0;
+    end else begin
+      mark_emit_r  <= lane_square_valid_r && i_data_mark.emit;
+      mark_first_r <= i_data_mark.first;
+      mark_last_r  <= i_data_mark.last;
+    end
+  end
+
+  // A full data field stays below 2^30, so the sum needs no saturation
+  assign mse_sum = (mark_first_r ? '0 : mse_r) + MSE_W'(data_square_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       mse_r         <= '0;
       o_mse         <= '0;
       o_mse_valid   <= 1'b0;
       o_target_snap <= '0;
     end else begin
-      mode_r      <= i_mode;
       o_mse_valid <= 1'b0;
-      if ((i_mode == MODE_GAIN_ACQ) && (mode_r != MODE_GAIN_ACQ)) begin
-        mse_r <= '0;
-      end else if ((i_mode == MODE_DATA) && square_valid_r) begin
-        mse_r <= mse_sum[MSE_W] ? '1 : mse_sum[MSE_W-1:0];
-      end
-      if ((mode_r == MODE_DATA) && (i_mode != MODE_DATA)) begin
-        o_mse         <= mse_r;
-        o_mse_valid   <= 1'b1;
-        o_target_snap <= i_target;
+      if (mark_emit_r) begin
+        mse_r <= mse_sum;
+        if (mark_last_r) begin
+          o_mse         <= mse_sum;
+          o_mse_valid   <= 1'b1;
+          o_target_snap <= snap_r;
+        end
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Adaptation
+  // ---------------------------------------------------------------------------
+
+  logic [2*LANES-1:0][ITR_W-1:0] window;
+
+  assign window = {word_r[0], word_r[1]};
+
+  flw_eq_lms #(
+      .TAPS_RESET  (TAPS_RESET),
+      .TARGET_RESET(TARGET_RESET)
+  ) u_lms (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sample     (i_word.valid),
+      .i_window     (window),
+      .i_decision   (o_word.decision),
+      .i_error      (error_r[GRAD_LANE]),
+      .i_mark_valid (lane_square_valid_r),
+      .i_mark_emit  (i_data_mark.emit),
+      .i_mark_erased(i_data_mark.erased),
+      .i_lms_en     (i_lms_en),
+      .i_cfg        (i_cfg),
+      .i_hold       (i_hold),
+      .i_bank_taps  (i_bank_taps),
+      .i_bank_target(i_bank_target),
+      .i_load_taps  (i_load_taps),
+      .i_load_target(i_load_target),
+      .o_taps       (o_taps),
+      .o_target     (o_target)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -338,6 +434,9 @@ module flw_eq
 
   a_feedback_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_feedback.valid == o_word.valid);
+
+  a_mark_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_mark.emit |-> lane_square_valid_r);
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_word.valid));

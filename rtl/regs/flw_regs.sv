@@ -22,9 +22,16 @@ module flw_regs
     output logic                    o_irq,
 
     // Configuration
-    output cfg_t    o_cfg,
-    output eq_set_t o_eq_active,
-    output target_t o_target_active,
+    output cfg_t o_cfg,
+
+    // Equalizer and target sets as switched, loaded into flw_eq and read
+    // back from it
+    output eq_set_t o_eq_bank,
+    output target_t o_target_bank,
+    output logic    o_eq_switch,
+    output logic    o_target_switch,
+    input  eq_set_t i_eq_active,
+    input  target_t i_target_active,
 
     // Values a sector announced in this cycle takes
     output predictor_set_t o_pred_snap,
@@ -206,9 +213,9 @@ module flw_regs
   // ===========================================================================
 
   eq_set_t                    eq_shadow_r;
-  eq_set_t                    eq_active_r;
+  eq_set_t                    eq_bank_r;
   target_t                    target_shadow_r;
-  target_t                    target_active_r;
+  target_t                    target_bank_r;
   predictor_set_t             pred_shadow_r;
   predictor_set_t             pred_active_r;
   limit_set_t                 limit_shadow_r;
@@ -270,8 +277,8 @@ module flw_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eq_active_r <= EQ_TAPS_RESET;
-      target_active_r <= TARGET_RESET[2*TARGET_W-1:0];
+      eq_bank_r <= EQ_TAPS_RESET;
+      target_bank_r <= TARGET_RESET[2*TARGET_W-1:0];
       pred_active_r <= {PATTERNS{PRED_RESET}};
       limit_active_r <= '{
           passes: LIMIT_RESET[3:0],
@@ -279,15 +286,19 @@ module flw_regs
           total_iters: LIMIT_RESET[22:16]
       };
     end else begin
-      if (apply[BANK_EQ]) eq_active_r <= eq_shadow_r;
-      if (apply[BANK_TGT]) target_active_r <= target_shadow_r;
+      if (apply[BANK_EQ]) eq_bank_r <= eq_shadow_r;
+      if (apply[BANK_TGT]) target_bank_r <= target_shadow_r;
       if (apply[BANK_PRED]) pred_active_r <= pred_shadow_r;
       if (apply[BANK_LIM]) limit_active_r <= limit_shadow_r;
     end
   end
 
-  assign o_eq_active     = eq_active_r;
-  assign o_target_active = target_active_r;
+  // The equalizer loads the switched set when the switch reaches it, and
+  // adapts it from there
+  assign o_eq_bank       = eq_bank_r;
+  assign o_target_bank   = target_bank_r;
+  assign o_eq_switch     = apply[BANK_EQ];
+  assign o_target_switch = apply[BANK_TGT];
 
   // A sector announced in a boundary cycle already sees the copied set
   assign o_pred_snap     = apply[BANK_PRED] ? pred_shadow_r : pred_active_r;
@@ -452,7 +463,7 @@ module flw_regs
       REG_LDPC_CFG: prdata_nxt = ldpc_cfg_r;
       REG_TA_CFG: prdata_nxt = ta_cfg_r;
       REG_TARGET_SHADOW: prdata_nxt = {16'd0, target_shadow_r};
-      REG_TARGET_ACTIVE: prdata_nxt = {16'd0, target_active_r};
+      REG_TARGET_ACTIVE: prdata_nxt = {16'd0, i_target_active};
       REG_LIMIT_SHADOW:
       prdata_nxt = {
         9'd0,
@@ -505,7 +516,7 @@ module flw_regs
             hit_nxt    = 1'b1;
           end
           if (is_addr(i_paddr, REG_EQ_ACTIVE + 12'(4 * i))) begin
-            prdata_nxt = eq_active_r.tap[4*i+:4];
+            prdata_nxt = i_eq_active.tap[4*i+:4];
             hit_nxt    = 1'b1;
           end
         end
