@@ -98,9 +98,8 @@ module flw_eq
   // ---------------------------------------------------------------------------
 
   // Stage k holds the target of the word sampled k edges earlier, so the
-  // slicer, the ideal values and the capture side all see that word's target
+  // slicer and the capture side see that word's target
   localparam int unsigned SLICE_STAGE = 2;
-  localparam int unsigned IDEAL_STAGE = 3;
   localparam int unsigned CAPTURE_STAGE = 5;
   localparam int unsigned MARK_STAGE = 6;
 
@@ -174,9 +173,8 @@ module flw_eq
 
   full_t g1;
   full_t g2;
-  full_t ideal_g1;
-  full_t ideal_g2;
   full_t threshold[PATTERNS_DFE];
+  full_t level_r[2*PATTERNS_DFE];
   full_t sample_r[LANES];
   logic [EQ_W-1:0] quantized_r[LANES];
   logic [PATTERNS_DFE-1:0] above_r[LANES];
@@ -184,8 +182,6 @@ module flw_eq
 
   assign g1 = full_t'($signed(target_r[SLICE_STAGE].g1));
   assign g2 = full_t'($signed(target_r[SLICE_STAGE].g2));
-  assign ideal_g1 = full_t'($signed(target_r[IDEAL_STAGE].g1));
-  assign ideal_g2 = full_t'($signed(target_r[IDEAL_STAGE].g2));
 
   // Pattern index is {b[n-1], b[n-2]}
   always_comb begin
@@ -209,6 +205,15 @@ module flw_eq
       for (int p = 0; p < PATTERNS_DFE; p++) begin
         above_r[k][p] <= full_r[k] >= threshold[p];
       end
+    end
+  end
+
+  // Ideal value of each pattern {b[n], b[n-1], b[n-2]}, so that the decision
+  // chain ends in a select rather than an adder
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PATTERNS_DFE; p++) begin
+      level_r[p]              <= threshold[p] - full_t'(UNIT_FULL);
+      level_r[PATTERNS_DFE+p] <= threshold[p] + full_t'(UNIT_FULL);
     end
   end
 
@@ -243,8 +248,7 @@ module flw_eq
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      ideal[k] = (decision[k+2] ? full_t'(UNIT_FULL) : -full_t'(UNIT_FULL))
-               + (decision[k+1] ? ideal_g1 : -ideal_g1) + (decision[k] ? ideal_g2 : -ideal_g2);
+      ideal[k] = level_r[decision[k+:3]];
     end
   end
 
