@@ -55,8 +55,9 @@ The forward metrics hold 57,344 bits of SRAM in all.
 1.2 Window store
 ----------------
 
-Every recursion reads its bit pair at a fixed place in the window store, so
-no store is read through an address multiplexer. The acquisition reads each
+Every recursion reads its bit pair at a fixed place in the window store, the
+top of a stack or one of its two ends, so no store is read through an
+address multiplexer. The acquisition reads each
 window first, the forward recursion a period later and the backward
 recursion a period after that, and each hands the pairs it reads to the
 next. The passage of window w through the store of one engine is given in
