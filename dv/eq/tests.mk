@@ -15,6 +15,6 @@ TESTS += eq_lms
 
 eq_lms_TOP   := tb_flw_eq_lms
 eq_lms_F     := rtl/eq/flw_eq.f dv/eq/tb_flw_eq_lms.f
-eq_lms_C     := model/flw_rfe.c
+eq_lms_C     := model/flw_dpi_eq.c model/flw_eq_lms.c model/flw_eq.c
 eq_lms_ARGS  :=
 eq_lms_SEEDS := 1 2
