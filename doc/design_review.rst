@@ -74,10 +74,12 @@ that it is not yet written.
      - A thermal-asperity pop trained gain, timing and adaptation on saturated
        samples and the erasure started late.
      - Medium-high
-     - Loops hold during the flag and a guard, the span is widened both ways,
-       and the postamble check flags a slip.
-     - ``sync_ta`` (span widening), ``sync_slip`` (postamble one bit late);
-       the top-level TA test is not yet written
+     - Loops hold during the flag and a guard, equalizer adaptation stays
+       frozen until 64 cycles after the hold and over the erasure span, the
+       span is widened both ways, and the postamble check flags a slip.
+     - ``sync_ta`` (span widening), ``sync_slip`` (postamble one bit late),
+       ``eq_lms`` (hold and erased marks against the model); the top-level
+       TA test is not yet written
    * - 7
      - Feedback acquisition cannot lock within an 18-cycle preamble at the top
        zone.
