@@ -352,3 +352,5 @@ request is made while the detector is idle. The concurrent assertions of
 flw_det check that a read and a write never share a cycle, that quarter
 selects are one-hot and rows in range, that no request follows ``o_done``
 and that the branch constants are ready before the first branch metric.
+Those of each engine check that the window stores load and turn round only
+between windows.

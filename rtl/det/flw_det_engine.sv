@@ -420,4 +420,30 @@ module flw_det_engine
 
   assign o_window = hold_r;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_forward_load_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_load |-> !i_sched.fwd_rd);
+
+  a_acquisition_load_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sched.acq_load && i_sched.acq_rd |-> (i_sched.acq_rd_pair == '0));
+
+  // The stacks turn round only between windows
+  a_forward_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched.fwd_rd && $past(
+      i_sched.fwd_rd
+  ) && $changed(
+      fwd_up
+  ) |-> (i_sched.fwd_rd_pair == '0));
+
+  a_backward_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched.bwd_rd && $past(
+      i_sched.bwd_rd
+  ) && $changed(
+      bwd_up
+  ) |-> (i_sched.bwd_rd_pair == PAIR_W'(PAIRS - 1)));
+
 endmodule
