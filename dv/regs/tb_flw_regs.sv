@@ -355,6 +355,50 @@ module tb_flw_regs;
     expect_reg(12'h208, 32'd0);
     expect_reg(12'h214, 32'd0);
 
+    // Occupancy window: CYCLES, DET_BUSY and LDPC_BUSY count the cycles
+    // from the one after the clear to the access phase that closes it
+    expect_reg(12'h230, 32'h0000_0001);
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h22C;
+    pwdata = 32'h1;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel      = 1'b0;
+    penable   = 1'b0;
+    ldpc_busy = 1'b1;
+    repeat (9) @(negedge clk);
+    det_busy = 1'b1;
+    repeat (4) @(negedge clk);
+    det_busy = 1'b0;
+    repeat (6) @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h230;
+    pwdata = 32'h0;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (5) @(negedge clk);
+    ldpc_busy = 1'b0;
+    det_busy  = 1'b1;
+    expect_reg(12'h234, 32'd21);
+    expect_reg(12'h21C, 32'd21);
+    expect_reg(12'h218, 32'd4);
+    expect_reg(12'h230, 32'h0000_0000);
+    det_busy = 1'b0;
+    write_reg(12'h230, 32'h1);
+    repeat (3) @(negedge clk);
+    expect_reg(12'h218, 32'd4);
+    apb(1'b0, 12'h234, '0, 4'h0, rdata, err);
+    check(rdata > 32'd21, "CYCLES continues once COUNT is set again");
+
     // Write status and servo results
     @(negedge clk);
     wst_valid = 1'b1;
@@ -393,6 +437,30 @@ module tb_flw_regs;
     expect_reg(12'h124, 32'h0000_010A);
     value = 32'h0;
     expect_reg(12'h010, value);
+    expect_reg(12'h230, 32'h0000_0001);
+
+    // An access phase held across the end of reset completes one cycle after
+    // it, with the address and data it holds
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h034;
+    pwdata  = 32'h5;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    check(!pready, "no ready while in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(pready, "held access completes in the cycle after reset ends");
+    @(negedge clk);
+    check(!pready, "held access completes once");
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg(12'h034, 32'h0000_0005);
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS regs_unit");

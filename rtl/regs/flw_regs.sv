@@ -90,7 +90,7 @@ module flw_regs
   // APB phases
   // ===========================================================================
 
-  logic                  setup;
+  logic                  capture;
   logic                  access;
   logic                  wr_en;
   logic [APB_ADDR_W-1:0] addr_r;
@@ -101,9 +101,12 @@ module flw_regs
   logic [APB_DATA_W-1:0] prdata_nxt;
   logic                  hit_nxt;
 
-  assign setup  = i_psel && !i_penable;
-  assign access = i_psel && i_penable && pready_r;
-  assign wr_en  = access && i_pwrite;
+  // A transfer is captured in its first cycle with i_psel high, which is
+  // its setup phase, or the first cycle after reset of an access phase that
+  // reset cut, so that such an access still completes.
+  assign capture = i_psel && !pready_r;
+  assign access  = i_psel && i_penable && pready_r;
+  assign wr_en   = access && i_pwrite;
 
   always_comb begin
     for (int b = 0; b < APB_DATA_W / 8; b++) begin
@@ -118,8 +121,8 @@ module flw_regs
       prdata_r  <= '0;
       addr_r    <= '0;
     end else begin
-      pready_r <= setup;
-      if (setup) begin
+      pready_r <= capture;
+      if (capture) begin
         addr_r    <= {i_paddr[APB_ADDR_W-1:2], 2'b00};
         pslverr_r <= !hit_nxt;
         prdata_r  <= (hit_nxt && !i_pwrite) ? prdata_nxt : '0;
@@ -309,6 +312,8 @@ module flw_regs
   // ===========================================================================
 
   logic [COUNTERS-1:0][31:0] count_r;
+  logic [        31:0]       cycles_r;
+  logic                      count_en_r;
   logic [        31:0]       wr_last_r;
   logic [        31:0]       written_r;
   logic                      itr_error_r;
@@ -316,41 +321,102 @@ module flw_regs
   logic                      deliver_data;
   logic                      deliver_failed;
 
-  assign stat_clear     = wr_en && is_addr(addr_r, REG_STAT_CLEAR) && i_pwdata[0] && i_pstrb[0];
-  assign o_stat_clear   = stat_clear;
-  assign deliver_data   = i_deliver_valid && (i_deliver_status.result != RESULT_NO_DATA);
-  assign deliver_failed = i_deliver_valid && (i_deliver_status.result == RESULT_FAILED);
+  assign stat_clear   = wr_en && is_addr(addr_r, REG_STAT_CLEAR) && i_pwdata[0] && i_pstrb[0];
+  assign o_stat_clear = stat_clear;
+
+  // Events and the clear are registered together, so that a clear and an
+  // event of one cycle still meet, and the counters start from flops
+  logic           stat_clear_r;
+  logic           deliver_valid_r;
+  result_e        deliver_result_r;
+  logic           deliver_forced_r;
+  logic           deliver_no_sync_r;
+  logic           deliver_overrun_r;
+  logic    [ 2:0] deliver_passes_r;
+  logic    [ 6:0] deliver_iterations_r;
+  logic           lost_r;
+  logic           itr_error_event_r;
+  logic           det_busy_r;
+  logic           ldpc_busy_r;
+  logic           cycle_r;
+  logic           mse_valid_r;
+  logic    [31:0] mse_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_clear_r      <= 1'b0;
+      deliver_valid_r   <= 1'b0;
+      lost_r            <= 1'b0;
+      itr_error_event_r <= 1'b0;
+      det_busy_r        <= 1'b0;
+      ldpc_busy_r       <= 1'b0;
+      cycle_r           <= 1'b0;
+      mse_valid_r       <= 1'b0;
+    end else begin
+      stat_clear_r      <= stat_clear;
+      deliver_valid_r   <= i_deliver_valid;
+      lost_r            <= i_lost;
+      itr_error_event_r <= i_itr_error;
+      det_busy_r        <= i_det_busy && count_en_r;
+      ldpc_busy_r       <= i_ldpc_busy && count_en_r;
+      cycle_r           <= count_en_r;
+      mse_valid_r       <= i_mse_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    deliver_result_r     <= i_deliver_status.result;
+    deliver_forced_r     <= i_deliver_status.forced;
+    deliver_no_sync_r    <= i_deliver_status.no_sync;
+    deliver_overrun_r    <= i_deliver_status.overrun;
+    deliver_passes_r     <= i_deliver_status.passes;
+    deliver_iterations_r <= i_deliver_status.iterations;
+    mse_r                <= i_mse;
+  end
+
+  assign deliver_data   = deliver_valid_r && (deliver_result_r != RESULT_NO_DATA);
+  assign deliver_failed = deliver_valid_r && (deliver_result_r == RESULT_FAILED);
+
+  // Occupancy window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_en_r <= 1'b1;
+    end else if (wr_en && is_addr(addr_r, REG_STAT_CTRL) && i_pstrb[0]) begin
+      count_en_r <= i_pwdata[0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r     <= '0;
+      cycles_r    <= '0;
       itr_error_r <= 1'b0;
-    end else if (stat_clear) begin
+    end else if (stat_clear_r) begin
       count_r     <= '0;
+      cycles_r    <= '0;
       itr_error_r <= 1'b0;
     end else begin
-      if (i_deliver_valid) begin
-        case (i_deliver_status.result)
+      if (deliver_valid_r) begin
+        case (deliver_result_r)
           RESULT_CLEAN:     count_r[CNT_CLEAN] <= count_r[CNT_CLEAN] + 32'd1;
           RESULT_CORRECTED: count_r[CNT_CORRECTED] <= count_r[CNT_CORRECTED] + 32'd1;
           RESULT_FAILED:    count_r[CNT_FAILED] <= count_r[CNT_FAILED] + 32'd1;
           default:          count_r[CNT_NO_DATA] <= count_r[CNT_NO_DATA] + 32'd1;
         endcase
-        if (i_deliver_status.forced) begin
+        if (deliver_forced_r) begin
           count_r[CNT_FORCED] <= count_r[CNT_FORCED] + 32'd1;
         end
       end
       if (deliver_data) begin
-        count_r[CNT_LAST_ITER] <= {
-          21'd0, i_deliver_status.passes, 1'b0, i_deliver_status.iterations
-        };
-        count_r[CNT_ITER_SUM] <= count_r[CNT_ITER_SUM] + {25'd0, i_deliver_status.iterations};
+        count_r[CNT_LAST_ITER] <= {21'd0, deliver_passes_r, 1'b0, deliver_iterations_r};
+        count_r[CNT_ITER_SUM]  <= count_r[CNT_ITER_SUM] + {25'd0, deliver_iterations_r};
       end
-      if (i_lost) count_r[CNT_LOST] <= count_r[CNT_LOST] + 32'd1;
-      if (i_det_busy) count_r[CNT_DET_BUSY] <= count_r[CNT_DET_BUSY] + 32'd1;
-      if (i_ldpc_busy) count_r[CNT_LDPC_BUSY] <= count_r[CNT_LDPC_BUSY] + 32'd1;
-      if (i_mse_valid) count_r[CNT_LAST_MSE] <= i_mse;
-      if (i_itr_error) itr_error_r <= 1'b1;
+      if (lost_r) count_r[CNT_LOST] <= count_r[CNT_LOST] + 32'd1;
+      if (det_busy_r) count_r[CNT_DET_BUSY] <= count_r[CNT_DET_BUSY] + 32'd1;
+      if (ldpc_busy_r) count_r[CNT_LDPC_BUSY] <= count_r[CNT_LDPC_BUSY] + 32'd1;
+      if (cycle_r) cycles_r <= cycles_r + 32'd1;
+      if (mse_valid_r) count_r[CNT_LAST_MSE] <= mse_r;
+      if (itr_error_event_r) itr_error_r <= 1'b1;
     end
   end
 
@@ -396,16 +462,16 @@ module flw_regs
 
   always_comb begin
     irq_set              = '0;
-    irq_set[IRQ_DONE]    = i_deliver_valid;
+    irq_set[IRQ_DONE]    = deliver_valid_r;
     irq_set[IRQ_FAILED]  = deliver_failed;
-    irq_set[IRQ_NO_SYNC] = i_deliver_valid && i_deliver_status.no_sync;
-    irq_set[IRQ_OVERRUN] = i_deliver_valid && i_deliver_status.overrun;
-    irq_set[IRQ_LOST]    = i_lost;
+    irq_set[IRQ_NO_SYNC] = deliver_valid_r && deliver_no_sync_r;
+    irq_set[IRQ_OVERRUN] = deliver_valid_r && deliver_overrun_r;
+    irq_set[IRQ_LOST]    = lost_r;
     irq_set[IRQ_WRITE]   = i_wst_valid && (i_wst_code != WST_OK);
     irq_set[IRQ_ITR]     = i_itr_error;
     irq_set[IRQ_SERVO]   = i_servo_valid;
     irq_set[IRQ_TA]      = i_ta_event;
-    irq_set[IRQ_FORCED]  = i_deliver_valid && i_deliver_status.forced;
+    irq_set[IRQ_FORCED]  = deliver_valid_r && deliver_forced_r;
     irq_set[IRQ_BANK]    = |apply;
   end
 
@@ -483,6 +549,8 @@ module flw_regs
         limit_active_r.passes
       };
       REG_STAT_CLEAR: prdata_nxt = '0;
+      REG_STAT_CTRL: prdata_nxt = {31'd0, count_en_r};
+      REG_CYCLES: prdata_nxt = cycles_r;
       REG_WR_LAST: prdata_nxt = wr_last_r;
       REG_CNT_WRITTEN: prdata_nxt = written_r;
       REG_SERVO_CFG: prdata_nxt = servo_cfg_r;
@@ -573,6 +641,8 @@ module flw_regs
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
   a_zero_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |=> o_pready);
+  a_ready_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
   a_error_only_with_ready :
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
   a_pending_cleared :

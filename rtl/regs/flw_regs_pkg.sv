@@ -39,6 +39,8 @@ package flw_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LIMIT_ACTIVE  = 12'h1C4;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_BASE     = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_CLEAR    = 12'h22C;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_CTRL     = 12'h230;
+  localparam logic [APB_ADDR_W-1:0] REG_CYCLES        = 12'h234;
   localparam logic [APB_ADDR_W-1:0] REG_WR_LAST       = 12'h240;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_WRITTEN   = 12'h244;
   localparam logic [APB_ADDR_W-1:0] REG_SERVO_CFG     = 12'h300;
