@@ -18,8 +18,11 @@ sector without a data field it sends one status-only beat.
 
 Rows are read whole, in order, into a two-row buffer of hard decisions. A row
 read is issued only when a buffer row is free for its data, so the array
-reads need no stall. The descrambler and the CRC advance one word as each beat
-is loaded into the output register, which holds its beat under backpressure.
+reads need no stall. Two one-word stages sit between the row buffer and the
+output register. The descrambler advances as a word enters the first, and
+the CRC as it moves into the second, so the CRC has taken the last payload
+word before the last beat is loaded and the comparison with the stored CRC
+starts from flops. The output register holds its beat under backpressure.
 
 2. Arithmetic
 =============
@@ -105,8 +108,8 @@ row read is issued in cycle 1. A read issued in cycle c (``rd_en`` high, all
 four quarters) returns its row in cycle c + ``BUF_READ_LATENCY``. Rows 0 to
 131 are read in order, and at most two rows are buffered or in flight.
 
-The first beat of a data packet is valid in cycle 6. While ``i_rd_tready`` is
-high, one beat is sent per cycle, so an unstalled packet ends in cycle 1,059.
+The first beat of a data packet is valid in cycle 8. While ``i_rd_tready`` is
+high, one beat is sent per cycle, so an unstalled packet ends in cycle 1,061.
 A status-only beat is valid in cycle 2. The unit bench (``make
 test-fmt_unit``) checks these cycle numbers with the sink always ready.
 ``o_rd_tvalid`` is never taken back before its beat is accepted, and

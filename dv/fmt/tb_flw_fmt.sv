@@ -9,7 +9,7 @@ module tb_flw_fmt;
   import flw_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned FIRST_BEAT_CYCLE = 6;
+  localparam int unsigned FIRST_BEAT_CYCLE = 8;
 
   // ===========================================================================
   // DUT
@@ -336,8 +336,10 @@ module tb_flw_fmt;
     issue(command);
     repeat (100 + $urandom % 500) @(posedge clk);
     rst_n <= 1'b0;
+    // A read in the cycle that ends at this edge is still owned
+    @(posedge clk);
     owned = 1'b0;
-    repeat (1 + $urandom % 3) @(posedge clk);
+    repeat ($urandom % 3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     if (rd_tvalid) fail({name, ": o_rd_tvalid high after reset"});

@@ -49,7 +49,6 @@ module flw_fmt
   logic                busy_r;
   logic                has_data_r;
   logic    [TAG_W-1:0] tag_r;
-  logic    [LBA_W-1:0] lba_r;
   status_t             status_r;
   logic                start;
   logic                last_accept;
@@ -71,7 +70,6 @@ module flw_fmt
     if (start) begin
       has_data_r <= i_cmd.has_data;
       tag_r      <= i_cmd.tag;
-      lba_r      <= i_cmd.lba;
       status_r   <= i_cmd.status;
     end
   end
@@ -171,20 +169,19 @@ module flw_fmt
   end
 
   // ===========================================================================
-  // Descrambler, CRC and beats
+  // Descrambler and CRC
   // ===========================================================================
 
-  logic                        tvalid_r;
-  logic    [        AXI_W-1:0] tdata_r;
-  logic                        tlast_r;
-  logic    [   RD_TUSER_W-1:0] tuser_r;
-  logic                        last_done_r;
-  logic                        done_r;
-  status_t                     stat_r;
-  logic                        status_only;
+  // Scrambler state ahead of word 1,054, the first stored CRC word. The
+  // scrambler restarts at every sector, so it is a constant: ACE1 advanced by
+  // 1,054 x 32 steps. An assertion below checks it against the descrambler.
+  localparam logic [SCRAMBLER_W-1:0] STORED_STATE = 16'hAEE4;
+
+  logic                        fill_done_r;
   beat_t                       beat_r;
   logic    [  SCRAMBLER_W-1:0] scrambler_r;
   logic    [        CRC_W-1:0] crc_r;
+  logic    [        CRC_W-1:0] stored_crc_r;
   logic    [  SCRAMBLER_W-1:0] scrambler_in;
   logic    [  SCRAMBLER_W-1:0] scrambler_out;
   logic    [  SCRAMBLER_W-1:0] scrambler_crc_high;
@@ -199,20 +196,31 @@ module flw_fmt
   logic    [WORD_IN_ROW_W-1:0] word_in_row;
   logic                        last_beat;
   logic                        word_ready;
-  logic                        load;
-  logic                        crc_ok;
-  status_t                     final_status;
+  logic                        fill;
   logic    [        AXI_W-1:0] beat_data;
+
+  // Two word stages sit ahead of the output register: the descrambled word,
+  // then the word whose CRC step is done. The CRC has therefore taken the
+  // last word before the last beat is loaded.
+  logic                        plain_valid_r;
+  logic    [        AXI_W-1:0] plain_r;
+  logic                        plain_last_r;
+  logic                        word_valid_r;
+  logic    [        AXI_W-1:0] word_data_r;
+  logic                        word_last_r;
+  logic                        step;
+  logic                        out_load;
 
   assign word_in_row = beat_r[WORD_IN_ROW_W-1:0];
   assign last_beat = (beat_r == beat_t'(SECTOR_BEATS - 1));
-  assign word_ready = busy_r && has_data_r && row_full_r[read_slot_r] && !last_done_r;
-  assign load = word_ready && (!o_rd_tvalid || i_rd_tready);
-  assign row_consumed = load && ((word_in_row == WORD_IN_ROW_W'(ROW_WORDS - 1)) || last_beat);
+  assign word_ready = busy_r && has_data_r && row_full_r[read_slot_r] && !fill_done_r;
+  assign fill = word_ready && (!plain_valid_r || step);
+  assign step = plain_valid_r && (!word_valid_r || out_load);
+  assign row_consumed = fill && ((word_in_row == WORD_IN_ROW_W'(ROW_WORDS - 1)) || last_beat);
 
+  // Descrambler
   assign coded_word = rows_r[read_slot_r][AXI_W*word_in_row+:AXI_W];
   assign scrambler_in = (beat_r == '0) ? SCRAMBLER_SEED : scrambler_r;
-  assign crc_in = (beat_r == '0) ? {CRC_SEED_TOP, lba_r} : crc_r;
 
   flw_scrambler u_descrambler (
       .i_state(scrambler_in),
@@ -221,15 +229,9 @@ module flw_fmt
       .o_state(scrambler_out)
   );
 
-  flw_crc64 u_crc (
-      .i_crc (crc_in),
-      .i_data(plain_word),
-      .o_crc (crc_out)
-  );
-
-  // Stored CRC, descrambled with the key that follows the last payload word
+  // Stored CRC, descrambled with the constant keys of words 1,054 and 1,055
   flw_scrambler u_stored_high (
-      .i_state(scrambler_out),
+      .i_state(STORED_STATE),
       .i_data (rows_r[read_slot_r][AXI_W*CRC_WORD+:AXI_W]),
       .o_data (stored_high),
       .o_state(scrambler_crc_high)
@@ -249,20 +251,85 @@ module flw_fmt
     end
   end
 
-  assign crc_ok = (crc_out == stored_crc);
+  // CRC step on the registered word, from the seed loaded at the start
+  assign crc_in = crc_r;
+
+  flw_crc64 u_crc (
+      .i_crc (crc_in),
+      .i_data(plain_r),
+      .o_crc (crc_out)
+  );
 
   // Stream bit 8j + t of a word is TDATA[8j + 7 - t]
   always_comb begin
     for (int byte_index = 0; byte_index < AXI_W / 8; byte_index++) begin
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        beat_data[8*byte_index+7-bit_index] = plain_word[8*byte_index+bit_index];
+        beat_data[8*byte_index+7-bit_index] = plain_r[8*byte_index+bit_index];
       end
+    end
+  end
+
+  // ===========================================================================
+  // Word stages
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plain_valid_r <= 1'b0;
+      word_valid_r  <= 1'b0;
+      fill_done_r   <= 1'b0;
+      beat_r        <= '0;
+    end else begin
+      if (start) begin
+        fill_done_r <= 1'b0;
+        beat_r      <= '0;
+      end else if (fill) begin
+        beat_r <= beat_r + 1'b1;
+        if (last_beat) begin
+          fill_done_r <= 1'b1;
+        end
+      end
+      if (fill) begin
+        plain_valid_r <= 1'b1;
+      end else if (step) begin
+        plain_valid_r <= 1'b0;
+      end
+      if (step) begin
+        word_valid_r <= 1'b1;
+      end else if (out_load) begin
+        word_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill) begin
+      scrambler_r   <= scrambler_out;
+      plain_r       <= plain_word;
+      plain_last_r  <= last_beat;
+      if (last_beat) begin
+        stored_crc_r <= stored_crc;
+      end
+    end
+    if (start) begin
+      crc_r <= {CRC_SEED_TOP, i_cmd.lba};
+    end else if (step) begin
+      crc_r <= crc_out;
+    end
+    if (step) begin
+      word_data_r <= beat_data;
+      word_last_r <= plain_last_r;
     end
   end
 
   // ===========================================================================
   // Status
   // ===========================================================================
+
+  logic    crc_ok;
+  status_t final_status;
+
+  assign crc_ok = (crc_r == stored_crc_r);
 
   always_comb begin
     final_status = status_r;
@@ -287,29 +354,36 @@ module flw_fmt
   // Output register
   // ===========================================================================
 
+  logic                  tvalid_r;
+  logic [     AXI_W-1:0] tdata_r;
+  logic                  tlast_r;
+  logic [RD_TUSER_W-1:0] tuser_r;
+  logic                  status_done_r;
+  logic                  done_r;
+  status_t               stat_r;
+  logic                  status_only;
+  logic                  status_load;
+
+  assign out_load = word_valid_r && (!o_rd_tvalid || i_rd_tready);
+
   // The status-only beat is loaded with the command
-  assign status_only = busy_r && !has_data_r && !last_done_r;
+  assign status_only = busy_r && !has_data_r && !status_done_r;
+  assign status_load = status_only && (!o_rd_tvalid || i_rd_tready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tvalid_r    <= 1'b0;
-      last_done_r <= 1'b0;
-      done_r      <= 1'b0;
-      beat_r      <= '0;
+      tvalid_r      <= 1'b0;
+      status_done_r <= 1'b0;
+      done_r        <= 1'b0;
     end else begin
       done_r <= last_accept;
       if (start) begin
-        last_done_r <= 1'b0;
-        beat_r      <= '0;
+        status_done_r <= 1'b0;
+      end else if (status_load) begin
+        status_done_r <= 1'b1;
       end
-      if (load || (status_only && (!o_rd_tvalid || i_rd_tready))) begin
+      if (out_load || status_load) begin
         tvalid_r <= 1'b1;
-        if (last_beat || status_only) begin
-          last_done_r <= 1'b1;
-        end
-        if (load) begin
-          beat_r <= beat_r + 1'b1;
-        end
       end else if (i_rd_tready) begin
         tvalid_r <= 1'b0;
       end
@@ -317,16 +391,14 @@ module flw_fmt
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      scrambler_r <= scrambler_out;
-      crc_r       <= crc_out;
-      tdata_r     <= beat_data;
-      tlast_r     <= last_beat;
-      tuser_r     <= {last_beat ? final_status : '0, tag_r};
-      if (last_beat) begin
+    if (out_load) begin
+      tdata_r <= word_data_r;
+      tlast_r <= word_last_r;
+      tuser_r <= {word_last_r ? final_status : '0, tag_r};
+      if (word_last_r) begin
         stat_r <= final_status;
       end
-    end else if (status_only && (!o_rd_tvalid || i_rd_tready)) begin
+    end else if (status_load) begin
       tdata_r <= '0;
       tlast_r <= 1'b1;
       tuser_r <= {final_status, tag_r};
@@ -368,6 +440,13 @@ module flw_fmt
 
   a_done_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (arrive_r == '0) && !read_r);
+
+  a_stored_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill && last_beat |-> scrambler_out == STORED_STATE);
+
+  a_word_stage_empty_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !word_valid_r && !plain_valid_r);
 
   a_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_llr_req.wr_en);
