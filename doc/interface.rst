@@ -482,7 +482,9 @@ The status word is 64 bits, given below from bit 0.
      - hard decisions of the last round that differ from the channel LLR
        signs, saturated at 255
 
-A sector is reported clean or corrected only when both ``crc_ok`` and
+A status-only packet has result no data, except for a sector released by
+force before its first decoder round, whose status-only packet has result
+failed. A sector is reported clean or corrected only when both ``crc_ok`` and
 ``syndrome_zero`` are set. It is clean when it converged in its first decoder
 round with ``changed`` zero and corrected otherwise. Every other sector with a
 data field is failed, and its payload is the descrambled hard decisions of its
@@ -571,8 +573,11 @@ next sector finds one.
 The released sector finishes with the decisions of its last decoder round, as
 listed below, and its status has ``forced`` set. It is reported clean or
 corrected only when that round ended with zero syndrome and the CRC of the
-payload matches, and failed otherwise. It counts in ``CNT_FORCED`` and sets
-``IRQ.FORCED`` when it is delivered.
+payload matches, and failed otherwise. When it is delivered it counts in
+``CNT_FORCED`` and in the counter of its result, and it sets ``IRQ.FORCED``,
+``IRQ.DONE`` and, when failed, ``IRQ.FAILED``. A failed status-only packet
+counts in ``CNT_FAILED``, not in ``CNT_NO_DATA``, and its ``passes`` and
+``iterations`` (zero) update ``LAST_ITERS``.
 
 .. list-table:: Forced release
    :header-rows: 1

@@ -66,12 +66,13 @@ the switch in ``BANK_SWITCH``, in the active registers and in
 Statistics
 ----------
 
-The counters at ``200`` to ``234`` are 32 bits wide and wrap. Writing one to
-bit 0 of ``STAT_CLEAR`` clears all of them at once. The sector counters,
-``LAST_ITERS`` and ``ITER_TOTAL`` include a delivered packet from the second
+The counters (``CNT_*``, ``DET_BUSY``, ``LDPC_BUSY``, ``ITER_TOTAL`` and
+``CYCLES``) are 32 bits wide and wrap. Writing one to bit 0 of ``STAT_CLEAR``
+clears them, ``LAST_MSE`` and ``LAST_ITERS`` at once. The sector counters,
+``LAST_ITERS`` and ``ITER_TOTAL`` include a delivered packet from the third
 cycle after the edge at which its last beat is accepted. ``CNT_LOST`` includes
-a lost sector from the second cycle after its announcement, which is the
-cycle after the gate is first seen high.
+a lost sector from the third cycle after its announcement, which is the cycle
+after the gate is first seen high.
 
 ``CYCLES``, ``DET_BUSY`` and ``LDPC_BUSY`` measure the occupancy of the
 detector and the decoder. They advance only while ``STAT_CTRL.COUNT`` is set,
@@ -80,16 +81,18 @@ which it is after reset. ``CYCLES`` counts every clock cycle, and
 from the cycle after the start of a pass or round through the cycle of its
 completion. The occupancy of the decoder over a window is
 ``LDPC_BUSY / CYCLES``. To measure it, software writes ``STAT_CLEAR`` to open
-the window, which starts the three counters from zero in the next cycle, and
-clears ``STAT_CTRL.COUNT`` to close it. The three counters then hold their
-values and can be read one after the other as one consistent set. Setting
-``COUNT`` again continues them from those values.
+the window and clears ``STAT_CTRL.COUNT`` to close it. The window then covers
+the cycles from the one after the access phase of the ``STAT_CLEAR`` write
+through the access phase of the ``STAT_CTRL`` write, and the three counters
+hold their values, so that they can be read one after the other as one
+consistent set. Setting ``COUNT`` again continues them from those values.
 
 Interrupts
 ----------
 
-Each bit of ``IRQ_STATUS`` is set by the event in the table below and stays
-set until software writes one to it. A bit of a delivered packet or of a lost
+Each bit of ``IRQ_STATUS`` is set by the event in the table below, whether
+its ``IRQ_ENABLE`` bit is set or not, and stays set until software writes one
+to it. A bit of a delivered packet or of a lost
 sector is set in the same cycle as the counters of the same event. ``o_irq``
 is high while any bit that is set in ``IRQ_STATUS`` is also set in
 ``IRQ_ENABLE``. It follows ``IRQ_STATUS`` in the same cycle and a write of
@@ -104,7 +107,7 @@ is high while any bit that is set in ``IRQ_STATUS`` is also set in
      - Event
    * - 0
      - ``DONE``
-     - any packet delivered
+     - any packet delivered, status-only packets included
    * - 1
      - ``FAILED``
      - a packet delivered with result failed
@@ -122,13 +125,14 @@ is high while any bit that is set in ``IRQ_STATUS`` is also set in
      - a write status other than ``OK``
    * - 6
      - ``ITR``
-     - ``STATUS.ITR_ERROR`` set
+     - ``STATUS.ITR_ERROR`` rises
    * - 7
      - ``SERVO``
      - a servo result
    * - 8
      - ``TA``
-     - start of a thermal asperity
+     - rising edge of the thermal-asperity flag of the front end, whether a
+       sector is being read or not
    * - 9
      - ``FORCED``
      - a packet delivered with ``forced``

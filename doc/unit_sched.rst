@@ -185,7 +185,8 @@ The status word of each sector is assembled from the entry as listed below.
 =================== =====================================================================
 Field               Source
 =================== =====================================================================
-``result``          ``NO_DATA`` for a status-only sector, otherwise ``FAILED`` (set by flw_fmt)
+``result``          ``NO_DATA`` for a status-only sector, otherwise ``FAILED`` (flw_fmt sets
+                    the result, failed for a status-only sector with ``forced``)
 ``crc_ok``          0 (set by flw_fmt)
 ``syndrome_zero``   last round, 0 without a round and after a stopped pass
 ``iterations``      ``used``
