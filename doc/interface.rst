@@ -784,6 +784,64 @@ found in the search window sets ``am_missed`` and no other result. The window,
 the bit-phase rule and the amplitude scale are given in the servo unit section. Results are given in
 the ``SERVO_*`` registers and raise ``IRQ.SERVO``.
 
+Read path connections
+=====================
+
+The read path is joined inside ``flw_top`` as listed below, for a model that
+runs the units of the read front end cycle by cycle. A connection is direct
+unless the table gives registers, and each register delays by one cycle.
+
+.. list-table:: Read path connections
+   :header-rows: 1
+   :widths: 38 30 32
+
+   * - From
+     - To
+     - Connection
+   * - flw_sync ``o_mode``, ``o_hold``
+     - flw_fe ``i_mode``, ``i_hold``
+     - direct
+   * - flw_sync ``o_mode``, ``o_hold``
+     - flw_itr ``i_mode``, ``i_hold``
+     - two registers (``FE_LATENCY``)
+   * - flw_sync ``o_mode``
+     - flw_eq ``i_mode``
+     - direct
+   * - flw_fe ``o_sample``, ``o_valid``
+     - flw_itr ``i_sample``, ``i_valid``
+     - direct
+   * - flw_itr ``o_word``
+     - flw_eq ``i_word``
+     - direct
+   * - flw_eq ``o_feedback``
+     - flw_itr ``i_feedback``
+     - direct
+   * - flw_eq ``o_err_valid``, ``o_base_err``, ``o_gain_err``
+     - flw_fe ``i_err_valid``, ``i_base_err``, ``i_gain_err``
+     - direct
+   * - flw_eq ``o_word``
+     - flw_sync ``i_word``
+     - direct
+   * - flw_fe ``o_ta``
+     - flw_sync ``i_ta``
+     - direct
+   * - flw_itr ``o_error`` (sticky)
+     - flw_sync ``i_itr_error``
+     - high in a cycle in which ``o_error`` is high and was low in the cycle
+       before (one register holds the previous value)
+   * - ``ZONE_CTRL`` CTLE field of the zone
+     - flw_fe ``i_ctle``
+     - direct from the register
+   * - ``ZONE_FREQ`` of the zone
+     - flw_itr ``i_freq``, flw_sync ``i_zone_freq``
+     - direct from the register
+   * - ``STAT_CLEAR`` write
+     - flw_itr ``i_error_clear``
+     - direct, in the access phase of the write
+
+``flw_top`` gives flw_sync ``TRACK_DELAY`` = 33. The sector buffer is the
+instance ``u_buf`` of ``flw_top``.
+
 .. include:: registers.rst
 
 .. include:: code.rst
