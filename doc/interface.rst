@@ -556,8 +556,9 @@ sector that is queued after it carries ``lost_before``, which therefore marks
 the place in the order where one or more sectors are missing. When the
 stream accepts beats again, the queued sectors are delivered in order. As an
 example, a stall that begins while the queue is empty and lasts over the
-announcement of n > 8 sectors loses the last n - 8 of them, and the first
-sector announced after the stall ends carries ``lost_before``.
+announcement of n > 8 sectors loses the last n - 8 of them. The queue has room
+again only once the last beat of the oldest packet has been accepted, and the
+first sector announced after that carries ``lost_before``.
 
 Forced release
 --------------
