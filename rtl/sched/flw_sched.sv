@@ -156,6 +156,13 @@ module flw_sched
   logic [PTR_W:0] det_pick;
   logic [PTR_W:0] ldpc_pick;
   logic [PTR_W:0] candidate_pick;
+  logic release_due;
+
+  // A release is due on the registered candidate. It is taken from the flops
+  // of the entry, so that it does not wait for the other updates of the cycle,
+  // and the candidate is kept out of both picks while it is due.
+  assign release_due = release_hit_r && candidate_valid_r && ctrl_r[candidate_r].has_sample
+                     && !ctrl_r[candidate_r].forced;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -163,7 +170,8 @@ module flw_sched
                    && (ctrl_r[i].has_llr || llr_free_any)
                    && !(candidate_valid_r && (candidate_r == PTR_W'(i))
                         && (last_pass_hit_r || release_hit_r));
-      ldpc_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_LDPC);
+      ldpc_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_LDPC)
+                    && !(release_due && (candidate_r == PTR_W'(i)));
       holds_sample[i] = ctrl_r[i].has_sample && (ctrl_r[i].state != ENTRY_CAPTURE);
     end
     det_pick       = oldest(det_ready, head_r);
@@ -443,25 +451,26 @@ module flw_sched
       head_nxt        = head_r + 1'b1;
     end
 
-    // Forced release. A candidate that changes state in this cycle is taken
-    // in the next one, so a stop never meets the start of its own unit.
+    // Forced release. No other update of this cycle touches the candidate,
+    // except an acknowledgement of its own pass or round, after which it is
+    // taken in the next cycle, so that a stop never meets its own done.
     index = candidate_r;
-    if (release_hit_r && candidate_valid_r && ctrl_nxt[index].has_sample
-        && !ctrl_nxt[index].forced && (ctrl_nxt[index].state != ENTRY_CAPTURE)
-        && (ctrl_nxt[index].state == ctrl_r[index].state)) begin
+    if (release_due && (ctrl_r[index].state != ENTRY_CAPTURE)
+        && !(det_busy_r && i_det_done && (det_entry_r == index))
+        && !(ldpc_busy_r && i_ldpc_done && (ldpc_entry_r == index))) begin
       forced_nxt                 = 1'b1;
       ctrl_nxt[index].forced     = 1'b1;
       ctrl_nxt[index].last_round = 1'b1;
-      unique case (ctrl_nxt[index].state)
+      unique case (ctrl_r[index].state)
         ENTRY_WAIT_DET: begin
-          ctrl_nxt[index].has_sample                    = 1'b0;
-          ctrl_nxt[index].state                         = ENTRY_DONE;
-          sample_owner_nxt[ctrl_nxt[index].sample_slot] = SAMPLE_FREE;
-          if (!ctrl_nxt[index].had_round) begin
+          ctrl_nxt[index].has_sample                  = 1'b0;
+          ctrl_nxt[index].state                       = ENTRY_DONE;
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+          if (!ctrl_r[index].had_round) begin
             ctrl_nxt[index].has_data = 1'b0;
-            if (ctrl_nxt[index].has_llr) begin
+            if (ctrl_r[index].has_llr) begin
               ctrl_nxt[index].has_llr = 1'b0;
-              llr_owner_nxt[ctrl_nxt[index].llr_slot] = LLR_FREE;
+              llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_FREE;
             end
           end
         end
@@ -472,12 +481,12 @@ module flw_sched
         ENTRY_WAIT_LDPC: begin
           ctrl_nxt[index].has_sample    = 1'b0;
           ctrl_nxt[index].one_iteration = 1'b1;
-          sample_owner_nxt[ctrl_nxt[index].sample_slot] = SAMPLE_FREE;
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
         end
         ENTRY_LDPC: begin
-          ctrl_nxt[index].has_sample                    = 1'b0;
-          ldpc_stop_nxt                                 = 1'b1;
-          sample_owner_nxt[ctrl_nxt[index].sample_slot] = SAMPLE_FREE;
+          ctrl_nxt[index].has_sample                  = 1'b0;
+          ldpc_stop_nxt                               = 1'b1;
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
         end
         default: begin
         end
