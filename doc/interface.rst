@@ -564,10 +564,12 @@ Forced release
 --------------
 
 A sector is released by force when a newer sector is being captured into the
-last free sample array and the capture has written the release row of the
-zone's ``ZONE_CTRL``. The released sector is the oldest sector that holds a
-sample array and is not being captured. Once the capture has written the
-last-pass row, that sector starts no further detector pass. A sector is
+last free sample array and the number of rows that the capture has written
+reaches the release row of the zone's ``ZONE_CTRL``. The released sector is
+the oldest sector that holds a sample array and is not being captured. Once
+the number of rows written reaches the last-pass row, that sector starts no
+further detector pass. Both conditions act one cycle after the row count
+reaches them. A sector is
 released at most once, and the release frees its sample array so that the
 next sector finds one.
 
