@@ -807,9 +807,20 @@ unless the table gives registers, and each register delays by one cycle.
    * - flw_sync ``o_mode``, ``o_hold``
      - flw_itr ``i_mode``, ``i_hold``
      - two registers (``FE_LATENCY``)
-   * - flw_sync ``o_mode``
-     - flw_eq ``i_mode``
+   * - flw_sync ``o_hold``
+     - flw_eq ``i_hold``
      - direct
+   * - flw_sync ``o_data_mark``
+     - flw_eq ``i_data_mark``
+     - direct
+   * - flw_eq ``o_capture_target``
+     - flw_sync ``i_target``
+     - direct
+   * - flw_regs bank switch of the equalizer or target group (the cycle of
+       the boundary)
+     - flw_eq ``i_load_taps``, ``i_load_target``, with the copied sets on
+       ``i_bank_taps``, ``i_bank_target``
+     - 27 registers (``EQ_LOAD_DELAY``)
    * - flw_fe ``o_sample``, ``o_valid``
      - flw_itr ``i_sample``, ``i_valid``
      - direct
