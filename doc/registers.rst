@@ -43,15 +43,15 @@ sets of its announcement cycle for all of its processing.
 
 The active equalizer and target sets are the coefficients of the equalizer,
 which adapt while ``CTRL.LMS_EN`` is set. A switch of either group loads the
-shadow set over the adapted values, and adaptation continues from the loaded
-values. The load travels with the samples: the samples that reach the ADC port
+shadow set, as it was in the boundary cycle, over the adapted values, and
+adaptation continues from the loaded values. The load travels with the samples: the samples that reach the ADC port
 before the boundary cycle are equalized with the old coefficients and those
 from the boundary cycle on with the loaded ones. ``EQ_ACTIVE`` and
 ``TARGET_ACTIVE`` show the loaded values once the load has reached the
 equalizer, a fixed number of cycles after the boundary that equals the
 latency of the samples from the ADC port to the equalizer (``EQ_LOAD_DELAY``
-of ``flw_top``). The detector takes the target that the equalizer held at the end of
-the sector's data field, as the equalizer section states.
+of ``flw_top``, 27 cycles). The detector takes the target that the equalizer
+held at the end of the sector's data field, as the equalizer section states.
 
 A request written while a sector is between its announcement and the end of
 its data field is therefore applied at the announcement of the next sector,
