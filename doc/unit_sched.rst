@@ -172,10 +172,12 @@ Candidate state Release
 =============== ==========================================================================
 
 A forced sector carries ``forced`` in its status. The candidate and the two
-row conditions are registered, so they act one cycle after the fill changes. A
-candidate whose state changes in a cycle (a start or an acknowledgement) is
-released in the next cycle, so a stop never comes with the start of its own
-pass or round.
+row conditions are registered, so they act one cycle after the fill changes.
+While a release is due the candidate is kept out of the detector and decoder
+picks, so it is never started in the cycle of its release, and the release
+is taken from the entry's registers rather than from the other updates of the
+cycle. A candidate whose pass or round is acknowledged in a cycle is released
+in the next cycle, so a stop never comes with its own acknowledgement.
 
 6. Status
 =========
