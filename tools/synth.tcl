@@ -2,15 +2,20 @@
 # synth.tcl : gatesyn run of one top, with timing report
 # =============================================================================
 # gatesyn tools/synth.tcl TOP FILE_LIST OUT_PREFIX
-# The libraries, cells left out, black boxes, constraints and thread count
-# come from SYNTH_LIBS, SYNTH_DONT_USE, SYNTH_BLACKBOX, SYNTH_SDC and
-# SYNTH_THREADS in the environment.
+# The libraries, cells left out, black boxes, simulation models left out,
+# constraints and thread count come from SYNTH_LIBS, SYNTH_DONT_USE,
+# SYNTH_BLACKBOX, SYNTH_MODELS, SYNTH_SDC and SYNTH_THREADS in the environment.
 
 lassign $argv top list out
 
 set handle [open $list]
 set files [lsearch -all -inline -not [split [read $handle] "\n"] {}]
 close $handle
+
+# Macros are taken from their Liberty files, not from their models
+foreach pattern $env(SYNTH_MODELS) {
+  set files [lsearch -all -inline -not -glob $files $pattern]
+}
 
 # Libraries and rules
 foreach lib $env(SYNTH_LIBS) {

@@ -27,9 +27,10 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS  ?= 4
 SYNTH_SCRIPT   := tools/synth.tcl
 
-# The RAM wrappers stand in for the macros as black boxes until their bodies
-# are tiled from fakeram cells. Drop them from this list at that point.
-SYNTH_BLACKBOX ?= flw_ram_sp flw_ram_1r1w
+# The RAM wrappers are built from the platform's macros, which come from
+# their Liberty files; the macros' simulation models are not read
+SYNTH_BLACKBOX ?=
+SYNTH_MODELS   ?= rtl/common/macros/*
 
 GATESYN_SYNTH_FLAGS = $(addprefix --lib ,$(SYNTH_LIBS)) \
                       $(foreach c,$(SYNTH_DONT_USE),--dont-use '$(c)') \
@@ -56,6 +57,7 @@ define synth_one
   out=$(SYNTH_DIR)/$$top; \
   if [ ! -f $$list ]; then echo "synth: $$list is missing"; failed="$$failed $$top"; \
   elif ! SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
+      SYNTH_MODELS="$(SYNTH_MODELS)" \
       SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) \
       $(GATESYN) $(SYNTH_SCRIPT) $$top $$list $$out > $$out.log 2>&1; then \
     echo "synth: $$top failed, see $$out.log"; failed="$$failed $$top"; \
