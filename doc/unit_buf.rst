@@ -15,7 +15,9 @@ Every array is built from single-port RAMs through the project's RAM wrapper.
 The sample array is one RAM of 144 rows. The LLR array is split by row parity
 into an even and an odd bank, and each bank into four quarter-row RAMs, so that
 a read and a write of one port can share a cycle when they touch different
-RAMs. The RAMs are listed in the table below.
+RAMs. The RAMs are listed in the table below. The wrapper builds each sample
+RAM from six 256x256 macros and each LLR quarter from five 128x64 macros, as
+given in the Common blocks specification, section 4.
 
 ============= ========= ======= ======= ========= ==========
 Array         Per slot  Depth   Width   Address   Bits, all

@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*i_pprot*"
 // the tag and LBA of an announced fragment
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'announce_frag'*"
+
+// The tiled size of each RAM is read from the elaborated design by the SRAM count
+lint_off -rule UNUSEDPARAM -file "*rtl/common/flw_ram_*.sv" -match "*TILED_BITS*"

@@ -7,14 +7,27 @@
   sram_bits.py AST_JSON LIMIT
 
 AST_JSON is slang's --ast-json dump of the elaborated design. The script prints
-one line per instance and the total, and exits non-zero when no instance is
-found, an instance lacks its parameters, or the total is not below LIMIT.
+one line per instance with its logical and tiled bits, then both totals, and
+exits non-zero when no instance is found, an instance lacks its parameters, or
+the logical total is not below LIMIT. The tiled bits are those of the macros
+that the wrapper builds the array from (rows x columns of the macro shape), or
+the logical bits where it builds registers.
 """
 
 import json
 import sys
 
 WRAPPERS = ("flw_ram_sp", "flw_ram_1r1w")
+
+
+def number(text):
+    """Value of a parameter as slang prints it: 5, 1'b1 or 64'sd82413."""
+    text = str(text)
+    if "'" not in text:
+        return int(text)
+    base = text.split("'", 1)[1].lstrip("sS")
+    digits = base[1:].replace("_", "")
+    return int(digits, {"b": 2, "o": 8, "d": 10, "h": 16}[base[0].lower()])
 
 
 def main():
@@ -54,9 +67,13 @@ def main():
                 if body.get("name") in WRAPPERS:
                     params = {m["name"]: m.get("value") for m in body.get("members", [])
                               if isinstance(m, dict) and m.get("kind") == "Parameter"}
-                    if params.get("DEPTH") is None or params.get("WIDTH") is None:
-                        sys.exit(f"sram: {here} lacks DEPTH or WIDTH")
-                    found.append((here, body["name"], int(params["DEPTH"]), int(params["WIDTH"])))
+                    needed = ("DEPTH", "WIDTH", "USE_MACROS", "MACRO_DEPTH", "MACRO_WIDTH",
+                              "ROWS", "COLUMNS", "TILED_BITS")
+                    missing = [n for n in needed if params.get(n) is None]
+                    if missing:
+                        sys.exit(f"sram: {here} lacks {', '.join(missing)}")
+                    value = {n: number(params[n]) for n in needed}
+                    found.append((here, body["name"], value))
                     return
                 walk(body, here)
                 return
@@ -72,10 +89,25 @@ def main():
         sys.exit("sram: no RAM wrapper instance found")
 
     total = 0
-    for path, kind, depth, width in found:
-        total += depth * width
-        print(f"{path.lstrip('.'):60s} {kind:13s} {depth:5d} x {width:5d} = {depth * width:9d}")
+    tiled = 0
+    macros = 0
+    registers = 0
+    print(f"{'instance':58s} {'wrapper':13s} {'logical':>19s} {'tiling':>17s} {'tiled':>9s}")
+    for path, kind, v in found:
+        bits = v["DEPTH"] * v["WIDTH"]
+        if v["USE_MACROS"]:
+            tiling = f"{v['ROWS']} x {v['COLUMNS']} of {v['MACRO_DEPTH']}x{v['MACRO_WIDTH']}"
+            macros += v["ROWS"] * v["COLUMNS"]
+        else:
+            tiling = "registers"
+            registers += bits
+        total += bits
+        tiled += v["TILED_BITS"]
+        print(f"{path.lstrip('.'):58s} {kind:13s} {v['DEPTH']:5d} x {v['WIDTH']:4d} = {bits:7d}"
+              f" {tiling:>17s} {v['TILED_BITS']:9d}")
     print(f"sram: {len(found)} instances, {total} bits, limit {limit}")
+    print(f"sram: tiled on the macro shapes, {tiled} bits, of which {registers} in registers"
+          f" and the rest in {macros} macros")
     if total >= limit:
         sys.exit("sram: over the limit")
 

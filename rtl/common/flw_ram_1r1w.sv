@@ -17,27 +17,179 @@ module flw_ram_1r1w #(
 );
 
   // ---------------------------------------------------------------------------
-  // Behavioral model
+  // Macro choice
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+  // Register-file shapes of the platform, with their Liberty area in 0.001 um2
+  localparam int SHAPES = 3;
+  localparam int SHAPE_DEPTH[SHAPES] = '{32, 64, 128};
+  localparam int SHAPE_WIDTH[SHAPES] = '{46, 64, 64};
+  localparam longint SHAPE_AREA[SHAPES] = '{82413, 229324, 275188};
 
-  always_ff @(posedge i_clk) begin
-    if (i_we) begin
-      mem[i_waddr] <= i_wdata;
+  // Arrays of up to 4,096 bits, and those shallower than 16 words, whose
+  // macros would leave most rows empty, are built from registers
+  localparam int REGISTER_BITS = 4096;
+  localparam int REGISTER_DEPTH = 16;
+  localparam bit USE_MACROS = (DEPTH * WIDTH > REGISTER_BITS) && (DEPTH >= REGISTER_DEPTH);
+
+  // Smallest macro area in whole um2, then fewest macros
+  function automatic int pick_shape();
+    int best = 0;
+    for (int s = 1; s < SHAPES; s++) begin
+      int count = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s])
+                * ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
+      int best_count = ((DEPTH + SHAPE_DEPTH[best] - 1) / SHAPE_DEPTH[best])
+                     * ((WIDTH + SHAPE_WIDTH[best] - 1) / SHAPE_WIDTH[best]);
+      longint area = longint'(count) * SHAPE_AREA[s] / 1000;
+      longint best_area = longint'(best_count) * SHAPE_AREA[best] / 1000;
+      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+        best = s;
+      end
     end
+    return best;
+  endfunction
+
+  localparam int SHAPE = pick_shape();
+  localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
+  localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+  localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+  localparam int ROWS = USE_MACROS ? (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH : 0;
+  localparam int COLUMNS = USE_MACROS ? (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH : 0;
+  localparam int TILED_BITS = USE_MACROS ? ROWS * COLUMNS * MACRO_DEPTH * MACRO_WIDTH
+                                         : DEPTH * WIDTH;
+
+  if (USE_MACROS) begin : g_macros
+
+    // -------------------------------------------------------------------------
+    // Macro tiles
+    // -------------------------------------------------------------------------
+
+    // The row select is rounded up to a power of two so that every value of
+    // the read-side register names a row; rows past the last read as zero.
+    localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_WIDTH-1:0] macro_raddr;
+    logic [MACRO_ADDR_WIDTH-1:0] macro_waddr;
+    logic [ROW_WIDTH-1:0] read_row;
+    logic [ROW_WIDTH-1:0] write_row;
+    logic [ROW_WIDTH-1:0] read_row_r;
+    logic [PADDED_WIDTH-1:0] wdata;
+    logic [(2**ROW_WIDTH)-1:0][PADDED_WIDTH-1:0] row_rdata;
+
+    if (ADDR_WIDTH > MACRO_ADDR_WIDTH) begin : g_split
+      assign macro_raddr = i_raddr[MACRO_ADDR_WIDTH-1:0];
+      assign macro_waddr = i_waddr[MACRO_ADDR_WIDTH-1:0];
+      assign read_row = ROW_WIDTH'(i_raddr[ADDR_WIDTH-1:MACRO_ADDR_WIDTH]);
+      assign write_row = ROW_WIDTH'(i_waddr[ADDR_WIDTH-1:MACRO_ADDR_WIDTH]);
+    end else begin : g_single
+      assign macro_raddr = MACRO_ADDR_WIDTH'(i_raddr);
+      assign macro_waddr = MACRO_ADDR_WIDTH'(i_waddr);
+      assign read_row = '0;
+      assign write_row = '0;
+    end
+
+    assign wdata = PADDED_WIDTH'(i_wdata);
+
+    for (genvar r = 0; r < 2 ** ROW_WIDTH; r++) begin : g_row
+      if (r < ROWS) begin : g_used
+        logic ren;
+        logic wen;
+
+        assign ren = i_re && (read_row == ROW_WIDTH'(r));
+        assign wen = i_we && (write_row == ROW_WIDTH'(r));
+
+        for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+          localparam int LSB = c * MACRO_WIDTH;
+
+          // The macros have a bit mask, which the wrapper keeps at all ones
+          if (SHAPE == 0) begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (ren),
+                .raddr_in (macro_raddr),
+                .rdata_out(row_rdata[r][LSB+:MACRO_WIDTH]),
+                .wclk     (i_clk),
+                .wen_in   (wen),
+                .waddr_in (macro_waddr),
+                .wdata_in (wdata[LSB+:MACRO_WIDTH]),
+                .wmask_in ('1)
+            );
+          end else if (SHAPE == 1) begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (ren),
+                .raddr_in (macro_raddr),
+                .rdata_out(row_rdata[r][LSB+:MACRO_WIDTH]),
+                .wclk     (i_clk),
+                .wen_in   (wen),
+                .waddr_in (macro_waddr),
+                .wdata_in (wdata[LSB+:MACRO_WIDTH]),
+                .wmask_in ('1)
+            );
+          end else begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (ren),
+                .raddr_in (macro_raddr),
+                .rdata_out(row_rdata[r][LSB+:MACRO_WIDTH]),
+                .wclk     (i_clk),
+                .wen_in   (wen),
+                .waddr_in (macro_waddr),
+                .wdata_in (wdata[LSB+:MACRO_WIDTH]),
+                .wmask_in ('1)
+            );
+          end
+        end
+      end else begin : g_empty
+        assign row_rdata[r] = '0;
+      end
+    end
+
+    // Read row, held like the macro outputs until the next read
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        read_row_r <= read_row;
+      end
+    end
+
+    assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
+
+  end else begin : g_registers
+
+    // -------------------------------------------------------------------------
+    // Register array
+    // -------------------------------------------------------------------------
+
+    // Words are plain registers with a decoded write, so that synthesis
+    // builds no memory. The array is rounded up to a power of two so that
+    // every address names a word.
+    localparam int WORDS = 2 ** ADDR_WIDTH;
+
+    logic [WORDS-1:0][WIDTH-1:0] words_r;
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int w = 0; w < WORDS; w++) begin
+        if (i_we && (i_waddr == ADDR_WIDTH'(w))) begin
+          words_r[w] <= i_wdata;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        rdata_r <= words_r[i_raddr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+
   end
 
   // A read of the address being written in the same cycle returns the old
-  // word. Callers that need the new word must bypass it themselves.
-  always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      rdata_r <= mem[i_raddr];
-    end
-  end
-
-  assign o_rdata = rdata_r;
+  // word, in the macros as in the registers. Callers that need the new word
+  // must bypass it themselves.
 
   // ---------------------------------------------------------------------------
   // Assertions
