@@ -38,7 +38,12 @@ In the output pass all three rotate messages back into column order.
 ------------
 
 The memories are listed in the table below. Both kinds sit behind the
-project's one-read one-write RAM wrapper.
+project's one-read one-write RAM wrapper. The wrapper builds each edge-sign
+bank from 2 x 4 register-file macros of 128 x 64 and each check-state bank,
+which is four words deep, from registers, as given in the Common blocks
+specification, section 4. The read enable and address of a check-state bank
+are registered one stage ahead, beside the control word of the read stage,
+because each drives a whole layer of registers.
 
 =================== =========== ======= ======== =========================================
 Array               Instances   Depth   Width    Word

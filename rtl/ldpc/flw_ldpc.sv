@@ -159,6 +159,24 @@ module flw_ldpc
   layer_state_t check_state;
   logic [Z-1:0] check_sign;
   logic [GROUPS-1:0] use_r;
+  logic [GROUPS-1:0] state_re_r;
+  word_t [GROUPS-1:0] state_raddr_r;
+
+  // The state banks are registers whose read enable and address each fan out
+  // to a whole layer of check state, so both are taken from registers loaded
+  // beside ctl_q[READ_STAGE] rather than from the reset port and the pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_re_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        state_re_r[g] <= ctl_q[READ_STAGE-1].valid && slot_q[READ_STAGE-1][g].valid;
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      state_raddr_r[g] <= slot_q[READ_STAGE-1][g].word;
+    end
+  end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_bank
     // Enables are gated by reset because the pipeline holds random state until
@@ -174,8 +192,8 @@ module flw_ldpc
         .WIDTH(STATE_W)
     ) u_state_bank (
         .i_clk  (i_clk),
-        .i_re   (bank_re[g]),
-        .i_raddr(slot_q[READ_STAGE][g].word),
+        .i_re   (state_re_r[g]),
+        .i_raddr(state_raddr_r[g]),
         .o_rdata(bank_state[g]),
         .i_we   (state_we[g]),
         .i_waddr(ctl_q[COMMIT_STAGE].word),
@@ -245,6 +263,19 @@ module flw_ldpc
     );
   end
 
+  // Message of the current group; a compare per group, so that no group code
+  // past the last bank is read
+  msg_row_t data_rebuilt;
+
+  always_comb begin
+    data_rebuilt = rebuilt[0];
+    for (int g = 1; g < GROUPS; g++) begin
+      if (int'(data_group) == g) begin
+        data_rebuilt = rebuilt[g];
+      end
+    end
+  end
+
   // The own bank's rotator carries the channel row during the layers, and the
   // unrotated own message waits beside it for the APP
   always_ff @(posedge i_clk) begin
@@ -255,7 +286,7 @@ module flw_ldpc
         rotate_in_r[g] <= rebuilt[g];
       end
     end
-    bypass_r     <= data_out_pass ? channel : rebuilt[data_group];
+    bypass_r     <= data_out_pass ? channel : data_rebuilt;
     bypass_sum_r <= bypass_r;
   end
 

@@ -51,6 +51,19 @@ module flw_ldpc_check
   logic [Z-1:0][MAG_W-1:0] mag_nxt;
   logic [Z-1:0][MAG_W-1:0] mag_r;
 
+  // Message of the own group; a compare per group, so that no group code past
+  // the last bank is read
+  msg_row_t own_msg;
+
+  always_comb begin
+    own_msg = i_msg[0];
+    for (int g = 1; g < GROUPS; g++) begin
+      if (int'(i_own) == g) begin
+        own_msg = i_msg[g];
+      end
+    end
+  end
+
   // A zero APP keeps the channel decision
   always_comb begin
     for (int i = 0; i < Z; i++) begin
@@ -63,7 +76,7 @@ module flw_ldpc_check
 
       sign_nxt[i] = extrinsic[SUM_W-1];
       mag_nxt[i] = (magnitude > sum_t'(MAG_MAX)) ? mag_t'(MAG_MAX) : magnitude[MAG_W-1:0];
-      channel_hard_nxt[i] = i_out_pass ? i_bypass[i].sign : i_msg[i_own][i].sign;
+      channel_hard_nxt[i] = i_out_pass ? i_bypass[i].sign : own_msg[i].sign;
       hard_nxt[i] = app[SUM_W-1] || ((app == '0) && channel_hard_nxt[i]);
 
       if (extrinsic > sum_t'(EXTR_MAX)) begin

@@ -63,7 +63,7 @@ module flw_ldpc_ctrl
   logic round_end;
 
   assign start = i_start && (state_r == ST_IDLE);
-  assign layer_end = (pos_r == pos_t'(CODE_LAYER_LENGTH[layer_r] - 1'b1));
+  assign layer_end = (pos_r == pos_t'(LAYER_ROM[layer_r].length - 1'b1));
   assign round_end = ((edge_r == LAST_EDGE) && (iteration_r == limit_r))
                    || converged_r || stop_seen_r || i_stop;
 
@@ -202,8 +202,8 @@ module flw_ldpc_ctrl
   code_column_t entry_column;
   code_shift_t  entry_shift;
 
-  assign entry_column = CODE_SCHEDULE[edge_r].column;
-  assign entry_shift  = CODE_SCHEDULE[edge_r].shift;
+  assign entry_column = SCHEDULE_ROM[edge_r].column;
+  assign entry_shift  = SCHEDULE_ROM[edge_r].shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,8 +218,8 @@ module flw_ldpc_ctrl
     o_issue.final_column <= (state_r == ST_OUTPUT) && (column_r == LAST_COLUMN);
     o_issue.first        <= (pos_r == '0);
     o_issue.last         <= layer_end;
-    o_issue.group        <= CODE_LAYER_GROUP[layer_r];
-    o_issue.word         <= LAYER_WORD[layer_r];
+    o_issue.group        <= LAYER_ROM[layer_r].group;
+    o_issue.word         <= LAYER_ROM[layer_r].word;
     o_issue.pos          <= pos_r;
     o_issue.column       <= (state_r == ST_OUTPUT) ? column_r : entry_column;
     o_issue.shift        <= entry_shift;
@@ -256,9 +256,9 @@ module flw_ldpc_ctrl
 
   a_entry_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_LAYERS |-> CODE_SCHEDULE[edge_r].layer == layer_r
-      && CODE_SCHEDULE[edge_r].first_in_layer == (pos_r == '0)
-      && CODE_SCHEDULE[edge_r].last_in_layer == layer_end);
+      state_r == ST_LAYERS |-> SCHEDULE_ROM[edge_r].layer == layer_r
+      && SCHEDULE_ROM[edge_r].first_in_layer == (pos_r == '0)
+      && SCHEDULE_ROM[edge_r].last_in_layer == layer_end);
 
   a_iteration_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

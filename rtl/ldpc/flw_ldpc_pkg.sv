@@ -74,9 +74,24 @@ package flw_ldpc_pkg;
     pos_t        pos;
   } slot_t;
 
+  // Per-layer constants read by the sequencer
+  typedef struct packed {
+    code_group_e        group;
+    word_t              word;
+    code_layer_length_t length;
+  } layer_entry_t;
+
+  // Tables read with a register as index have an entry for every value of
+  // that register; entries past the code are zero
+  localparam int unsigned LAYER_SLOTS = 2 ** CODE_LAYER_W;  // 16
+  localparam int unsigned COLUMN_SLOTS = 2 ** CODE_COLUMN_W;  // 256
+  localparam int unsigned EDGE_SLOTS = 2 ** CODE_EDGE_W;  // 512
+
   typedef word_t [CODE_LAYERS-1:0] layer_words_t;
+  typedef layer_entry_t [LAYER_SLOTS-1:0] layer_rom_t;
+  typedef code_edge_t [EDGE_SLOTS-1:0] schedule_rom_t;
   typedef slot_t [GROUPS-1:0] column_slots_t;
-  typedef column_slots_t [CODE_COLUMNS-1:0] column_rom_t;
+  typedef column_slots_t [COLUMN_SLOTS-1:0] column_rom_t;
 
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,
@@ -126,11 +141,41 @@ package flw_ldpc_pkg;
 
   localparam layer_words_t LAYER_WORD = build_layer_words();
 
+  function automatic layer_rom_t build_layer_rom();
+    layer_rom_t rom;
+    rom = '0;
+    for (int unsigned l = 0; l < CODE_LAYERS; l++) begin
+      rom[l].group  = CODE_LAYER_GROUP[l];
+      rom[l].word   = layer_word(l);
+      rom[l].length = CODE_LAYER_LENGTH[l];
+    end
+    return rom;
+  endfunction
+
+  localparam layer_rom_t LAYER_ROM = build_layer_rom();
+
+  function automatic schedule_rom_t build_schedule_rom();
+    schedule_rom_t rom;
+    for (int unsigned e = 0; e < EDGE_SLOTS; e++) begin
+      if (e < CODE_EDGES) begin
+        rom[e] = CODE_SCHEDULE[e];
+      end else begin
+        rom[e] = '0;
+      end
+    end
+    return rom;
+  endfunction
+
+  localparam schedule_rom_t SCHEDULE_ROM = build_schedule_rom();
+
   function automatic column_rom_t build_column_rom();
     column_rom_t rom;
     code_circ_t  circ;
     pos_t        position[CODE_LAYERS*CODE_COLUMNS];
     int unsigned layer;
+    for (int unsigned j = CODE_COLUMNS; j < COLUMN_SLOTS; j++) begin
+      rom[j] = '0;
+    end
     for (int unsigned e = 0; e < CODE_EDGES; e++) begin
       layer = int'(CODE_SCHEDULE[e].layer);
       position[layer*CODE_COLUMNS+int'(CODE_SCHEDULE[e].column)] =
