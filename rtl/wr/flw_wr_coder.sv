@@ -67,13 +67,15 @@ module flw_wr_coder
   logic        [      AXI_W-1:0] plain_word;
   logic        [      AXI_W-1:0] scrambled_word;
   logic                          payload_word;
+  logic                          first_word_r;
+  logic                          payload_word_r;
+  logic                          info_word_r;
   logic                          word_go;
   logic                          fifo_rst_n;
   logic                          info_fifo_ready;
 
-  assign payload_word = (word_r < word_count_t'(PAYLOAD_WORDS));
-  assign word_go = (word_r < word_count_t'(INFO_WORDS)) && info_fifo_ready &&
-      (!payload_word || i_word_valid);
+  assign payload_word = payload_word_r;
+  assign word_go = info_word_r && info_fifo_ready && (!payload_word || i_word_valid);
   assign o_word_ready = word_go && payload_word;
 
   // CRC words carry the register most significant bit first
@@ -86,8 +88,8 @@ module flw_wr_coder
     end
   end
 
-  assign crc_in = (word_r == '0) ? {16'hFFFF, i_lba} : crc_r;
-  assign scrambler_in = (word_r == '0) ? SCRAMBLER_SEED : scrambler_r;
+  assign crc_in = first_word_r ? {16'hFFFF, i_lba} : crc_r;
+  assign scrambler_in = first_word_r ? SCRAMBLER_SEED : scrambler_r;
 
   flw_crc64 u_crc (
       .i_crc (crc_in),
@@ -102,11 +104,19 @@ module flw_wr_coder
       .o_state(scrambler_out)
   );
 
+  // Decodes of the word count are kept in registers beside it, because they
+  // select the inputs of the CRC and scrambler trees
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      word_r <= '0;
+      word_r         <= '0;
+      first_word_r   <= 1'b1;
+      payload_word_r <= 1'b1;
+      info_word_r    <= 1'b1;
     end else if (word_go) begin
-      word_r <= word_r + 1'b1;
+      word_r         <= word_r + 1'b1;
+      first_word_r   <= 1'b0;
+      payload_word_r <= (word_r < word_count_t'(PAYLOAD_WORDS - 1));
+      info_word_r    <= (word_r < word_count_t'(INFO_WORDS - 1));
     end
   end
 
@@ -317,6 +327,12 @@ module flw_wr_coder
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  a_word_decodes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (first_word_r == (word_r == '0))
+      && (payload_word_r == (word_r < word_count_t'(PAYLOAD_WORDS)))
+      && (info_word_r == (word_r < word_count_t'(INFO_WORDS))));
 
   // A block is done at most every eight words, so the steps never overlap
   a_steps_done :
