@@ -787,6 +787,32 @@ found in the search window sets ``am_missed`` and no other result. The window,
 the bit-phase rule and the amplitude scale are given in the servo unit section. Results are given in
 the ``SERVO_*`` registers and raise ``IRQ.SERVO``.
 
+Servo field checks
+------------------
+
+The track and wedge numbers carry no check bits, so a number decoded wrongly
+at low SNR is reported like a correct one. One wrong Manchester bit of the
+Gray code changes the binary track number by up to ``2^(i+1) - 1`` for bit
+``i``, so a single error can name a track far from the head. The channel does
+not flag such a result, and the controller must check every wedge against the
+wedges before it:
+
+* A wedge number is accepted only when it is the previous accepted wedge
+  number plus one, modulo the number of wedges per revolution.
+* A track number is accepted only when it lies within the distance the head
+  can travel in one wedge interval of the track predicted from the previous
+  accepted wedges, that is, the last track plus the present velocity.
+* A wedge that fails either check is treated as missing, like one reported
+  with ``am_missed``. Its position error is not used, and the servo loop runs
+  on its prediction for that wedge.
+* Several missing wedges in a row, a number that the controller sets, count
+  as a loss of servo, after which the controller stops writing and finds the
+  track again from wedges that agree with each other.
+
+Writing must stop at the first wedge that fails the checks, because a head
+position taken from a wrong track number cannot be told from a real off-track
+event.
+
 Read path connections
 =====================
 

@@ -174,6 +174,12 @@ The track number is converted to binary as ``t[15] = g[15]`` and
 is ``t`` and ``o_result.wedge`` is the wedge number in bits 7:0 with bits 15:8
 zero.
 
+The two numbers have no check bits, and the unit reports whatever the
+Manchester decisions give, so a bit decided wrongly at low SNR reaches
+``o_result`` without a flag. The controller must accept a number only when it
+agrees with the wedges before it, as the Interface specification requires in
+its section on servo field checks.
+
 9. Bursts
 =========
 
