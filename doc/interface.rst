@@ -787,6 +787,13 @@ found in the search window sets ``am_missed`` and no other result. The window,
 the bit-phase rule and the amplitude scale are given in the servo unit section. Results are given in
 the ``SERVO_*`` registers and raise ``IRQ.SERVO``.
 
+At the ports, with the plant model's servo wedges at an SNR of 30 dB or more
+and a head offset ``x`` from -0.5 to 0.5, the track and wedge numbers must be
+exact, ``am_missed`` low and ``|SERVO_PES / 2^15 - 2x|`` at most 0.06. The
+plant's burst amplitudes give ``(A - B) / (A + B) = 2x``, and the bound
+leaves room for the noise and the 6-bit ADC rounding of the 48 samples of
+each burst window.
+
 Servo field checks
 ------------------
 
