@@ -3,8 +3,9 @@
 # =============================================================================
 # gatesyn tools/synth.tcl TOP FILE_LIST OUT_PREFIX
 # The libraries, cells left out, black boxes, simulation models left out,
-# constraints and thread count come from SYNTH_LIBS, SYNTH_DONT_USE,
-# SYNTH_BLACKBOX, SYNTH_MODELS, SYNTH_SDC and SYNTH_THREADS in the environment.
+# constraints, thread count, margin and clock period come from SYNTH_LIBS,
+# SYNTH_DONT_USE, SYNTH_BLACKBOX, SYNTH_MODELS, SYNTH_SDC, SYNTH_THREADS,
+# SYNTH_MARGIN and SYNTH_PERIOD in the environment.
 
 lassign $argv top list out
 
@@ -33,6 +34,10 @@ foreach box $env(SYNTH_BLACKBOX) {
 }
 read_rtl -top $top -boxes_by_parameters {*}$options {*}$files
 read_sdc $env(SYNTH_SDC)
+
+# Aim at the period less the margin that layout will take, so that the
+# estimate keeps that margin instead of trading it for area
+set_layout_estimate -figures [list aim [expr {1.0 - double($env(SYNTH_MARGIN)) / double($env(SYNTH_PERIOD))}]]
 
 # Build and report
 synthesize

@@ -57,7 +57,7 @@ define synth_one
   out=$(SYNTH_DIR)/$$top; \
   if [ ! -f $$list ]; then echo "synth: $$list is missing"; failed="$$failed $$top"; \
   elif ! SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
-      SYNTH_MODELS="$(SYNTH_MODELS)" \
+      SYNTH_MODELS="$(SYNTH_MODELS)" SYNTH_MARGIN=$(SYNTH_MARGIN) SYNTH_PERIOD=$(SYNTH_PERIOD) \
       SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) \
       $(GATESYN) $(SYNTH_SCRIPT) $$top $$list $$out > $$out.log 2>&1; then \
     echo "synth: $$top failed, see $$out.log"; failed="$$failed $$top"; \
@@ -77,12 +77,15 @@ define synth_one
   fi
 endef
 
-# Slack that placement and the clock tree are expected to take; a unit under
-# it is flagged in the table but does not fail the target
+# Slack that placement and the clock tree are expected to take. Synthesis
+# aims at the period less this margin, and a unit left under it is flagged in
+# the table but does not fail the target. The period is the constraints' own.
 SYNTH_MARGIN ?= 125
+SYNTH_PERIOD := $(shell sed -n 's/^set clock_period *\([0-9.]*\).*/\1/p' $(SYNTH_SDC))
 
 synth-check: gatesyn-check
 	@test -d $(ASAP7_LIB) || { echo "synth: no ASAP7 Liberty folder at $(ASAP7_LIB)"; exit 1; }
+	@test -n "$(SYNTH_PERIOD)" || { echo "synth: no clock_period in $(SYNTH_SDC)"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 
 # One run per unit and one for the block. The worst paths of each run are in
