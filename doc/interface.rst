@@ -395,6 +395,11 @@ window of the sync unit section ends, or the gate falls.
 If the sequence queue already holds eight sectors when a sector is announced,
 that sector is lost (see Output stream stalled).
 
+After a write that changes the frequency of the selected zone (``CTRL.ZONE``
+or that zone's ``ZONE_FREQ``), the read gate must stay low for 22 cycles from
+the access phase of the write, because timing recovery forms a new reciprocal
+of the frequency (timing recovery section, Tone kernel).
+
 A fragment with ``len`` not zero ends after ``len`` data bits. The read path
 then holds its loops until the gate rises again with ``i_frag_cont`` high and
 the same tag. The next fragment is found by its resync mark. A gate that falls
@@ -657,7 +662,9 @@ the cycle that ends at edge E.
    * - Read, write and servo gates
      - A gate sampled high at edge E is ignored until it falls, so a sector
        or wedge in progress at reset is never resumed. A gate sampled low at
-       edge E and high at a later edge is a rise.
+       edge E and high at a later edge is a rise. Timing recovery holds the
+       reciprocal of the reset zone's frequency from edge E on, so a read
+       gate can rise at the edge after edge E.
    * - Write data stream
      - ``o_wr_tready`` stays low until a sector is announced by a write gate.
        The first beat offered after reset is taken as the first beat of a
