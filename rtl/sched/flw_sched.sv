@@ -752,6 +752,11 @@ module flw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_event.kind != SYNC_EVT_DATA_START) || sample_alloc[SLOT_W]);
 
+  a_release_not_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      forced_nxt |-> !(det_start_nxt && (det_entry_nxt == candidate_r))
+                  && !(ldpc_start_nxt && (ldpc_entry_nxt == candidate_r)));
+
   a_det_llr_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !det_start_nxt || ctrl_r[det_pick[PTR_W-1:0]].has_llr || llr_alloc[SLOT_W]);
