@@ -98,7 +98,7 @@ that it is not yet written.
      - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.
      - Medium
      - Six parallel comparisons and a one-hot select.
-     - ``make synth-flw_det``: met with 24 ps to spare by the synthesis
+     - ``make synth-flw_det``: met with 131 ps to spare by the synthesis
        estimate, the four worst paths in the branch metrics
    * - 10
      - Output stream stalled across many sectors overflows the sequence
