@@ -115,99 +115,38 @@ module flw_eq
   assign o_capture_target = target_r[CAPTURE_STAGE];
 
   // ---------------------------------------------------------------------------
-  // FIR: products of eight taps reduced to carry-save pairs, then the sum
+  // FIR: groups of four products, then the sum
   // ---------------------------------------------------------------------------
 
-  // The products are built as shifted rows and reduced by 4:2 compressors,
-  // and the carry-propagate add is left to the next stage, because a
-  // resolved sum of products misses the clock margin. Rows and vectors
-  // are taken modulo 2^FIR_SUM_W, which holds the whole filter sum exactly.
-  typedef logic [FIR_SUM_W-1:0] row_t;
-
-  function automatic void compress(input row_t a, input row_t b, input row_t c, input row_t d,
-                                   output row_t sum, output row_t carry);
-    row_t half_sum;
-    row_t half_carry;
-    half_sum   = a ^ b ^ c;
-    half_carry = ((a & b) | (a & c) | (b & c)) << 1;
-    sum        = half_sum ^ d ^ half_carry;
-    carry      = ((half_sum & d) | (half_sum & half_carry) | (d & half_carry)) << 1;
-  endfunction
-
-  localparam int unsigned ROWS = GROUP * ITR_W;  // 64 rows per group
-  localparam int unsigned TREE_LEVELS = $clog2(ROWS) - 1;
-
-  row_t partial_sum_r[LANES][GROUPS];
-  row_t partial_carry_r[LANES][GROUPS];
+  logic signed [PARTIAL_W-1:0] partial_r[LANES][GROUPS];
   logic partial_valid_r;
   full_t full_r[LANES];
   logic full_valid_r;
 
-  // Rows carry no sign extension: the top bit of each row is inverted and
-  // the rows' offsets are added once, with the rounding, in the next stage
-  function automatic row_t row_offset();
-    int total;
-    total = 0;
-    for (int j = 0; j < ITR_W - 1; j++) begin
-      total -= 1 <<< (j + TAP_W - 1);
-    end
-    total -= 1 <<< (ITR_W - 1 + TAP_W);
-    return row_t'(FIR_TAPS * total + 32);
-  endfunction
-
-  localparam row_t FIR_CONSTANT = row_offset();
-
-  // Negated taps for the sign row of each product
-  logic [TAP_W:0] neg_tap[FIR_TAPS];
-
-  always_comb begin
-    for (int i = 0; i < FIR_TAPS; i++) begin
-      neg_tap[i] = -{o_taps.tap[i][TAP_W-1], o_taps.tap[i]};
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       for (int g = 0; g < GROUPS; g++) begin
-        row_t rows[ROWS];
-
-        // Row j of a product is tap << j where sample bit j is set, and the
-        // sample's sign bit weighs -2^7
-        for (int p = 0; p < GROUP; p++) begin
-          logic [ITR_W-1:0] sample;
-          logic [TAP_W-1:0] tap;
-          logic [  TAP_W:0] negated;
-          sample = history[2*LANES+k-(g*GROUP+p)];
-          for (int j = 0; j < ITR_W - 1; j++) begin
-            tap = sample[j] ? o_taps.tap[g*GROUP+p] : '0;
-            rows[ITR_W*p+j] = row_t'({!tap[TAP_W-1], tap[TAP_W-2:0]}) << j;
-          end
-          negated = sample[ITR_W-1] ? neg_tap[g*GROUP+p] : '0;
-          rows[ITR_W*p+ITR_W-1] = row_t'({!negated[TAP_W], negated[TAP_W-1:0]}) << (ITR_W - 1);
+        logic signed [PARTIAL_W-1:0] sum;
+        sum = '0;
+        for (int i = g * GROUP; i < (g + 1) * GROUP; i++) begin
+          logic signed [2*TAP_W-1:0] product;
+          product = $signed(o_taps.tap[i]) * history[2*LANES+k-i];
+          sum = sum + PARTIAL_W'(product);
         end
-
-        // Each level halves the rows in place, four into two
-        for (int level = 0; level < TREE_LEVELS; level++) begin
-          for (int m = 0; m < (ROWS >> level) / 4; m++) begin
-            compress(rows[4*m], rows[4*m+1], rows[4*m+2], rows[4*m+3], rows[2*m], rows[2*m+1]);
-          end
-        end
-        partial_sum_r[k][g]   <= rows[0];
-        partial_carry_r[k][g] <= rows[1];
+        partial_r[k][g] <= sum;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
-      row_t sum;
-      row_t carry;
-      logic signed [FIR_SUM_W-1:0] total;
+      logic signed [FIR_SUM_W-1:0] sum;
       logic signed [FIR_SUM_W-7:0] scaled;
-      compress(partial_sum_r[k][0], partial_carry_r[k][0], partial_sum_r[k][1],
-               partial_carry_r[k][1], sum, carry);
-      total  = $signed(sum + carry + FIR_CONSTANT);
-      scaled = (FIR_SUM_W - 6)'(total >>> 6);
+      sum = FIR_SUM_W'(32);
+      for (int g = 0; g < GROUPS; g++) begin
+        sum = sum + FIR_SUM_W'(partial_r[k][g]);
+      end
+      scaled = (FIR_SUM_W - 6)'(sum >>> 6);
       if (scaled > (FIR_SUM_W - 6)'(FULL_MAX)) begin
         full_r[k] <= full_t'(FULL_MAX);
       end else if (scaled < (FIR_SUM_W - 6)'(FULL_MIN)) begin
