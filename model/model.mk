@@ -21,7 +21,7 @@ ERRATE_FIXED_ARGS  ?= --passes 1 --round-iters 50 --total-iters 50
 ERRATE_FLOAT_ARGS  ?= --passes 1 --round-iters 50 --total-iters 50
 ERRATE_TARGET      ?= 1e-2
 
-.PHONY: model-test model-tables model-tables-check model-float-check errate
+.PHONY: model-test model-rfe-loop model-tables model-tables-check model-float-check errate
 
 # ============================================================================
 # Builds
@@ -43,6 +43,13 @@ $(MODEL_BUILD)/model_test_float: model/flw_model_test.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_model_test.c $(MODEL_SRC) -lm
 
+RFE_SRC  := model/flw_rfe.c model/flw_eq.c model/flw_eq_lms.c
+RFE_DEPS := $(RFE_SRC) model/flw_rfe.h model/flw_eq_lms.h model/flw_model.h
+
+$(MODEL_BUILD)/rfe_test: model/flw_rfe_test.c $(RFE_DEPS)
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -o $@ model/flw_rfe_test.c $(RFE_SRC) -lm
+
 $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -fPIC -shared -o $@ $(MODEL_SRC) -lm
@@ -51,9 +58,14 @@ $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
 # Checks
 # ============================================================================
 
-model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float
+model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MODEL_BUILD)/rfe_test
 	$(MODEL_BUILD)/model_test_fixed
 	$(MODEL_BUILD)/model_test_float
+	$(MODEL_BUILD)/rfe_test
+
+# Read front end closed on clean sectors at both zone extremes
+model-rfe-loop: $(MODEL_BUILD)/rfe_test
+	FLW_RFE_LOOP=1 $(MODEL_BUILD)/rfe_test
 
 # Rewrites the committed C header of the code tables
 model-tables:

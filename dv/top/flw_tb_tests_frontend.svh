@@ -2,6 +2,341 @@
 // flw_tb_tests_frontend.svh : top-level tests of front end against the reference model
 // =============================================================================
 
+// ===========================================================================
+// Read front end model
+// ===========================================================================
+
+import "DPI-C" function void flw_dpi_rfe_set(
+  input int which,
+  input int value
+);
+import "DPI-C" function void flw_dpi_rfe_reset();
+import "DPI-C" function int flw_dpi_rfe_edge(
+  input longint adc,
+  input int     read_gate,
+  input int     tag,
+  input longint lba,
+  input int     cont,
+  input int     len
+);
+import "DPI-C" function int flw_dpi_rfe_row(
+  output int     row,
+  output longint when
+);
+import "DPI-C" function int flw_dpi_rfe_row_sample(input int index);
+import "DPI-C" function int flw_dpi_rfe_event(
+  output int     kind,
+  output int     tag,
+  output int     flags,
+  output int     erase_start,
+  output int     erase_len,
+  output longint when
+);
+
+// Setting numbers of flw_dpi_rfe_set
+localparam int RFE_FE_CFG = 0;
+localparam int RFE_TA_CFG = 1;
+localparam int RFE_ITR_CFG = 2;
+localparam int RFE_SYNC_CFG = 3;
+localparam int RFE_CTRL = 4;
+localparam int RFE_ZONE_FREQ = 5;
+localparam int RFE_CTLE = 6;
+localparam int RFE_TRACK_DELAY = 9;
+localparam int RFE_DATA_LAG = 10;
+
+// Model event kinds and flags, as sync_event_t
+localparam int RFE_EVT_DATA_END = 3;
+localparam int RFE_EVT_NO_DATA = 4;
+
+localparam logic [11:0] REG_SYNC_CFG = 12'h020;
+localparam logic [11:0] REG_FE_CFG = 12'h024;
+localparam logic [11:0] REG_ITR_CFG = 12'h028;
+localparam logic [11:0] REG_TA_CFG = 12'h038;
+localparam logic [11:0] REG_ZONE_FREQ = 12'h040;
+localparam logic [11:0] REG_EQ_ACTIVE = 12'h110;
+localparam logic [11:0] REG_TARGET_ACTIVE = 12'h124;
+
+localparam int RFE_REPORTS = 6;
+
+// ===========================================================================
+// Monitor: ADC words in, VGA code and sample-array writes out
+// ===========================================================================
+
+bit               rfe_on;
+bit               rfe_debug;
+longint           rfe_edges;
+int               rfe_vga = -1;
+int               rfe_ctle = -1;
+logic      [23:0] rfe_zone_freq[ZONES];
+logic      [ 3:0] rfe_zone_ctle[ZONES];
+logic      [ 2:0] rfe_zone;
+int               rfe_vga_errors;
+int               rfe_vga_checked;
+int               rfe_ctle_errors;
+int               rfe_rows_seen;
+int               rfe_row_errors;
+int               rfe_row_late;
+int               rfe_reports;
+int               rfe_first_vga_edge = -1;
+
+initial begin
+  rfe_on = $test$plusargs("test=top_frontend");
+  rfe_debug = $test$plusargs("rfe_debug");
+  for (int z = 0; z < ZONES; z++) begin
+    rfe_zone_freq[z] = 24'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
+    rfe_zone_ctle[z] = 4'h6;
+  end
+  rfe_zone = '0;
+end
+
+function automatic void rfe_report(string message);
+  if (rfe_reports++ < RFE_REPORTS) fail(message);
+  else error_count++;
+endfunction
+
+// APB writes of the settings the front end reads, effective from the next edge
+function automatic void rfe_snoop_apb();
+  logic [31:0] data = tb.pwdata;
+  if (!(tb.psel && tb.penable && tb.pwrite && tb.pready)) return;
+  if (tb.pstrb != 4'hF) return;
+  case (tb.paddr)
+    REG_CTRL: begin
+      rfe_zone = data[2:0];
+      flw_dpi_rfe_set(RFE_CTRL, int'(data));
+      flw_dpi_rfe_set(RFE_ZONE_FREQ, int'(rfe_zone_freq[rfe_zone]));
+      flw_dpi_rfe_set(RFE_CTLE, int'(rfe_zone_ctle[rfe_zone]));
+    end
+    REG_FE_CFG:   flw_dpi_rfe_set(RFE_FE_CFG, int'(data));
+    REG_ITR_CFG:  flw_dpi_rfe_set(RFE_ITR_CFG, int'(data));
+    REG_SYNC_CFG: flw_dpi_rfe_set(RFE_SYNC_CFG, int'(data));
+    REG_TA_CFG:   flw_dpi_rfe_set(RFE_TA_CFG, int'(data));
+    default: begin
+      if (tb.paddr >= REG_ZONE_FREQ && tb.paddr < REG_ZONE_FREQ + 12'(8 * ZONES)) begin
+        int z = int'(tb.paddr - REG_ZONE_FREQ) / 8;
+        if (tb.paddr[2] == 1'b0) rfe_zone_freq[z] = data[23:0];
+        else rfe_zone_ctle[z] = data[3:0];
+        if (3'(z) == rfe_zone) begin
+          flw_dpi_rfe_set(RFE_ZONE_FREQ, int'(rfe_zone_freq[rfe_zone]));
+          flw_dpi_rfe_set(RFE_CTLE, int'(rfe_zone_ctle[rfe_zone]));
+        end
+      end
+    end
+  endcase
+endfunction
+
+// Row write seen at the buffer against the model's next row
+function automatic void rfe_check_row(sample_req_t request);
+  int     row;
+  longint when;
+  int     wrong = 0;
+  int     first = -1;
+
+  rfe_rows_seen++;
+  if (flw_dpi_rfe_row(row, when) == 0) begin
+    rfe_row_errors++;
+    rfe_report($sformatf("edge %0d: row %0d written, the model writes no row", rfe_edges,
+                         request.row));
+    return;
+  end
+  for (int i = 0; i < Z; i++) begin
+    int seen = int'($signed(request.wdata[EQ_W*i+:EQ_W]));
+    if (seen != flw_dpi_rfe_row_sample(i)) begin
+      if (first < 0) first = i;
+      wrong++;
+    end
+  end
+  if (int'(request.row) != row || wrong != 0) begin
+    rfe_row_errors++;
+    rfe_report($sformatf(
+               "edge %0d: row %0d written, model row %0d; %0d of 256 samples differ, first %0d: %0d, model %0d",
+               rfe_edges,
+               request.row,
+               row,
+               wrong,
+               first,
+               (first < 0) ? 0 : int'($signed(request.wdata[EQ_W*first+:EQ_W])),
+               (first < 0) ? 0 : flw_dpi_rfe_row_sample(first)
+               ));
+  end
+  if (when != rfe_edges) begin
+    if (rfe_row_late++ == 0) begin
+      rfe_report($sformatf("row %0d written at edge %0d, model edge %0d", request.row, rfe_edges,
+                           when));
+    end
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (rfe_on) begin
+    sample_req_t request = dut.u_buf.i_fe_sample_req;
+    rfe_edge(request);
+  end
+end
+
+function automatic void rfe_edge(sample_req_t request);
+  int outputs;
+
+  if (!tb.rst_n) begin
+    flw_dpi_rfe_reset();
+    rfe_edges = 0;
+    rfe_vga   = -1;
+    rfe_ctle  = -1;
+    return;
+  end
+
+  // Codes registered at the previous edge
+  if (rfe_vga >= 0) begin
+    rfe_vga_checked++;
+    if (int'(tb.vga_code) != rfe_vga) begin
+      if (rfe_vga_errors++ == 0) begin
+        rfe_first_vga_edge = int'(rfe_edges);
+        rfe_report($sformatf("edge %0d: VGA code %0d, model %0d", rfe_edges, tb.vga_code, rfe_vga));
+      end
+    end
+    if (int'(tb.ctle_code) != rfe_ctle) begin
+      if (rfe_ctle_errors++ == 0) begin
+        rfe_report($sformatf("edge %0d: CTLE code %0d, model %0d", rfe_edges, tb.ctle_code,
+                             rfe_ctle));
+      end
+    end
+  end
+
+  if (rfe_debug && rfe_edges < 8) begin
+    $display("edge %0d: fe request en %b we %b row %0d; sync request %b %b %0d", rfe_edges,
+             request.en, request.we, request.row, dut.u_sync.o_sample_req.en,
+             dut.u_sync.o_sample_req.we, dut.u_sync.o_sample_req.row);
+  end
+  if (request.en && request.we) rfe_check_row(request);
+
+  outputs = flw_dpi_rfe_edge(longint'(tb.adc_data), int'(tb.read_gate), int'(tb.frag_tag),
+                             longint'(tb.frag_lba), int'(tb.frag_cont), int'(tb.frag_len));
+  rfe_vga  = outputs & 8'hFF;
+  rfe_ctle = (outputs >> 8) & 4'hF;
+  rfe_edges++;
+  rfe_snoop_apb();
+endfunction
+
+// ===========================================================================
+// Checks after the read
+// ===========================================================================
+
+// Rows the model wrote that the block did not
+function automatic void rfe_check_rows_done();
+  int     row;
+  longint when;
+  int     missing = 0;
+  while (flw_dpi_rfe_row(row, when) != 0) begin
+    if (missing++ == 0) rfe_report($sformatf("model row %0d at edge %0d was not written", row, when));
+  end
+  if (missing != 0) rfe_report($sformatf("%0d model rows not written", missing));
+endfunction
+
+// Sector outcome of the model against the delivered status
+function automatic void rfe_check_outcomes();
+  int     kind, tag, flags, erase_start, erase_len;
+  longint when;
+  int     outcome_flags[int];
+  int     outcome_start[int];
+  int     outcome_len[int];
+
+  while (flw_dpi_rfe_event(kind, tag, flags, erase_start, erase_len, when) != 0) begin
+    if (kind == RFE_EVT_DATA_END || kind == RFE_EVT_NO_DATA) begin
+      outcome_flags[tag] = flags;
+      outcome_start[tag] = erase_start;
+      outcome_len[tag]   = erase_len;
+    end
+  end
+  foreach (sink.packets[i]) begin
+    status_t word = status_t'(sink.packets[i].status);
+    int      tag_seen = int'(sink.packets[i].tag);
+    int      seen = {
+      word.sm1_missed,
+      word.no_sync,
+      word.truncated,
+      word.overrun,
+      word.cycle_slip,
+      1'b0,
+      word.split,
+      word.ta
+    };
+    if (!outcome_flags.exists(tag_seen)) begin
+      rfe_report($sformatf("tag %0d delivered, the model has no outcome", tag_seen));
+      continue;
+    end
+    // itr_error is not compared: the model has no count-invariant error
+    if (seen != (outcome_flags[tag_seen] & 8'hFB)
+        || int'(word.erase_start) != outcome_start[tag_seen]
+        || int'(word.erase_len) != outcome_len[tag_seen]) begin
+      rfe_report($sformatf(
+                 "tag %0d: sync flags %08b erasure %0d+%0d, model %08b erasure %0d+%0d",
+                 tag_seen,
+                 seen,
+                 word.erase_start,
+                 word.erase_len,
+                 outcome_flags[tag_seen] & 8'hFB,
+                 outcome_start[tag_seen],
+                 outcome_len[tag_seen]
+                 ));
+    end
+  end
+endfunction
+
+// Active sets the model assumes, which are their reset values
+task automatic rfe_check_active_sets();
+  logic [31:0] data;
+  bit          slverr;
+  logic [31:0] taps[4] = '{32'h0000_0000, 32'hF302_0000, 32'h0000_0E52, 32'h0000_0000};
+  for (int i = 0; i < 4; i++) begin
+    apb.access(1'b0, REG_EQ_ACTIVE + 12'(4 * i), '0, 4'h0, data, slverr);
+    if (data != taps[i]) fail($sformatf("EQ_ACTIVE[%0d] %08h, model %08h", i, data, taps[i]));
+  end
+  apb.access(1'b0, REG_TARGET_ACTIVE, '0, 4'h0, data, slverr);
+  if (data != 32'h0000_010A) fail($sformatf("TARGET_ACTIVE %08h, model 0000010A", data));
+endtask
+
+// ===========================================================================
+// Tests
+// ===========================================================================
+
+// Sectors written and read back at zones 0 and 7 with a frequency offset of
+// 0.2% of opposite signs; every sample row is compared with the model
+task automatic test_frontend_rows();
+  int     zones[2] = '{0, 7};
+  real    sign = ($urandom_range(1) == 0) ? 1.0 : -1.0;
+  int     delivered = 0;
+
+  rfe_check_active_sets();
+  sink.ready_percent = 100;
+  foreach (zones[k]) begin
+    flw_tb_sector             sectors [$];
+    logic         [LBA_W-1:0] read_lba[$];
+
+    set_read_channel(24.0, sign * 0.002);
+    sign = -sign;
+    set_zone(zones[k], PRECOMP_RESET);
+    writer.set_rate(zones[k], READY_ZONE);
+    write_sectors(2, sectors);
+    foreach (sectors[i]) read_lba.push_back(sectors[i].lba);
+    read_sectors(sectors, read_lba, zones[k]);
+    delivered += sectors.size();
+    wait_read_packets(delivered, 200_000);
+  end
+  wait_cycles(50);
+
+  rfe_check_rows_done();
+  rfe_check_outcomes();
+  $display("front end: %0d rows compared, %0d wrong, %0d at another edge", rfe_rows_seen,
+           rfe_row_errors, rfe_row_late);
+  $display("front end: VGA code compared at %0d edges, %0d differ (first at edge %0d)",
+           rfe_vga_checked, rfe_vga_errors, rfe_first_vga_edge);
+  if (rfe_rows_seen != 4 * COLUMNS)
+    fail($sformatf("%0d rows written for 4 sectors", rfe_rows_seen));
+endtask
+
 task automatic run_frontend_test(string name, inout bit found);
-  found = 1'b0;
+  found = 1'b1;
+  case (name)
+    "top_frontend_rows": test_frontend_rows();
+    default:             found = 1'b0;
+  endcase
 endtask

@@ -1,0 +1,82 @@
+/* =============================================================================
+ * flw_eq_lms.c : equalizer adaptation model, word by word
+ * ========================================================================== */
+
+#include <string.h>
+
+#include "flw_eq_lms.h"
+
+static int floor_shift(int value, int shift)
+{
+  int divisor = 1 << shift;
+  return value >= 0 ? value / divisor : -((-value + divisor - 1) / divisor);
+}
+
+static int clamp(int value, int low, int high)
+{
+  return value < low ? low : (value > high ? high : value);
+}
+
+void flw_eq_lms_reset(flw_eq_lms_t *lms, const int taps[FLW_EQ_TAPS], int g1, int g2)
+{
+  memset(lms, 0, sizeof(*lms));
+  for (int i = 0; i < FLW_EQ_TAPS; i++) lms->acc[i] = 256 * taps[i] + 128;
+  lms->acc[FLW_LMS_G1] = 256 * g1 + 128;
+  lms->acc[FLW_LMS_G2] = 256 * g2 + 128;
+  flw_eq_reset(&lms->eq);
+}
+
+void flw_eq_lms_word(flw_eq_lms_t *lms, const int x[FLW_LANES], int control,
+                     const int load[FLW_LMS_COEFFS], flw_eq_out_t *out)
+{
+  int64_t w = lms->words;
+  int slot = (int)(w % FLW_LMS_DELAY);
+  flw_eq_lms_update_t *oldest = &lms->pending[slot];
+  int r = (int)(w % FLW_LMS_COEFFS);
+  int step, error, operand, product, delta;
+
+  /* Enable of the previous word's update */
+  if (w > 0) lms->pending[(w - 1) % FLW_LMS_DELAY].enabled = control & 1;
+
+  /* Update of word w - 12, unless a load before this word discards it */
+  if (control & 6) {
+    memset(lms->pending, 0, sizeof(lms->pending));
+    if (control & 2)
+      for (int i = 0; i < FLW_EQ_TAPS; i++) lms->acc[i] = 256 * load[i] + 128;
+    if (control & 4) {
+      lms->acc[FLW_LMS_G1] = 256 * load[FLW_LMS_G1] + 128;
+      lms->acc[FLW_LMS_G2] = 256 * load[FLW_LMS_G2] + 128;
+    }
+  } else if (oldest->valid && oldest->enabled) {
+    lms->acc[oldest->index] = clamp(lms->acc[oldest->index] - oldest->delta, -32768, 32767);
+  }
+
+  /* Filter and slicer with the coefficients of this state */
+  for (int i = 0; i < FLW_EQ_TAPS; i++) lms->eq.taps[i] = floor_shift(lms->acc[i], 8);
+  lms->eq.g1 = floor_shift(lms->acc[FLW_LMS_G1], 8);
+  lms->eq.g2 = floor_shift(lms->acc[FLW_LMS_G2], 8);
+  flw_eq_word(&lms->eq, x, out);
+
+  /* Gradient at lane 7 */
+  error = clamp(out->y[7] - out->ideal[7], -127, 127);
+  if (r < 8) {
+    operand = x[7 - r];
+  } else if (r < FLW_EQ_TAPS) {
+    operand = lms->previous[15 - r];
+  } else if (r == FLW_LMS_G1) {
+    operand = out->decision[6] ? -64 : 64;
+  } else {
+    operand = out->decision[5] ? -64 : 64;
+  }
+  product = error * operand;
+  step = r < FLW_EQ_TAPS ? (control >> 8) & 15 : (control >> 12) & 15;
+  delta = step == 0 ? product : floor_shift(product + (1 << (step - 1)), step);
+
+  oldest->valid = 1;
+  oldest->enabled = 0;
+  oldest->index = r;
+  oldest->delta = delta;
+
+  memcpy(lms->previous, x, sizeof(lms->previous));
+  lms->words = w + 1;
+}

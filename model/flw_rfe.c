@@ -1,0 +1,1045 @@
+/* =============================================================================
+ * flw_rfe.c : read front end model, cycle by cycle
+ * ========================================================================== */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "flw_rfe.h"
+
+/* ============================================================================
+ * Arithmetic
+ * ========================================================================== */
+
+static int64_t floor_div(int64_t value, int64_t divisor)
+{
+  int64_t q = value / divisor;
+  return (value % divisor != 0 && (value < 0) != (divisor < 0)) ? q - 1 : q;
+}
+
+static int64_t clamp64(int64_t value, int64_t low, int64_t high)
+{
+  return value < low ? low : (value > high ? high : value);
+}
+
+static int sat(int64_t value, int bits)
+{
+  return (int)clamp64(value, -(1LL << (bits - 1)), (1LL << (bits - 1)) - 1);
+}
+
+static int wrap8(int value)
+{
+  return ((value + 128) & 255) - 128;
+}
+
+static int field(uint32_t word, int low, int width)
+{
+  return (int)((word >> low) & ((1u << width) - 1u));
+}
+
+static int popcount16(unsigned value)
+{
+  int count = 0;
+  for (value &= 0xFFFFu; value; value &= value - 1) count++;
+  return count;
+}
+
+/* ============================================================================
+ * Tables
+ * ========================================================================== */
+
+static const int LOG_TABLE[32] = {0,  1,  3,  4,  5,  7,  8,  9,  10, 11, 13, 14, 15, 16, 17, 18,
+                                  19, 20, 21, 22, 22, 23, 24, 25, 26, 27, 27, 28, 29, 30, 31, 31};
+static const int EXP_TABLE[32] = {128, 131, 134, 137, 140, 143, 146, 149, 152, 156, 159,
+                                  162, 166, 170, 173, 177, 181, 185, 189, 193, 197, 202,
+                                  206, 211, 215, 220, 225, 230, 235, 240, 245, 251};
+
+/* Farrow coefficients, row j multiplies mu^j, column i sample x[m - 3 + i] */
+static const int FARROW[4][8] = {{1, -1, 1, 255, 0, 1, -1, 1},
+                                 {-65, 124, -268, 11, 261, -140, 88, -53},
+                                 {77, -160, 394, -527, 255, 13, -52, 41},
+                                 {-12, 36, -127, 261, -261, 127, -36, 12}};
+
+static const int TONE_SINE[17] = {0,  12, 25,  37,  49,  60,  71,  81, 90,
+                                  98, 106, 112, 117, 122, 125, 126, 127};
+
+static const int CORDIC_ANGLE[9] = {2048, 1209, 639, 324, 163, 81, 41, 20, 10};
+
+static const uint16_t MARK_SM1 = 0xBC12;
+static const uint16_t MARK_SM2 = 0x51F6;
+static const uint16_t MARK_RESYNC = 0x7E51;
+static const uint16_t MARK_POST = 0x9075;
+
+/* ============================================================================
+ * State
+ * ========================================================================== */
+
+#define HIST      64   /* edges of input history, power of two */
+#define PIPE      16   /* edges of output pipelines, power of two */
+#define STREAM    (1 << 17)
+#define QUEUE_MAX 4096
+#define DATA_WORDS 4608
+#define ROWS       144
+#define SEARCH_WORDS 40
+#define SAMPLE_DELAY 16
+#define FRAG_QUEUE 16
+
+typedef struct {
+  int a[FLW_LANES];
+  int c[FLW_LANES];
+  int s[FLW_LANES];
+  int valid_pipe;  /* valid stages, bit 2 is o_valid */
+  int corr;
+  int g;
+  int lane_sum;
+  int mag_sum;
+  int32_t off;
+  int32_t base;
+  int expo;  /* G */
+  int pending;
+  int vga;
+  int ctle;
+  int prev_mode;
+  int phase;  /* 0 idle, 1..W measurement, W + 1 logs, W + 2 load */
+  int amp;
+  int log_amp;
+  int log_target;
+  int ring[32];
+  int32_t track;
+  int32_t lp;
+  int flag;
+  int guard;
+} fe_t;
+
+typedef struct {
+  int sample[FLW_LANES];
+  int valid;
+  int mode;
+  int hold;
+} itr_in_t;
+
+typedef struct {
+  int count;
+  int value[FLW_LANES];
+} itr_out_t;
+
+typedef struct {
+  itr_in_t hist[HIST];
+  int64_t cum[HIST];  /* outputs placed up to and including each edge */
+  int64_t p;
+  int64_t w;
+  int64_t delta;
+  int64_t table[FLW_LANES + 1];
+  itr_out_t pipe[PIPE];
+  int gear[2 * FLW_LANES];
+  int gear_fill;
+  int word_valid;
+  int word[FLW_LANES];
+  int acq_done;
+  int error;
+  int64_t placed;
+  /* acquisition */
+  int acq_prev_mode;
+  int acq_active;
+  int64_t acq_entry;
+  int64_t kappa;
+  int64_t sum_i[2];
+  int64_t sum_q[2];
+  int64_t step1_edge;  /* -1 when no load is pending */
+  int e1;
+  int e2;
+  int drift;
+  int index_m;
+  int phase_f;
+  /* tracking */
+  int prev_y;
+  int prev_a;
+  int prod_valid;
+  int64_t prod_sum;
+  int z_valid;
+  int64_t z;
+} itr_t;
+
+typedef struct {
+  int valid;
+  flw_eq_out_t out;
+} eq_stage_t;
+
+typedef struct {
+  flw_eq_t eq;
+  eq_stage_t word_pipe[PIPE];
+  eq_stage_t err_pipe[PIPE];
+  int word_valid;
+  flw_eq_out_t word;
+  int err_valid;
+  int base;
+  int gain;
+} eq_t;
+
+typedef struct {
+  int tag;
+  uint64_t lba;
+  int cont;
+  int len;
+} frag_in_t;
+
+enum { CAP_IDLE, CAP_SEARCH, CAP_DATA, CAP_POST, CAP_WAIT, CAP_SKIP };
+
+typedef struct {
+  /* sequencer */
+  int gate_prev;
+  int ignore;
+  int mode;
+  int hold;
+  int count;
+  int length;
+  frag_in_t frag;
+  int64_t data_mode_edge;  /* -1 when not armed */
+  int mode_hist[HIST];
+  frag_in_t queue[FRAG_QUEUE];
+  int queue_head;
+  int queue_count;
+  /* capture */
+  int state;
+  frag_in_t sector;
+  int words;
+  int64_t first_bit;
+  int data_words;    /* data words of the sector captured so far */
+  int frag_base;     /* data words of the sector before this fragment */
+  int frag_words;    /* data words of this fragment, 0 for the rest */
+  int64_t post_bit;
+  int next_row;
+  int flags;
+  int ta_seen;
+  int erase_start;
+  int erase_end;
+  int64_t stream_bits;
+} sync_t;
+
+struct flw_rfe {
+  flw_rfe_cfg_t cfg;
+  int64_t edge;
+  fe_t fe;
+  itr_t itr;
+  eq_t eq;
+  sync_t sync;
+  uint8_t bits[STREAM];      /* decision stream, written in place */
+  int8_t samples[STREAM];
+  int8_t data[FLW_N_BITS];   /* data field of the sector in capture */
+  flw_rfe_row_t *rows;
+  int row_head;
+  int row_count;
+  flw_rfe_event_t events[QUEUE_MAX];
+  int event_head;
+  int event_count;
+};
+
+/* ============================================================================
+ * Unit functions
+ * ========================================================================== */
+
+int flw_rfe_log2(int value)
+{
+  int k = 0;
+  int f;
+  if (value <= 0) return 0;
+  while ((value >> (k + 1)) != 0) k++;
+  f = k >= 5 ? (value >> (k - 5)) & 31 : (value << (5 - k)) & 31;
+  return 32 * k + LOG_TABLE[f];
+}
+
+int flw_rfe_gain(int exponent)
+{
+  int octave = (int)floor_div(exponent, 32);
+  int shift = 1 - octave;
+  int mantissa = EXP_TABLE[exponent - 32 * octave];
+  return shift >= 0 ? mantissa >> shift : mantissa << -shift;
+}
+
+int flw_rfe_cordic(int i_sum, int q_sum)
+{
+  int64_t x, y, z = 0;
+  if (i_sum > 0 && q_sum >= 0) {
+    x = i_sum;
+    y = q_sum;
+  } else if (i_sum <= 0 && q_sum > 0) {
+    x = q_sum;
+    y = -i_sum;
+  } else if (i_sum < 0 && q_sum <= 0) {
+    x = -i_sum;
+    y = -q_sum;
+  } else {
+    x = -q_sum;
+    y = i_sum;
+  }
+  x *= 4;
+  y *= 4;
+  for (int i = 0; i < 9; i++) {
+    int64_t xs = x >> i;
+    int64_t ys = y >> i;
+    if (y >= 0) {
+      x += ys;
+      y -= xs;
+      z += CORDIC_ANGLE[i];
+    } else {
+      x -= ys;
+      y += xs;
+      z -= CORDIC_ANGLE[i];
+    }
+  }
+  return (int)clamp64(floor_div(z - 2048 + 8, 16), -128, 127);
+}
+
+int flw_rfe_interp(const int x[8], int mu)
+{
+  int64_t v[4];
+  int64_t u2, u1, y;
+  for (int j = 0; j < 4; j++) {
+    int64_t sum = 0;
+    for (int i = 0; i < 8; i++) sum += (int64_t)FARROW[j][i] * x[i];
+    v[j] = floor_div(sum + 32, 64);
+  }
+  u2 = sat(v[2] + floor_div(v[3] * mu, 256), 14);
+  u1 = sat(v[1] + floor_div(u2 * mu, 256), 14);
+  y = sat(v[0] + floor_div(u1 * mu, 256), 14);
+  return sat(floor_div(y + 2, 4), 8);
+}
+
+/* ============================================================================
+ * Reset and queues
+ * ========================================================================== */
+
+void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
+{
+  static const int taps[FLW_EQ_TAPS] = {0, 0, 0, 0, 0, 0, 2, -13, 82, 14, 0, 0, 0, 0, 0, 0};
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->fe_cfg = 0x12791580u;
+  cfg->ta_cfg = 0x00321030u;
+  cfg->itr_cfg = 0x0000224Au;
+  cfg->sync_cfg = 0x00000302u;
+  cfg->ctrl = 0;
+  cfg->zone_freq = 8388608u;
+  cfg->ctle = 6;
+  memcpy(cfg->taps, taps, sizeof(taps));
+  cfg->g1 = 10;
+  cfg->g2 = 1;
+  cfg->track_delay = 33;
+  cfg->data_lag = 3;
+}
+
+flw_rfe_t *flw_rfe_new(void)
+{
+  flw_rfe_t *rfe = (flw_rfe_t *)calloc(1, sizeof(*rfe));
+  flw_rfe_cfg_t cfg;
+  if (rfe == NULL) return NULL;
+  rfe->rows = (flw_rfe_row_t *)calloc(QUEUE_MAX, sizeof(*rfe->rows));
+  if (rfe->rows == NULL) {
+    free(rfe);
+    return NULL;
+  }
+  flw_rfe_default_cfg(&cfg);
+  flw_rfe_reset(rfe, &cfg);
+  return rfe;
+}
+
+void flw_rfe_free(flw_rfe_t *rfe)
+{
+  if (rfe != NULL) free(rfe->rows);
+  free(rfe);
+}
+
+void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
+{
+  flw_rfe_row_t *rows = rfe->rows;
+  memset(rfe, 0, sizeof(*rfe));
+  rfe->rows = rows;
+  rfe->cfg = *cfg;
+
+  rfe->fe.vga = field(cfg->fe_cfg, 0, 8);
+  rfe->fe.g = flw_rfe_gain(0);
+
+  rfe->itr.w = cfg->zone_freq;
+  for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * cfg->zone_freq;
+  rfe->itr.step1_edge = -1;
+  rfe->itr.acq_prev_mode = FLW_MODE_IDLE;
+
+  memcpy(rfe->eq.eq.taps, cfg->taps, sizeof(rfe->eq.eq.taps));
+  rfe->eq.eq.g1 = cfg->g1;
+  rfe->eq.eq.g2 = cfg->g2;
+  flw_eq_reset(&rfe->eq.eq);
+
+  rfe->sync.data_mode_edge = -1;
+}
+
+flw_rfe_cfg_t *flw_rfe_cfg(flw_rfe_t *rfe)
+{
+  return &rfe->cfg;
+}
+
+static void push_row(flw_rfe_t *rfe, int64_t edge, int row, const int8_t *samples)
+{
+  flw_rfe_row_t *slot;
+  if (rfe->row_count == QUEUE_MAX) return;
+  slot = &rfe->rows[(rfe->row_head + rfe->row_count) % QUEUE_MAX];
+  slot->edge = edge;
+  slot->row = row;
+  memcpy(slot->sample, samples, FLW_ROW_SAMPLES);
+  rfe->row_count++;
+}
+
+static void push_event(flw_rfe_t *rfe, int64_t edge, int kind, int tag, int flags, int start,
+                       int len)
+{
+  flw_rfe_event_t *slot;
+  if (rfe->event_count == QUEUE_MAX) return;
+  slot = &rfe->events[(rfe->event_head + rfe->event_count) % QUEUE_MAX];
+  slot->edge = edge;
+  slot->kind = kind;
+  slot->tag = tag;
+  slot->flags = flags;
+  slot->erase_start = start;
+  slot->erase_len = len;
+  rfe->event_count++;
+}
+
+int flw_rfe_pop_row(flw_rfe_t *rfe, flw_rfe_row_t *row)
+{
+  if (rfe->row_count == 0) return 0;
+  *row = rfe->rows[rfe->row_head];
+  rfe->row_head = (rfe->row_head + 1) % QUEUE_MAX;
+  rfe->row_count--;
+  return 1;
+}
+
+int flw_rfe_pop_event(flw_rfe_t *rfe, flw_rfe_event_t *event)
+{
+  if (rfe->event_count == 0) return 0;
+  *event = rfe->events[rfe->event_head];
+  rfe->event_head = (rfe->event_head + 1) % QUEUE_MAX;
+  rfe->event_count--;
+  return 1;
+}
+
+int flw_rfe_vga(const flw_rfe_t *rfe) { return rfe->fe.vga; }
+int flw_rfe_ctle(const flw_rfe_t *rfe) { return rfe->fe.ctle; }
+int flw_rfe_mode(const flw_rfe_t *rfe) { return rfe->sync.mode; }
+int flw_rfe_acq_done(const flw_rfe_t *rfe) { return rfe->itr.acq_done; }
+int64_t flw_rfe_edges(const flw_rfe_t *rfe) { return rfe->edge; }
+
+/* ============================================================================
+ * Front end
+ * ========================================================================== */
+
+static int fe_ta(const fe_t *fe) { return fe->flag || fe->guard != 0; }
+
+static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
+{
+  const fe_t *fe = &rfe->fe;
+  const flw_rfe_cfg_t *cfg = &rfe->cfg;
+  const eq_t *eq = &rfe->eq;
+  int64_t t = rfe->edge;
+  int mode = rfe->sync.mode;
+  int hold = rfe->sync.hold;
+  int ta = fe_ta(fe);
+  int frozen = mode == FLW_MODE_HOLD || (hold && !ta);
+  int entry = mode == FLW_MODE_GAIN_ACQ && fe->prev_mode != FLW_MODE_GAIN_ACQ;
+  int amp_target = field(cfg->fe_cfg, 8, 8);
+  int gain_win = field(cfg->fe_cfg, 16, 2);
+  int off_shift = field(cfg->fe_cfg, 18, 4);
+  int base_shift = field(cfg->fe_cfg, 22, 4);
+  int vga_delay = field(cfg->fe_cfg, 26, 4);
+  int trk_sel = field(cfg->fe_cfg, 30, 2);
+  int window = 4 << gain_win;
+  int inside = entry || fe->phase != 0;
+  int lane_sum = 0;
+  int mag_sum = 0;
+
+  next->prev_mode = mode;
+  next->ctle = cfg->ctle;
+  next->valid_pipe = ((fe->valid_pipe << 1) | 1) & 7;
+
+  /* Sample path */
+  for (int i = 0; i < FLW_LANES; i++) {
+    next->a[i] = adc[i];
+    next->c[i] = sat(2 * fe->a[i] - fe->corr, 8);
+    next->s[i] = sat(floor_div((int64_t)fe->c[i] * fe->g + 32, 64), 8);
+    lane_sum += fe->c[i];
+    mag_sum += abs(fe->c[i]);
+  }
+  next->corr = sat(floor_div(fe->off, 4096) + floor_div(fe->base, 4096), 8);
+  next->g = flw_rfe_gain(fe->expo);
+  next->lane_sum = lane_sum;
+  next->mag_sum = mag_sum;
+
+  /* Offset and baseline */
+  if (!frozen) {
+    next->off = (int32_t)clamp64(fe->off + floor_div((int64_t)fe->lane_sum * 4096, 1LL << off_shift),
+                                 -(1 << 19), (1 << 19) - 1);
+  }
+  if (!frozen && eq->err_valid && (mode == FLW_MODE_SYNC_SEARCH || mode == FLW_MODE_DATA)) {
+    int shift = ta ? field(cfg->ta_cfg, 16, 4) : base_shift;
+    next->base = (int32_t)clamp64(fe->base + floor_div((int64_t)eq->base * 4096, 1LL << shift),
+                                  -(1 << 19), (1 << 19) - 1);
+  }
+
+  /* Gain acquisition */
+  if (entry) {
+    next->expo = 0;
+    next->amp = 0;
+    next->pending = 0;
+    next->track = 0;
+    memset(next->ring, 0, sizeof(next->ring));
+    next->phase = 1;
+  } else if (fe->phase >= 1 && fe->phase <= window) {
+    next->amp = (fe->amp + fe->mag_sum) & 0xFFFF;
+    next->phase = fe->phase + 1;
+  } else if (fe->phase == window + 1) {
+    next->log_amp = flw_rfe_log2(fe->amp);
+    next->log_target = flw_rfe_log2(amp_target);
+    next->phase = fe->phase + 1;
+  } else if (fe->phase == window + 2) {
+    int expo = (int)clamp64(fe->log_target - fe->log_amp + 32 * (5 + gain_win), -128, 63);
+    next->expo = expo;
+    next->pending = expo;
+    next->phase = 0;
+  }
+
+  /* Hand-back steps arrive at the digital gain after the analog delay */
+  if (!entry) {
+    int due = fe->ring[(t - vga_delay - 1) & 31];
+    if (fe->phase != window + 2) next->expo = (int)clamp64(fe->expo - due, -128, 63);
+    next->ring[t & 31] = 0;
+  }
+
+  if (!frozen && !inside && fe->pending != 0) {
+    int step = fe->pending > 0 ? 1 : -1;
+    if ((step > 0 && fe->vga == 255) || (step < 0 && fe->vga == 0)) {
+      next->pending = 0;
+    } else {
+      next->vga = fe->vga + step;
+      next->pending = fe->pending - step;
+      next->ring[t & 31] = step;
+    }
+  } else if (mode == FLW_MODE_DATA && !frozen && fe->pending == 0 && !inside && !ta
+             && eq->err_valid) {
+    int32_t limit = 1 << (12 + 2 * trk_sel);
+    int32_t track = fe->track + eq->gain;
+    if (track >= limit) {
+      if (fe->vga > 0) next->vga = fe->vga - 1;
+      track = 0;
+    } else if (track <= -limit) {
+      if (fe->vga < 255) next->vga = fe->vga + 1;
+      track = 0;
+    }
+    next->track = track;
+  }
+
+  /* Thermal asperity */
+  if (!(cfg->ctrl & (1u << 9))) {
+    next->lp = 0;
+    next->flag = 0;
+    next->guard = 0;
+  } else {
+    int lp_shift = field(cfg->ta_cfg, 20, 3);
+    int64_t mean = floor_div(fe->lp, 1LL << lp_shift);
+    next->lp = (int32_t)clamp64(fe->lp + fe->lane_sum - mean, -(1 << 17), (1 << 17) - 1);
+    next->flag = llabs(mean) >= 8LL * field(cfg->ta_cfg, 0, 8);
+    if (fe->flag && !next->flag) {
+      next->guard = 8 * field(cfg->ta_cfg, 8, 8);
+    } else if (fe->guard > 0) {
+      next->guard = fe->guard - 1;
+    }
+  }
+}
+
+/* ============================================================================
+ * Timing recovery
+ * ========================================================================== */
+
+static void kernel_weights(int64_t kappa, int *re, int *im)
+{
+  int k = ((int)((kappa >> 15) & 127) + 1) >> 1;
+  int q = (k >> 4) & 3;
+  int m = k & 15;
+  switch (q) {
+    case 0: *re = TONE_SINE[16 - m]; *im = -TONE_SINE[m]; break;
+    case 1: *re = -TONE_SINE[m]; *im = -TONE_SINE[16 - m]; break;
+    case 2: *re = -TONE_SINE[16 - m]; *im = TONE_SINE[m]; break;
+    default: *re = TONE_SINE[m]; *im = TONE_SINE[16 - m]; break;
+  }
+}
+
+static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
+{
+  const itr_t *itr = &rfe->itr;
+  const flw_rfe_cfg_t *cfg = &rfe->cfg;
+  const fe_t *fe = &rfe->fe;
+  const eq_t *eq = &rfe->eq;
+  int64_t t = rfe->edge;
+  int64_t freq = cfg->zone_freq;
+  int kp_shift = field(cfg->itr_cfg, 0, 5);
+  int ki_shift = field(cfg->itr_cfg, 5, 5);
+  int skip = field(cfg->itr_cfg, 10, 8);
+  const itr_in_t *now, *before, *older, *oldest;
+  itr_in_t *in = &next->hist[t & (HIST - 1)];
+  int64_t q[FLW_LANES + 1];
+  int n = 0;
+  int dentry, dmode, dhold;
+  int mode = rfe->sync.mode;
+  int tracking_write = 0;
+
+  /* Undelayed input history */
+  memcpy(in->sample, fe->s, sizeof(in->sample));
+  in->valid = (fe->valid_pipe >> 2) & 1;
+  in->mode = mode;
+  in->hold = rfe->sync.hold;
+
+  /* Words sampled at t, t-1 and t-2 after the delay line */
+  {
+    static const itr_in_t zero = {{0}, 0, 0, 0};
+    now = t >= SAMPLE_DELAY ? &next->hist[(t - SAMPLE_DELAY) & (HIST - 1)] : &zero;
+    before = t >= SAMPLE_DELAY + 1 ? &next->hist[(t - SAMPLE_DELAY - 1) & (HIST - 1)] : &zero;
+    older = t >= SAMPLE_DELAY + 2 ? &next->hist[(t - SAMPLE_DELAY - 2) & (HIST - 1)] : &zero;
+    oldest = before;
+  }
+  (void)oldest;
+  dmode = now->mode;
+  dhold = now->hold;
+  dentry = dmode == FLW_MODE_GAIN_ACQ && before->mode != FLW_MODE_GAIN_ACQ;
+
+  /* Phase accumulator */
+  for (int k = 0; k <= FLW_LANES; k++) q[k] = itr->p + itr->table[k];
+  while (n < FLW_LANES && q[n] < (8LL << 22)) n++;
+  if (q[FLW_LANES] < (8LL << 22) || q[0] < -(2LL << 22)) next->error = 1;
+  next->p = dentry ? 0 : q[n] - (8LL << 22);
+  next->placed = itr->placed + n;
+  next->cum[t & (HIST - 1)] = next->placed;
+
+  /* Interpolator, outputs enter the gearbox six edges later */
+  {
+    itr_out_t *out = &next->pipe[(t + 6) & (PIPE - 1)];
+    out->count = 0;
+    if (older->valid && before->valid && now->valid) {
+      int window[3 * FLW_LANES];
+      for (int i = 0; i < FLW_LANES; i++) {
+        window[i] = older->sample[i];
+        window[FLW_LANES + i] = before->sample[i];
+        window[2 * FLW_LANES + i] = now->sample[i];
+      }
+      for (int k = 0; k < n; k++) {
+        int m = (int)(q[k] >> 22);
+        int mu = (int)((q[k] >> 14) & 255);
+        out->value[k] = flw_rfe_interp(&window[m - 3 + FLW_LANES], mu);
+      }
+      out->count = n;
+    }
+  }
+
+  /* Gearbox */
+  {
+    const itr_out_t *arrive = &itr->pipe[t & (PIPE - 1)];
+    int fill = itr->gear_fill;
+    memcpy(next->gear, itr->gear, sizeof(next->gear));
+    for (int k = 0; k < arrive->count; k++) next->gear[fill++] = arrive->value[k];
+    next->word_valid = fill >= FLW_LANES;
+    if (next->word_valid) {
+      memcpy(next->word, next->gear, sizeof(next->word));
+      memmove(next->gear, next->gear + FLW_LANES, (size_t)(fill - FLW_LANES) * sizeof(int));
+      fill -= FLW_LANES;
+    }
+    next->gear_fill = fill;
+  }
+
+  for (int k = 0; k <= FLW_LANES; k++) next->table[k] = (int64_t)k * itr->w + itr->delta;
+
+  /* Acquisition DFT on the undelayed samples */
+  next->acq_prev_mode = mode;
+  if (mode == FLW_MODE_IDLE) {
+    next->acq_active = 0;
+    next->step1_edge = -1;
+  }
+  if (mode == FLW_MODE_GAIN_ACQ && itr->acq_prev_mode != FLW_MODE_GAIN_ACQ) {
+    next->acq_active = 1;
+    next->acq_entry = t;
+    next->kappa = 0;
+    next->sum_i[0] = next->sum_i[1] = 0;
+    next->sum_q[0] = next->sum_q[1] = 0;
+    next->step1_edge = -1;
+  }
+  if (next->acq_active) {
+    int64_t recip = (1LL << 42) / freq;
+    int valid = (fe->valid_pipe >> 2) & 1;
+    for (int i = 0; i < FLW_LANES; i++) {
+      int64_t kappa = next->kappa + i * recip;
+      int64_t bit = kappa >> 20;
+      int win = (bit >= skip && bit < skip + 32) ? 0 : ((bit >= skip + 32 && bit < skip + 64) ? 1 : -1);
+      if (win >= 0) {
+        int re, im;
+        int x = valid ? fe->s[i] : 0;
+        kernel_weights(kappa, &re, &im);
+        next->sum_i[win] += x * re;
+        next->sum_q[win] += x * im;
+      }
+    }
+    next->kappa += 8 * recip;
+    if ((next->kappa >> 20) >= skip + 64) {
+      next->acq_active = 0;
+      next->e1 = flw_rfe_cordic((int)floor_div(next->sum_i[0], 256), (int)floor_div(next->sum_q[0], 256));
+      next->e2 = flw_rfe_cordic((int)floor_div(next->sum_i[1], 256), (int)floor_div(next->sum_q[1], 256));
+      next->step1_edge = t + 10;
+      if (getenv("FLW_RFE_DEBUG"))
+        fprintf(stderr, "edge %lld: acq entry %lld e1 %d e2 %d sums %lld %lld %lld %lld\n", (long long)t,
+                (long long)next->acq_entry, next->e1, next->e2, (long long)next->sum_i[0],
+                (long long)next->sum_q[0], (long long)next->sum_i[1], (long long)next->sum_q[1]);
+    }
+  }
+
+  /* Acquisition load, steps 1 to 3 */
+  if (itr->step1_edge >= 0 && t == itr->step1_edge) {
+    int64_t j_count = itr->cum[(t - 2) & (HIST - 1)] - itr->cum[(itr->acq_entry + 16) & (HIST - 1)];
+    int64_t n_last = itr->cum[(t - 1) & (HIST - 1)] - itr->cum[(t - 2) & (HIST - 1)];
+    next->drift = wrap8(itr->e2 - itr->e1);
+    next->index_m = (int)clamp64(j_count + 5 * n_last - skip - 48, -128, 127);
+  }
+  if (itr->step1_edge >= 0 && t == itr->step1_edge + 1) {
+    next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, 32));
+    if (getenv("FLW_RFE_DEBUG"))
+      fprintf(stderr, "edge %lld: d %d M %d f %d\n", (long long)t, itr->drift, itr->index_m, next->phase_f);
+  }
+
+  /* Timing detector */
+  if (eq->word_valid) {
+    int64_t sum = 0;
+    int prev_y = itr->prev_y;
+    int prev_a = itr->prev_a;
+    for (int k = 0; k < FLW_LANES; k++) {
+      int y = (int)floor_div(eq->word.y[k], 4);
+      int a = (int)floor_div(eq->word.ideal[k], 4);
+      sum += (int64_t)y * prev_a - (int64_t)prev_y * a;
+      prev_y = y;
+      prev_a = a;
+    }
+    next->prev_y = prev_y;
+    next->prev_a = prev_a;
+    next->prod_sum = sum;
+  }
+  next->prod_valid = eq->word_valid;
+  next->z_valid = itr->prod_valid;
+  next->z = itr->prod_sum;
+  tracking_write = itr->z_valid && itr->acq_done
+                   && (dmode == FLW_MODE_SYNC_SEARCH || dmode == FLW_MODE_DATA) && !dhold;
+
+  /* Loop writes */
+  next->delta = 0;
+  if (dmode == FLW_MODE_IDLE || dentry) {
+    next->w = freq;
+  } else if (itr->step1_edge >= 0 && t == itr->step1_edge + 2) {
+    int64_t w8 = (itr->w >> 16) & 255;
+    next->w = clamp64(itr->w - 8 * itr->drift * w8, freq - 65536, freq + 65536);
+    next->delta = -256 * itr->phase_f * w8;
+    next->step1_edge = -1;
+  } else if (tracking_write) {
+    next->delta = clamp64(floor_div(itr->z * 65536, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
+    next->w = clamp64(itr->w + floor_div(itr->z * 65536, 1LL << ki_shift), freq - 65536,
+                      freq + 65536);
+  }
+
+  if (itr->step1_edge >= 0 && t == itr->step1_edge + 2) {
+    next->acq_done = 1;
+  } else if (dentry || dmode == FLW_MODE_IDLE) {
+    next->acq_done = 0;
+  }
+}
+
+/* ============================================================================
+ * Equalizer
+ * ========================================================================== */
+
+static void eq_edge(const flw_rfe_t *rfe, eq_t *next)
+{
+  const eq_t *eq = &rfe->eq;
+  const itr_t *itr = &rfe->itr;
+  int64_t t = rfe->edge;
+  const eq_stage_t *word = &eq->word_pipe[t & (PIPE - 1)];
+  const eq_stage_t *err = &eq->err_pipe[t & (PIPE - 1)];
+
+  next->word_valid = word->valid;
+  if (word->valid) next->word = word->out;
+  next->err_valid = err->valid;
+  if (err->valid) {
+    next->base = err->out.base;
+    next->gain = err->out.gain;
+  }
+  next->word_pipe[t & (PIPE - 1)].valid = 0;
+  next->err_pipe[t & (PIPE - 1)].valid = 0;
+
+  if (itr->word_valid) {
+    flw_eq_out_t out;
+    flw_eq_word(&next->eq, itr->word, &out);
+    next->word_pipe[(t + 4) & (PIPE - 1)].valid = 1;
+    next->word_pipe[(t + 4) & (PIPE - 1)].out = out;
+    next->err_pipe[(t + 6) & (PIPE - 1)].valid = 1;
+    next->err_pipe[(t + 6) & (PIPE - 1)].out = out;
+  }
+}
+
+/* ============================================================================
+ * Sync: mode sequencer and capture
+ * ========================================================================== */
+
+static int mark_distance(const flw_rfe_t *rfe, int64_t end, uint16_t mark)
+{
+  unsigned window = 0;
+  for (int i = 15; i >= 0; i--) {
+    int64_t k = end - i;
+    int bit = k >= 0 ? rfe->bits[k & (STREAM - 1)] : 0;
+    window = (window << 1) | (unsigned)bit;
+  }
+  return popcount16(window ^ mark);
+}
+
+static void sector_end(flw_rfe_t *rfe, sync_t *next, int64_t t, int kind, int flags)
+{
+  int start = 0;
+  int len = 0;
+  if (next->ta_seen) {
+    start = next->erase_start;
+    len = next->erase_end - next->erase_start;
+    flags |= FLW_EVF_TA;
+  }
+  push_event(rfe, t + 2, kind, next->sector.tag, next->flags | flags, start, len);
+  next->state = CAP_IDLE;
+}
+
+static void sync_capture_data(flw_rfe_t *rfe, sync_t *next, int64_t t);
+
+static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *frag)
+{
+  const sync_t *sync = &rfe->sync;
+  const flw_rfe_cfg_t *cfg = &rfe->cfg;
+  const eq_t *eq = &rfe->eq;
+  int64_t t = rfe->edge;
+  int sync_thr = field(cfg->sync_cfg, 0, 4);
+  int resync_thr = field(cfg->sync_cfg, 8, 4);
+  int ta_back = field(cfg->sync_cfg, 16, 8);
+  int ta_fwd = field(cfg->sync_cfg, 24, 8);
+  int rise = gate && !sync->gate_prev && !sync->ignore;
+  int fall = !gate && sync->gate_prev && !sync->ignore;
+  int dmode, dprev;
+  int64_t delay = cfg->track_delay;
+
+  /* Mode sequencer */
+  next->gate_prev = gate;
+  if (t == 0) next->ignore = gate;
+  if (!gate) next->ignore = 0;
+  next->mode_hist[t & (HIST - 1)] = sync->mode;
+  if (rise) {
+    next->mode = FLW_MODE_GAIN_ACQ;
+    next->count = 1;
+    next->frag = *frag;
+    next->length = (int)(cfg->zone_freq >> (frag->cont ? 20 : 19));
+    next->data_mode_edge = -1;
+    if (sync->queue_count < FRAG_QUEUE) {
+      next->queue[(sync->queue_head + sync->queue_count) % FRAG_QUEUE] = *frag;
+      next->queue_count = sync->queue_count + 1;
+    }
+    if (!frag->cont) push_event(rfe, t + 1, FLW_EVT_ANNOUNCE, frag->tag, 0, 0, 0);
+  } else if (fall) {
+    next->mode = sync->frag.len != 0 ? FLW_MODE_HOLD : FLW_MODE_IDLE;
+    next->data_mode_edge = -1;
+  } else if (sync->mode == FLW_MODE_GAIN_ACQ || sync->mode == FLW_MODE_TIMING_ACQ
+             || sync->mode == FLW_MODE_SYNC_SEARCH) {
+    int count = sync->count + 1;
+    next->count = count;
+    next->mode = count <= sync->length ? FLW_MODE_GAIN_ACQ
+                 : (count <= 2 * sync->length ? FLW_MODE_TIMING_ACQ : FLW_MODE_SYNC_SEARCH);
+    if (next->mode == FLW_MODE_SYNC_SEARCH && sync->data_mode_edge >= 0
+        && t + 1 >= sync->data_mode_edge) {
+      next->mode = FLW_MODE_DATA;
+      next->data_mode_edge = -1;
+    }
+  }
+  next->hold = next->mode == FLW_MODE_HOLD || fe_ta(&rfe->fe);
+
+  /* Capture side, in the time of the equalized words */
+  dmode = t >= delay ? sync->mode_hist[(t - delay) & (HIST - 1)] : FLW_MODE_IDLE;
+  dprev = t >= delay + 1 ? sync->mode_hist[(t - delay - 1) & (HIST - 1)] : FLW_MODE_IDLE;
+  if (dmode == FLW_MODE_GAIN_ACQ && dprev != FLW_MODE_GAIN_ACQ && sync->queue_count > 0) {
+    frag_in_t taken = sync->queue[sync->queue_head];
+    next->queue_head = (sync->queue_head + 1) % FRAG_QUEUE;
+    next->queue_count = next->queue_count - 1;
+    if (!taken.cont) {
+      if (next->state == CAP_WAIT) sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
+      next->state = CAP_SEARCH;
+      next->sector = taken;
+      next->flags = 0;
+      next->data_words = 0;
+      next->ta_seen = 0;
+      next->frag_words = taken.len / 8;
+      next->next_row = 0;
+    } else if (next->state == CAP_WAIT && taken.tag == next->sector.tag) {
+      next->state = CAP_SEARCH;
+      next->flags |= FLW_EVF_SPLIT;
+      next->frag_words = taken.len / 8;
+    }
+    next->words = 0;
+  } else if ((dmode == FLW_MODE_IDLE || dmode == FLW_MODE_HOLD)
+             && !(dprev == FLW_MODE_IDLE || dprev == FLW_MODE_HOLD)) {
+    if (next->state == CAP_SEARCH) {
+      if (next->flags & FLW_EVF_SPLIT)
+        sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
+      else
+        sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
+    } else if (next->state == CAP_DATA) {
+      if (next->frag_words != 0 && dmode == FLW_MODE_HOLD) {
+        next->state = CAP_WAIT;
+      } else {
+        sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
+      }
+    } else if (next->state == CAP_POST) {
+      sector_end(rfe, next, t, FLW_EVT_DATA_END, FLW_EVF_CYCLE_SLIP);
+    }
+  }
+
+  /* Erasure span in ADC time */
+  if (rfe->fe.flag || rfe->fe.guard != 0) {
+    if (next->state == CAP_SEARCH || next->state == CAP_DATA || next->state == CAP_POST) {
+      int p = 8 * next->data_words;
+      int lo = p - 8 * ta_back;
+      int hi = p + 8 * ta_fwd;
+      lo = lo < 0 ? 0 : lo;
+      hi = hi > FLW_N_BITS ? FLW_N_BITS : hi;
+      if (!next->ta_seen) {
+        next->erase_start = lo;
+        next->erase_end = hi;
+        next->ta_seen = 1;
+      } else if (hi > next->erase_end) {
+        next->erase_end = hi;
+      }
+    }
+  }
+  if (!eq->word_valid) return;
+
+  /* Stream of decisions and samples */
+  {
+    int64_t base = next->stream_bits;
+    int armed = dmode == FLW_MODE_TIMING_ACQ || dmode == FLW_MODE_SYNC_SEARCH
+                || dmode == FLW_MODE_DATA;
+    for (int i = 0; i < FLW_LANES; i++) {
+      rfe->bits[(base + i) & (STREAM - 1)] = (uint8_t)eq->word.decision[i];
+      rfe->samples[(base + i) & (STREAM - 1)] = (int8_t)eq->word.q[i];
+    }
+    next->stream_bits = base + FLW_LANES;
+
+    if (next->state == CAP_SEARCH) {
+      int found = 0;
+      next->words++;
+      if (armed) {
+        for (int i = 0; i < FLW_LANES && !found; i++) {
+          int64_t end = base + i;
+          if (next->flags & FLW_EVF_SPLIT) {
+            if (mark_distance(rfe, end, MARK_RESYNC) <= resync_thr) {
+              next->first_bit = end + 1;
+              found = 1;
+            }
+          } else if (mark_distance(rfe, end, MARK_SM1) <= sync_thr) {
+            next->first_bit = end + 49;
+            found = 1;
+          } else if (mark_distance(rfe, end, MARK_SM2) <= sync_thr) {
+            next->first_bit = end + 1;
+            next->flags |= FLW_EVF_SM1_MISSED;
+            found = 1;
+          }
+        }
+      }
+      if (found && getenv("FLW_RFE_DEBUG"))
+        fprintf(stderr, "edge %lld: mark, first bit %lld stream %lld flags %x\n", (long long)t,
+                (long long)next->first_bit, (long long)base, next->flags);
+      if (found) {
+        next->state = CAP_DATA;
+        next->frag_base = next->data_words;
+        if (!(next->flags & FLW_EVF_SPLIT)) {
+          push_event(rfe, t + 2, FLW_EVT_DATA_START, next->sector.tag, next->flags, 0, 0);
+          next->data_mode_edge = t + cfg->data_lag;
+        }
+      } else if (next->words >= SEARCH_WORDS) {
+        if (next->flags & FLW_EVF_SPLIT)
+          sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
+        else
+          sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
+      }
+    }
+
+  }
+  sync_capture_data(rfe, next, t);
+}
+
+/* Data words of the current fragment that are complete with the stream so far */
+static void sync_capture_data(flw_rfe_t *rfe, sync_t *next, int64_t t)
+{
+  int64_t arrived = next->stream_bits / FLW_LANES;  /* stream words so far */
+  int sync_thr = field(rfe->cfg.sync_cfg, 0, 4);
+
+  if (next->state == CAP_DATA) {
+    while (next->data_words < DATA_WORDS) {
+      int64_t local = next->data_words - next->frag_base;
+      int64_t first = next->first_bit + 8 * local;
+      if (arrived < first / FLW_LANES + 2) break;
+      for (int i = 0; i < FLW_LANES; i++)
+        rfe->data[8 * next->data_words + i] = rfe->samples[(first + i) & (STREAM - 1)];
+      next->data_words++;
+      if (next->data_words % 32 == 0) {
+        int row = next->data_words / 32 - 1;
+        push_row(rfe, t + 2, row, &rfe->data[FLW_ROW_SAMPLES * row]);
+      }
+      if (next->frag_words != 0 && next->data_words - next->frag_base == next->frag_words) {
+        next->state = CAP_WAIT;
+        break;
+      }
+    }
+    if (next->data_words == DATA_WORDS) {
+      next->post_bit = next->first_bit + 8 * (DATA_WORDS - next->frag_base);
+      next->state = CAP_POST;
+    }
+  }
+  if (next->state == CAP_POST && next->stream_bits >= next->post_bit + 16) {
+    int flags = mark_distance(rfe, next->post_bit + 15, MARK_POST) > sync_thr ? FLW_EVF_CYCLE_SLIP : 0;
+    sector_end(rfe, next, t, FLW_EVT_DATA_END, flags);
+  }
+}
+
+/* ============================================================================
+ * Clock edge
+ * ========================================================================== */
+
+void flw_rfe_edge(flw_rfe_t *rfe, const int adc[FLW_LANES], int read_gate, int tag,
+                  uint64_t lba, int cont, int len)
+{
+  fe_t fe;
+  itr_t itr;
+  eq_t eq;
+  sync_t sync;
+  frag_in_t frag;
+
+  frag.tag = tag;
+  frag.lba = lba;
+  frag.cont = cont;
+  frag.len = len;
+
+  fe = rfe->fe;
+  itr = rfe->itr;
+  eq = rfe->eq;
+  sync = rfe->sync;
+
+  fe_edge(rfe, &fe, adc);
+  itr_edge(rfe, &itr);
+  eq_edge(rfe, &eq);
+  sync_edge(rfe, &sync, read_gate, &frag);
+
+  rfe->fe = fe;
+  rfe->itr = itr;
+  rfe->eq = eq;
+  rfe->sync = sync;
+  rfe->edge++;
+}

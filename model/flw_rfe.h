@@ -1,0 +1,113 @@
+/* =============================================================================
+ * flw_rfe.h : read front end model, fe, itr, eq and sync
+ * ========================================================================== */
+
+#ifndef FLW_RFE_H
+#define FLW_RFE_H
+
+#include <stdint.h>
+
+#include "flw_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ============================================================================
+ * Settings
+ * ========================================================================== */
+
+enum {
+  FLW_MODE_IDLE,
+  FLW_MODE_GAIN_ACQ,
+  FLW_MODE_TIMING_ACQ,
+  FLW_MODE_SYNC_SEARCH,
+  FLW_MODE_DATA,
+  FLW_MODE_HOLD
+};
+
+enum { FLW_EVT_NONE, FLW_EVT_ANNOUNCE, FLW_EVT_DATA_START, FLW_EVT_DATA_END, FLW_EVT_NO_DATA };
+
+/* Event flag bits, in the order of sync_event_t */
+#define FLW_EVF_SM1_MISSED (1 << 7)
+#define FLW_EVF_NO_SYNC    (1 << 6)
+#define FLW_EVF_TRUNCATED  (1 << 5)
+#define FLW_EVF_OVERRUN    (1 << 4)
+#define FLW_EVF_CYCLE_SLIP (1 << 3)
+#define FLW_EVF_ITR_ERROR  (1 << 2)
+#define FLW_EVF_SPLIT      (1 << 1)
+#define FLW_EVF_TA         (1 << 0)
+
+typedef struct {
+  uint32_t fe_cfg;        /* FE_CFG */
+  uint32_t ta_cfg;        /* TA_CFG */
+  uint32_t itr_cfg;       /* ITR_CFG */
+  uint32_t sync_cfg;      /* SYNC_CFG */
+  uint32_t ctrl;          /* CTRL, TA_EN in bit 9 */
+  uint32_t zone_freq;     /* ZONE_FREQ of the active zone, Q2.22 */
+  int ctle;               /* CTLE code of the active zone */
+  int taps[FLW_EQ_TAPS];  /* active equalizer, signed Q1.6 */
+  int g1;                 /* active target, signed Q2.5 */
+  int g2;
+  int track_delay;        /* TRACK_DELAY of flw_sync in flw_top */
+  int data_lag;           /* edges from the mark word to MODE_DATA in fe */
+} flw_rfe_cfg_t;
+
+/* ============================================================================
+ * Observations
+ * ========================================================================== */
+
+#define FLW_ROW_SAMPLES 256
+
+typedef struct {
+  int64_t edge;  /* edge at which flw_buf samples the request */
+  int row;
+  int8_t sample[FLW_ROW_SAMPLES];
+} flw_rfe_row_t;
+
+typedef struct {
+  int64_t edge;
+  int kind;
+  int tag;
+  int flags;
+  int erase_start;
+  int erase_len;
+} flw_rfe_event_t;
+
+typedef struct flw_rfe flw_rfe_t;
+
+/* Model state after a reset, with the register reset values in cfg */
+flw_rfe_t *flw_rfe_new(void);
+void flw_rfe_free(flw_rfe_t *rfe);
+void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg);
+void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg);
+
+/* Settings that change outside reset take effect at the next edge */
+flw_rfe_cfg_t *flw_rfe_cfg(flw_rfe_t *rfe);
+
+/* One clock edge with the ADC word and gate inputs sampled at it */
+void flw_rfe_edge(flw_rfe_t *rfe, const int adc[FLW_LANES], int read_gate, int tag,
+                  uint64_t lba, int cont, int len);
+
+/* Registered outputs after the last edge */
+int flw_rfe_vga(const flw_rfe_t *rfe);
+int flw_rfe_ctle(const flw_rfe_t *rfe);
+int flw_rfe_mode(const flw_rfe_t *rfe);
+int flw_rfe_acq_done(const flw_rfe_t *rfe);
+int64_t flw_rfe_edges(const flw_rfe_t *rfe);
+
+/* Oldest row or event not yet taken, 0 when there is none */
+int flw_rfe_pop_row(flw_rfe_t *rfe, flw_rfe_row_t *row);
+int flw_rfe_pop_event(flw_rfe_t *rfe, flw_rfe_event_t *event);
+
+/* Unit functions with known answers */
+int flw_rfe_log2(int value);
+int flw_rfe_gain(int exponent);
+int flw_rfe_cordic(int i_sum, int q_sum);
+int flw_rfe_interp(const int x[8], int mu);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

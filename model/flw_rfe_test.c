@@ -1,0 +1,274 @@
+/* =============================================================================
+ * flw_rfe_test.c : known answers of the read front end model
+ * ========================================================================== */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "flw_eq_lms.h"
+#include "flw_rfe.h"
+
+#ifndef M_PI
+#define M_PI 3.14159265358979323846
+#endif
+
+static int failures;
+
+static void check(const char *name, int ok)
+{
+  printf("%s: %s\n", ok ? "pass" : "FAIL", name);
+  if (!ok) failures++;
+}
+
+/* ============================================================================
+ * Unit functions
+ * ========================================================================== */
+
+static void test_tables(void)
+{
+  int ok = 1;
+
+  /* L(v) against 32 log2(v), within the truncation to five bits and the
+   * table's rounding */
+  for (int v = 1; v < 65536; v++) {
+    double exact = 32.0 * log2((double)v);
+    if (flw_rfe_log2(v) - exact > 0.51 || exact - flw_rfe_log2(v) > 1.95) ok = 0;
+  }
+  ok = ok && flw_rfe_log2(0) == 0 && flw_rfe_log2(21) == 141 && flw_rfe_log2(1024) == 320;
+  check("logarithm", ok);
+
+  /* g in Q2.6 against 64 * 2^(G / 32), truncated */
+  ok = 1;
+  for (int expo = -128; expo <= 63; expo++) {
+    double exact = 64.0 * pow(2.0, expo / 32.0);
+    int g = flw_rfe_gain(expo);
+    if (g > exact + 0.51 || g < exact - 1.01) ok = 0;
+  }
+  ok = ok && flw_rfe_gain(0) == 64 && flw_rfe_gain(32) == 128 && flw_rfe_gain(63) == 251
+       && flw_rfe_gain(-128) == 4 && flw_rfe_gain(-1) == 62;
+  check("linear gain", ok);
+}
+
+static void test_cordic(void)
+{
+  int ok = 1;
+  srand(7);
+  for (int i = 0; i < 20000; i++) {
+    int x = rand() % 16001 - 8000;
+    int y = rand() % 16001 - 8000;
+    double angle, bits, expected;
+    int e;
+    if (abs(x) + abs(y) < 200) continue;
+    angle = atan2((double)y, (double)x);
+    /* phase modulo 90 degrees, in bits, then centred on half a bit */
+    bits = fmod(angle / (M_PI / 2.0) + 4.0, 1.0);
+    expected = (bits - 0.5) * 256.0;
+    e = flw_rfe_cordic(x, y);
+    if (expected > 126.0 || expected < -127.0) continue;
+    if (fabs(e - expected) > 1.5) {
+      if (ok) printf("  cordic (%d, %d): %d, expected %.2f\n", x, y, e, expected);
+      ok = 0;
+    }
+  }
+  check("phase CORDIC within 1.5/256 bit", ok);
+  check("phase CORDIC regression values", flw_rfe_cordic(1000, 0) == -127
+                                           && flw_rfe_cordic(1000, 1000) == -1
+                                           && flw_rfe_cordic(0, 1000) == -127);
+}
+
+static void test_interp(void)
+{
+  int ok = 1;
+  double worst = 0.0;
+  int x[8];
+
+  /* A constant passes within the DC error of the table, which dips by
+   * about 4% at mid fractions, and exactly at mu = 0 */
+  for (int mu = 0; mu < 256; mu++) {
+    for (int i = 0; i < 8; i++) x[i] = 40;
+    if (abs(flw_rfe_interp(x, mu) - 40) > 2 || (mu == 0 && flw_rfe_interp(x, mu) != 40)) ok = 0;
+    for (int i = 0; i < 8; i++) x[i] = 100;
+    if (abs(flw_rfe_interp(x, mu) - 100) > 5) ok = 0;
+  }
+  check("interpolator passes a constant", ok);
+
+  /* A tone at 0.1 fs of amplitude 100 against its exact value */
+  for (int mu = 0; mu < 256; mu++) {
+    for (int phase = 0; phase < 16; phase++) {
+      double w = 2.0 * M_PI * 0.1;
+      double p0 = phase * 0.39;
+      double error;
+      for (int i = 0; i < 8; i++) x[i] = (int)lround(100.0 * cos(w * (i - 3) + p0));
+      error = fabs(flw_rfe_interp(x, mu) - 100.0 * cos(w * (mu / 256.0) + p0));
+      if (error > worst) worst = error;
+    }
+  }
+  printf("  interpolator worst error at 0.1 fs: %.2f of 100\n", worst);
+  check("interpolator within 5% at 0.1 fs", worst < 5.0);
+}
+
+/* ============================================================================
+ * Adaptation
+ * ========================================================================== */
+
+/* Input already on the target with a gain error in tap 0: the taps must
+ * converge to a unit tap 0, and an update must land exactly 12 words late */
+static void test_lms(void)
+{
+  static const int zero_load[FLW_LMS_COEFFS];
+  int taps[FLW_EQ_TAPS] = {40};
+  int history[2] = {-1, -1};
+  int control = 1 | (6 << 8) | (15 << 12);
+  int ok = 1;
+  int before[FLW_LMS_COEFFS];
+  flw_eq_lms_t lms;
+  flw_eq_out_t out;
+
+  flw_eq_lms_reset(&lms, taps, 10, 1);
+  srand(11);
+  for (int w = 0; w < 40000; w++) {
+    int x[FLW_LANES];
+    for (int i = 0; i < FLW_LANES; i++) {
+      int a = (rand() & 1) ? 1 : -1;
+      x[i] = 32 * a + 10 * history[0] + history[1];
+      history[1] = history[0];
+      history[0] = a;
+    }
+    memcpy(before, lms.acc, sizeof(before));
+    flw_eq_lms_word(&lms, x, control, zero_load, &out);
+    /* only coefficient (w - 12) mod 18 may have moved */
+    for (int i = 0; i < FLW_LMS_COEFFS; i++) {
+      if (lms.acc[i] != before[i] && (w < 12 || i != (w - 12) % FLW_LMS_COEFFS)) ok = 0;
+    }
+  }
+  check("adaptation updates one coefficient, 12 words late", ok);
+  printf("  tap 0 after adaptation: %d, tap 1: %d, g1 %d\n", lms.acc[0] / 256, lms.acc[1] / 256,
+         lms.acc[FLW_LMS_G1] / 256);
+  {
+    int64_t square = 0;
+    for (int i = 0; i < FLW_LANES; i++) square += (out.y[i] - out.ideal[i]) * (out.y[i] - out.ideal[i]);
+    printf("  squared error of the last word: %lld\n", (long long)square);
+    check("adaptation converges near the unit tap", abs(lms.acc[0] / 256 - 64) <= 4
+                                                    && abs(lms.acc[1] / 256) <= 3 && square < 64);
+  }
+}
+
+/* ============================================================================
+ * Closed loop on a clean sector
+ * ========================================================================== */
+
+static double step_response(double t)
+{
+  /* erf step whose derivative has a half-amplitude width of one bit */
+  double sigma = 1.0 / (2.0 * sqrt(2.0 * log(2.0)));
+  return erf(t / (sigma * sqrt(2.0)));
+}
+
+static void push_bits(uint8_t *bits, int *count, unsigned pattern, int width)
+{
+  for (int i = width - 1; i >= 0; i--) bits[(*count)++] = (uint8_t)((pattern >> i) & 1);
+}
+
+static void push_tone(uint8_t *bits, int *count, int length)
+{
+  for (int i = 0; i < length; i++) bits[(*count)++] = (uint8_t)(i % 4 >= 2);
+}
+
+static int run_sector(double samples_per_bit, double offset, unsigned seed)
+{
+  enum { SECTOR = 37072, PAD = 64 };
+  static uint8_t bits[SECTOR + 2 * PAD];
+  static uint8_t data[FLW_N_BITS];
+  flw_rfe_t *rfe = flw_rfe_new();
+  flw_rfe_cfg_t cfg;
+  flw_rfe_row_t row;
+  flw_rfe_event_t event;
+  int count = 0;
+  int rows = 0;
+  int row_errors = 0;
+  int ends = 0;
+  int flags = -1;
+  double gain_db = 0.0;
+  double position;
+  double step = (1.0 + offset) / samples_per_bit;
+  int64_t edges;
+
+  if (rfe == NULL) return 0;
+  srand(seed);
+  push_tone(bits, &count, 128);
+  push_bits(bits, &count, 0xBC12, 16);
+  push_tone(bits, &count, 32);
+  push_bits(bits, &count, 0x51F6, 16);
+  for (int i = 0; i < FLW_N_BITS; i++) {
+    data[i] = (uint8_t)(rand() & 1);
+    bits[count++] = data[i];
+  }
+  push_bits(bits, &count, 0x9075, 16);
+  while (count < SECTOR + 2 * PAD) bits[count++] = (uint8_t)(rand() & 1);
+
+  flw_rfe_default_cfg(&cfg);
+  cfg.zone_freq = (uint32_t)lround(8.0 / (8.0 / samples_per_bit) * 4194304.0);
+  flw_rfe_reset(rfe, &cfg);
+
+  /* Gate one cycle before the preamble reaches the ADC */
+  position = -300.0 - (rand() % 1000) / 1000.0;
+  for (edges = 0; edges < 200000 && position < SECTOR + PAD; edges++) {
+    int adc[FLW_LANES];
+    int gate = position >= -8.0 / samples_per_bit && position < SECTOR + 24;
+    double target = (flw_rfe_vga(rfe) - 128) * 24.0 / 256.0;
+    gain_db += (target - gain_db) / 16.0;
+    for (int i = 0; i < FLW_LANES; i++) {
+      double value = 0.0;
+      int k0 = (int)floor(position) - 6;
+      for (int k = k0; k <= k0 + 12; k++) {
+        int a = (k >= 0 && k < count) ? 2 * bits[k] - 1 : -1;
+        int b = (k - 1 >= 0 && k - 1 < count) ? 2 * bits[k - 1] - 1 : -1;
+        value += 0.5 * (a - b) * step_response(position - k);
+      }
+      /* 16 LSBs per NRZ unit at VGA code 128 */
+      value *= 16.0 * pow(10.0, gain_db / 20.0);
+      adc[i] = (int)lround(value);
+      adc[i] = adc[i] > 31 ? 31 : (adc[i] < -32 ? -32 : adc[i]);
+      position += step;
+    }
+    flw_rfe_edge(rfe, adc, gate, 5, 0, 0, 0);
+    while (flw_rfe_pop_row(rfe, &row)) {
+      if (row.row != rows) row_errors += 256;
+      for (int i = 0; i < FLW_ROW_SAMPLES; i++) {
+        /* the target's main tap dominates, so the sign gives the bit */
+        int k = i + 256 * row.row;
+        if (k >= 2 && (row.sample[i] > 0) != data[k]) row_errors++;
+      }
+      rows++;
+    }
+    while (flw_rfe_pop_event(rfe, &event)) {
+      if (event.kind == FLW_EVT_DATA_END || event.kind == FLW_EVT_NO_DATA) {
+        ends++;
+        flags = event.flags;
+      }
+    }
+  }
+  printf("  %.3f samples per bit, offset %+.3f: %d rows, %d sample signs off, %d ends, flags %02x,"
+         " VGA %d\n",
+         samples_per_bit, offset, rows, row_errors, ends, flags, flw_rfe_vga(rfe));
+  flw_rfe_free(rfe);
+  return rows == 144 && ends == 1 && flags == 0 && row_errors < 400;
+}
+
+int main(void)
+{
+  test_tables();
+  test_cordic();
+  test_interp();
+  test_lms();
+  if (getenv("FLW_RFE_LOOP") == NULL) {
+    printf("%d failures\n", failures);
+    return failures != 0;
+  }
+  check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1));
+  check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2));
+  printf("%d failures\n", failures);
+  return failures != 0;
+}
