@@ -25,7 +25,8 @@ enum {
   RFE_G2,
   RFE_TRACK_DELAY,
   RFE_DATA_LAG,
-  RFE_TAP0
+  RFE_ITR_MODE_DELAY,
+  RFE_TAP0 = 16
 };
 
 static flw_rfe_t *model;
@@ -55,6 +56,7 @@ static void apply(flw_rfe_cfg_t *cfg, int which, int value)
     case RFE_G2: cfg->g2 = (int8_t)value; break;
     case RFE_TRACK_DELAY: cfg->track_delay = value; break;
     case RFE_DATA_LAG: cfg->data_lag = value; break;
+    case RFE_ITR_MODE_DELAY: cfg->itr_mode_delay = value; break;
     default:
       if (which >= RFE_TAP0 && which < RFE_TAP0 + FLW_EQ_TAPS) cfg->taps[which - RFE_TAP0] = (int8_t)value;
       break;
@@ -90,6 +92,12 @@ int flw_dpi_rfe_edge(long long adc, int read_gate, int tag, long long lba, int c
   }
   flw_rfe_edge(model, lanes, read_gate, tag, (uint64_t)lba, cont, len);
   return flw_rfe_vga(model) | (flw_rfe_ctle(model) << 8) | (flw_rfe_mode(model) << 12);
+}
+
+/* Unit output after the last edge, numbered as flw_rfe_probe */
+int flw_dpi_rfe_probe(int which, int lane)
+{
+  return model == NULL ? 0 : flw_rfe_probe(model, which, lane);
 }
 
 /* Takes the oldest row write, returns 0 when there is none */

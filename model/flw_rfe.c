@@ -2,7 +2,6 @@
  * flw_rfe.c : read front end model, cycle by cycle
  * ========================================================================== */
 
-#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -196,7 +195,8 @@ typedef struct {
   int length;
   frag_in_t frag;
   int64_t data_mode_edge;  /* -1 when not armed */
-  int mode_hist[HIST];
+  int mode_hist[HIST];  /* o_mode and o_hold as sampled at each edge */
+  int hold_hist[HIST];
   frag_in_t queue[FRAG_QUEUE];
   int queue_head;
   int queue_count;
@@ -326,6 +326,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   cfg->g2 = 1;
   cfg->track_delay = 33;
   cfg->data_lag = 3;
+  cfg->itr_mode_delay = 2;
 }
 
 flw_rfe_t *flw_rfe_new(void)
@@ -427,11 +428,42 @@ int flw_rfe_mode(const flw_rfe_t *rfe) { return rfe->sync.mode; }
 int flw_rfe_acq_done(const flw_rfe_t *rfe) { return rfe->itr.acq_done; }
 int64_t flw_rfe_edges(const flw_rfe_t *rfe) { return rfe->edge; }
 
+static int fe_ta(const fe_t *fe) { return fe->flag || fe->guard != 0; }
+
+int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane)
+{
+  lane &= FLW_LANES - 1;
+  switch (which) {
+    case FLW_PROBE_FE_SAMPLE: return rfe->fe.s[lane];
+    case FLW_PROBE_FE_VALID: return (rfe->fe.valid_pipe >> 2) & 1;
+    case FLW_PROBE_FE_TA: return fe_ta(&rfe->fe);
+    case FLW_PROBE_ITR_VALID: return rfe->itr.word_valid;
+    case FLW_PROBE_ITR_SAMPLE: return rfe->itr.word[lane];
+    case FLW_PROBE_ITR_ACQ_DONE: return rfe->itr.acq_done;
+    case FLW_PROBE_EQ_VALID: return rfe->eq.word_valid;
+    case FLW_PROBE_EQ_SAMPLE: return rfe->eq.word.q[lane];
+    case FLW_PROBE_EQ_DECISION: return rfe->eq.word.decision[lane];
+    case FLW_PROBE_EQ_FULL: return rfe->eq.word.y[lane];
+    case FLW_PROBE_SYNC_MODE: return rfe->sync.mode;
+    case FLW_PROBE_SYNC_HOLD: return rfe->sync.hold;
+    case FLW_PROBE_ITR_W: return (int)rfe->itr.w;
+    case FLW_PROBE_ITR_P: return (int)rfe->itr.p;
+    case FLW_PROBE_ITR_DELTA: return (int)rfe->itr.delta;
+    case FLW_PROBE_ITR_E1: return rfe->itr.e1;
+    case FLW_PROBE_ITR_E2: return rfe->itr.e2;
+    case FLW_PROBE_ITR_DRIFT: return rfe->itr.drift;
+    case FLW_PROBE_ITR_M: return rfe->itr.index_m;
+    case FLW_PROBE_ITR_F: return rfe->itr.phase_f;
+    case FLW_PROBE_ITR_GEAR_FILL: return rfe->itr.gear_fill;
+    case FLW_PROBE_FE_GAIN: return rfe->fe.expo;
+    case FLW_PROBE_FE_CORR: return rfe->fe.corr;
+    default: return 0;
+  }
+}
+
 /* ============================================================================
  * Front end
  * ========================================================================== */
-
-static int fe_ta(const fe_t *fe) { return fe->flag || fe->guard != 0; }
 
 static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
 {
@@ -557,6 +589,15 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
  * Timing recovery
  * ========================================================================== */
 
+/* Mode or hold of flw_sync as seen through a delay of some edges */
+static int delayed_mode(const flw_rfe_t *rfe, int delay, int hold)
+{
+  int64_t t = rfe->edge - delay;
+  if (delay == 0) return hold ? rfe->sync.hold : rfe->sync.mode;
+  if (t < 0) return hold ? 0 : FLW_MODE_IDLE;
+  return hold ? rfe->sync.hold_hist[t & (HIST - 1)] : rfe->sync.mode_hist[t & (HIST - 1)];
+}
+
 static void kernel_weights(int64_t kappa, int *re, int *im)
 {
   int k = ((int)((kappa >> 15) & 127) + 1) >> 1;
@@ -581,19 +622,19 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   int kp_shift = field(cfg->itr_cfg, 0, 5);
   int ki_shift = field(cfg->itr_cfg, 5, 5);
   int skip = field(cfg->itr_cfg, 10, 8);
-  const itr_in_t *now, *before, *older, *oldest;
+  const itr_in_t *now, *before, *older;
   itr_in_t *in = &next->hist[t & (HIST - 1)];
   int64_t q[FLW_LANES + 1];
   int n = 0;
   int dentry, dmode, dhold;
-  int mode = rfe->sync.mode;
+  int mode = delayed_mode(rfe, rfe->cfg.itr_mode_delay, 0);
   int tracking_write = 0;
 
   /* Undelayed input history */
   memcpy(in->sample, fe->s, sizeof(in->sample));
   in->valid = (fe->valid_pipe >> 2) & 1;
   in->mode = mode;
-  in->hold = rfe->sync.hold;
+  in->hold = delayed_mode(rfe, rfe->cfg.itr_mode_delay, 1);
 
   /* Words sampled at t, t-1 and t-2 after the delay line */
   {
@@ -601,9 +642,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     now = t >= SAMPLE_DELAY ? &next->hist[(t - SAMPLE_DELAY) & (HIST - 1)] : &zero;
     before = t >= SAMPLE_DELAY + 1 ? &next->hist[(t - SAMPLE_DELAY - 1) & (HIST - 1)] : &zero;
     older = t >= SAMPLE_DELAY + 2 ? &next->hist[(t - SAMPLE_DELAY - 2) & (HIST - 1)] : &zero;
-    oldest = before;
   }
-  (void)oldest;
   dmode = now->mode;
   dhold = now->hold;
   dentry = dmode == FLW_MODE_GAIN_ACQ && before->mode != FLW_MODE_GAIN_ACQ;
@@ -688,10 +727,6 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       next->e1 = flw_rfe_cordic((int)floor_div(next->sum_i[0], 256), (int)floor_div(next->sum_q[0], 256));
       next->e2 = flw_rfe_cordic((int)floor_div(next->sum_i[1], 256), (int)floor_div(next->sum_q[1], 256));
       next->step1_edge = t + 10;
-      if (getenv("FLW_RFE_DEBUG"))
-        fprintf(stderr, "edge %lld: acq entry %lld e1 %d e2 %d sums %lld %lld %lld %lld\n", (long long)t,
-                (long long)next->acq_entry, next->e1, next->e2, (long long)next->sum_i[0],
-                (long long)next->sum_q[0], (long long)next->sum_i[1], (long long)next->sum_q[1]);
     }
   }
 
@@ -704,8 +739,6 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   }
   if (itr->step1_edge >= 0 && t == itr->step1_edge + 1) {
     next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, 32));
-    if (getenv("FLW_RFE_DEBUG"))
-      fprintf(stderr, "edge %lld: d %d M %d f %d\n", (long long)t, itr->drift, itr->index_m, next->phase_f);
   }
 
   /* Timing detector */
@@ -834,6 +867,7 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
   if (t == 0) next->ignore = gate;
   if (!gate) next->ignore = 0;
   next->mode_hist[t & (HIST - 1)] = sync->mode;
+  next->hold_hist[t & (HIST - 1)] = sync->hold;
   if (rise) {
     next->mode = FLW_MODE_GAIN_ACQ;
     next->count = 1;
@@ -953,9 +987,6 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
           }
         }
       }
-      if (found && getenv("FLW_RFE_DEBUG"))
-        fprintf(stderr, "edge %lld: mark, first bit %lld stream %lld flags %x\n", (long long)t,
-                (long long)next->first_bit, (long long)base, next->flags);
       if (found) {
         next->state = CAP_DATA;
         next->frag_base = next->data_words;
@@ -970,7 +1001,6 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
           sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
       }
     }
-
   }
   sync_capture_data(rfe, next, t);
 }

@@ -51,6 +51,7 @@ typedef struct {
   int g2;
   int track_delay;        /* TRACK_DELAY of flw_sync in flw_top */
   int data_lag;           /* edges from the mark word to MODE_DATA in fe */
+  int itr_mode_delay;     /* edges from o_mode of flw_sync to i_mode of flw_itr */
 } flw_rfe_cfg_t;
 
 /* ============================================================================
@@ -95,6 +96,35 @@ int flw_rfe_ctle(const flw_rfe_t *rfe);
 int flw_rfe_mode(const flw_rfe_t *rfe);
 int flw_rfe_acq_done(const flw_rfe_t *rfe);
 int64_t flw_rfe_edges(const flw_rfe_t *rfe);
+
+/* Registered unit outputs after the last edge, for cycle-by-cycle checks */
+enum {
+  FLW_PROBE_FE_SAMPLE,
+  FLW_PROBE_FE_VALID,
+  FLW_PROBE_FE_TA,
+  FLW_PROBE_ITR_VALID,
+  FLW_PROBE_ITR_SAMPLE,
+  FLW_PROBE_ITR_ACQ_DONE,
+  FLW_PROBE_EQ_VALID,
+  FLW_PROBE_EQ_SAMPLE,
+  FLW_PROBE_EQ_DECISION,
+  FLW_PROBE_EQ_FULL,
+  FLW_PROBE_SYNC_MODE,
+  FLW_PROBE_SYNC_HOLD,
+  FLW_PROBE_ITR_W,
+  FLW_PROBE_ITR_P,
+  FLW_PROBE_ITR_DELTA,
+  FLW_PROBE_ITR_E1,
+  FLW_PROBE_ITR_E2,
+  FLW_PROBE_ITR_DRIFT,
+  FLW_PROBE_ITR_M,
+  FLW_PROBE_ITR_F,
+  FLW_PROBE_ITR_GEAR_FILL,
+  FLW_PROBE_FE_GAIN,
+  FLW_PROBE_FE_CORR
+};
+
+int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane);
 
 /* Oldest row or event not yet taken, 0 when there is none */
 int flw_rfe_pop_row(flw_rfe_t *rfe, flw_rfe_row_t *row);

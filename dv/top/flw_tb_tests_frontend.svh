@@ -24,6 +24,10 @@ import "DPI-C" function int flw_dpi_rfe_row(
   output longint when
 );
 import "DPI-C" function int flw_dpi_rfe_row_sample(input int index);
+import "DPI-C" function int flw_dpi_rfe_probe(
+  input int which,
+  input int lane
+);
 import "DPI-C" function int flw_dpi_rfe_event(
   output int     kind,
   output int     tag,
@@ -43,6 +47,19 @@ localparam int RFE_ZONE_FREQ = 5;
 localparam int RFE_CTLE = 6;
 localparam int RFE_TRACK_DELAY = 9;
 localparam int RFE_DATA_LAG = 10;
+localparam int RFE_ITR_MODE_DELAY = 11;
+
+// Unit outputs of flw_dpi_rfe_probe
+localparam int PROBE_FE_SAMPLE = 0;
+localparam int PROBE_FE_VALID = 1;
+localparam int PROBE_ITR_VALID = 3;
+localparam int PROBE_ITR_SAMPLE = 4;
+localparam int PROBE_EQ_VALID = 6;
+localparam int PROBE_EQ_SAMPLE = 7;
+localparam int PROBE_EQ_DECISION = 8;
+localparam int PROBE_SYNC_MODE = 10;
+localparam int PROBE_SYNC_HOLD = 11;
+localparam int PROBE_UNITS = 4;
 
 // Model event kinds and flags, as sync_event_t
 localparam int RFE_EVT_DATA_END = 3;
@@ -63,7 +80,6 @@ localparam int RFE_REPORTS = 6;
 // ===========================================================================
 
 bit               rfe_on;
-bit               rfe_debug;
 longint           rfe_edges;
 int               rfe_vga = -1;
 int               rfe_ctle = -1;
@@ -78,10 +94,20 @@ int               rfe_row_errors;
 int               rfe_row_late;
 int               rfe_reports;
 int               rfe_first_vga_edge = -1;
+int               rfe_unit_errors[PROBE_UNITS];
+longint           rfe_unit_first[PROBE_UNITS];
+string            rfe_unit_name[PROBE_UNITS] = '{"fe o_sample", "itr o_word", "eq o_word", "sync o_mode"};
 
 initial begin
   rfe_on = $test$plusargs("test=top_frontend");
-  rfe_debug = $test$plusargs("rfe_debug");
+  void'($value$plusargs("rfe_trace_from=%d", rfe_trace_from));
+  void'($value$plusargs("rfe_trace_to=%d", rfe_trace_to));
+  begin
+    int value;
+    if ($value$plusargs("rfe_track_delay=%d", value)) flw_dpi_rfe_set(RFE_TRACK_DELAY, value);
+    if ($value$plusargs("rfe_data_lag=%d", value)) flw_dpi_rfe_set(RFE_DATA_LAG, value);
+    if ($value$plusargs("rfe_itr_mode_delay=%d", value)) flw_dpi_rfe_set(RFE_ITR_MODE_DELAY, value);
+  end
   for (int z = 0; z < ZONES; z++) begin
     rfe_zone_freq[z] = 24'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
     rfe_zone_ctle[z] = 4'h6;
@@ -122,6 +148,101 @@ function automatic void rfe_snoop_apb();
       end
     end
   endcase
+endfunction
+
+// Unit output ports against the model, at every edge
+function automatic void rfe_unit_mismatch(int unit, string message);
+  if (rfe_unit_errors[unit]++ == 0) begin
+    rfe_unit_first[unit] = rfe_edges;
+    fail($sformatf("edge %0d: %s", rfe_edges, message));
+  end
+endfunction
+
+// Edges between +rfe_trace_from and +rfe_trace_to print the timing
+// recovery ports next to the model's state
+longint rfe_trace_from = -1;
+longint rfe_trace_to = -1;
+
+function automatic void rfe_trace();
+  itr_word_t itr_word = dut.u_itr.o_word;
+  string     lanes = "";
+  if (rfe_edges < rfe_trace_from || rfe_edges > rfe_trace_to) return;
+  for (int k = 0; k < LANES; k++) begin
+    lanes = {lanes, $sformatf(" %0d/%0d", int'($signed(itr_word.sample[k])),
+                              flw_dpi_rfe_probe(PROBE_ITR_SAMPLE, k))};
+  end
+  $display("trace %0d: mode %0d acq %0d/%0d valid %0d/%0d%s | w %0d p %0d D %0d e %0d %0d d %0d M %0d f %0d fill %0d G %0d corr %0d",
+           rfe_edges, dut.u_sync.o_mode, dut.u_itr.o_acq_done, flw_dpi_rfe_probe(5, 0),
+           itr_word.valid, flw_dpi_rfe_probe(PROBE_ITR_VALID, 0), lanes,
+           flw_dpi_rfe_probe(12, 0), flw_dpi_rfe_probe(13, 0), flw_dpi_rfe_probe(14, 0),
+           flw_dpi_rfe_probe(15, 0), flw_dpi_rfe_probe(16, 0), flw_dpi_rfe_probe(17, 0),
+           flw_dpi_rfe_probe(18, 0), flw_dpi_rfe_probe(19, 0), flw_dpi_rfe_probe(20, 0),
+           flw_dpi_rfe_probe(21, 0), flw_dpi_rfe_probe(22, 0));
+endfunction
+
+function automatic void rfe_check_units();
+  itr_word_t itr_word = dut.u_itr.o_word;
+  eq_word_t  eq_word = dut.u_eq.o_word;
+  string     lanes = "";
+
+  if (int'(dut.u_fe.o_valid) != flw_dpi_rfe_probe(PROBE_FE_VALID, 0)) begin
+    rfe_unit_mismatch(0, $sformatf("fe o_valid %0d, model %0d", dut.u_fe.o_valid,
+                                   flw_dpi_rfe_probe(PROBE_FE_VALID, 0)));
+  end else begin
+    for (int i = 0; i < LANES; i++) begin
+      if (int'($signed(dut.u_fe.o_sample[i])) != flw_dpi_rfe_probe(PROBE_FE_SAMPLE, i)) begin
+        for (int k = 0; k < LANES; k++) begin
+          lanes = {lanes, $sformatf(" %0d/%0d", int'($signed(dut.u_fe.o_sample[k])),
+                                    flw_dpi_rfe_probe(PROBE_FE_SAMPLE, k))};
+        end
+        rfe_unit_mismatch(0, {"fe o_sample (block/model):", lanes});
+        break;
+      end
+    end
+  end
+
+  lanes = "";
+  if (int'(itr_word.valid) != flw_dpi_rfe_probe(PROBE_ITR_VALID, 0)) begin
+    rfe_unit_mismatch(1, $sformatf("itr o_word valid %0d, model %0d", itr_word.valid,
+                                   flw_dpi_rfe_probe(PROBE_ITR_VALID, 0)));
+  end else if (itr_word.valid) begin
+    for (int i = 0; i < LANES; i++) begin
+      if (int'($signed(itr_word.sample[i])) != flw_dpi_rfe_probe(PROBE_ITR_SAMPLE, i)) begin
+        for (int k = 0; k < LANES; k++) begin
+          lanes = {lanes, $sformatf(" %0d/%0d", int'($signed(itr_word.sample[k])),
+                                    flw_dpi_rfe_probe(PROBE_ITR_SAMPLE, k))};
+        end
+        rfe_unit_mismatch(1, {"itr o_word (block/model):", lanes});
+        break;
+      end
+    end
+  end
+
+  lanes = "";
+  if (int'(eq_word.valid) != flw_dpi_rfe_probe(PROBE_EQ_VALID, 0)) begin
+    rfe_unit_mismatch(2, $sformatf("eq o_word valid %0d, model %0d", eq_word.valid,
+                                   flw_dpi_rfe_probe(PROBE_EQ_VALID, 0)));
+  end else if (eq_word.valid) begin
+    for (int i = 0; i < LANES; i++) begin
+      if (int'($signed(eq_word.sample[i])) != flw_dpi_rfe_probe(PROBE_EQ_SAMPLE, i)
+          || int'(eq_word.decision[i]) != flw_dpi_rfe_probe(PROBE_EQ_DECISION, i)) begin
+        for (int k = 0; k < LANES; k++) begin
+          lanes = {lanes, $sformatf(" %0d,%0d/%0d,%0d", int'($signed(eq_word.sample[k])),
+                                    eq_word.decision[k], flw_dpi_rfe_probe(PROBE_EQ_SAMPLE, k),
+                                    flw_dpi_rfe_probe(PROBE_EQ_DECISION, k))};
+        end
+        rfe_unit_mismatch(2, {"eq o_word (block/model):", lanes});
+        break;
+      end
+    end
+  end
+
+  if (int'(dut.u_sync.o_mode) != flw_dpi_rfe_probe(PROBE_SYNC_MODE, 0)
+      || int'(dut.u_sync.o_hold) != flw_dpi_rfe_probe(PROBE_SYNC_HOLD, 0)) begin
+    rfe_unit_mismatch(3, $sformatf("sync o_mode %0d o_hold %0d, model %0d %0d", dut.u_sync.o_mode,
+                                   dut.u_sync.o_hold, flw_dpi_rfe_probe(PROBE_SYNC_MODE, 0),
+                                   flw_dpi_rfe_probe(PROBE_SYNC_HOLD, 0)));
+  end
 endfunction
 
 // Row write seen at the buffer against the model's next row
@@ -167,10 +288,7 @@ function automatic void rfe_check_row(sample_req_t request);
 endfunction
 
 always @(posedge clk) begin
-  if (rfe_on) begin
-    sample_req_t request = dut.u_buf.i_fe_sample_req;
-    rfe_edge(request);
-  end
+  if (rfe_on) rfe_edge(dut.u_sync.o_sample_req);
 end
 
 function automatic void rfe_edge(sample_req_t request);
@@ -201,11 +319,8 @@ function automatic void rfe_edge(sample_req_t request);
     end
   end
 
-  if (rfe_debug && rfe_edges < 8) begin
-    $display("edge %0d: fe request en %b we %b row %0d; sync request %b %b %0d", rfe_edges,
-             request.en, request.we, request.row, dut.u_sync.o_sample_req.en,
-             dut.u_sync.o_sample_req.we, dut.u_sync.o_sample_req.row);
-  end
+  rfe_trace();
+  rfe_check_units();
   if (request.en && request.we) rfe_check_row(request);
 
   outputs = flw_dpi_rfe_edge(longint'(tb.adc_data), int'(tb.read_gate), int'(tb.frag_tag),
@@ -329,6 +444,10 @@ task automatic test_frontend_rows();
            rfe_row_errors, rfe_row_late);
   $display("front end: VGA code compared at %0d edges, %0d differ (first at edge %0d)",
            rfe_vga_checked, rfe_vga_errors, rfe_first_vga_edge);
+  for (int u = 0; u < PROBE_UNITS; u++) begin
+    $display("front end: %s differs at %0d edges (first at edge %0d)", rfe_unit_name[u],
+             rfe_unit_errors[u], rfe_unit_errors[u] ? rfe_unit_first[u] : -1);
+  end
   if (rfe_rows_seen != 4 * COLUMNS)
     fail($sformatf("%0d rows written for 4 sectors", rfe_rows_seen));
 endtask
