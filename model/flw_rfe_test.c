@@ -191,6 +191,8 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed)
   int ends = 0;
   int flags = -1;
   double gain_db = 0.0;
+  double previous = 0.0;
+  double boosted;
   double position;
   double step = (1.0 + offset) / samples_per_bit;
   int64_t edges;
@@ -227,8 +229,11 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed)
         int b = (k - 1 >= 0 && k - 1 < count) ? 2 * bits[k - 1] - 1 : -1;
         value += 0.5 * (a - b) * step_response(position - k);
       }
-      /* 16 LSBs per NRZ unit at VGA code 128 */
+      /* 16 LSBs per NRZ unit at VGA code 128, then the CTLE's boost */
       value *= 16.0 * pow(10.0, gain_db / 20.0);
+      boosted = value + cfg.ctle / 16.0 * (value - previous);
+      previous = value;
+      value = boosted;
       adc[i] = (int)lround(value);
       adc[i] = adc[i] > 31 ? 31 : (adc[i] < -32 ? -32 : adc[i]);
       position += step;
