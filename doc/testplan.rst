@@ -115,6 +115,17 @@ later beats.
        once and in order, each good sector with the written payload. The last
        sector is read with a wrong LBA and must be failed with
        ``syndrome_zero`` set and ``crc_ok`` clear.
+   * - ``top_frontend_rows``
+     - Two sectors written and read back in zone 0 and two in zone 7, at
+       random phase and a frequency offset of 0.2% (opposite signs in the two
+       zones). The C model of flw_fe, flw_itr, flw_eq and flw_sync runs on the
+       ADC words and gate inputs the block sampled and on the register writes
+       seen on APB. At every edge the VGA and CTLE codes and the outputs of
+       the four units (``o_sample``, ``o_word`` of flw_itr and flw_eq,
+       ``o_mode`` and ``o_hold``) must equal the model's, every sample row
+       written by flw_sync must equal the model's row at the same edge, and
+       the sync flags and erasure of each delivered status must equal the
+       model's outcome.
 
 ``top_readback`` needs the integrated read path and is listed as a known
 failure until it is in place.
