@@ -1,0 +1,36 @@
+# =============================================================================
+# dv/top/tests_load.mk : top-level servo and load tests
+# =============================================================================
+
+LOAD_TESTS := top_servo top_load top_forced top_stall top_sweep
+
+TESTS += $(LOAD_TESTS)
+
+# Full-size runs, outside CI
+LOAD_LONG := top_load_long top_sweep_long
+
+$(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_BIN := top_bench))
+$(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_TOP = $$(top_bench_TOP)))
+$(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_F = $$(top_bench_F)))
+$(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_C = $$(top_bench_C)))
+
+top_servo_ARGS  := +test=top_servo
+top_load_ARGS   := +test=top_load +sectors=20
+top_forced_ARGS := +test=top_forced
+top_stall_ARGS  := +test=top_stall
+top_sweep_ARGS  := +test=top_sweep +sectors=3
+
+top_servo_SEEDS  := 1 2
+top_load_SEEDS   := 1
+top_forced_SEEDS := 1
+top_stall_SEEDS  := 1
+top_sweep_SEEDS  := 1
+
+top_load_long_ARGS   := +test=top_load +sectors=200 +watchdog=4000000
+top_sweep_long_ARGS  := +test=top_sweep +sectors=50 +watchdog=6000000
+top_load_long_SEEDS  := 1
+top_sweep_long_SEEDS := 1
+
+.PHONY: load-long sweep-long
+load-long: test-top_load_long
+sweep-long: test-top_sweep_long
