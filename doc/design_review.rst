@@ -36,7 +36,9 @@ that it is not yet written.
      - Sample and LLR arrays are owned separately, so delivery does not hold
        the samples. Processing gets a 10,622-cycle window.
      - ``sched_random`` (300 sectors with stand-in engines, separate
-       ownership); the 200-sector top-level run is not yet written
+       ownership); ``top_load`` (20 back-to-back sectors at 2.8 Gb/s) and
+       ``make load-long`` (200 sectors), which report passes, iterations,
+       forced finishes and decoder occupancy
    * - 2
      - The output pass needs three layers' check state per column while only
        two read copies existed, so it took 211 to 290 cycles, or a third copy
@@ -93,7 +95,10 @@ that it is not yet written.
        decisions.
      - Low
      - A last-pass row stops new passes on the release candidate.
-     - ``sched_forced``
+     - ``sched_forced``; ``top_forced`` (a burst of hard sectors among
+       back-to-back sectors, forced sectors flagged and counted, the others
+       undisturbed). A pass running at the forced finish is not visible at
+       the ports, so only ``sched_forced`` checks it
    * - 9
      - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.
      - Medium
@@ -105,7 +110,10 @@ that it is not yet written.
        queue.
      - Medium
      - Eight-entry queue, lost-sector counter and interrupt.
-     - ``sched_stall`` (output stalled across more than eight sectors)
+     - ``sched_stall`` (output stalled across more than eight sectors);
+       ``top_stall`` (output stalled over 11 announced sectors: three lost
+       with ``CNT_LOST`` and ``IRQ.LOST``, the queued ones delivered once and
+       in order after the stall)
    * - 11
      - A forced detector stop hands its array over while window writes are
        still queued.

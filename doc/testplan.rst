@@ -130,6 +130,106 @@ later beats.
 ``top_readback`` needs the integrated read path and is listed as a known
 failure until it is in place.
 
+Load and servo tests
+====================
+
+The tests below are registered in ``dv/top/tests_load.mk``. They put the
+sectors and servo wedges straight onto the track, from the reference model's
+codewords with the zone's precompensation table, so that long runs spend no
+time on the write path, which the tests above cover. Each sector is read
+under its own read gate and at its own SNR, and the head restarts at a random
+sample phase in the gap before every sector. Back-to-back sectors leave 64
+bits between a postamble and the next preamble, so a sector arrives every
+5,305 cycles at 2.8 Gb/s.
+
+Every load test checks that each queued sector is delivered exactly once and
+in order, that each clean or corrected sector has ``crc_ok`` and
+``syndrome_zero`` and the payload as written, and that status-only packets
+are one beat. After the read it checks the counters and interrupts against
+the delivered packets as listed below.
+
+.. list-table:: Checks after a load test
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Sector counters
+     - ``CNT_CLEAN``, ``CNT_CORRECTED``, ``CNT_FAILED`` and ``CNT_NO_DATA``
+       equal the packets of each result, ``CNT_FORCED`` the packets with
+       ``forced``, ``CNT_LOST`` the sectors lost and ``ITER_TOTAL`` the sum of
+       ``iterations``.
+   * - Interrupts
+     - ``DONE``, ``FAILED``, ``NO_SYNC``, ``OVERRUN``, ``LOST`` and ``FORCED``
+       of ``IRQ_STATUS`` are set exactly when a packet or lost sector of
+       their kind was seen.
+   * - Occupancy
+     - The statistics window is opened before the read and closed after the
+       last packet. ``DET_BUSY`` is 2,420 cycles per pass, less only for
+       passes stopped by force. ``LDPC_BUSY`` lies between the least and the
+       most that the rounds can take, a round of k begun iterations taking
+       more than 421 (k - 1) + 161 and at most 421 k + 161 cycles.
+       ``LDPC_BUSY / CYCLES`` is reported as the decoder occupancy.
+
+The table gives the stimulus and the expected outcome of each test. The
+operating SNR is 0.5 dB above the C model's 1e-2 point, as the plant section
+states, and a run may fail at most one sector in a hundred there, rounded
+down.
+
+.. list-table:: Load and servo tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_servo``
+     - At zone 0 and at zone 7, with the frequency offset at +0.2% or
+       -0.2% and 30 dB: a wedge ahead of the first sector, a wedge between
+       sectors, a sector split into two fragments and one split into three,
+       each fragment gap holding a wedge, and a last sector back to back with
+       the one before. The servo gate rises 1 to 12 servo bits before the
+       servo preamble and falls after burst D. Each wedge must give
+       ``IRQ.SERVO``, ``SERVO_STATUS`` valid with the mark found and the
+       wedge count, the track and wedge numbers as written and
+       ``SERVO_PES`` within 0.06 of 2x for the head offset x. Bursts C and D
+       must give 2y within 0.06, and A + B must match C + D within 0.06.
+       Every sector must be clean or corrected, with ``split`` set exactly
+       for the split ones.
+   * - ``top_load``
+     - 20 back-to-back sectors at zone 7 and the operating SNR, a random
+       offset within +-0.2% and a sink with 20% stall cycles. No sector may
+       be overrun, lost, truncated or without sync, none may show
+       ``cycle_slip`` or ``itr_error``, and the failed ones must stay within
+       the 1e-2 point. The test reports passes and iterations per sector
+       and the occupancy. ``make load-long`` runs 200 sectors.
+   * - ``top_forced``
+     - 14 back-to-back sectors at zone 7, of which sectors 3 to 6 are read
+       at an SNR at which the decoder does not converge within its limits,
+       so that newer sectors need their sample arrays. At least one sector
+       must be released by force. Sectors ahead of the burst must be neither
+       forced nor failed, and every other sector that is not forced must be
+       clean or corrected. A sector forced before its first decoder round
+       must be a one-beat packet with ``iterations`` zero and
+       ``syndrome_zero`` clear.
+   * - ``top_stall``
+     - The sink holds ``TREADY`` low while 11 back-to-back sectors are
+       announced at zone 7, then takes beats 60% of the time. Two more
+       sectors follow after a gap long enough for one packet to leave the
+       queue. As the interface section describes it, ``STATUS`` must show a
+       queue depth of eight, sectors 8 to 10 must be lost (``CNT_LOST`` 3,
+       ``IRQ.LOST``), sectors 3 to 5 must be released by force as one-beat
+       packets, and sectors 0 to 2, 6, 7, 11 and 12 must be clean or
+       corrected and delivered in that order, with ``lost_before`` on sector
+       11 only. A write packet queued before the read must wait with
+       ``o_wr_tready`` low throughout, and is then written with code ``OK``.
+   * - ``top_sweep``
+     - Three sectors each at zone 0 and zone 7, each at +0.2% and -0.2%
+       offset, at the operating SNR with 64 to 2,964 bits between sectors and
+       a sink with 30% stall cycles. No sector may lose sync, show
+       ``cycle_slip`` or ``itr_error``, or be overrun, lost or forced, and
+       the failed ones must stay within the 1e-2 point. ``make sweep-long``
+       runs 50 sectors at each of the four points.
+
 Cover points
 ============
 
@@ -160,14 +260,30 @@ bench does not yet collect them in a coverage database.
      - ``top_wr_early``
    * - Read-back with a wrong LBA
      - ``top_readback``
+   * - Servo wedge between sectors and inside two- and three-fragment
+       sectors, at zones 0 and 7 and the largest offset
+     - ``top_servo``
+   * - Back-to-back sectors at 2.8 Gb/s with the occupancy window
+     - ``top_load``
+   * - Forced release of sectors waiting for an LLR array
+     - ``top_stall``
+   * - Forced release under a burst of hard sectors
+     - ``top_forced``
+   * - Sequence queue full, lost sectors and ``lost_before``
+     - ``top_stall``
+   * - Write packet waiting under backpressure during reads
+     - ``top_stall``
+   * - Zones 0 and 7 at +0.2% and -0.2% offset
+     - ``top_sweep``
 
 Not yet covered
 ===============
 
 The following parts of the end-to-end plan have no test yet: thermal-asperity
-pops and servo wedges on read-back, a split sector read at the maximum
-frequency offset, a reset in the middle of read traffic, the output stream
-stalled across more than eight announced sectors, and the report of SRAM bits.
+pops on read-back, a reset in the middle of read traffic, and the report of
+SRAM bits. At the top level no test sees whether a detector pass is still
+running when a sector is finished by force, because the ports do not show
+it.
 A gate rise with ``i_frag_cont`` low while a sector is in progress is not
 tested. A discarded packet long enough that the announced sector runs dry
 before its own packet arrives is not tested either, because the interface

@@ -90,6 +90,7 @@ typedef struct {
 
 flw_tb_sector load_sectors[$];
 real          load_snr[$];  // plant SNR of each sector
+real          load_lead[$];  // head position before the first preamble bit at the gate rise
 load_wedge_t  load_wedges[$];
 longint       load_position;
 int           load_zone;
@@ -114,6 +115,7 @@ endfunction
 task automatic load_begin(int zone, real snr_db, real offset);
   load_sectors.delete();
   load_snr.delete();
+  load_lead.delete();
   load_wedges.delete();
   load_zone = zone;
   set_read_channel(snr_db, offset);
@@ -212,8 +214,10 @@ endfunction
 // Read of the placed track
 // ===========================================================================
 
+// At the falling edge the front end has taken the samples of the cycle, so the
+// head position is that of the first sample presented after the next edge
 task automatic wait_head(real position);
-  while (media.read_position < position) @(posedge clk);
+  do @(negedge clk); while (media.read_position < position);
 endtask
 
 // Every sector starts at a new random phase and at its own SNR. The head is
@@ -225,6 +229,8 @@ task automatic load_read();
 
   load_windows(windows);
   load_restart = plusarg_int("restart", 1) != 0;
+  $display("read: zone %0d, frequency offset %0.5f, %0d sectors, %0d wedges", load_zone,
+           media.read_offset, load_sectors.size(), load_wedges.size());
   media.snr_db = load_snr[0];
   media.start_read(real'(windows[0].start) - 500.0, bits_per_cycle);
   foreach (windows[i]) begin
@@ -245,13 +251,16 @@ task automatic load_read();
       media.snr_db = load_snr[window.sector];
       media.start_read(media.read_position, bits_per_cycle);
     end
-    // The preamble or resync field reaches the ADC port within 4 bits of the gate
-    wait_head(real'(window.start) - real'($urandom_range(4, 0)));
+    // The preamble or resync field reaches the ADC port in the cycle after the
+    // gate is first seen high, within 4 bits, although the head moves up to 7
+    // bits a cycle
+    wait_head(real'(window.start) - 4.0 + uniform() * (8.0 - 8.0 * media.read_step));
     tb.frag_tag  <= load_sectors[window.sector].tag;
     tb.frag_lba  <= load_sectors[window.sector].lba;
     tb.frag_cont <= (window.fragment != 0);
     tb.frag_len  <= FRAG_LEN_W'(load_sectors[window.sector].fragment_len[window.fragment]);
     tb.read_gate <= 1'b1;
+    if (window.fragment == 0) load_lead.push_back(real'(window.start) - media.read_position);
     wait_head(real'(window.stop) + 24.0);
     tb.read_gate <= 1'b0;
     if (window.sector == load_release_after
@@ -373,6 +382,8 @@ function automatic void check_load_packets(int order[$], string name,
     string             label;
     int                errors = 0;
     int                first_error = -1;  // data bit of the first payload error
+    int                fragment_errors[$];
+    string             profile = "";
 
     if (i >= order.size()) break;
     sector = load_sectors[order[i]];
@@ -411,10 +422,11 @@ function automatic void check_load_packets(int order[$], string name,
                      sector.fragment_len.size()));
     end
 
-    // Status-only packets: no data, or forced before the first decoder round
+    // Status-only packets: no data, or failed when forced before the first round
     if (packet.data.size() == 1) begin
-      if (!(word.result == RESULT_NO_DATA || (word.result == RESULT_FAILED && word.forced))) begin
-        fail($sformatf("%s: one-beat packet with result %0d", label, word.result));
+      if (word.result != (word.forced ? RESULT_FAILED : RESULT_NO_DATA)) begin
+        fail($sformatf("%s: one-beat packet with result %0d forced %0d", label, word.result,
+                       word.forced));
       end
       if (word.forced && (word.iterations != 0 || word.syndrome_zero)) begin
         fail($sformatf("%s: forced before a round with status %016h", label, packet.status));
@@ -427,20 +439,28 @@ function automatic void check_load_packets(int order[$], string name,
     for (int beat = 0; beat < packet.data.size() && packet.data.size() == SECTOR_BEATS; beat++) begin
       for (int b = 0; b < 4; b++) begin
         logic [7:0] difference = packet.data[beat][8*b+:8] ^ sector.payload[4*beat+b];
+        int         fragment = 0;
         for (int k = 7; k >= 0 && first_error < 0; k--) begin
           if (difference[k]) first_error = 8 * (4 * beat + b) + 7 - k;
         end
         errors += $countones(difference);
+        while (fragment + 1 < sector.fragment_len.size()
+               && 8 * (4 * beat + b) >= sector.fragment_data_first(fragment + 1)) begin
+          fragment++;
+        end
+        while (fragment_errors.size() <= fragment) fragment_errors.push_back(0);
+        fragment_errors[fragment] += $countones(difference);
       end
     end
+    foreach (fragment_errors[f]) profile = {profile, $sformatf(" %0d", fragment_errors[f])};
     if (good && errors != 0) fail($sformatf("%s: %0d payload bits differ from the written", label,
                                             errors));
-    $display("%s: result %0d passes %0d iterations %0d changed %0d forced %0d slip %0d snr %0.2f%s",
+    $display("%s: result %0d passes %0d iterations %0d changed %0d forced %0d slip %0d snr %0.2f gate %0.2f bits ahead%s",
              label, word.result, word.passes, word.iterations, word.changed, word.forced,
-             word.cycle_slip, load_snr[order[i]],
+             word.cycle_slip, load_snr[order[i]], load_lead[order[i]],
              (word.result == RESULT_FAILED && packet.data.size() > 1)
-             ? $sformatf(" payload bit errors %0d from data bit %0d, fragments %p", errors,
-                         first_error, sector.fragment_len) : "");
+             ? $sformatf(" payload bit errors %0d from data bit %0d, by fragment%s", errors,
+                         first_error, profile) : "");
   end
   if (sink.errors != 0) fail($sformatf("%s: %0d read stream protocol errors", name, sink.errors));
 endfunction
