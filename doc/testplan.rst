@@ -142,6 +142,8 @@ sample phase in the gap before every sector. Back-to-back sectors leave 64
 bits between a postamble and the next preamble, so a sector arrives every
 5,305 cycles at 2.8 Gb/s.
 
+The read gate rises so that the first sample of the cycle after the gate is
+first seen high lies within 4 bits of the first preamble or resync bit.
 Every load test checks that each queued sector is delivered exactly once and
 in order, that each clean or corrected sector has ``crc_ok`` and
 ``syndrome_zero`` and the payload as written, and that status-only packets
@@ -171,10 +173,11 @@ the delivered packets as listed below.
        more than 421 (k - 1) + 161 and at most 421 k + 161 cycles.
        ``LDPC_BUSY / CYCLES`` is reported as the decoder occupancy.
 
-The table gives the stimulus and the expected outcome of each test. The
-operating SNR is 0.5 dB above the C model's 1e-2 point, as the plant section
-states, and a run may fail at most one sector in a hundred there, rounded
-down.
+The table gives the stimulus and the expected outcome of each test. The load
+tests are meant to run at the operating SNR, 0.5 dB above the C model's 1e-2
+point. The plant section does not state that point yet, so they run at 24 dB
+on the plant's present definition (``+snr=`` sets another), and a run may fail
+at most one sector in a hundred, rounded down.
 
 .. list-table:: Load and servo tests
    :header-rows: 1

@@ -36,8 +36,9 @@ localparam longint LOAD_LEAD_BITS = 2000;
 localparam longint WEDGE_GAP_BITS = 2000;  // a sector gap that holds a wedge
 localparam int WEDGE_OFFSET_BITS = 200;  // wedge start after the previous fragment
 
-// Operating point: 0.5 dB above the C model's 1e-2 point, as the plant section states
-localparam real OPERATING_SNR_DB = 24.0;
+// The plant section does not yet state the operating point, 0.5 dB above the C
+// model's 1e-2 point, so the load tests run at the read-back SNR until it does
+localparam real LOAD_SNR_DB = 24.0;
 localparam real SERVO_SNR_DB = 30.0;
 
 // Busy cycles of a decoder iteration, of the end of a round and of a detector pass
@@ -622,7 +623,7 @@ endtask
 // Back-to-back sectors at 2.8 Gb/s at the operating point
 task automatic test_load();
   int           count = plusarg_int("sectors", 20);
-  real          snr = plusarg_real("snr", OPERATING_SNR_DB);
+  real          snr = plusarg_real("snr", LOAD_SNR_DB);
   int           order[$];
   load_counts_t counts;
 
@@ -655,7 +656,7 @@ task automatic test_forced();
   int           count = plusarg_int("sectors", 14);
   int           first_hard = 3;
   int           hard = plusarg_int("hard", 4);
-  real          snr = plusarg_real("snr", OPERATING_SNR_DB);
+  real          snr = plusarg_real("snr", LOAD_SNR_DB);
   real          hard_snr = plusarg_real("hard_snr", snr - 3.0);
   int           order[$];
   load_counts_t counts;
@@ -696,7 +697,7 @@ endtask
 task automatic test_stall();
   int           stalled = 11;
   int           after = 2;
-  real          snr = plusarg_real("snr", OPERATING_SNR_DB);
+  real          snr = plusarg_real("snr", LOAD_SNR_DB);
   int           order[$];
   load_counts_t counts;
   flw_tb_sector write_sector_item;
@@ -768,7 +769,7 @@ endtask
 // Read-back at both zone extremes and both offset limits
 task automatic test_sweep();
   int           count = plusarg_int("sectors", 3);
-  real          snr = plusarg_real("snr", OPERATING_SNR_DB);
+  real          snr = plusarg_real("snr", LOAD_SNR_DB);
   int           zones[4] = '{0, 0, 7, 7};
   real          offsets[4] = '{0.002, -0.002, 0.002, -0.002};
   int           order[$];
