@@ -98,7 +98,7 @@ that it is not yet written.
      - ``sched_forced``; ``top_forced`` (a burst of hard sectors among
        back-to-back sectors, forced sectors flagged and counted, the others
        undisturbed). A pass running at the forced finish is not visible at
-       the ports, so only ``sched_forced`` checks it
+       the ports, so the top-level test does not check it
    * - 9
      - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.
      - Medium
