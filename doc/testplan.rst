@@ -207,8 +207,8 @@ at most one sector in a hundred, rounded down.
        and the occupancy. ``make load-long`` runs 200 sectors.
    * - ``top_forced``
      - 14 back-to-back sectors at zone 7, of which sectors 3 to 6 are read
-       at an SNR at which the decoder does not converge within its limits,
-       so that newer sectors need their sample arrays. At least one sector
+       at 8 dB, where the decoder does not converge within its limits, so
+       that newer sectors need their sample arrays. At least one sector
        must be released by force. Sectors ahead of the burst must be neither
        forced nor failed, and every other sector that is not forced must be
        clean or corrected. A sector forced before its first decoder round

@@ -16,7 +16,9 @@ $(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_C = $$(top_bench_C)))
 
 top_servo_ARGS  := +test=top_servo
 top_load_ARGS   := +test=top_load +sectors=20
-top_forced_ARGS := +test=top_forced
+# At 21 dB, 3 dB under the read-back SNR, the present plant's sectors still
+# decode, so the burst is read at 8 dB
+top_forced_ARGS := +test=top_forced +hard_snr=8
 top_stall_ARGS  := +test=top_stall
 top_sweep_ARGS  := +test=top_sweep +sectors=3
 
