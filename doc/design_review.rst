@@ -80,8 +80,11 @@ that it is not yet written.
        frozen until 64 cycles after the hold and over the erasure span, the
        span is widened both ways, and the postamble check flags a slip.
      - ``sync_ta`` (span widening), ``sync_slip`` (postamble one bit late),
-       ``eq_lms`` (hold and erased marks against the model); the top-level
-       TA test is not yet written
+       ``eq_lms`` (hold and erased marks against the model); ``top_case_ta``
+       through the plant (pop mid-sector: flag, span over the pop, VGA and
+       timing held, sector decoded; one inserted bit gives ``cycle_slip``),
+       which fails because the flag stays high long after the pop and is a
+       known failure
    * - 7
      - Feedback acquisition cannot lock within an 18-cycle preamble at the top
        zone.
@@ -113,7 +116,8 @@ that it is not yet written.
      - ``sched_stall`` (output stalled across more than eight sectors);
        ``top_stall`` (output stalled over 11 announced sectors: three lost
        with ``CNT_LOST`` and ``IRQ.LOST``, the queued ones delivered once and
-       in order after the stall)
+       in order after the stall); ``top_case_stats`` (nine sectors
+       announced with the output stalled)
    * - 11
      - A forced detector stop hands its array over while window writes are
        still queued.
@@ -151,7 +155,8 @@ A second reading of the plan found the cases below.
      - High
      - It is delivered as a failed status-only packet, and any LLR array it
        holds is freed.
-     - ``sched_forced``
+     - ``sched_forced``; ``top_case_pressure`` through the plant, not yet
+       run to a verdict
    * - 14
      - Each decoder round starts cold, and a later detector pass writes zeros
        over an erasure span, so the progress of earlier rounds is lost.

@@ -256,6 +256,97 @@ failures are the timing-lock losses listed as known failures.
        lost lock. Zone 7 at +0.2%: 42 good, 8 failed (7 lost lock), 4 released by force.
        Zone 7 at -0.2%: 42 good, 8 lost lock, 5 released by force.
 
+Read-side case tests
+====================
+
+The tests below are registered in ``dv/top/tests_cases.mk``. They read
+sectors back through the plant at 24 dB SNR and PW50/T of 1.0 and take their
+expected outcomes from the table of errors and special cases of the interface
+specification and the sections it points to. Probes bound to the ports of
+``flw_fe`` and ``flw_itr`` count the TA flag, the timing-recovery hold and
+every VGA step taken under the flag or in ``MODE_HOLD``. Every test checks
+that each announced sector is delivered once and in order, and that a sector
+delivered clean or corrected carries the written payload.
+
+.. list-table:: Read-side case tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_case_sync``
+     - Five sectors in a random zone: one unchanged, one with five bits of SM1
+       flipped, one with SM1 overwritten by the preamble tone, one with both
+       marks overwritten, and one unchanged. A search over the noiseless
+       fields confirms that SM2 is the first mark within two bits of the
+       threshold, and the data of the sector without marks are drawn so that
+       no window in the first 400 data bits lies within four bits of a mark.
+       The second and third sectors carry ``sm1_missed`` and their payload,
+       the fourth is a status-only packet with ``no_sync``, ``CNT_NO_DATA``
+       is one, and ``IRQ.NO_SYNC`` is raised, masked and cleared.
+   * - ``top_case_ta``
+     - ``CTRL.TA_EN`` set, four sectors in zones 0 to 5. A pop of amplitude
+       4 to 5 decaying over 300 to 600 bits at data bit 16,000 to 20,000
+       of the second sector, and one inserted bit at data bit 6,000 to 30,000
+       of the third. The popped sector decodes with its payload, has ``ta``
+       set and an erasure span from at most the pop to at least one decay
+       length after it. Over its read gate the flag rises once, the VGA code
+       does not move under it, and timing recovery holds for as many cycles
+       as the flag lasts. The slipped sector has ``cycle_slip`` and is not
+       good. ``IRQ.TA`` is raised, masked and cleared.
+   * - ``top_case_split``
+     - Zone 7 at +0.2% or -0.2%, drawn from the seed: a whole sector, a sector in
+       two fragments, one in three and a whole one, with the servo gate over
+       each wedge. Every sector decodes with its payload, ``split`` is set
+       exactly on the split ones, and the VGA code does not move in
+       ``MODE_HOLD``.
+   * - ``top_case_gate``
+     - Three sectors read with ``i_rd_tready`` low, so that all are queued
+       (``STATUS`` depth 3, no beat) when the gate falls for the last time,
+       then delivered. Then a gate that falls at data bit 1,000 to 34,000
+       (status-only, ``truncated``, no decoding fields), a gate over preamble
+       bits 0 to 100 only (status-only, ``no_sync``) and a whole sector.
+   * - ``top_case_bank``
+     - Equalizer taps halved and limits of one pass and one iteration written
+       at data bit 12,000 of the first sector and switched. ``BANK_SWITCH``
+       reads pending and the active sets keep their values until the
+       boundary. The first sector decodes under the old sets. The second uses
+       at most one pass and one iteration and its ``LAST_MSE`` is above the
+       first one's. The old sets are switched back during the second sector,
+       and the third sector's ``LAST_MSE`` is below the second one's. Every
+       ``LAST_MSE`` equals the sum that the equalizer probe forms. ``IRQ.BANK`` is checked.
+   * - ``top_case_reset``
+     - Zone 0. A reset at data bit 2,000 to 30,000 of the third sector, with
+       two sectors queued and a sector on the write bus, lasts until one
+       cycle before the next sector's preamble. At edge E an APB read of
+       ``ID`` starts and ``i_rd_tready`` and a write beat are offered, and in
+       the next cycle the read and write gates rise together with one
+       descriptor. Only packets completed before the reset are seen, then the
+       new sector with its payload. The sector written after the reset is
+       ``OK``, its bits match the model, and it reads back with its payload.
+   * - ``top_case_offset``
+     - Zone 0, three sectors at +1% or -1%, drawn from the seed, beyond the
+       clamp of the timing loop. No sector may be delivered clean or corrected
+       with a payload other than the written one.
+   * - ``top_case_stats``
+     - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
+       one read with a wrong LBA, a short write packet, a bank switch with the
+       gate low and a gate with no marks. The sector counters,
+       ``ITER_TOTAL``, ``LAST_ITERS`` and ``SERVO_STATUS`` match the delivered
+       status words, ``LAST_MSE`` matches the squared error that a probe on
+       ``flw_eq`` sums from the filter outputs and the data marks, and the
+       causes ``DONE``, ``FAILED``, ``NO_SYNC``, ``WRITE``, ``SERVO``, ``TA``
+       and ``BANK`` are each raised, masked and cleared. With the output
+       stalled, nine short gates lose the ninth sector (``CNT_LOST``,
+       ``IRQ.LOST``, ``lost_before`` on the next sector). ``STAT_CLEAR``
+       clears the counters.
+   * - ``top_case_pressure``
+     - Zones 4 to 7 with the output stalled. With the release row set past
+       the last row, the seventh sector finds no sample array (status-only,
+       ``overrun``, ``IRQ.OVERRUN``). With the reset release row, the fourth
+       of six sectors is released by force while the sixth is captured
+       (failed status-only, ``forced``, ``CNT_FORCED``, ``IRQ.FORCED``).
+
 Cover points
 ============
 
@@ -305,9 +396,11 @@ bench does not yet collect them in a coverage database.
 Not yet covered
 ===============
 
-The following parts of the end-to-end plan have no test yet: thermal-asperity
-pops on read-back, a reset in the middle of read traffic, and the report of
-SRAM bits. At the top level no test sees whether a detector pass is still
+The following parts of the end-to-end plan have no test yet: the report of
+SRAM bits, the freeze of the equalizer adaptation over a TA and its load at
+a bank switch with adaptation on. ``IRQ.ITR`` is not raised by any test,
+because no stimulus at the ports makes the interpolator count differ from
+the phase advance in a correct design. At the top level no test sees whether a detector pass is still
 running when a sector is finished by force, because the ports do not show
 it.
 A gate rise with ``i_frag_cont`` low while a sector is in progress is not

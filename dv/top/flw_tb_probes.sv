@@ -1,0 +1,111 @@
+// =============================================================================
+// flw_tb_probes.sv : unit-port probes bound into the read path
+// =============================================================================
+
+package flw_tb_probe_pkg;
+
+  // Front end
+  longint fe_ta_cycles;
+  longint fe_ta_rises;
+  longint fe_vga_steps_in_ta;
+  longint fe_vga_steps_in_hold;
+  longint fe_hold_mode_cycles;
+
+  // Timing recovery
+  longint itr_hold_cycles;
+
+  // Equalizer: squared-error sum of the last data field as the testbench
+  // computes it from the filter outputs, and tap movements
+  longint unsigned eq_mse_expected;
+  longint          eq_mse_strobes;
+  longint          eq_mse_mismatches;
+  longint          eq_ideal_mismatches;
+  longint          eq_data_words;
+  longint          eq_tap_changes;
+  bit              eq_check;  // report equalizer mismatches as errors
+
+  function automatic void clear_counts();
+    fe_ta_cycles         = 0;
+    fe_ta_rises          = 0;
+    fe_vga_steps_in_ta   = 0;
+    fe_vga_steps_in_hold = 0;
+    fe_hold_mode_cycles  = 0;
+    itr_hold_cycles      = 0;
+    eq_mse_strobes       = 0;
+    eq_mse_mismatches    = 0;
+    eq_ideal_mismatches  = 0;
+    eq_data_words        = 0;
+    eq_tap_changes       = 0;
+  endfunction
+
+endpackage
+
+// =============================================================================
+// Front end: TA flag and VGA code against the freeze rules
+// =============================================================================
+
+module flw_tb_fe_probe
+  import flw_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input read_mode_e             i_mode,
+    input logic                   o_ta,
+    input logic       [VGA_W-1:0] o_vga_code
+);
+
+  logic       ta_r;
+  logic [VGA_W-1:0] vga_r;
+  read_mode_e mode_r;
+
+  // The VGA code must not move across an edge that saw the TA flag or a hold
+  always @(posedge i_clk) begin
+    if (i_rst_n && ta_r === 1'b1 && o_vga_code !== vga_r) begin
+      flw_tb_probe_pkg::fe_vga_steps_in_ta++;
+    end
+    if (i_rst_n && mode_r === MODE_HOLD && o_vga_code !== vga_r) begin
+      flw_tb_probe_pkg::fe_vga_steps_in_hold++;
+    end
+    if (i_rst_n && o_ta === 1'b1) flw_tb_probe_pkg::fe_ta_cycles++;
+    if (i_rst_n && o_ta === 1'b1 && ta_r !== 1'b1) flw_tb_probe_pkg::fe_ta_rises++;
+    if (i_rst_n && i_mode === MODE_HOLD) flw_tb_probe_pkg::fe_hold_mode_cycles++;
+    ta_r   <= i_rst_n ? o_ta : 1'b0;
+    vga_r  <= o_vga_code;
+    mode_r <= i_rst_n ? i_mode : MODE_IDLE;
+  end
+
+endmodule
+
+// =============================================================================
+// Timing recovery: hold cycles
+// =============================================================================
+
+module flw_tb_itr_probe (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_hold
+);
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_hold === 1'b1) flw_tb_probe_pkg::itr_hold_cycles++;
+  end
+
+endmodule
+
+// =============================================================================
+// Binds, by unit name and unit ports only
+// =============================================================================
+
+bind flw_fe flw_tb_fe_probe fe_probe (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_mode    (i_mode),
+    .o_ta      (o_ta),
+    .o_vga_code(o_vga_code)
+);
+
+bind flw_itr flw_tb_itr_probe itr_probe (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_hold (i_hold)
+);
