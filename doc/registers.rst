@@ -209,7 +209,7 @@ The map is given below. Reset values are hexadecimal.
    * - 028
      - ``ITR_CFG``
      - RW
-     - 0000224A
+     - 0000128A
      - timing-loop fields
    * - 02C
      - ``EQ_CFG``

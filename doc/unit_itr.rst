@@ -13,14 +13,21 @@ and eight outputs fall in one cycle.
 
 Timing is acquired feed-forward on the preamble. A single-bin DFT at the
 preamble tone (one quarter of the bit rate) is taken on the front-end samples
-as they arrive, over two windows of 32 bits. The interpolator works on the
-same samples delayed by ``SAMPLE_DELAY`` = 16 cycles, so the phase of the
-second window loads the accumulator (zero-phase start), and the phase
-difference of the two windows corrects the frequency, before the middle of the
-preamble reaches the interpolator.
+as they arrive, over two windows of 32 bits whose starts are 64 bits apart.
+The interpolator works on the same samples delayed by ``SAMPLE_DELAY`` = 16
+cycles, so the phase of the second window loads the accumulator (zero-phase
+start), and the phase difference of the two windows corrects the frequency,
+before the end of the preamble reaches the interpolator.
 After acquisition a Mueller-Muller detector on the equalized samples and the
-tentative decisions of flw_eq drives a proportional-integral loop. In a hold
-the accumulator runs free at the last frequency.
+tentative decisions of flw_eq drives a proportional-integral loop. Its gains
+are scaled by the zone's samples per bit, so the loop's bandwidth and damping
+in bits are the same in every zone. In a hold the accumulator runs free at the
+last frequency.
+
+A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
+``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 23 exported by
+``flw_itr_pkg``. The top level derives the delay of the sync unit's capture
+side from it.
 
 2. Ports
 ========
@@ -41,8 +48,8 @@ Port              Dir   Type                         Description
 ``i_feedback``    in    ``timing_feedback_t``        equalized samples and ideal values
 ``i_error_clear`` in    logic                        clears the sticky error
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
-``o_acq_done``    out   logic                        acquisition loaded, tracking allowed
-``o_error``       out   logic                        sticky count-invariant error
+``o_acq_done``    out   logic                        acquisition loaded
+``o_error``       out   logic                        sticky count-invariant or loop range error
 ================= ===== ============================ =========================================
 
 3. Phase accumulator
@@ -150,7 +157,7 @@ reaches 512. Because the accumulator restarts ``p`` at the delayed entry edge
 E + 16, output j of the interpolator after that edge lies on ``kappa = j``
 (within the rounding of ``r``). Window 1 holds the samples with
 ``S <= floor(kappa) < S + 32`` and window 2 those with
-``S + 32 <= floor(kappa) < S + 64``, where ``S = ACQ_SKIP``. Samples are
+``S + 64 <= floor(kappa) < S + 96``, where ``S = ACQ_SKIP``. Samples are
 counted only between the entry edge and the next ``MODE_IDLE``, and a sample
 of a word with ``i_valid`` low counts as zero.
 
@@ -197,7 +204,7 @@ A positive ``e`` means the outputs fall after the bit centres.
 
 The pipeline from a word to the load is given below for the word sampled at
 edge t that holds the last sample of window 2 (the word in which
-``floor(kappa)`` of the next word's lane 0 reaches ``S + 64``). Window 1 runs
+``floor(kappa)`` of the next word's lane 0 reaches ``S + 96``). Window 1 runs
 through the same stages.
 
 =========== ==========================================================
@@ -216,20 +223,22 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
 =========== ==========================================================
 
 #. At step 1 the unit takes ``e_2``, the drift ``d = wrap_8(e_2 - e_1)`` and
-   ``M = clamp(J + 5 n - S - 48, -128, 127)``, where ``J`` is the number of
+   ``M = clamp(J + 5 n - S - 80, -128, 127)``, where ``J`` is the number of
    outputs placed from the edge after the delayed entry edge up to two edges
    before step 1, and ``n`` the count placed at the edge before step 1.
    ``wrap_8`` keeps the low eight bits as a signed value. ``M`` is the index of
    the first output placed with the new values, counted from the middle of
    window 2, so it is negative when the load lands before that middle.
-#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / 32))`` is formed.
-#. At step 3 ``w <- w - 8 d w_8`` (clamped as in tracking) and
+#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / 64))`` is formed.
+#. At step 3 ``w <- w - 4 d w_8`` (clamped as in tracking) and
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
 
-Step 3 must come after the delayed entry edge E + 16. It comes at least 20
-cycles after E for ``i_freq`` of 1.0 and above, because window 2 spans 64 bits
-after E and a word holds at most 8 bits.
+Step 3 must come after the delayed entry edge E + 16. It comes at least 24
+cycles after E for ``i_freq`` of 1.0 and above, because window 2 ends 96 bits
+after E and a word holds at most 8 bits. The drift ``d`` is unambiguous for
+frequency offsets up to 1/128 (0.78%). A larger offset aliases, and the loop
+then cannot pull in (section 6).
 Because the load acts on the delayed samples, it lands at the interpolator
 about ``(16 - 12) * 8 / w`` bits before the end of window 2. ``o_acq_done``
 falls at the delayed entry edge and in delayed ``MODE_IDLE``.
@@ -237,42 +246,57 @@ falls at the delayed entry edge and in delayed ``MODE_IDLE``.
 6. Tracking
 ===========
 
-Tracking runs when ``o_acq_done`` is high, the delayed mode is
-``MODE_SYNC_SEARCH`` or ``MODE_DATA``, and the delayed hold is low. For each valid feedback word the samples
-and ideal values are reduced to 8 bits, ``y_k = floor(sample_k / 4)`` and
-``a_k = floor(ideal_k / 4)``, and one edge later the detector output
+Tracking runs when ``o_acq_done`` has been high for ``TRACK_SETTLE`` = 16
+cycles, the delayed mode is ``MODE_TIMING_ACQ``, ``MODE_SYNC_SEARCH`` or
+``MODE_DATA``, and the delayed hold is low. The 16 cycles let the feedback
+words that were interpolated before the load pass. For each valid feedback word
+the samples and ideal values are reduced to 8 bits,
+``y_k = floor(sample_k / 4)`` and ``a_k = floor(ideal_k / 4)``, and the
+detector output
 
 .. math::
 
    Z = \sum_{k=0}^{7} \left(y_k a_{k-1} - y_{k-1} a_k\right)
 
-is registered, where index -1 is lane 7 of the previous valid word (zero after
-reset). ``Z`` is negative when the outputs are late. The lane products are
-registered at the edge after the word and ``Z`` at the edge after that. One edge
-after ``Z`` is registered, the loop writes
+is formed, where index -1 is lane 7 of the previous valid word (zero after
+reset). ``Z`` is negative when the outputs are late. It is a timing error in
+bits, while the accumulator works in samples, so it is scaled by
+``b = i_freq[23:16]``, the zone's samples per bit in Q2.6.
+
+The lane products are registered at the edge after the word, ``Z`` at the edge
+after that, and the product ``Z b`` two edges later (it is taken as three byte
+products and their sum). One edge after that the loop writes
 
 .. math::
 
-   D &= \mathrm{clamp}\left(\lfloor Z \cdot 2^{16} / 2^{\mathtt{KP\_SHIFT}} \rfloor,\ \pm 2^{21}\right) \\
-   w &\leftarrow \mathrm{clamp}\left(w + \lfloor Z \cdot 2^{16} / 2^{\mathtt{KI\_SHIFT}} \rfloor,\
+   D &= \mathrm{clamp}\left(\lfloor Z b \cdot 2^{10} / 2^{\mathtt{KP\_SHIFT}} \rfloor,\ \pm 2^{21}\right) \\
+   w &\leftarrow \mathrm{clamp}\left(w + \lfloor Z b \cdot 2^{10} / 2^{\mathtt{KI\_SHIFT}} \rfloor,\
         \mathit{freq} - 2^{16},\ \mathit{freq} + 2^{16}\right)
 
-where ``freq`` is ``i_freq``. In delayed ``MODE_IDLE`` and at the delayed entry
-edge the loop loads ``w`` from ``i_freq``. When the delayed hold is high or the
-delayed mode is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its value, so
-the accumulator runs free. An undelayed ``MODE_IDLE`` stops the acquisition.
+where ``freq`` is ``i_freq``. A tracking update whose unclamped ``w`` lies
+outside that range sets ``o_error``, because the offset is then beyond the
+loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the loop
+loads ``w`` from ``i_freq``. When the delayed hold is high or the delayed mode
+is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its value, so the
+accumulator runs free. An undelayed ``MODE_IDLE`` stops the acquisition.
+
+From the accumulator's output to the next ``D`` the loop has a delay of about
+19 cycles (interpolator, gearbox, flw_eq and the stages above), which is 76
+bits at 2.0 samples per bit and 133 bits at 1.143. The reset gains
+(``KP_SHIFT`` 10, ``KI_SHIFT`` 20) keep the loop stable with that delay at the
+top zone. Shifts of 11 and 18 make it unstable there.
 
 7. Registers
 ============
 
-The ``ITR_CFG`` fields are listed below. The reset value is ``0x0000224A``.
+The ``ITR_CFG`` fields are listed below. The reset value is ``0x0000128A``.
 
 =========== ============ ======= ==================================================
 Bits        Field        Reset   Description
 =========== ============ ======= ==================================================
-4:0         KP_SHIFT     10      proportional gain shift
-9:5         KI_SHIFT     18      integral gain shift
-17:10       ACQ_SKIP     8       outputs skipped before window 1
+4:0         KP_SHIFT     10      proportional gain shift, gain in bits
+9:5         KI_SHIFT     20      integral gain shift, gain in bits
+17:10       ACQ_SKIP     4       outputs skipped before window 1
 =========== ============ ======= ==================================================
 
 8. Measured performance

@@ -19,13 +19,13 @@ module tb_flw_itr;
   localparam int DATA_BITS = 36864;
   localparam int FIELD_BITS = PREAMBLE_BITS + SM_BITS + GAP_BITS + SM_BITS;
   localparam int TOTAL_BITS = LEAD_BITS + FIELD_BITS + DATA_BITS + 64;
-  localparam int ENTRY_BITS = 8;  // preamble bits before the mode change
+  localparam int ENTRY_BITS = 2;  // preamble bits before the mode change
   localparam int FEEDBACK_DELAY = 6;  // cycles, as through the equalizer
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int CASES = 5;
   localparam int LOCK_BIT = PREAMBLE_BITS - SM_BITS;  // load must land before SM1 is read
 
-  localparam itr_cfg_t CFG = '{acq_skip: 8'd8, ki_shift: 5'd18, kp_shift: 5'd10};
+  localparam itr_cfg_t CFG = '{acq_skip: 8'd4, ki_shift: 5'd20, kp_shift: 5'd10};
 
   logic clk = 1'b0;
   logic rst_n;

@@ -102,6 +102,7 @@ module flw_itr
   logic late_idle;
   logic holding;
   logic tracking;
+  logic settled;
   acq_state_e acq_state_r;
   logic acq_done_r;
   logic grid_clear_r;
@@ -126,8 +127,9 @@ module flw_itr
   assign late_entry = (late.mode == MODE_GAIN_ACQ) && (late_mode_r != MODE_GAIN_ACQ);
   assign late_idle = (late.mode == MODE_IDLE);
   assign holding = late.hold || (late.mode == MODE_HOLD);
-  assign tracking  = acq_done_r && !holding
-                  && ((late.mode == MODE_SYNC_SEARCH) || (late.mode == MODE_DATA));
+  assign tracking = acq_done_r && settled && !holding
+                  && ((late.mode == MODE_TIMING_ACQ) || (late.mode == MODE_SYNC_SEARCH)
+                   || (late.mode == MODE_DATA));
 
   // ---------------------------------------------------------------------------
   // Phase accumulator and interpolator
@@ -229,7 +231,7 @@ module flw_itr
   assign since_middle = (MIDDLE_W + 3)'(grid_count_r)
                       + (MIDDLE_W + 3)'(LOOKAHEAD * phase_count)
                       - (MIDDLE_W + 3)'(i_cfg.acq_skip)
-                      - (MIDDLE_W + 3)'(ACQ_LEN + ACQ_LEN / 2);
+                      - (MIDDLE_W + 3)'(ACQ_SPAN + ACQ_LEN / 2);
   assign drift_phase = drift_r * since_middle_r;
   assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
 
@@ -261,7 +263,7 @@ module flw_itr
         end
         ACQ_PHASE: begin
           acq_state_r   <= ACQ_LOAD;
-          phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> 5);
+          phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_SPAN_SHIFT);
         end
         ACQ_LOAD: begin
           acq_state_r <= ACQ_IDLE;
@@ -283,6 +285,22 @@ module flw_itr
 
   assign o_acq_done = acq_done_r;
 
+  // Feedback words still in flight at the load were placed with the old
+  // values, so tracking waits for them to pass
+  logic [SETTLE_W-1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || late_entry || late_idle) begin
+      settle_r <= SETTLE_W'(TRACK_SETTLE);
+    end else if (acq_load) begin
+      settle_r <= SETTLE_W'(TRACK_SETTLE);
+    end else if (acq_done_r && (settle_r != '0)) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  assign settled = (settle_r == '0);
+
   // ---------------------------------------------------------------------------
   // Mueller-Muller detector
   // ---------------------------------------------------------------------------
@@ -297,17 +315,18 @@ module flw_itr
   mm_t last_ideal_r;
   logic signed [2*MM_W+1:0] term_r[LANES];
   logic term_valid_r;
-  logic z_valid_r;
+  logic [2:0] gain_valid_r;
+  logic z_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_sample_r <= '0;
       last_ideal_r  <= '0;
       term_valid_r  <= 1'b0;
-      z_valid_r     <= 1'b0;
+      gain_valid_r  <= '0;
     end else begin
       term_valid_r <= i_feedback.valid;
-      z_valid_r    <= term_valid_r;
+      gain_valid_r <= {gain_valid_r[1:0], term_valid_r};
       if (i_feedback.valid) begin
         last_sample_r <= reduce(i_feedback.sample[LANES-1]);
         last_ideal_r  <= reduce(i_feedback.ideal[LANES-1]);
@@ -334,9 +353,7 @@ module flw_itr
   end
 
   logic signed [Z_W-1:0] z_sum;
-  logic signed [WIDE_W-1:0] z_wide;
-  logic signed [WIDE_W-1:0] proportional_r;
-  logic signed [WIDE_W-1:0] integral_r;
+  logic signed [Z_W-1:0] z_r;
 
   always_comb begin
     z_sum = '0;
@@ -345,12 +362,46 @@ module flw_itr
     end
   end
 
-  assign z_wide = WIDE_W'(z_sum) <<< 16;
+  always_ff @(posedge i_clk) begin
+    z_r <= z_sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gains in bits
+  // ---------------------------------------------------------------------------
+
+  // The detector output is in bits and the accumulator in samples, so Z is
+  // scaled by the zone's samples per bit. The 20 x 8 product is taken as three
+  // byte products in one stage and summed in the next.
+  localparam int unsigned PART_W = BIT_GAIN_W + BIT_GAIN_W;
+  localparam int unsigned TOP_W = Z_W - 2 * BIT_GAIN_W;
+
+  logic [BIT_GAIN_W-1:0] bit_gain;
+  logic [PART_W-1:0] low_part_r;
+  logic [PART_W-1:0] middle_part_r;
+  logic signed [TOP_W+BIT_GAIN_W:0] top_part_r;
+  logic signed [WIDE_W-1:0] scaled;
+  logic signed [WIDE_W-1:0] proportional_r;
+  logic signed [WIDE_W-1:0] integral_r;
+
+  assign bit_gain = i_freq[FREQ_W-1-:BIT_GAIN_W];
 
   always_ff @(posedge i_clk) begin
-    proportional_r <= z_wide >>> i_cfg.kp_shift;
-    integral_r     <= z_wide >>> i_cfg.ki_shift;
+    low_part_r    <= z_r[BIT_GAIN_W-1:0] * bit_gain;
+    middle_part_r <= z_r[2*BIT_GAIN_W-1:BIT_GAIN_W] * bit_gain;
+    top_part_r    <= $signed(z_r[Z_W-1:2*BIT_GAIN_W]) * $signed({1'b0, bit_gain});
   end
+
+  assign scaled = ((WIDE_W'(top_part_r) <<< (2 * BIT_GAIN_W))
+                 + (WIDE_W'(middle_part_r) <<< BIT_GAIN_W)
+                 + WIDE_W'(low_part_r)) <<< GAIN_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    proportional_r <= scaled >>> i_cfg.kp_shift;
+    integral_r     <= scaled >>> i_cfg.ki_shift;
+  end
+
+  assign z_valid = gain_valid_r[2];
 
   // ---------------------------------------------------------------------------
   // Loop filter
@@ -361,16 +412,18 @@ module flw_itr
   logic signed [WIDE_W-1:0] freq_high;
   logic signed [WIDE_W-1:0] step_wide;
   logic signed [WIDE_W-1:0] step_target;
-  logic signed [  PH_W-1:0] load_phase;
+  logic signed [PH_W-1:0] load_phase;
   logic signed [2*TERR_W:0] phase_product;
   logic signed [2*TERR_W:0] drift_product;
   logic signed [WIDE_W-1:0] freq_step_r;
+  logic freq_clamped;
+  logic freq_fault;
 
   assign phase_product = phase_error_r * step_msb;
   assign drift_product = drift_r * step_msb;
 
   always_ff @(posedge i_clk) begin
-    freq_step_r <= WIDE_W'(drift_product) <<< 3;
+    freq_step_r <= WIDE_W'(drift_product) <<< (3 + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
   end
 
   assign delta_limit = $signed(WIDE_W'(DELTA_MAX));
@@ -383,15 +436,21 @@ module flw_itr
     step_target = step_wide;
     if (acq_load) begin
       step_target = step_wide - freq_step_r;
-    end else if (tracking && z_valid_r) begin
+    end else if (tracking && z_valid) begin
       step_target = step_wide + integral_r;
     end
+    freq_clamped = 1'b1;
     if (step_target < freq_low) begin
       step_target = freq_low;
     end else if (step_target > freq_high) begin
       step_target = freq_high;
+    end else begin
+      freq_clamped = 1'b0;
     end
   end
+
+  // An offset beyond the loop's range is reported with the count errors
+  assign freq_fault = freq_clamped && tracking && z_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -405,7 +464,7 @@ module flw_itr
         step_r <= STEP_W'(step_target);
         if (acq_load) begin
           delta_r <= -load_phase;
-        end else if (tracking && z_valid_r) begin
+        end else if (tracking && z_valid) begin
           if (proportional_r > delta_limit) begin
             delta_r <= PH_W'(delta_limit);
           end else if (proportional_r < -delta_limit) begin
@@ -459,7 +518,7 @@ module flw_itr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_error <= 1'b0;
-    end else if (count_mismatch || range_fault) begin
+    end else if (count_mismatch || range_fault || freq_fault) begin
       o_error <= 1'b1;
     end else if (i_error_clear) begin
       o_error <= 1'b0;

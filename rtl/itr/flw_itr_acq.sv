@@ -115,12 +115,14 @@ module flw_itr_acq
   // ===========================================================================
 
   bits_t window_1_start;
+  bits_t window_1_end;
   bits_t window_2_start;
   bits_t window_2_end;
 
   assign window_1_start = bits_t'(i_skip);
-  assign window_2_start = bits_t'(i_skip) + bits_t'(ACQ_LEN);
-  assign window_2_end   = bits_t'(i_skip) + bits_t'(2 * ACQ_LEN);
+  assign window_1_end   = bits_t'(i_skip) + bits_t'(ACQ_LEN);
+  assign window_2_start = bits_t'(i_skip) + bits_t'(ACQ_SPAN);
+  assign window_2_end   = bits_t'(i_skip) + bits_t'(ACQ_SPAN + ACQ_LEN);
 
   bits_t first_whole;
   bits_t next_whole;
@@ -143,7 +145,7 @@ module flw_itr_acq
         whole = kappa_lane[k][KAPPA_W-1-:KAPPA_INT_W];
         if (!armed) begin
           window_1_r[k] <= WIN_NONE;
-        end else if ((whole >= window_1_start) && (whole < window_2_start)) begin
+        end else if ((whole >= window_1_start) && (whole < window_1_end)) begin
           window_1_r[k] <= WIN_1;
         end else if ((whole >= window_2_start) && (whole < window_2_end)) begin
           window_1_r[k] <= WIN_2;
@@ -151,7 +153,7 @@ module flw_itr_acq
           window_1_r[k] <= WIN_NONE;
         end
       end
-      last_1_r[0] <= armed && (first_whole < window_2_start) && (next_whole >= window_2_start);
+      last_1_r[0] <= armed && (first_whole < window_1_end) && (next_whole >= window_1_end);
       last_1_r[1] <= armed && (first_whole < window_2_end) && (next_whole >= window_2_end);
     end
   end

@@ -27,7 +27,11 @@ package flw_itr_pkg;
   // ===========================================================================
 
   localparam int unsigned SAMPLE_DELAY = 16;  // cycles from i_sample to the interpolator
+  localparam int unsigned ITR_LATENCY = SAMPLE_DELAY + 7;  // i_sample to o_word, cycles
   localparam int unsigned ACQ_LEN = 32;  // bits per DFT window
+  localparam int unsigned ACQ_LEN_SHIFT = $clog2(ACQ_LEN);
+  localparam int unsigned ACQ_SPAN = 64;  // bits from window 1 to window 2
+  localparam int unsigned ACQ_SPAN_SHIFT = $clog2(ACQ_SPAN);
   localparam int unsigned ACQ_CNT_W = 10;
   localparam int unsigned RECIP_FRAC = 20;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;  // bits per sample, Q1.20
@@ -44,6 +48,10 @@ package flw_itr_pkg;
   localparam int unsigned TERR_W = 8;  // timing error, 1/256 bit
   localparam int unsigned MM_W = 8;  // detector inputs after reduction
   localparam int unsigned Z_W = 20;
+  localparam int unsigned BIT_GAIN_W = 8;  // samples per bit, Q2.6, scales the loop gains
+  localparam int unsigned GAIN_SHIFT = 10;
+  localparam int unsigned TRACK_SETTLE = 16;  // cycles from the load to the first tracked word
+  localparam int unsigned SETTLE_W = $clog2(TRACK_SETTLE + 1);
   localparam int unsigned FREQ_RANGE = 1 << 16;
   localparam int unsigned DELTA_MAX = 1 << 21;
 
