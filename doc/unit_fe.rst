@@ -45,6 +45,8 @@ Port              Dir   Type                         Description
 ``o_ctle_code``   out   [CTLE_W]                     CTLE boost code
 ``o_sample``      out   [LANES][FE_W]                corrected samples, two's complement
 ``o_valid``       out   logic                        samples valid
+``o_mode``        out   ``read_mode_e``              ``i_mode`` of the samples on ``o_sample``
+``o_hold``        out   logic                        ``i_hold`` of the samples on ``o_sample``
 ``o_ta``          out   logic                        TA flag or guard active
 ================= ===== ============================ =========================================
 
@@ -55,7 +57,11 @@ Each cycle has three register stages. The ADC word is registered as ``a``.
 The corrected sample ``c`` is then formed in half ADC LSBs and registered, and
 the output ``s`` is formed from ``c`` and the linear gain ``g`` (unsigned Q2.6)
 and registered on ``o_sample``. A sample on ``i_adc`` at edge t is on
-``o_sample`` after edge t+2.
+``o_sample`` after edge t+2, and ``FE_LATENCY`` = 2 in ``flw_fe_pkg`` gives
+that latency to the top level. ``i_mode`` and ``i_hold`` pass through the same
+three register stages to ``o_mode`` and ``o_hold``, so the next unit sees
+each sample with the mode that flw_sync gave it at the ADC port. Both reset to
+``MODE_IDLE`` and low.
 
 .. math::
 

@@ -198,6 +198,8 @@ module flw_top
   logic                                                   hold;
   logic             [                LANES-1:0][FE_W-1:0] fe_sample;
   logic                                                   fe_valid;
+  read_mode_e                                             fe_mode;
+  logic                                                   fe_hold;
   logic                                                   err_valid;
   logic signed      [flw_eq_pkg::ERR_SUM_W-1:0]           base_err;
   logic signed      [flw_eq_pkg::ERR_SUM_W-1:0]           gain_err;
@@ -222,25 +224,10 @@ module flw_top
       .o_ctle_code(o_ctle_code),
       .o_sample   (fe_sample),
       .o_valid    (fe_valid),
+      .o_mode     (fe_mode),
+      .o_hold     (fe_hold),
       .o_ta       (ta)
   );
-
-  // The mode and hold follow the ADC port, so they are delayed by the front
-  // end's latency to stay with the samples the interpolator sees
-  localparam int unsigned FE_LATENCY = 2;
-
-  read_mode_e [FE_LATENCY-1:0] itr_mode_r;
-  logic       [FE_LATENCY-1:0] itr_hold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      itr_mode_r <= {FE_LATENCY{MODE_IDLE}};
-      itr_hold_r <= '0;
-    end else begin
-      itr_mode_r <= {itr_mode_r[FE_LATENCY-2:0], mode};
-      itr_hold_r <= {itr_hold_r[FE_LATENCY-2:0], hold};
-    end
-  end
 
   flw_itr u_itr (
       .i_clk        (i_clk),
@@ -248,8 +235,8 @@ module flw_top
       .i_sample     (fe_sample),
       .i_valid      (fe_valid),
       .i_freq       (cfg.freq),
-      .i_mode       (itr_mode_r[FE_LATENCY-1]),
-      .i_hold       (itr_hold_r[FE_LATENCY-1]),
+      .i_mode       (fe_mode),
+      .i_hold       (fe_hold),
       .i_cfg        (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg[$bits(flw_itr_pkg::itr_cfg_t)-1:0])),
       .i_feedback   (feedback),
       .i_error_clear(stat_clear),
@@ -260,7 +247,7 @@ module flw_top
 
   // A bank switch reaches the equalizer with the first samples of the
   // boundary cycle: front end, interpolator and the two hand-offs
-  localparam int unsigned EQ_LOAD_DELAY = 27;
+  localparam int unsigned EQ_LOAD_DELAY = flw_fe_pkg::FE_LATENCY + flw_itr_pkg::ITR_LATENCY + 2;
 
   data_mark_t                     data_mark;
   target_t                        capture_target;
@@ -342,9 +329,11 @@ module flw_top
   llr_req_t                         fmt_llr_req;
   logic          [   LLR_ROW_W-1:0] fmt_llr_rdata;
 
-  // ADC word to eq_word_t takes 31 edges: fe 2, itr 23, eq 4, hand-offs 2
+  // ADC word to eq_word_t, one edge more at each hand-off between units
+  localparam int unsigned READ_LATENCY = EQ_LOAD_DELAY + flw_eq_pkg::EQ_LATENCY;
+  localparam int unsigned TRACK_MARGIN = 2;
   flw_sync #(
-      .TRACK_DELAY(33)
+      .TRACK_DELAY(READ_LATENCY + TRACK_MARGIN)
   ) u_sync (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -26,6 +26,8 @@ module tb_flw_fe;
   logic [LANES-1:0][FE_W-1:0] sample;
   logic valid;
   logic ta;
+  read_mode_e out_mode;
+  logic out_hold;
 
   always #1 clk = !clk;
 
@@ -46,6 +48,8 @@ module tb_flw_fe;
       .o_ctle_code(ctle),
       .o_sample   (sample),
       .o_valid    (valid),
+      .o_mode     (out_mode),
+      .o_hold     (out_hold),
       .o_ta       (ta)
   );
 
@@ -63,6 +67,26 @@ module tb_flw_fe;
       $display("FAIL at cycle %0d: %s", cycle, what);
     end
   endtask
+
+  // The mode and hold leave with the samples of the cycle they came with
+  read_mode_e mode_history[3];
+  logic hold_history[3];
+  int reset_age = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_age <= 0;
+    end else begin
+      if (reset_age < 4) reset_age <= reset_age + 1;
+      if (reset_age >= 3) begin
+        check(out_mode == mode_history[2] && out_hold == hold_history[2],
+              $sformatf("mode %s hold %0d leave out of step with the samples", out_mode.name(),
+                        out_hold));
+      end
+    end
+    mode_history <= '{mode, mode_history[0], mode_history[1]};
+    hold_history <= '{hold, hold_history[0], hold_history[1]};
+  end
 
   // Preamble targets and levels whose exponents cover fractions 0 to 31 in the
   // top octave, where a one-step error in the exponent table moves the sample

@@ -10,6 +10,7 @@ package flw_eq_pkg;
   // Filter and error sums
   // ===========================================================================
 
+  localparam int unsigned EQ_LATENCY = 4;  // i_word to o_word, edges after the sampling one
   localparam int unsigned ERR_SUM_W = 14;  // baseline and gain error sums
   localparam int unsigned MSE_W = 32;
   localparam int unsigned PARTIAL_W = 18;  // four products of the FIR

@@ -22,6 +22,8 @@ module flw_fe
     output logic        [  CTLE_W-1:0]            o_ctle_code,
     output logic        [   LANES-1:0][ FE_W-1:0] o_sample,
     output logic                                  o_valid,
+    output read_mode_e                            o_mode,
+    output logic                                  o_hold,
     output logic                                  o_ta
 );
 
@@ -116,6 +118,24 @@ module flw_fe
     end else begin
       valid_r <= {valid_r[0], 1'b1};
       o_valid <= valid_r[1];
+    end
+  end
+
+  // Mode and hold travel with the samples they belong to
+  read_mode_e [FE_LATENCY-1:0] mode_pipe_r;
+  logic [FE_LATENCY-1:0] hold_pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_pipe_r <= {FE_LATENCY{MODE_IDLE}};
+      hold_pipe_r <= '0;
+      o_mode      <= MODE_IDLE;
+      o_hold      <= 1'b0;
+    end else begin
+      mode_pipe_r <= {mode_pipe_r[FE_LATENCY-2:0], i_mode};
+      hold_pipe_r <= {hold_pipe_r[FE_LATENCY-2:0], i_hold};
+      o_mode      <= mode_pipe_r[FE_LATENCY-1];
+      o_hold      <= hold_pipe_r[FE_LATENCY-1];
     end
   end
 
@@ -381,6 +401,14 @@ module flw_fe
   a_handback_settles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       calculate_r |-> ##[1:600] (pending_r == '0) || entry || freeze);
+
+  // The sample path has three registers (adc_r, corrected_r, o_sample), so the
+  // mode must leave three edges after it came, whatever FE_LATENCY says
+  a_mode_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_mode == $past(i_mode, 3));
+
+  a_hold_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_hold == $past(i_hold, 3));
 
   a_valid_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_valid);

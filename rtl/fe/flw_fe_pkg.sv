@@ -8,6 +8,7 @@ package flw_fe_pkg;
   // Widths
   // ===========================================================================
 
+  localparam int unsigned FE_LATENCY = 2;  // i_adc to o_sample, edges after the sampling one
   localparam int unsigned CORR_W = 8;  // corrected samples, half ADC LSBs
   localparam int unsigned GAIN_W = 8;  // linear gain, unsigned Q2.6
   localparam int unsigned LOOP_W = 20;  // offset and baseline, Q8.12
