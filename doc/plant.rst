@@ -69,18 +69,39 @@ error is below 1.5e-7.
 Noise and SNR
 -------------
 
-The signal-to-noise ratio is
+The bit response, the readback of one cell of a = 1 against a = -1, is
 
 .. math::
 
-   \mathrm{SNR} = 10 \log_{10} \frac{1}{\sigma^2}
+   h(t) = \frac{1}{2}\left(\mathrm{erf}\!\left(\frac{2\sqrt{\ln 2}\,t}{PW_{50}}\right)
+          - \mathrm{erf}\!\left(\frac{2\sqrt{\ln 2}\,(t - 1)}{PW_{50}}\right)\right)
+
+Sampled once per bit at the cell boundaries it has two equal main taps
+h(0) = h(1), 0.4908 at PW50/T of 1.0. The signal-to-noise ratio is
+
+.. math::
+
+   \mathrm{SNR} = 20 \log_{10} \frac{h(0)}{\sigma}
 
 where :math:`\sigma` is the standard deviation of white Gaussian noise per
-bit-rate sample and the isolated transition amplitude is 1. The ADC samples
-at 8 / B samples per bit for B bits per cycle, so each sample gets independent
-noise of standard deviation :math:`\sigma \sqrt{8 / B}`. Low-pass filtering
-this noise to half the bit rate and sampling it once per bit gives
-:math:`\sigma` again.
+bit-rate sample, in the same units as h. The C model's plant samples the
+channel once per bit with taps h(k) / h(0), so its noise has the standard
+deviation :math:`10^{-\mathrm{SNR}/20}`. The testbench's read head samples at
+8 / B samples per bit for B bits per cycle, so each sample gets independent
+noise of standard deviation :math:`h(0)\,10^{-\mathrm{SNR}/20} \sqrt{8 / B}`.
+Low-pass filtering this noise to half the bit rate and sampling it once per
+bit gives :math:`\sigma` again. Jitter, nonlinear transition shift and the
+analog front end are not part of the SNR.
+
+Operating point
+---------------
+
+The C model's fixed-point decoder (one detector pass, 50 iterations, PW50/T of
+1.0) reaches a sector failure rate of 1e-2 at 5.39 dB, measured with
+``make errate ERRATE_SNRS="5.10 5.20 5.30 5.40 5.50 5.60" ERRATE_SECTORS=400
+ERRATE_SEED=2``. The operating SNR is 0.5 dB above it, rounded to 5.9 dB, and
+the testbench names it ``OPERATING_SNR_DB``. The top-level read-back tests run
+there.
 
 Timing
 ------

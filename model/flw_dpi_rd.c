@@ -22,7 +22,7 @@ static uint64_t fmt_status;
 
 static double sigma_of(int snr_centi_db)
 {
-  return pow(10.0, -snr_centi_db / 2000.0);
+  return flw_plant_sigma(snr_centi_db / 100.0);
 }
 
 static int *param_slot(int index)

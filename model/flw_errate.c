@@ -87,7 +87,7 @@ static int run_sector(const options_t *opt, int index, int *iterations)
   static uint8_t codeword[FLW_N_BITS];
   static flw_sample_t samples[FLW_N_BITS];
   static flw_field_t llr[FLW_N_BITS];
-  double sigma = pow(10.0, -opt->snr_db / 20.0);
+  double sigma = flw_plant_sigma(opt->snr_db);
   flw_det_cfg_t cfg;
   flw_rng_t rng;
   int used = 0;

@@ -174,6 +174,9 @@ double flw_rng_gauss(flw_rng_t *rng);
 void flw_plant_samples(const uint8_t bits[FLW_N_BITS], double pw50, double sigma,
                        flw_rng_t *rng, flw_sample_t samples[FLW_N_BITS]);
 
+/* Sigma of the plant above at an SNR of 20 log10(h(0) / sigma) */
+double flw_plant_sigma(double snr_db);
+
 /* Target and predictor set for white noise of sigma on the plant above */
 void flw_plant_det_cfg(double pw50, double sigma, flw_det_cfg_t *cfg);
 

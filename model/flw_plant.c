@@ -50,6 +50,13 @@ static double pulse(double t, double pw50)
   return (erf(c * t) - erf(c * (t - 1.0))) / 2.0;
 }
 
+/* Noise per bit-rate sample relative to the main tap h(0), from the SNR of the
+ * plant description */
+double flw_plant_sigma(double snr_db)
+{
+  return pow(10.0, -snr_db / 20.0);
+}
+
 void flw_plant_samples(const uint8_t bits[FLW_N_BITS], double pw50, double sigma,
                        flw_rng_t *rng, flw_sample_t samples[FLW_N_BITS])
 {

@@ -14,6 +14,15 @@ package flw_tb_plant_pkg;
   localparam logic [15:0] SERVO_AM_PATTERN = 16'hE2B4;
   localparam int SERVO_LEAD_BITS = 8;
 
+  // 0.5 dB above the C model's sector failure rate of 1e-2, in the SNR of the
+  // plant description
+  localparam real OPERATING_SNR_DB = 5.9;
+
+  // Main tap h(0) of the bit response, the signal of the SNR
+  function automatic real main_tap(real pw50);
+    return erf(1.6651092223153954 / pw50) / 2.0;
+  endfunction
+
   class flw_tb_media;
     // Plant settings
     real    pw50                = 1.0;  // in bit periods
@@ -162,7 +171,7 @@ package flw_tb_plant_pkg;
 
       read_step = (1.0 + read_offset) / samples_per_bit;
       read_position = position + read_step * uniform();
-      noise_sigma = $pow(10.0, -snr_db / 20.0) * $sqrt(samples_per_bit);
+      noise_sigma = main_tap(pw50) * $pow(10.0, -snr_db / 20.0) * $sqrt(samples_per_bit);
       reading = 1'b1;
     endfunction
 

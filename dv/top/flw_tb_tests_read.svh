@@ -40,7 +40,8 @@ task automatic read_sectors(flw_tb_sector sectors[$], logic [LBA_W-1:0] read_lba
     tb.read_gate <= 1'b0;
   end
   media.reading = 1'b0;
-  $display("read-back: offset %0.5f, %0d ADC samples clipped", media.read_offset, afe.clipped);
+  $display("read-back: zone %0d, SNR %0.2f dB, offset %0.5f, %0d ADC samples clipped", zone,
+           media.snr_db, media.read_offset, afe.clipped);
 endtask
 
 task automatic wait_read_packets(int count, int limit);
@@ -57,7 +58,7 @@ task automatic test_readback();
   int                       count = 5;
   int                       zone = $urandom_range(7);
 
-  set_read_channel(24.0, (uniform() - 0.5) * 0.004);
+  set_read_channel(OPERATING_SNR_DB, (uniform() - 0.5) * 0.004);
   set_zone(zone, PRECOMP_RESET);
   writer.set_rate(zone, READY_ZONE);
   sink.ready_percent = 70;
@@ -85,6 +86,7 @@ function automatic void check_read_packets(flw_tb_sector sectors[$], int wrong_l
 
     if (i >= sectors.size()) break;
     name = $sformatf("read sector %0d tag %0d", i, sectors[i].tag);
+    $display("%s: result %0d status %016h", name, word.result, packet.status);
     if (packet.tag != sectors[i].tag) begin
       fail($sformatf("%s: delivered tag %0d out of order", name, packet.tag));
       continue;
@@ -103,7 +105,7 @@ function automatic void check_read_packets(flw_tb_sector sectors[$], int wrong_l
              ));
       end
     end else if (!good) begin
-      fail($sformatf("%s: result %0d status %016h at high SNR", name, word.result, packet.status
+      fail($sformatf("%s: result %0d status %016h at the operating SNR", name, word.result, packet.status
            ));
     end
     if (word.result == RESULT_NO_DATA) begin
