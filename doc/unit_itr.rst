@@ -157,7 +157,10 @@ reaches 512. Because the accumulator restarts ``p`` at the delayed entry edge
 E + 16, output j of the interpolator after that edge lies on ``kappa = j``
 (within the rounding of ``r``). Window 1 holds the samples with
 ``S <= floor(kappa) < S + 32`` and window 2 those with
-``S + 64 <= floor(kappa) < S + 96``, where ``S = ACQ_SKIP``. Samples are
+``S + P <= floor(kappa) < S + P + 32``, where ``S = ACQ_SKIP`` and the span
+``P`` is 64 bits. When ``i_mode`` was ``MODE_HOLD`` in the cycle before the
+entry edge, the fragment is a continuation whose resync field holds only 64
+bits, and ``P`` is 32 bits for that acquisition. Samples are
 counted only between the entry edge and the next ``MODE_IDLE``, and a sample
 of a word with ``i_valid`` low counts as zero.
 
@@ -204,7 +207,7 @@ A positive ``e`` means the outputs fall after the bit centres.
 
 The pipeline from a word to the load is given below for the word sampled at
 edge t that holds the last sample of window 2 (the word in which
-``floor(kappa)`` of the next word's lane 0 reaches ``S + 96``). Window 1 runs
+``floor(kappa)`` of the next word's lane 0 reaches ``S + P + 32``). Window 1 runs
 through the same stages.
 
 =========== ==========================================================
@@ -223,22 +226,22 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
 =========== ==========================================================
 
 #. At step 1 the unit takes ``e_2``, the drift ``d = wrap_8(e_2 - e_1)`` and
-   ``M = clamp(J + 5 n - S - 80, -128, 127)``, where ``J`` is the number of
+   ``M = clamp(J + 5 n - S - P - 16, -128, 127)``, where ``J`` is the number of
    outputs placed from the edge after the delayed entry edge up to two edges
    before step 1, and ``n`` the count placed at the edge before step 1.
    ``wrap_8`` keeps the low eight bits as a signed value. ``M`` is the index of
    the first output placed with the new values, counted from the middle of
    window 2, so it is negative when the load lands before that middle.
-#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / 64))`` is formed.
-#. At step 3 ``w <- w - 4 d w_8`` (clamped as in tracking) and
+#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / P))`` is formed.
+#. At step 3 ``w <- w - (256 / P) d w_8`` (clamped as in tracking) and
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
 
-Step 3 must come after the delayed entry edge E + 16. It comes at least 24
-cycles after E for ``i_freq`` of 1.0 and above, because window 2 ends 96 bits
-after E and a word holds at most 8 bits. The drift ``d`` is unambiguous for
-frequency offsets up to 1/128 (0.78%). A larger offset aliases, and the loop
-then cannot pull in (section 6).
+Step 3 must come after the delayed entry edge E + 16. It comes at least 20
+cycles after E for ``i_freq`` of 1.0 and above, because window 2 ends at least
+64 bits after E and a word holds at most 8 bits. With P = 64 the drift ``d``
+is unambiguous for frequency offsets up to 1/128 (0.78%). A larger offset
+aliases, and the loop then cannot pull in (section 6).
 Because the load acts on the delayed samples, it lands at the interpolator
 about ``(16 - 12) * 8 / w`` bits before the end of window 2. ``o_acq_done``
 falls at the delayed entry edge and in delayed ``MODE_IDLE``.
@@ -246,10 +249,11 @@ falls at the delayed entry edge and in delayed ``MODE_IDLE``.
 6. Tracking
 ===========
 
-Tracking runs when ``o_acq_done`` has been high for ``TRACK_SETTLE`` = 16
-cycles, the delayed mode is ``MODE_TIMING_ACQ``, ``MODE_SYNC_SEARCH`` or
-``MODE_DATA``, and the delayed hold is low. The 16 cycles let the feedback
-words that were interpolated before the load pass. For each valid feedback word
+Tracking runs while the delayed mode is ``MODE_TIMING_ACQ``,
+``MODE_SYNC_SEARCH`` or ``MODE_DATA``, the delayed hold is low, and
+``o_acq_done`` is high and rose at least ``TRACK_SETTLE`` = 16 edges earlier,
+so the first tracking update can be written at the 17th edge after the rise.
+The wait lets the feedback words that were interpolated before the load pass. For each valid feedback word
 the samples and ideal values are reduced to 8 bits,
 ``y_k = floor(sample_k / 4)`` and ``a_k = floor(ideal_k / 4)``, and the
 detector output

@@ -8,6 +8,9 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/flw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/flw_code_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/regs/flw_regs_pkg.sv"
+// Latency constants that only the top level sums
+lint_off -rule UNUSEDPARAM -file "*rtl/itr/flw_itr_pkg.sv" -match "*ITR_LATENCY*"
+lint_off -rule UNUSEDPARAM -file "*rtl/eq/flw_eq_pkg.sv" -match "*EQ_LATENCY*"
 
 // flw_det only reads samples, so the write data of its sample port are unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/buf/flw_buf.sv" -match "*i_det_sample_req*"

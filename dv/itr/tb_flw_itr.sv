@@ -19,11 +19,12 @@ module tb_flw_itr;
   localparam int DATA_BITS = 36864;
   localparam int FIELD_BITS = PREAMBLE_BITS + SM_BITS + GAP_BITS + SM_BITS;
   localparam int TOTAL_BITS = LEAD_BITS + FIELD_BITS + DATA_BITS + 64;
-  localparam int ENTRY_BITS = 2;  // preamble bits before the mode change
+  localparam int ENTRY_BITS = 0;  // preamble bits before the mode change
   localparam int FEEDBACK_DELAY = 6;  // cycles, as through the equalizer
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int CASES = 5;
+  localparam int CASES = 7;
   localparam int LOCK_BIT = PREAMBLE_BITS - SM_BITS;  // load must land before SM1 is read
+  localparam int RESYNC_LOCK_BIT = 80;  // end of a continuation's resync field and mark
 
   localparam itr_cfg_t CFG = '{acq_skip: 8'd4, ki_shift: 5'd20, kp_shift: 5'd10};
 
@@ -247,7 +248,10 @@ module tb_flw_itr;
   // Cases
   // ===========================================================================
 
-  task automatic run_case(input int number, input real spb, input real offset, output bit passed);
+  // A continuation enters from a hold and acquires on its 64-bit resync field,
+  // here the first 64 bits of the preamble
+  task automatic run_case(input int number, input real spb, input real offset, input bit resync,
+                          output bit passed);
     longint samples_total;
     longint entry_word;
     longint search_word;
@@ -286,7 +290,7 @@ module tb_flw_itr;
     load_seen = 1'b0;
 
     rst_n = 1'b0;
-    mode = MODE_IDLE;
+    mode = resync ? MODE_HOLD : MODE_IDLE;
     hold = 1'b0;
     word_index = 0;
     measuring = 1'b0;
@@ -308,7 +312,7 @@ module tb_flw_itr;
 
     rms = $sqrt(sum_square / real'(measured));
     mark_rms = (mark_measured > 0) ? $sqrt(mark_square / real'(mark_measured)) : 1.0;
-    early = load_seen && (load_bit < real'(LOCK_BIT));
+    early = load_seen && (load_bit < real'(resync ? RESYNC_LOCK_BIT : LOCK_BIT));
     passed = (rms < TARGET_RMS) && !itr_error && early && (measured > DATA_BITS - 16);
     $display(
         "case %0d: %.3f samples/bit, offset %.2f%%, phase %.3f bit: load effective at preamble bit %.0f (%s), error after load %.3f, at preamble end %.3f, rms over bits %0d to %0d %.4f, data field rms %.4f max %.3f bit over %0d outputs, itr_error %0d: %s",
@@ -331,15 +335,19 @@ module tb_flw_itr;
     mode = MODE_IDLE;
     hold = 1'b0;
 
-    run_case(0, 2.0, +0.002, passed);
+    run_case(0, 2.0, +0.002, 1'b0, passed);
     all_passed &= passed;
-    run_case(1, 2.0, -0.002, passed);
+    run_case(1, 2.0, -0.002, 1'b0, passed);
     all_passed &= passed;
-    run_case(2, 8.0 / 7.0, +0.002, passed);
+    run_case(2, 8.0 / 7.0, +0.002, 1'b0, passed);
     all_passed &= passed;
-    run_case(3, 8.0 / 7.0, -0.002, passed);
+    run_case(3, 8.0 / 7.0, -0.002, 1'b0, passed);
     all_passed &= passed;
-    run_case(4, 1.5, +0.001, passed);
+    run_case(4, 1.5, +0.001, 1'b0, passed);
+    all_passed &= passed;
+    run_case(5, 8.0 / 7.0, -0.002, 1'b1, passed);
+    all_passed &= passed;
+    run_case(6, 2.0, +0.002, 1'b1, passed);
     all_passed &= passed;
 
     if (!all_passed) begin

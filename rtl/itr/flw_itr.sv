@@ -32,6 +32,7 @@ module flw_itr
   localparam int unsigned PIPE_DELAY = 5;
   localparam int unsigned MIDDLE_W = 10;
   localparam int unsigned LOOKAHEAD = 5;  // counts placed up to the first shifted output
+  localparam int unsigned FREQ_SHIFT = 3;  // w_8 d over 32 bits, in Q2.22
 
   // ---------------------------------------------------------------------------
   // Mode decode at the front-end port
@@ -40,16 +41,23 @@ module flw_itr
   read_mode_e mode_r;
   logic acq_entry;
   logic acq_stop;
+  logic resync;
+  logic resync_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r <= MODE_IDLE;
+      mode_r   <= MODE_IDLE;
+      resync_r <= 1'b0;
     end else begin
       mode_r <= i_mode;
+      if (acq_entry) begin
+        resync_r <= resync;
+      end
     end
   end
 
   assign acq_entry = (i_mode == MODE_GAIN_ACQ) && (mode_r != MODE_GAIN_ACQ);
+  assign resync    = (mode_r == MODE_HOLD);
   assign acq_stop  = (i_mode == MODE_IDLE);
 
   // ---------------------------------------------------------------------------
@@ -207,6 +215,7 @@ module flw_itr
       .i_stop   (acq_stop),
       .i_freq   (i_freq),
       .i_skip   (i_cfg.acq_skip),
+      .i_short  (resync),
       .i_sample (i_sample),
       .i_valid  (i_valid),
       .o_done   (acq_done),
@@ -224,6 +233,7 @@ module flw_itr
   logic signed [MU_W:0] step_msb;
   logic signed [MIDDLE_W+2:0] since_middle;
   logic signed [2*TERR_W-1:0] drift_phase;
+  logic [MIDDLE_W-1:0] span_middle;
   logic acq_load;
 
   // Outputs still placed at the old frequency are predicted from the last count
@@ -231,8 +241,9 @@ module flw_itr
   assign since_middle = (MIDDLE_W + 3)'(grid_count_r)
                       + (MIDDLE_W + 3)'(LOOKAHEAD * phase_count)
                       - (MIDDLE_W + 3)'(i_cfg.acq_skip)
-                      - (MIDDLE_W + 3)'(ACQ_SPAN + ACQ_LEN / 2);
+                      - (MIDDLE_W + 3)'(span_middle);
   assign drift_phase = drift_r * since_middle_r;
+  assign span_middle = resync_r ? MIDDLE_W'(ACQ_LEN + ACQ_LEN / 2) : MIDDLE_W'(ACQ_SPAN + ACQ_LEN / 2);
   assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
 
   always_ff @(posedge i_clk) begin
@@ -262,8 +273,12 @@ module flw_itr
           end
         end
         ACQ_PHASE: begin
-          acq_state_r   <= ACQ_LOAD;
-          phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_SPAN_SHIFT);
+          acq_state_r <= ACQ_LOAD;
+          if (resync_r) begin
+            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_LEN_SHIFT);
+          end else begin
+            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_SPAN_SHIFT);
+          end
         end
         ACQ_LOAD: begin
           acq_state_r <= ACQ_IDLE;
@@ -423,7 +438,11 @@ module flw_itr
   assign drift_product = drift_r * step_msb;
 
   always_ff @(posedge i_clk) begin
-    freq_step_r <= WIDE_W'(drift_product) <<< (3 + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
+    if (resync_r) begin
+      freq_step_r <= WIDE_W'(drift_product) <<< FREQ_SHIFT;
+    end else begin
+      freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
+    end
   end
 
   assign delta_limit = $signed(WIDE_W'(DELTA_MAX));

@@ -13,6 +13,7 @@ module flw_itr_acq
     input  logic                               i_stop,
     input  logic        [FREQ_W-1:0]           i_freq,
     input  logic        [       7:0]           i_skip,
+    input  logic                               i_short,
     input  logic        [ LANES-1:0][FE_W-1:0] i_sample,
     input  logic                               i_valid,
     output logic                               o_done,
@@ -119,10 +120,25 @@ module flw_itr_acq
   bits_t window_2_start;
   bits_t window_2_end;
 
+  // A resync field of 64 bits has room only for adjacent windows
+  logic  short_r;
+  logic  short_span;
+  bits_t span;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_r <= 1'b0;
+    end else if (i_start) begin
+      short_r <= i_short;
+    end
+  end
+
+  assign short_span     = i_start ? i_short : short_r;
+  assign span           = short_span ? bits_t'(ACQ_LEN) : bits_t'(ACQ_SPAN);
   assign window_1_start = bits_t'(i_skip);
   assign window_1_end   = bits_t'(i_skip) + bits_t'(ACQ_LEN);
-  assign window_2_start = bits_t'(i_skip) + bits_t'(ACQ_SPAN);
-  assign window_2_end   = bits_t'(i_skip) + bits_t'(ACQ_SPAN + ACQ_LEN);
+  assign window_2_start = bits_t'(i_skip) + span;
+  assign window_2_end   = bits_t'(i_skip) + span + bits_t'(ACQ_LEN);
 
   bits_t first_whole;
   bits_t next_whole;
