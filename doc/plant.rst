@@ -83,15 +83,26 @@ h(0) = h(1), 0.4908 at PW50/T of 1.0. The signal-to-noise ratio is
 
    \mathrm{SNR} = 20 \log_{10} \frac{h(0)}{\sigma}
 
-where :math:`\sigma` is the standard deviation of white Gaussian noise per
-bit-rate sample, in the same units as h. The C model's plant samples the
-channel once per bit with taps h(k) / h(0), so its noise has the standard
-deviation :math:`10^{-\mathrm{SNR}/20}`. The testbench's read head samples at
-8 / B samples per bit for B bits per cycle, so each sample gets independent
-noise of standard deviation :math:`h(0)\,10^{-\mathrm{SNR}/20} \sqrt{8 / B}`.
-Low-pass filtering this noise to half the bit rate and sampling it once per
-bit gives :math:`\sigma` again. Jitter, nonlinear transition shift and the
-analog front end are not part of the SNR.
+where :math:`\sigma` is the standard deviation of Gaussian noise that is
+white up to half the bit rate and holds no power above it, in the same units
+as h. Sampled once per bit it gives independent values of standard deviation
+:math:`\sigma`.
+
+The C model's plant samples the channel once per bit with taps h(k) / h(0), so
+it adds independent noise of standard deviation :math:`10^{-\mathrm{SNR}/20}`
+to each sample. The testbench's read head samples at 8 / B samples per bit for
+B bits per cycle. It draws one value :math:`n_j` of standard deviation
+:math:`\sigma = h(0)\,10^{-\mathrm{SNR}/20}` for each bit period j and adds
+
+.. math::
+
+   n(t) = \sum_{j = \lfloor t \rfloor - 7}^{\lfloor t \rfloor + 8} n_j\,
+          \mathrm{sinc}(t - j)\,\mathrm{sinc}\!\left(\frac{t - j}{8}\right)
+
+to the readback, an eight-lobe Lanczos interpolation of the bit-rate values, so
+that both plants put the same noise into the signal band and the testbench's
+oversampled ADC sees no noise above half the bit rate. Jitter, nonlinear
+transition shift and the analog front end are not part of the SNR.
 
 Operating point
 ---------------

@@ -309,30 +309,33 @@ Bits        Field        Reset   Description
 The unit testbench (``make test-itr_acquisition``) drives an erf transition
 response at PW50/T of 1.0 with 1.5 LSB of white noise, a 128-bit 0011 preamble
 and a 36,864-bit random data field, and closes the timing loop through a
-behavioral slicer with a six-cycle delay. Acquisition is entered at preamble
-bit 8. The timing error is taken from the accumulator positions of every
-output. The table gives, for seeds 1 and 2, the preamble bit at which the load
-takes effect, the error of the first output after it, the RMS error over
-bits 112 to 143 (the end of the preamble and SM1), and the RMS error over the
-data field. The test fails if the load lands at bit 112 or later or if the data
-field RMS reaches the target of 0.05 bit.
+behavioral slicer with a six-cycle delay. Acquisition is entered at the first
+preamble bit, or from a hold for the continuation cases, which acquire on the
+first 64 preamble bits. The timing error is taken from the accumulator
+positions of every output. The table gives, over seeds 1 to 4, the preamble
+bit at which the load takes effect, the RMS error over bits 112 to 143 (the
+end of the preamble and SM1), and the RMS error over the data field. The test
+fails if the load lands at bit 112 or later (bit 80 for a continuation) or if
+the data field RMS reaches the target of 0.05 bit.
 
-=========== ======= ============ ================ ================ ================
-Samples/bit Offset  Load at bit  After load (bit) Bits 112 to 143  Data field RMS
-=========== ======= ============ ================ ================ ================
-2.000       +0.2 %  80, 81       0.004, 0.007     0.009, 0.009     0.004, 0.005
-2.000       -0.2 %  82, 82       0.013, 0.004     0.035, 0.005     0.013, 0.004
-1.143       +0.2 %  75, 76       -0.002, 0.016    0.011, 0.041     0.016, 0.009
-1.143       -0.2 %  76, 77       -0.012, 0.006    0.056, 0.045     0.033, 0.021
-1.500       +0.1 %  76, 81       0.013, 0.003     0.016, 0.014     0.007, 0.007
-=========== ======= ============ ================ ================ ================
+=========== ======= ============== ================ ================
+Samples/bit Offset  Load at bit    Bits 112 to 143  Data field RMS
+=========== ======= ============== ================ ================
+2.000       +0.2 %  104 to 105     0.003 to 0.013   0.004 to 0.007
+2.000       -0.2 %  105 to 106     0.001 to 0.010   0.005 to 0.007
+1.143       +0.2 %  103            0.013 to 0.021   0.007 to 0.010
+1.143       -0.2 %  104 to 105     0.002 to 0.010   0.006 to 0.014
+1.500       +0.1 %  101 to 102     0.009 to 0.025   0.005 to 0.009
+1.143 cont. -0.2 %  69 to 70       (tracking)       0.009 to 0.022
+2.000 cont. +0.2 %  72 to 73       (tracking)       0.006 to 0.009
+=========== ======= ============== ================ ================
 
-The loop does not track until the delayed mode reaches ``MODE_SYNC_SEARCH``, so
-between the load and the end of the preamble the error drifts with the
-residual frequency error. At 1.143 samples per bit a window holds a non-integer
-number of periods of the tone's negative-frequency image, which biases each
-window phase by up to 0.014 bit and the drift ``d`` by up to twice that. This
-is the main part of the error over bits 112 to 143 at that rate.
+The 1.5 LSB of noise puts this bench far above the operating SNR. At the
+operating SNR the two-window estimate of the frequency has an error of about
+0.09% RMS, which the loop must pull in with its delay of 133 bits at the top
+zone. In a run of 30 preambles per case at that SNR (a debug run of this
+bench, not registered) about one in five at 1.143 samples per bit slipped a
+bit before the loop settled.
 
 The interpolator alone is measured by ``make test-itr_interp_band`` with
 full-scale tones at random positions. Its worst error is 0.045 at 0.125 fs,

@@ -17,6 +17,8 @@ package flw_tb_plant_pkg;
   // 0.5 dB above the C model's sector failure rate of 1e-2, in the SNR of the
   // plant description
   localparam real OPERATING_SNR_DB = 5.9;
+  localparam int NOISE_LOBES = 8;
+  localparam real PI = 3.141592653589793;
 
   // Main tap h(0) of the bit response, the signal of the SNR
   function automatic real main_tap(real pw50);
@@ -51,6 +53,7 @@ package flw_tb_plant_pkg;
     real    read_position;
     real    read_step;
     real    noise_sigma;
+    real    cell_noise    [longint];
 
     function new(longint track_bits);
       magnetization = new[track_bits];
@@ -171,12 +174,32 @@ package flw_tb_plant_pkg;
 
       read_step = (1.0 + read_offset) / samples_per_bit;
       read_position = position + read_step * uniform();
-      noise_sigma = main_tap(pw50) * $pow(10.0, -snr_db / 20.0) * $sqrt(samples_per_bit);
+      noise_sigma = main_tap(pw50) * $pow(10.0, -snr_db / 20.0);
+      cell_noise.delete();
       reading = 1'b1;
     endfunction
 
+    // Noise band-limited to half the bit rate: one Gaussian value per bit
+    // period, interpolated with an eight-lobe Lanczos kernel
+    function automatic real noise(real t);
+      longint center = longint'($floor(t));
+      real    sum = 0.0;
+
+      for (longint j = center - NOISE_LOBES + 1; j <= center + NOISE_LOBES; j++) begin
+        real x = t - real'(j);
+        real kernel = 1.0;
+        if (!cell_noise.exists(j)) cell_noise[j] = noise_sigma * gaussian();
+        if (x != 0.0) begin
+          kernel = $sin(PI * x) * $sin(PI * x / NOISE_LOBES)
+                 / (PI * x * PI * x / NOISE_LOBES);
+        end
+        sum += cell_noise[j] * kernel;
+      end
+      return sum;
+    endfunction
+
     function automatic real next_sample();
-      real value = signal(read_position) + noise_sigma * gaussian();
+      real value = signal(read_position) + noise(read_position);
       read_position += read_step;
       return value;
     endfunction
