@@ -138,6 +138,7 @@ module tb_flw_fe;
     int gain;
     int vga_before;
     int magnitude;
+    int baseline_before;
 
     cfg = '{
         trk_sel: 2'd0,
@@ -218,6 +219,21 @@ module tb_flw_fe;
     repeat (20) @(negedge clk);
     check(lane(0) == magnitude, "hold froze the baseline loop");
     hold = 1'b0;
+    base_err = '0;
+    err_valid = 1'b0;
+
+    // Baseline loop takes only valid error words, and only in the data modes.
+    // The offset loop keeps moving the samples, so the accumulator is read.
+    repeat (4) @(negedge clk);
+    baseline_before = int'(dut.baseline_r);
+    base_err = 14'sd256;
+    repeat (20) @(negedge clk);
+    check(int'(dut.baseline_r) == baseline_before, "baseline moved on an error word without valid");
+    mode = MODE_TIMING_ACQ;
+    err_valid = 1'b1;
+    repeat (20) @(negedge clk);
+    check(int'(dut.baseline_r) == baseline_before, "baseline moved outside the data modes");
+    mode = MODE_DATA;
     base_err = '0;
     err_valid = 1'b0;
 
