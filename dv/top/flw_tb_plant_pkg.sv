@@ -17,6 +17,8 @@ package flw_tb_plant_pkg;
   // 0.5 dB above the C model's sector failure rate of 1e-2, in the SNR of the
   // plant description
   localparam real OPERATING_SNR_DB = 5.9;
+  // Noise of the earlier read-back runs, which took the SNR on the transition
+  localparam real HIGH_SNR_DB = 17.8;
   localparam int NOISE_LOBES = 8;
   localparam real PI = 3.141592653589793;
 

@@ -52,13 +52,13 @@ task automatic wait_read_packets(int count, int limit);
   end
 endtask
 
-task automatic test_readback();
+task automatic test_readback(real snr_db);
   flw_tb_sector             sectors [$];
   logic         [LBA_W-1:0] read_lba[$];
   int                       count = 5;
   int                       zone = $urandom_range(7);
 
-  set_read_channel(OPERATING_SNR_DB, (uniform() - 0.5) * 0.004);
+  set_read_channel(snr_db, (uniform() - 0.5) * 0.004);
   set_zone(zone, PRECOMP_RESET);
   writer.set_rate(zone, READY_ZONE);
   sink.ready_percent = 70;
@@ -105,7 +105,8 @@ function automatic void check_read_packets(flw_tb_sector sectors[$], int wrong_l
              ));
       end
     end else if (!good) begin
-      fail($sformatf("%s: result %0d status %016h at the operating SNR", name, word.result, packet.status
+      fail($sformatf("%s: result %0d status %016h at %0.1f dB", name, word.result, packet.status,
+                     media.snr_db
            ));
     end
     if (word.result == RESULT_NO_DATA) begin
@@ -137,7 +138,8 @@ endfunction
 task automatic run_read_test(string name, inout bit found);
   found = 1'b1;
   case (name)
-    "top_readback": test_readback();
+    "top_readback":           test_readback(HIGH_SNR_DB);
+    "top_readback_operating": test_readback(OPERATING_SNR_DB);
     default:        found = 1'b0;
   endcase
 endtask
