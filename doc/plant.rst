@@ -108,9 +108,9 @@ Operating point
 ---------------
 
 The C model's fixed-point decoder (one detector pass, 50 iterations, PW50/T of
-1.0) reaches a sector failure rate of 1e-2 at 5.39 dB, measured with
-``make errate ERRATE_SNRS="5.10 5.20 5.30 5.40 5.50 5.60" ERRATE_SECTORS=400
-ERRATE_SEED=2``. The operating SNR is 0.5 dB above it, rounded to 5.9 dB, and
+1.0) reaches a sector failure rate of 1e-2 at 5.39 dB (400 sectors a point),
+measured with ``make errate ERRATE_SNRS="5.25 5.30 5.35 5.40 5.45"
+ERRATE_SECTORS=400 ERRATE_SEED=2``. The operating SNR is 0.5 dB above it, rounded to 5.9 dB, and
 the testbench names it ``OPERATING_SNR_DB``. The top-level read-back tests run
 there.
 
