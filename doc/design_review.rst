@@ -90,9 +90,12 @@ that it is not yet written.
        zone.
      - High
      - Feed-forward gain and timing acquisition from the preamble.
-     - ``itr_acquisition`` at both zone extremes and +-0.2% offset (load at
-       preamble bits 81 to 86); ``top_readback`` through the plant, where
-       about one sector in eleven still loses lock after acquisition
+     - ``itr_acquisition`` at both zone extremes, both offset signs and on a
+       continuation's resync field (load at preamble bits 101 to 106, data
+       field RMS error 0.4% to 1.4% of a bit); ``top_readback`` seeds 1 to 7
+       through the plant at 17.8 dB, every sector held lock; at the
+       operating SNR ``top_readback_operating`` still loses sectors (known
+       failure)
    * - 8
      - A forced release stopping a second pass halfway delivers raw detector
        decisions.
