@@ -844,9 +844,9 @@ unless the table gives registers, and each register delays by one cycle.
    * - flw_sync ``o_mode``, ``o_hold``
      - flw_fe ``i_mode``, ``i_hold``
      - direct
-   * - flw_sync ``o_mode``, ``o_hold``
+   * - flw_fe ``o_mode``, ``o_hold``
      - flw_itr ``i_mode``, ``i_hold``
-     - two registers (``FE_LATENCY``)
+     - direct (flw_fe carries them with its samples)
    * - flw_sync ``o_hold``
      - flw_eq ``i_hold``
      - direct
@@ -860,7 +860,8 @@ unless the table gives registers, and each register delays by one cycle.
        the boundary)
      - flw_eq ``i_load_taps``, ``i_load_target``, with the copied sets on
        ``i_bank_taps``, ``i_bank_target``
-     - 27 registers (``EQ_LOAD_DELAY``)
+     - 27 registers (``EQ_LOAD_DELAY``, which is ``FE_LATENCY`` +
+       ``ITR_LATENCY`` + 2)
    * - flw_fe ``o_sample``, ``o_valid``
      - flw_itr ``i_sample``, ``i_valid``
      - direct
@@ -893,7 +894,8 @@ unless the table gives registers, and each register delays by one cycle.
      - flw_itr ``i_error_clear``
      - direct, in the access phase of the write
 
-``flw_top`` gives flw_sync ``TRACK_DELAY`` = 33. The sector buffer is the
+``flw_top`` gives flw_sync ``TRACK_DELAY`` = 33, which is ``EQ_LOAD_DELAY`` +
+``EQ_LATENCY`` + 2. The sector buffer is the
 instance ``u_buf`` of ``flw_top``.
 
 .. include:: registers.rst

@@ -267,9 +267,11 @@ reset). ``Z`` is negative when the outputs are late. It is a timing error in
 bits, while the accumulator works in samples, so it is scaled by
 ``b = i_freq[23:16]``, the zone's samples per bit in Q2.6.
 
-The lane products are registered at the edge after the word, ``Z`` at the edge
-after that, and the product ``Z b`` two edges later (it is taken as three byte
-products and their sum). One edge after that the loop writes
+Let E be the edge that samples a valid feedback word on ``i_feedback``. The
+lane products are registered at E, ``Z`` at E + 1, the three byte products of
+``Z b`` at E + 2, and the two shifted values below at E + 3. The loop writes
+them at E + 4 if the tracking conditions of the first paragraph hold in the
+cycle before E + 4 (sampled at E + 4)
 
 .. math::
 
