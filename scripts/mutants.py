@@ -7,6 +7,10 @@
   mutants.py draw UNIT COUNT TEST   append COUNT rows for rtl/UNIT/*.sv
   mutants.py run [-j N] [ID ...]    apply each row to a copy and run its test
 
+A row whose waiver starts with "equivalent:" runs its proof dv/mutants/ID.eqy
+on the copy instead of its test, with the unmutated file under gold/. Only a
+proof that passes settles the row.
+
 A line counts as control logic when it names state, an enable, a handshake,
 a counter or a pointer (CONTROL_WORDS below); every other candidate is data.
 Half of a draw comes from each group where the unit has enough lines.
@@ -31,6 +35,8 @@ HEADER = (
 )
 MAX_WAIVED = 2
 TIMEOUT_S = int(os.environ.get("MUTANT_TIMEOUT", "1800"))
+PROOF_TIMEOUT_S = 300
+EQUIVALENT = "equivalent:"
 
 CONTROL_WORDS = re.compile(
     r"state|fsm|rst|_en\b|enable|valid|ready|count|cnt|ptr|busy|done|start|last|full|empty",
@@ -178,8 +184,13 @@ def run_one(row):
     index = int(row["line"]) - 1
     if not 0 <= index < len(lines) or lines[index].rstrip("\n") != row["old"]:
         return "line gone"
+    gold = dest / "gold" / row["file"]
+    gold.parent.mkdir(parents=True, exist_ok=True)
+    gold.write_text("".join(lines))
     lines[index] = row["new"] + "\n"
     target.write_text("".join(lines))
+    if row["waiver"].startswith(EQUIVALENT):
+        return prove(row, dest)
 
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
@@ -207,6 +218,24 @@ def run_one(row):
     return "survived"
 
 
+def prove(row, dest):
+    """Equivalence proof of the mutated copy against the unmutated file."""
+    proof = dest / "dv" / "mutants" / f"{row['id']}.eqy"
+    if not proof.exists():
+        return "no proof"
+    with (dest / "mutant.log").open("w") as log:
+        try:
+            done = subprocess.run(["eqy", "-f", "-d", "build/eqy", str(proof.relative_to(dest))],
+                                  cwd=dest, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=PROOF_TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+        except OSError:
+            return "no eqy"
+    passed = done.returncode == 0 and (dest / "build" / "eqy" / "PASS").exists()
+    return "proved" if passed else "not proved"
+
+
 def run(args):
     rows = read_table()
     if args.ids:
@@ -217,25 +246,29 @@ def run(args):
     if not rows:
         print("0 mutants enabled: dv/mutants.tsv has no rows")
         return 0
-    waived = [row for row in rows if row["waiver"]]
+    waived = [row for row in rows if row["waiver"] and not row["waiver"].startswith(EQUIVALENT)]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"run: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_one, rows))
 
-    killed = waived_count = failed = 0
+    killed = proved = waived_count = failed = 0
     for row, verdict in zip(rows, verdicts):
-        note = f"  waived: {row['waiver']}" if row["waiver"] and verdict != "killed" else ""
+        waiver = row["waiver"] and not row["waiver"].startswith(EQUIVALENT)
+        note = f"  waived: {row['waiver']}" if waiver and verdict != "killed" else ""
         print(f"{row['id']:<12} {row['kind']:<8} {row['test']:<20} {verdict:<12}"
               f" {row['file']}:{row['line']}{note}")
         if verdict == "killed":
             killed += 1
-        elif row["waiver"]:
+        elif verdict == "proved":
+            proved += 1
+        elif waiver:
             waived_count += 1
         else:
             failed += 1
-    print(f"mutants: {killed} killed, {waived_count} not killed and waived, {failed} not killed")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {waived_count} waived,"
+          f" {failed} not killed")
     return 1 if failed else 0
 
 
