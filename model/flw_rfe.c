@@ -83,6 +83,8 @@ static const uint16_t MARK_POST = 0x9075;
 #define SEARCH_WORDS 40
 #define SAMPLE_DELAY 16
 #define FRAG_QUEUE 16
+#define TRACK_SETTLE 16
+#define ACQ_SPAN 64
 
 typedef struct {
   int a[FLW_LANES];
@@ -100,6 +102,8 @@ typedef struct {
   int vga;
   int ctle;
   int prev_mode;
+  int mode_pipe[3];  /* i_mode and i_hold with the samples, index 2 is o_mode */
+  int hold_pipe[3];
   int phase;  /* 0 idle, 1..W measurement, W + 1 logs, W + 2 load */
   int amp;
   int log_amp;
@@ -137,11 +141,13 @@ typedef struct {
   int word[FLW_LANES];
   int acq_done;
   int error;
+  int settle;  /* edges since o_acq_done rose, up to TRACK_SETTLE */
   int64_t placed;
   /* acquisition */
   int acq_prev_mode;
   int acq_active;
   int64_t acq_entry;
+  int acq_span;  /* P */
   int64_t kappa;
   int64_t sum_i[2];
   int64_t sum_q[2];
@@ -158,6 +164,11 @@ typedef struct {
   int64_t prod_sum;
   int z_valid;
   int64_t z;
+  int zb_valid;
+  int64_t zb;  /* Z b */
+  int step_valid;
+  int64_t step_delta;
+  int64_t step_w;
 } itr_t;
 
 typedef struct {
@@ -316,7 +327,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memset(cfg, 0, sizeof(*cfg));
   cfg->fe_cfg = 0x12791580u;
   cfg->ta_cfg = 0x00321030u;
-  cfg->itr_cfg = 0x0000224Au;
+  cfg->itr_cfg = 0x0000128Au;
   cfg->sync_cfg = 0x00000302u;
   cfg->ctrl = 0;
   cfg->zone_freq = 8388608u;
@@ -326,7 +337,6 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   cfg->g2 = 1;
   cfg->track_delay = 33;
   cfg->data_lag = 3;
-  cfg->itr_mode_delay = 2;
 }
 
 flw_rfe_t *flw_rfe_new(void)
@@ -364,6 +374,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * cfg->zone_freq;
   rfe->itr.step1_edge = -1;
   rfe->itr.acq_prev_mode = FLW_MODE_IDLE;
+  rfe->itr.acq_span = ACQ_SPAN;
 
   memcpy(rfe->eq.eq.taps, cfg->taps, sizeof(rfe->eq.eq.taps));
   rfe->eq.eq.g1 = cfg->g1;
@@ -457,6 +468,9 @@ int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane)
     case FLW_PROBE_ITR_GEAR_FILL: return rfe->itr.gear_fill;
     case FLW_PROBE_FE_GAIN: return rfe->fe.expo;
     case FLW_PROBE_FE_CORR: return rfe->fe.corr;
+    case FLW_PROBE_FE_MODE: return rfe->fe.mode_pipe[2];
+    case FLW_PROBE_FE_HOLD: return rfe->fe.hold_pipe[2];
+    case FLW_PROBE_ITR_ERROR: return rfe->itr.error;
     default: return 0;
   }
 }
@@ -490,6 +504,12 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   next->prev_mode = mode;
   next->ctle = cfg->ctle;
   next->valid_pipe = ((fe->valid_pipe << 1) | 1) & 7;
+  next->mode_pipe[0] = mode;
+  next->hold_pipe[0] = hold;
+  for (int k = 1; k < 3; k++) {
+    next->mode_pipe[k] = fe->mode_pipe[k - 1];
+    next->hold_pipe[k] = fe->hold_pipe[k - 1];
+  }
 
   /* Sample path */
   for (int i = 0; i < FLW_LANES; i++) {
@@ -589,15 +609,6 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
  * Timing recovery
  * ========================================================================== */
 
-/* Mode or hold of flw_sync as seen through a delay of some edges */
-static int delayed_mode(const flw_rfe_t *rfe, int delay, int hold)
-{
-  int64_t t = rfe->edge - delay;
-  if (delay == 0) return hold ? rfe->sync.hold : rfe->sync.mode;
-  if (t < 0) return hold ? 0 : FLW_MODE_IDLE;
-  return hold ? rfe->sync.hold_hist[t & (HIST - 1)] : rfe->sync.mode_hist[t & (HIST - 1)];
-}
-
 static void kernel_weights(int64_t kappa, int *re, int *im)
 {
   int k = ((int)((kappa >> 15) & 127) + 1) >> 1;
@@ -627,14 +638,16 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   int64_t q[FLW_LANES + 1];
   int n = 0;
   int dentry, dmode, dhold;
-  int mode = delayed_mode(rfe, rfe->cfg.itr_mode_delay, 0);
+  int mode = fe->mode_pipe[2];
+  int64_t bit_gain = (freq >> 16) & 255;
+  int64_t w_next;
   int tracking_write = 0;
 
   /* Undelayed input history */
   memcpy(in->sample, fe->s, sizeof(in->sample));
   in->valid = (fe->valid_pipe >> 2) & 1;
   in->mode = mode;
-  in->hold = delayed_mode(rfe, rfe->cfg.itr_mode_delay, 1);
+  in->hold = fe->hold_pipe[2];
 
   /* Words sampled at t, t-1 and t-2 after the delay line */
   {
@@ -701,6 +714,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   if (mode == FLW_MODE_GAIN_ACQ && itr->acq_prev_mode != FLW_MODE_GAIN_ACQ) {
     next->acq_active = 1;
     next->acq_entry = t;
+    next->acq_span = itr->acq_prev_mode == FLW_MODE_HOLD ? ACQ_SPAN / 2 : ACQ_SPAN;
     next->kappa = 0;
     next->sum_i[0] = next->sum_i[1] = 0;
     next->sum_q[0] = next->sum_q[1] = 0;
@@ -709,10 +723,12 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   if (next->acq_active) {
     int64_t recip = (1LL << 42) / freq;
     int valid = (fe->valid_pipe >> 2) & 1;
+    int span = next->acq_span;
     for (int i = 0; i < FLW_LANES; i++) {
       int64_t kappa = next->kappa + i * recip;
       int64_t bit = kappa >> 20;
-      int win = (bit >= skip && bit < skip + 32) ? 0 : ((bit >= skip + 32 && bit < skip + 64) ? 1 : -1);
+      int win = (bit >= skip && bit < skip + 32) ? 0
+                : ((bit >= skip + span && bit < skip + span + 32) ? 1 : -1);
       if (win >= 0) {
         int re, im;
         int x = valid ? fe->s[i] : 0;
@@ -722,7 +738,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       }
     }
     next->kappa += 8 * recip;
-    if ((next->kappa >> 20) >= skip + 64) {
+    if ((next->kappa >> 20) >= skip + span + 32) {
       next->acq_active = 0;
       next->e1 = flw_rfe_cordic((int)floor_div(next->sum_i[0], 256), (int)floor_div(next->sum_q[0], 256));
       next->e2 = flw_rfe_cordic((int)floor_div(next->sum_i[1], 256), (int)floor_div(next->sum_q[1], 256));
@@ -735,10 +751,10 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     int64_t j_count = itr->cum[(t - 2) & (HIST - 1)] - itr->cum[(itr->acq_entry + 16) & (HIST - 1)];
     int64_t n_last = itr->cum[(t - 1) & (HIST - 1)] - itr->cum[(t - 2) & (HIST - 1)];
     next->drift = wrap8(itr->e2 - itr->e1);
-    next->index_m = (int)clamp64(j_count + 5 * n_last - skip - 48, -128, 127);
+    next->index_m = (int)clamp64(j_count + 5 * n_last - skip - itr->acq_span - 16, -128, 127);
   }
   if (itr->step1_edge >= 0 && t == itr->step1_edge + 1) {
-    next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, 32));
+    next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, itr->acq_span));
   }
 
   /* Timing detector */
@@ -760,8 +776,14 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   next->prod_valid = eq->word_valid;
   next->z_valid = itr->prod_valid;
   next->z = itr->prod_sum;
-  tracking_write = itr->z_valid && itr->acq_done
-                   && (dmode == FLW_MODE_SYNC_SEARCH || dmode == FLW_MODE_DATA) && !dhold;
+  next->zb_valid = itr->z_valid;
+  next->zb = itr->z * bit_gain;
+  next->step_valid = itr->zb_valid;
+  next->step_delta = clamp64(floor_div(itr->zb * 1024, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
+  next->step_w = floor_div(itr->zb * 1024, 1LL << ki_shift);
+  tracking_write = itr->step_valid && itr->acq_done && itr->settle >= TRACK_SETTLE && !dhold
+                   && (dmode == FLW_MODE_TIMING_ACQ || dmode == FLW_MODE_SYNC_SEARCH
+                       || dmode == FLW_MODE_DATA);
 
   /* Loop writes */
   next->delta = 0;
@@ -769,19 +791,23 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->w = freq;
   } else if (itr->step1_edge >= 0 && t == itr->step1_edge + 2) {
     int64_t w8 = (itr->w >> 16) & 255;
-    next->w = clamp64(itr->w - 8 * itr->drift * w8, freq - 65536, freq + 65536);
+    next->w = clamp64(itr->w - (256 / itr->acq_span) * itr->drift * w8, freq - 65536, freq + 65536);
     next->delta = -256 * itr->phase_f * w8;
     next->step1_edge = -1;
   } else if (tracking_write) {
-    next->delta = clamp64(floor_div(itr->z * 65536, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
-    next->w = clamp64(itr->w + floor_div(itr->z * 65536, 1LL << ki_shift), freq - 65536,
-                      freq + 65536);
+    next->delta = itr->step_delta;
+    w_next = itr->w + itr->step_w;
+    if (w_next < freq - 65536 || w_next > freq + 65536) next->error = 1;
+    next->w = clamp64(w_next, freq - 65536, freq + 65536);
   }
 
   if (itr->step1_edge >= 0 && t == itr->step1_edge + 2) {
     next->acq_done = 1;
+    next->settle = 0;
   } else if (dentry || dmode == FLW_MODE_IDLE) {
     next->acq_done = 0;
+  } else if (itr->acq_done && itr->settle < TRACK_SETTLE) {
+    next->settle = itr->settle + 1;
   }
 }
 

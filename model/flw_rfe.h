@@ -51,7 +51,6 @@ typedef struct {
   int g2;
   int track_delay;        /* TRACK_DELAY of flw_sync in flw_top */
   int data_lag;           /* edges from the mark word to MODE_DATA in fe */
-  int itr_mode_delay;     /* edges from o_mode of flw_sync to i_mode of flw_itr */
 } flw_rfe_cfg_t;
 
 /* ============================================================================
@@ -121,7 +120,10 @@ enum {
   FLW_PROBE_ITR_F,
   FLW_PROBE_ITR_GEAR_FILL,
   FLW_PROBE_FE_GAIN,
-  FLW_PROBE_FE_CORR
+  FLW_PROBE_FE_CORR,
+  FLW_PROBE_FE_MODE,
+  FLW_PROBE_FE_HOLD,
+  FLW_PROBE_ITR_ERROR
 };
 
 int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane);
