@@ -47,19 +47,22 @@ localparam int RFE_ZONE_FREQ = 5;
 localparam int RFE_CTLE = 6;
 localparam int RFE_TRACK_DELAY = 9;
 localparam int RFE_DATA_LAG = 10;
-localparam int RFE_ITR_MODE_DELAY = 11;
 
 // Unit outputs of flw_dpi_rfe_probe
 localparam int PROBE_FE_SAMPLE = 0;
 localparam int PROBE_FE_VALID = 1;
 localparam int PROBE_ITR_VALID = 3;
 localparam int PROBE_ITR_SAMPLE = 4;
+localparam int PROBE_ITR_ACQ_DONE = 5;
 localparam int PROBE_EQ_VALID = 6;
 localparam int PROBE_EQ_SAMPLE = 7;
 localparam int PROBE_EQ_DECISION = 8;
 localparam int PROBE_SYNC_MODE = 10;
 localparam int PROBE_SYNC_HOLD = 11;
-localparam int PROBE_UNITS = 4;
+localparam int PROBE_FE_MODE = 23;
+localparam int PROBE_FE_HOLD = 24;
+localparam int PROBE_ITR_ERROR = 25;
+localparam int PROBE_UNITS = 6;
 
 // Model event kinds and flags, as sync_event_t
 localparam int RFE_EVT_DATA_END = 3;
@@ -72,6 +75,7 @@ localparam logic [11:0] REG_TA_CFG = 12'h038;
 localparam logic [11:0] REG_ZONE_FREQ = 12'h040;
 localparam logic [11:0] REG_EQ_ACTIVE = 12'h110;
 localparam logic [11:0] REG_TARGET_ACTIVE = 12'h124;
+localparam logic [11:0] RFE_REG_STAT_CLEAR = 12'h22C;
 
 localparam int RFE_REPORTS = 6;
 
@@ -94,19 +98,27 @@ int               rfe_row_errors;
 int               rfe_row_late;
 int               rfe_reports;
 int               rfe_first_vga_edge = -1;
+bit               rfe_error_cleared;
 int               rfe_unit_errors[PROBE_UNITS];
 longint           rfe_unit_first[PROBE_UNITS];
-string            rfe_unit_name[PROBE_UNITS] = '{"fe o_sample", "itr o_word", "eq o_word", "sync o_mode"};
+string            rfe_unit_name[PROBE_UNITS] = '{
+  "fe o_sample",
+  "itr o_word",
+  "eq o_word",
+  "sync o_mode",
+  "fe o_mode",
+  "itr o_acq_done"
+};
 
 initial begin
-  rfe_on = $test$plusargs("test=top_frontend");
+  // +rfe_compare runs the comparison alongside any other read test
+  rfe_on = $test$plusargs("test=top_frontend") || $test$plusargs("rfe_compare");
   void'($value$plusargs("rfe_trace_from=%d", rfe_trace_from));
   void'($value$plusargs("rfe_trace_to=%d", rfe_trace_to));
   begin
     int value;
     if ($value$plusargs("rfe_track_delay=%d", value)) flw_dpi_rfe_set(RFE_TRACK_DELAY, value);
     if ($value$plusargs("rfe_data_lag=%d", value)) flw_dpi_rfe_set(RFE_DATA_LAG, value);
-    if ($value$plusargs("rfe_itr_mode_delay=%d", value)) flw_dpi_rfe_set(RFE_ITR_MODE_DELAY, value);
   end
   for (int z = 0; z < ZONES; z++) begin
     rfe_zone_freq[z] = 24'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
@@ -136,6 +148,7 @@ function automatic void rfe_snoop_apb();
     REG_ITR_CFG:  flw_dpi_rfe_set(RFE_ITR_CFG, int'(data));
     REG_SYNC_CFG: flw_dpi_rfe_set(RFE_SYNC_CFG, int'(data));
     REG_TA_CFG:   flw_dpi_rfe_set(RFE_TA_CFG, int'(data));
+    RFE_REG_STAT_CLEAR: rfe_error_cleared = 1'b1;
     default: begin
       if (tb.paddr >= REG_ZONE_FREQ && tb.paddr < REG_ZONE_FREQ + 12'(8 * ZONES)) begin
         int z = int'(tb.paddr - REG_ZONE_FREQ) / 8;
@@ -242,6 +255,24 @@ function automatic void rfe_check_units();
     rfe_unit_mismatch(3, $sformatf("sync o_mode %0d o_hold %0d, model %0d %0d", dut.u_sync.o_mode,
                                    dut.u_sync.o_hold, flw_dpi_rfe_probe(PROBE_SYNC_MODE, 0),
                                    flw_dpi_rfe_probe(PROBE_SYNC_HOLD, 0)));
+  end
+
+  if (int'(dut.u_fe.o_mode) != flw_dpi_rfe_probe(PROBE_FE_MODE, 0)
+      || int'(dut.u_fe.o_hold) != flw_dpi_rfe_probe(PROBE_FE_HOLD, 0)) begin
+    rfe_unit_mismatch(4, $sformatf("fe o_mode %0d o_hold %0d, model %0d %0d", dut.u_fe.o_mode,
+                                   dut.u_fe.o_hold, flw_dpi_rfe_probe(PROBE_FE_MODE, 0),
+                                   flw_dpi_rfe_probe(PROBE_FE_HOLD, 0)));
+  end
+
+  // The model has no error clear, so the sticky error is compared only until
+  // the first STAT_CLEAR write
+  if (int'(dut.u_itr.o_acq_done) != flw_dpi_rfe_probe(PROBE_ITR_ACQ_DONE, 0)
+      || (!rfe_error_cleared
+          && int'(dut.u_itr.o_error) != flw_dpi_rfe_probe(PROBE_ITR_ERROR, 0))) begin
+    rfe_unit_mismatch(5, $sformatf("itr o_acq_done %0d o_error %0d, model %0d %0d",
+                                   dut.u_itr.o_acq_done, dut.u_itr.o_error,
+                                   flw_dpi_rfe_probe(PROBE_ITR_ACQ_DONE, 0),
+                                   flw_dpi_rfe_probe(PROBE_ITR_ERROR, 0)));
   end
 endfunction
 
