@@ -178,7 +178,7 @@ static void push_tone(uint8_t *bits, int *count, int length)
 
 static int run_sector(double samples_per_bit, double offset, unsigned seed)
 {
-  enum { SECTOR = 37072, PAD = 64 };
+  enum { SECTOR = 37072, PAD = 64, DRAIN = 512 };
   static uint8_t bits[SECTOR + 2 * PAD];
   static uint8_t data[FLW_N_BITS];
   flw_rfe_t *rfe = flw_rfe_new();
@@ -216,18 +216,20 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed)
 
   /* Gate one cycle before the preamble reaches the ADC */
   position = -300.0 - (rand() % 1000) / 1000.0;
-  for (edges = 0; edges < 200000 && position < SECTOR + PAD; edges++) {
+  for (edges = 0; edges < 200000 && position < SECTOR + DRAIN; edges++) {
     int adc[FLW_LANES];
     int gate = position >= -8.0 / samples_per_bit && position < SECTOR + 24;
     double target = (flw_rfe_vga(rfe) - 128) * 24.0 / 256.0;
     gain_db += (target - gain_db) / 16.0;
     for (int i = 0; i < FLW_LANES; i++) {
-      double value = 0.0;
+      /* Readback as the magnetization before the window plus the steps
+       * inside it, so that a transition outside the window is settled */
       int k0 = (int)floor(position) - 6;
+      double value = (k0 - 1 >= 0 && k0 - 1 < count) ? 2 * bits[k0 - 1] - 1 : -1;
       for (int k = k0; k <= k0 + 12; k++) {
         int a = (k >= 0 && k < count) ? 2 * bits[k] - 1 : -1;
         int b = (k - 1 >= 0 && k - 1 < count) ? 2 * bits[k - 1] - 1 : -1;
-        value += 0.5 * (a - b) * step_response(position - k);
+        value += 0.5 * (a - b) * (1.0 + step_response(position - k));
       }
       /* 16 LSBs per NRZ unit at VGA code 128, then the CTLE's boost */
       value *= 16.0 * pow(10.0, gain_db / 20.0);
@@ -268,10 +270,6 @@ int main(void)
   test_cordic();
   test_interp();
   test_lms();
-  if (getenv("FLW_RFE_LOOP") == NULL) {
-    printf("%d failures\n", failures);
-    return failures != 0;
-  }
   check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1));
   check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2));
   printf("%d failures\n", failures);

@@ -21,7 +21,7 @@ ERRATE_FIXED_ARGS  ?= --passes 1 --round-iters 50 --total-iters 50
 ERRATE_FLOAT_ARGS  ?= --passes 1 --round-iters 50 --total-iters 50
 ERRATE_TARGET      ?= 1e-2
 
-.PHONY: model-test model-rfe-loop model-tables model-tables-check model-float-check errate
+.PHONY: model-test model-tables model-tables-check model-float-check errate
 
 # ============================================================================
 # Builds
@@ -62,10 +62,6 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	$(MODEL_BUILD)/model_test_fixed
 	$(MODEL_BUILD)/model_test_float
 	$(MODEL_BUILD)/rfe_test
-
-# Read front end closed on clean sectors at both zone extremes
-model-rfe-loop: $(MODEL_BUILD)/rfe_test
-	FLW_RFE_LOOP=1 $(MODEL_BUILD)/rfe_test
 
 # Rewrites the committed C header of the code tables
 model-tables:
