@@ -13,8 +13,8 @@ part of the preamble: the amplitude is measured once, the correction is applied
 at once through the digital gain, and the digital gain is then handed back to
 the VGA one code at a time as the analog gain follows. After acquisition a slow
 decision-directed loop moves the VGA code. A thermal-asperity (TA) detector
-watches the low-passed signal and speeds up the baseline loop while a pop
-lasts.
+watches the low-passed input against the loop correction. While a pop lasts,
+that estimate is subtracted from the samples directly and the loops hold.
 
 Every lane is processed alike and lane 0 is the earliest sample. The unit has
 no handshake. ``o_valid`` is low in reset and high from the third cycle after
@@ -69,15 +69,19 @@ each sample with the mode that flw_sync gave it at the ADC port. Both reset to
    s = \mathrm{sat}_8\left(\left\lfloor \frac{c \cdot g + 32}{64} \right\rfloor\right)
 
 ``sat_8`` clamps to -128 to 127, so the rounding is half up. The correction
-``corr`` is a register, updated every cycle from the two loop accumulators as
+``corr`` and the loop correction ``corr_L`` are registers, updated every cycle
+from the two loop accumulators and the TA term ``T`` of section 4.5 as
 
 .. math::
 
+   \mathit{corr_L} = \mathrm{sat}_8\left(\left\lfloor \frac{\mathit{off}}{2^{12}}
+   \right\rfloor + \left\lfloor \frac{\mathit{base}}{2^{12}} \right\rfloor\right),
+   \qquad
    \mathit{corr} = \mathrm{sat}_8\left(\left\lfloor \frac{\mathit{off}}{2^{12}}
-   \right\rfloor + \left\lfloor \frac{\mathit{base}}{2^{12}} \right\rfloor\right)
+   \right\rfloor + \left\lfloor \frac{\mathit{base}}{2^{12}} \right\rfloor + T\right)
 
-using the accumulator values before the same edge. ``g`` is also a register,
-loaded every cycle from the gain exponent ``G`` as given in section 4.3.
+using the values before the same edge. ``g`` is also a register, loaded every
+cycle from the gain exponent ``G`` as given in section 4.3.
 
 4. Loops
 ========
@@ -85,10 +89,10 @@ loaded every cycle from the gain exponent ``G`` as given in section 4.3.
 4.1 Freeze
 ----------
 
-The loops are frozen when ``i_mode`` is ``MODE_HOLD``, or when ``i_hold`` is
-high while ``o_ta`` is low. A frozen loop keeps its accumulator. The
-VGA delay line of section 4.3 keeps shifting when frozen, because the analog
-steps already issued still arrive.
+The loops are frozen when ``i_mode`` is ``MODE_HOLD``, ``i_hold`` is high or
+``o_ta`` is high. A frozen loop keeps its accumulator. The VGA delay line of
+section 4.3 keeps shifting when frozen, because the analog steps already
+issued still arrive.
 
 4.2 Offset and baseline
 -----------------------
@@ -105,14 +109,16 @@ adds ``E`` as it is before that edge:
    \left\lfloor E \cdot 2^{12} / 2^{\mathtt{OFF\_SHIFT}} \right\rfloor\right)
 
 The baseline accumulator adds the baseline error of flw_eq in the same way, with
-``BASE_SHIFT`` (or ``TA_BASE_SHIFT`` while ``o_ta`` is high), at edges where
-``i_err_valid`` is high, the loops are not frozen and ``i_mode`` is
-``MODE_SYNC_SEARCH`` or ``MODE_DATA``. A positive error raises the correction.
+``BASE_SHIFT``, at edges where ``i_err_valid`` is high, the loops are not
+frozen and ``i_mode`` is ``MODE_SYNC_SEARCH`` or ``MODE_DATA``. A positive
+error raises the correction.
 
 The baseline error returns about 31 cycles after the correction that caused it
 (front end, interpolator and equalizer), so the baseline loop must stay well
 below one correction step per 30 cycles. At ``BASE_SHIFT`` 6 it oscillates by
 about one NRZ unit on a read-back signal, and the reset value is therefore 9.
+The loop cannot follow a thermal asperity, which section 4.5 corrects without
+it.
 The offset loop removes the low-frequency content of the data itself, so its
 reset ``OFF_SHIFT`` of 14 keeps it well below the baseline loop.
 
@@ -172,13 +178,43 @@ These steps do not pass through the delay line.
 4.5 Thermal asperity
 --------------------
 
-With ``TA_EN`` set, a low-pass accumulator (18-bit signed, clamped) is updated
-at every edge as ``lp <- lp + E - floor(lp / 2^TA_LP_SHIFT)``. At every edge
-the TA flag register is set to ``|floor(lp / 2^TA_LP_SHIFT)| >= 8 * TA_THRESHOLD``,
-using ``lp`` before that edge. When the flag
-falls, a guard counter of ``8 * TA_GUARD`` cycles starts, and ``o_ta`` is high
-while the flag or the guard is active. Clearing ``TA_EN`` clears the flag, the
-guard and ``lp``.
+A deviation register ``D`` takes at every edge the sum over the eight lanes of
+``2a - corr_L``, without clamping, from the ``a`` values that form ``c`` at
+that edge and the value of ``corr_L`` before it. ``D`` is therefore the lane sum the samples
+would have without the TA term, and a pop stays visible in it while it is
+being corrected. With ``TA_EN`` set, a low-pass accumulator (18-bit signed,
+clamped) and the flag register are updated at every edge from their values
+before it as
+
+.. math::
+
+   \mathit{lp} \leftarrow \mathit{lp} + D - L, \qquad
+   L = \left\lfloor \mathit{lp} / 2^{\mathtt{TA\_LP\_SHIFT}} \right\rfloor
+
+The flag rises when ``|L| >= 8 * TA_THRESHOLD`` and stays high while
+``|L| >= floor(8 * TA_THRESHOLD / 2^TA_RELEASE)``. When the flag falls, a guard
+counter of ``8 * TA_GUARD`` cycles starts, and ``o_ta`` is high while the flag
+or the guard is active. Clearing ``TA_EN`` clears the flag, the guard and
+``lp``.
+
+While ``o_ta`` is high, the TA term ``T = floor(L / 8)`` enters ``corr``
+(section 3), so the low-passed pop is subtracted from every lane, and the
+loops are frozen (section 4.1). Otherwise ``T`` is 0. The correction is feed
+forward, because ``D`` does not contain ``T``, and it follows the pop with the
+time constant of the low-pass (8 cycles at the reset ``TA_LP_SHIFT``). The
+release level lets the flag stay up until the pop has decayed to a quarter of
+the threshold at the reset ``TA_RELEASE``, and the guard covers the rest of the
+decay, so the correction that is left to the baseline loop when ``T`` drops to
+0 is small.
+
+The flag once sped up the decision-directed baseline loop instead (a shift of
+2 while ``o_ta`` was high). A pop of four NRZ units mid-sector then drove the
+correction into a full-scale limit cycle of about 80 cycles over the 31-cycle
+round trip, the lane sum kept the flag high for about 4,400 cycles, the
+erasure span ran to the end of the data field, and the next sector's gain
+acquisition measured the oscillation and lowered the VGA code by 77. No gain
+of that loop is both stable and fast enough for a pop that decays over 50 to
+150 cycles.
 
 5. Registers
 ============
@@ -205,13 +241,13 @@ Bits        Field         Reset   Description
 =========== ============= ======= =================================================
 7:0         TA_THRESHOLD  0x30    flag threshold on the low-passed lane mean
 15:8        TA_GUARD      0x10    guard after the flag, in units of 8 cycles
-19:16       TA_BASE_SHIFT 2       baseline loop gain shift while ``o_ta`` is high
+19:16       TA_RELEASE    2       flag falls below the threshold shifted right by this
 22:20       TA_LP_SHIFT   3       low-pass shift
 =========== ============= ======= =================================================
 
 6. Reset
 ========
 
-Reset clears the accumulators, the TA state, the delay line and the pipeline
-valid, sets ``G`` to 0 and the VGA code to ``VGA_INIT``. ``o_ctle_code`` is a
-register that follows ``i_ctle`` one cycle later.
+Reset clears the accumulators, both corrections, the TA state, the delay line
+and the pipeline valid, sets ``G`` to 0 and the VGA code to ``VGA_INIT``.
+``o_ctle_code`` is a register that follows ``i_ctle`` one cycle later.

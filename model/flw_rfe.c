@@ -92,6 +92,8 @@ typedef struct {
   int s[FLW_LANES];
   int valid_pipe;  /* valid stages, bit 2 is o_valid */
   int corr;
+  int loop_corr;  /* offset and baseline only */
+  int deviation;  /* lane sum of 2a less eight loop_corr */
   int g;
   int lane_sum;
   int mag_sum;
@@ -488,12 +490,16 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   int mode = rfe->sync.mode;
   int hold = rfe->sync.hold;
   int ta = fe_ta(fe);
-  int frozen = mode == FLW_MODE_HOLD || (hold && !ta);
+  int frozen = mode == FLW_MODE_HOLD || hold || ta;
   int entry = mode == FLW_MODE_GAIN_ACQ && fe->prev_mode != FLW_MODE_GAIN_ACQ;
   int amp_target = field(cfg->fe_cfg, 8, 8);
   int gain_win = field(cfg->fe_cfg, 16, 2);
   int off_shift = field(cfg->fe_cfg, 18, 4);
   int base_shift = field(cfg->fe_cfg, 22, 4);
+  int lp_shift = field(cfg->ta_cfg, 20, 3);
+  int64_t level = floor_div(fe->lp, 1LL << lp_shift);
+  int64_t loop_sum = floor_div(fe->off, 4096) + floor_div(fe->base, 4096);
+  int deviation = -8 * fe->loop_corr;
   int vga_delay = field(cfg->fe_cfg, 26, 4);
   int trk_sel = field(cfg->fe_cfg, 30, 2);
   int window = 4 << gain_win;
@@ -515,11 +521,14 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   for (int i = 0; i < FLW_LANES; i++) {
     next->a[i] = adc[i];
     next->c[i] = sat(2 * fe->a[i] - fe->corr, 8);
+    deviation += 2 * fe->a[i];
     next->s[i] = sat(floor_div((int64_t)fe->c[i] * fe->g + 32, 64), 8);
     lane_sum += fe->c[i];
     mag_sum += abs(fe->c[i]);
   }
-  next->corr = sat(floor_div(fe->off, 4096) + floor_div(fe->base, 4096), 8);
+  next->deviation = deviation;
+  next->loop_corr = sat(loop_sum, 8);
+  next->corr = sat(loop_sum + (ta ? floor_div(level, 8) : 0), 8);
   next->g = flw_rfe_gain(fe->expo);
   next->lane_sum = lane_sum;
   next->mag_sum = mag_sum;
@@ -530,8 +539,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
                                  -(1 << 19), (1 << 19) - 1);
   }
   if (!frozen && eq->err_valid && (mode == FLW_MODE_SYNC_SEARCH || mode == FLW_MODE_DATA)) {
-    int shift = ta ? field(cfg->ta_cfg, 16, 4) : base_shift;
-    next->base = (int32_t)clamp64(fe->base + floor_div((int64_t)eq->base * 4096, 1LL << shift),
+    next->base = (int32_t)clamp64(fe->base + floor_div((int64_t)eq->base * 4096, 1LL << base_shift),
                                   -(1 << 19), (1 << 19) - 1);
   }
 
@@ -593,10 +601,10 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     next->flag = 0;
     next->guard = 0;
   } else {
-    int lp_shift = field(cfg->ta_cfg, 20, 3);
-    int64_t mean = floor_div(fe->lp, 1LL << lp_shift);
-    next->lp = (int32_t)clamp64(fe->lp + fe->lane_sum - mean, -(1 << 17), (1 << 17) - 1);
-    next->flag = llabs(mean) >= 8LL * field(cfg->ta_cfg, 0, 8);
+    int64_t set_level = 8LL * field(cfg->ta_cfg, 0, 8);
+    int64_t release_level = set_level >> field(cfg->ta_cfg, 16, 4);
+    next->lp = (int32_t)clamp64(fe->lp + fe->deviation - level, -(1 << 17), (1 << 17) - 1);
+    next->flag = llabs(level) >= (fe->flag ? release_level : set_level);
     if (fe->flag && !next->flag) {
       next->guard = 8 * field(cfg->ta_cfg, 8, 8);
     } else if (fe->guard > 0) {

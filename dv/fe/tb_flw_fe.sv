@@ -132,6 +132,115 @@ module tb_flw_fe;
     rst_n = 1'b1;
   endtask
 
+  // A pop of amplitude ADC LSBs decaying over decay cycles, on all lanes over
+  // a +-6 pattern. The flag must rise once, the lane mean must stay near zero
+  // under it, the loops and the VGA code must hold, and the flag must stay up
+  // until the pop is below the release level.
+  localparam int POP_THRESHOLD = 24;
+  localparam int POP_GUARD = 4;
+  localparam int POP_PATTERN = 6;
+
+  function automatic int magnitude_of(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  task automatic ta_pop(input real amplitude, input real decay);
+    int rise = -1;
+    int fall = -1;
+    int rises = 0;
+    int release_at;
+    int worst_mean = 0;
+    int settled;
+    logic ta_before;
+    logic signed [LOOP_W-1:0] offset_before;
+    logic signed [LOOP_W-1:0] baseline_before;
+    logic [VGA_W-1:0] vga_before;
+
+    cfg.off_shift = 4'd14;
+    ta_cfg = '{
+        lp_shift: 3'd3,
+        release_shift: 4'd2,
+        guard: 8'(POP_GUARD),
+        threshold: 8'(POP_THRESHOLD)
+    };
+    reset_block();
+    mode = MODE_DATA;
+    ta_en = 1'b1;
+    hold = 1'b0;
+    err_valid = 1'b1;
+    base_err = '0;
+    gain_err = '0;
+    for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? POP_PATTERN : -POP_PATTERN);
+    repeat (200) @(negedge clk);
+    check(!ta, "TA flag on the pattern before the pop");
+
+    // The lane sum of 2a falls below the release level 8 * threshold / 4,
+    // within one step of the loop correction, which may round the other way
+    release_at = int'($floor(
+        decay * $ln(
+            16.0 * ((amplitude < 0.0) ? -amplitude : amplitude) / (2.0 * POP_THRESHOLD + 8.0)
+        )
+    ));
+    settled = 4 * (1 << 3);
+    ta_before = ta;
+    for (int n = 0; n < 1000; n++) begin
+      int pop = int'($floor(amplitude * $exp(-real'(n) / decay) + 0.5));
+      int mean = 0;
+      for (int k = 0; k < LANES; k++) begin
+        adc[k] = ADC_W'((k % 2 == 0) ? POP_PATTERN + pop : -POP_PATTERN + pop);
+      end
+      // Large loop errors while the flag is up, none once it is down
+      base_err = ta ? 14'sd2000 : '0;
+      gain_err = ta ? 14'sd2000 : '0;
+      offset_before = dut.offset_r;
+      baseline_before = dut.baseline_r;
+      vga_before = vga;
+      @(negedge clk);
+      if (ta_before) begin
+        check(dut.offset_r == offset_before && dut.baseline_r == baseline_before,
+              "offset or baseline loop moved under the TA flag");
+        check(vga == vga_before, "VGA code moved under the TA flag");
+      end
+      if (ta && !ta_before) begin
+        rises++;
+        rise = n;
+      end
+      if (!ta && ta_before) fall = n;
+      ta_before = ta;
+      for (int k = 0; k < LANES; k++) mean += lane(k);
+      mean = mean / int'(LANES);
+      if (ta && rise >= 0 && n >= rise + settled) begin
+        if (magnitude_of(mean) > magnitude_of(worst_mean)) worst_mean = mean;
+      end
+    end
+    $display("pop %0.0f over %0.0f cycles: flag %0d to %0d, release level at %0d, worst mean %0d",
+             amplitude, decay, rise, fall, release_at, worst_mean);
+    check(rises == 1, $sformatf("TA flag rose %0d times for one pop", rises));
+    check(rise >= 0 && rise <= 16, $sformatf("TA flag rose %0d cycles into the pop", rise));
+    check(fall >= release_at + 8 * POP_GUARD, $sformatf(
+          "TA ended at %0d, before the pop fell below the release level at %0d and the guard",
+          fall,
+          release_at
+          ));
+    check(
+        fall >= 0 && fall <= release_at + 8 * POP_GUARD + 6 * (1 << 3), $sformatf(
+        "TA ended at %0d, long after the pop fell below the release level at %0d", fall, release_at
+        ));
+    check(magnitude_of(worst_mean) <= 8, $sformatf(
+          "lane mean %0d left under the TA flag", worst_mean));
+
+    // The correction returns to the loops' own once the flag has ended
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < LANES; k++) begin
+      int expected;
+      expected = 2 * ((k % 2 == 0) ? POP_PATTERN : -POP_PATTERN);
+      check(magnitude_of(lane(k) - expected) <= 2, $sformatf(
+            "lane %0d is %0d after the TA, expected %0d", k, lane(k), expected));
+    end
+    err_valid = 1'b0;
+    ta_en = 1'b0;
+  endtask
+
   initial begin
     int held[$];
     int expected_exponent;
@@ -149,7 +258,7 @@ module tb_flw_fe;
         amp_target: 8'd30,
         vga_init: 8'h80
     };
-    ta_cfg = '{lp_shift: 3'd3, base_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
+    ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
     ta_en = 1'b0;
     hold = 1'b0;
     err_valid = 1'b0;
@@ -260,6 +369,13 @@ module tb_flw_fe;
     set_all(0);
     repeat (40) @(negedge clk);
     check(!ta, "TA flag and guard ended");
+
+    // Thermal-asperity pops of either sign on a DC-free pattern
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      ta_pop(sign * 24.0, 80.0);
+    end
+    cfg.off_shift = 4'd10;
+    ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
 
     // Reset in mid-traffic and a check in the first cycle after it
     mode = MODE_DATA;

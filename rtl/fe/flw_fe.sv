@@ -88,7 +88,7 @@ module flw_fe
   end
 
   assign entry         = (i_mode == MODE_GAIN_ACQ) && (mode_r != MODE_GAIN_ACQ);
-  assign freeze        = (i_mode == MODE_HOLD) || (i_hold && !ta_active);
+  assign freeze        = (i_mode == MODE_HOLD) || i_hold || ta_active;
   assign tracking_mode = (i_mode == MODE_SYNC_SEARCH) || (i_mode == MODE_DATA);
 
   // ---------------------------------------------------------------------------
@@ -98,6 +98,8 @@ module flw_fe
   logic [LANES-1:0][ADC_W-1:0] adc_r;
   corr_t corrected_r[LANES];
   corr_t correction_r;
+  corr_t loop_correction_r;
+  logic signed [DEV_W-1:0] deviation_r;
   logic [GAIN_W-1:0] gain_r;
   logic [1:0] valid_r;
 
@@ -109,6 +111,17 @@ module flw_fe
       product = corrected_r[k] * $signed({1'b0, gain_r});
       o_sample[k] <= FE_W'(sat_corr((int'(product) + 32) >>> 6));
     end
+  end
+
+  // Lane sum against the loop correction alone, so the TA estimate does not
+  // hide the pop it is correcting
+  always_ff @(posedge i_clk) begin
+    logic signed [DEV_W-1:0] sum;
+    sum = -(DEV_W'(loop_correction_r) <<< 3);
+    for (int k = 0; k < LANES; k++) begin
+      sum = sum + (DEV_W'($signed(adc_r[k])) <<< 1);
+    end
+    deviation_r <= sum;
   end
 
   always_ff @(posedge i_clk) begin
@@ -163,22 +176,34 @@ module flw_fe
 
   logic signed [LOOP_W-1:0] offset_r;
   logic signed [LOOP_W-1:0] baseline_r;
-  logic [3:0] base_shift;
+  logic signed [LP_W-1:0] lowpass_level;
+  logic signed [LOOP_SUM_W-1:0] loop_sum;
+  logic signed [LP_W-1:0] ta_term;
 
-  assign base_shift = ta_active ? i_ta_cfg.base_shift : i_cfg.base_shift;
+  assign loop_sum = LOOP_SUM_W'(offset_r >>> LOOP_FRAC) + LOOP_SUM_W'(baseline_r >>> LOOP_FRAC);
+
+  // Low-passed deviation per lane, subtracted while the TA lasts
+  always_comb begin
+    ta_term = '0;
+    if (ta_active) begin
+      ta_term = lowpass_level >>> 3;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offset_r     <= '0;
-      baseline_r   <= '0;
-      correction_r <= '0;
+      offset_r          <= '0;
+      baseline_r        <= '0;
+      correction_r      <= '0;
+      loop_correction_r <= '0;
     end else begin
-      correction_r <= sat_corr((int'(offset_r) >>> LOOP_FRAC) + (int'(baseline_r) >>> LOOP_FRAC));
+      loop_correction_r <= sat_corr(int'(loop_sum));
+      correction_r      <= sat_corr(int'(loop_sum) + int'(ta_term));
       if (!freeze) begin
         offset_r <= loop_add(offset_r, ((LOOP_W + 9)'(lane_sum) <<< LOOP_FRAC) >>> i_cfg.off_shift);
         if (i_err_valid && tracking_mode) begin
           baseline_r <=
-              loop_add(baseline_r, ((LOOP_W + 9)'(i_base_err) <<< LOOP_FRAC) >>> base_shift);
+              loop_add(baseline_r, ((LOOP_W + 9)'(i_base_err) <<< LOOP_FRAC) >>> i_cfg.base_shift);
         end
       end
     end
@@ -353,15 +378,19 @@ module flw_fe
   // ---------------------------------------------------------------------------
 
   logic signed [LP_W-1:0] lowpass_r;
-  logic signed [LP_W-1:0] lowpass_level;
   logic [LP_W-1:0] level_magnitude;
+  logic [LP_W-1:0] set_level;
+  logic [LP_W-1:0] release_level;
   logic flag_r;
   logic flag_nxt;
   logic [GUARD_W-1:0] guard_r;
 
+  // The flag rises at the threshold and falls only well below it
   assign lowpass_level   = lowpass_r >>> i_ta_cfg.lp_shift;
   assign level_magnitude = LP_W'(lowpass_level < 0 ? -lowpass_level : lowpass_level);
-  assign flag_nxt        = level_magnitude >= LP_W'({i_ta_cfg.threshold, 3'b000});
+  assign set_level       = LP_W'({i_ta_cfg.threshold, 3'b000});
+  assign release_level   = set_level >> i_ta_cfg.release_shift;
+  assign flag_nxt        = level_magnitude >= (flag_r ? release_level : set_level);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_ta_en) begin
@@ -370,7 +399,7 @@ module flw_fe
       guard_r   <= '0;
     end else begin
       logic signed [LP_W+1:0] next;
-      next = (LP_W + 2)'(lowpass_r) + (LP_W + 2)'(lane_sum) - (LP_W + 2)'(lowpass_level);
+      next = (LP_W + 2)'(lowpass_r) + (LP_W + 2)'(deviation_r) - (LP_W + 2)'(lowpass_level);
       if (next > (LP_W + 2)'(LP_MAX)) begin
         lowpass_r <= LP_MAX;
       end else if (next < (LP_W + 2)'(LP_MIN)) begin

@@ -13,8 +13,10 @@ package flw_fe_pkg;
   localparam int unsigned GAIN_W = 8;  // linear gain, unsigned Q2.6
   localparam int unsigned LOOP_W = 20;  // offset and baseline, Q8.12
   localparam int unsigned LOOP_FRAC = 12;
+  localparam int unsigned LOOP_SUM_W = LOOP_W - LOOP_FRAC + 1;  // offset and baseline corrections
   localparam int unsigned ERR_IN_W = 14;  // error sums from the equalizer
   localparam int unsigned LANE_SUM_W = 11;
+  localparam int unsigned DEV_W = 12;  // lane sum of 2a less eight loop corrections
   localparam int unsigned AMP_W = 16;
   localparam int unsigned LOG_W = 10;  // logarithms, 1/32 octave
   localparam int unsigned EXPO_W = 8;  // gain exponent, 1/32 octave
@@ -45,7 +47,7 @@ package flw_fe_pkg;
   // TA_CFG bits 22:0
   typedef struct packed {
     logic [2:0] lp_shift;
-    logic [3:0] base_shift;
+    logic [3:0] release_shift;
     logic [7:0] guard;
     logic [7:0] threshold;
   } ta_cfg_t;
