@@ -14,7 +14,7 @@ the error sums go to flw_fe for the baseline and gain loops.
 
 The taps and the two free target taps adapt together by LMS while
 ``CTRL.LMS_EN`` is set and a data field is read. One of the 18 coefficients is
-updated per word, in a fixed round-robin order, through one shared 8 x 8
+updated per valid word, in a fixed round-robin order, through one shared 8 x 8
 gradient multiplier. The first target tap stays at one, so the joint solution
 cannot collapse to zero. Every coefficient is held in an accumulator with
 eight bits below its register LSB, and the filter and slicer use its upper
@@ -187,6 +187,13 @@ update always sees the previous update of the same coefficient. The 12-word
 delay leaves room for the gradient pipeline and for the mark of word
 ``w + 1`` at the highest word rate.
 
+The multiplier forms one product per valid word. When a word arrives in every
+cycle, that is one coefficient per cycle, and the two readings of the rule are
+the same. At the zone rates of the top level a word arrives in 4 to 7 cycles
+out of 8, so a coefficient is updated in that share of the cycles and a full
+round of 18 takes 21 to 36 cycles. A cycle without a word brings no new error
+sample, so the multiplier idles there rather than repeat the last gradient.
+
 6.4 Enable and freeze
 ---------------------
 
@@ -206,7 +213,12 @@ that edge, all of the following hold:
 flag with its guard. A sample reaches this decision about 35 cycles after it
 was at the ADC port, so the 64-edge tail keeps adaptation frozen until every
 sample seen under the hold or the TA has passed, and the lead of the flag
-freezes the words just before it. Outside the data field there is no mark
+freezes the words just before it. A pop that clips the ADC raises the TA flag
+within about 12 cycles, well inside that lead. Updates enabled before the hold
+rose are still applied in its first 12 words (section 6.3). They come from
+samples that were at the ADC port at least 35 cycles before the hold, so from
+the thirteenth word of a hold to the end of its tail the coefficients do not
+change. Outside the data field there is no mark
 with ``emit`` set, so the preamble, the sync marks, the postamble and the
 wedge never adapt the coefficients.
 
