@@ -76,15 +76,16 @@ that it is not yet written.
      - A thermal-asperity pop trained gain, timing and adaptation on saturated
        samples and the erasure started late.
      - Medium-high
-     - Loops hold during the flag and a guard, equalizer adaptation stays
-       frozen until 64 cycles after the hold and over the erasure span, the
-       span is widened both ways, and the postamble check flags a slip.
+     - Loops hold during the flag and a guard while the low-passed input is
+       subtracted feed-forward, equalizer adaptation stays frozen until 64
+       cycles after the hold and over the erasure span, the span is widened
+       both ways, and the postamble check flags a slip.
      - ``sync_ta`` (span widening), ``sync_slip`` (postamble one bit late),
        ``eq_lms`` (hold and erased marks against the model); ``top_case_ta``
        through the plant (pop mid-sector: flag, span over the pop, VGA and
        timing held, sector decoded; one inserted bit gives ``cycle_slip``),
-       which fails because the flag stays high long after the pop and is a
-       known failure
+       ``fe_directed`` (pops of either sign: one flag, lane mean removed,
+       loops and VGA code held, flag down only below the release level)
    * - 7
      - Feedback acquisition cannot lock within an 18-cycle preamble at the top
        zone.
