@@ -156,11 +156,14 @@ Table       Entries f = 0 to 31
 ``EXP[f]``  128 131 134 137 140 143 146 149 152 156 159 162 166 170 173 177 181 185 189 193 197 202 206 211 215 220 225 230 235 240 245 251
 =========== ==================================================================================================
 
-The edge that loads ``G`` also sets the pending count ``P = G``. The unit assumes a VGA law of
-32 codes per octave, rising with the code. At every later edge that is not
-frozen and not inside a measurement or gain load, a nonzero ``P`` moves the VGA code one
-step toward its sign, moves ``P`` one step toward zero, and pushes the step
-into the VGA delay line. A step pushed at edge t is subtracted from ``G`` at
+If ``o_ta`` is high at the entry edge or at any later edge up to the one that
+would load ``G``, the amplitude was measured under a TA and nothing is loaded,
+so ``G`` and ``P`` stay 0 and the sector is read with the VGA code it started
+with. Otherwise the edge that loads ``G`` also sets the pending count
+``P = G``. The unit assumes a VGA law of 32 codes per octave, rising with the
+code. At every later edge that is not frozen and not inside a measurement or
+gain load, a nonzero ``P`` moves the VGA code one step toward its sign, moves
+``P`` one step toward zero, and pushes the step into the VGA delay line. A step pushed at edge t is subtracted from ``G`` at
 edge t + ``VGA_DELAY`` + 1, so the digital gain gives back exactly what the
 analog gain has taken over. If the VGA code is at 0 or 255 in the wanted
 direction, ``P`` is cleared and the digital gain keeps the rest.

@@ -107,6 +107,7 @@ typedef struct {
   int mode_pipe[3];  /* i_mode and i_hold with the samples, index 2 is o_mode */
   int hold_pipe[3];
   int phase;  /* 0 idle, 1..W measurement, W + 1 logs, W + 2 load */
+  int phase_ta;  /* o_ta seen since the entry */
   int amp;
   int log_amp;
   int log_target;
@@ -551,17 +552,22 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     next->track = 0;
     memset(next->ring, 0, sizeof(next->ring));
     next->phase = 1;
+    next->phase_ta = ta;
   } else if (fe->phase >= 1 && fe->phase <= window) {
     next->amp = (fe->amp + fe->mag_sum) & 0xFFFF;
     next->phase = fe->phase + 1;
+    next->phase_ta = fe->phase_ta || ta;
   } else if (fe->phase == window + 1) {
     next->log_amp = flw_rfe_log2(fe->amp);
     next->log_target = flw_rfe_log2(amp_target);
     next->phase = fe->phase + 1;
+    next->phase_ta = fe->phase_ta || ta;
   } else if (fe->phase == window + 2) {
     int expo = (int)clamp64(fe->log_target - fe->log_amp + 32 * (5 + gain_win), -128, 63);
-    next->expo = expo;
-    next->pending = expo;
+    if (!fe->phase_ta && !ta) {
+      next->expo = expo;
+      next->pending = expo;
+    }
     next->phase = 0;
   }
 

@@ -374,6 +374,28 @@ module tb_flw_fe;
     for (int sign = 1; sign >= -1; sign -= 2) begin
       ta_pop(sign * 24.0, 80.0);
     end
+
+    // No gain is loaded from a preamble measured under the TA flag
+    reset_block();
+    ta_en = 1'b1;
+    mode  = MODE_IDLE;
+    set_all(20);
+    repeat (30) @(negedge clk);
+    check(ta, "TA flag before the preamble");
+    for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? 8 : -8);
+    vga_before = int'(vga);
+    mode = MODE_GAIN_ACQ;
+    repeat (8 + 5) @(negedge clk);
+    check(ta, "TA guard over the preamble");
+    check(dut.exponent_r == '0, $sformatf("gain exponent %0d loaded under the TA flag",
+                                          int'(dut.exponent_r)));
+    repeat (8 * POP_GUARD + 40) @(negedge clk);
+    check(!ta, "TA guard ended");
+    check(int'(vga) == vga_before, $sformatf("VGA code moved by %0d after a preamble under the TA",
+                                             int'(vga) - vga_before));
+    mode  = MODE_IDLE;
+    ta_en = 1'b0;
+
     cfg.off_shift = 4'd10;
     ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
 

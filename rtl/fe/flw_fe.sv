@@ -216,6 +216,8 @@ module flw_fe
   logic measuring_r;
   logic calculate_r;
   logic load_r;
+  logic window_ta_r;
+  logic skip_load;
   logic [LOG_W-1:0] log_target_r;
   logic [LOG_W-1:0] log_amplitude_r;
   logic [5:0] window_count_r;
@@ -228,6 +230,9 @@ module flw_fe
   logic signed [EXPO_W-1:0] exponent_new;
 
   assign window_last = 6'((4 << i_cfg.gain_win) - 1);
+
+  // An amplitude measured under a TA is not loaded
+  assign skip_load = window_ta_r || ta_active;
   assign exponent_raw = (LOG_W + 3)'(log_target_r) - (LOG_W + 3)'(log_amplitude_r)
                       + (LOG_W + 3)'(32 * (3 + WIN_BASE + int'(i_cfg.gain_win)));
 
@@ -269,6 +274,7 @@ module flw_fe
       measuring_r    <= 1'b0;
       calculate_r    <= 1'b0;
       load_r         <= 1'b0;
+      window_ta_r    <= 1'b0;
       window_count_r <= '0;
       amplitude_r    <= '0;
       exponent_r     <= '0;
@@ -280,6 +286,7 @@ module flw_fe
       measuring_r    <= 1'b1;
       calculate_r    <= 1'b0;
       load_r         <= 1'b0;
+      window_ta_r    <= ta_active;
       window_count_r <= '0;
       amplitude_r    <= '0;
       exponent_r     <= '0;
@@ -290,6 +297,9 @@ module flw_fe
     end else begin
       calculate_r <= 1'b0;
       load_r      <= calculate_r;
+      if (measuring_r || calculate_r) begin
+        window_ta_r <= window_ta_r || ta_active;
+      end
       if (measuring_r) begin
         amplitude_r    <= amplitude_r + lane_magnitude;
         window_count_r <= window_count_r + 1'b1;
@@ -304,7 +314,7 @@ module flw_fe
         delay_r[i] <= delay_r[i-1];
       end
 
-      if (load_r) begin
+      if (load_r && !skip_load) begin
         exponent_r <= exponent_new;
         pending_r  <= (EXPO_W + 1)'(exponent_new);
       end else begin
@@ -441,6 +451,23 @@ module flw_fe
 
   a_valid_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_valid);
+
+  a_offset_holds_under_ta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_active |=> $stable(offset_r));
+
+  a_baseline_holds_under_ta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_active |=> $stable(baseline_r));
+
+  a_ta_term_only_under_ta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ta_active |=> correction_r == loop_correction_r);
+
+  // Steps issued before a TA still arrive, so only a skipped load keeps G
+  logic load_skipped;
+  assign load_skipped = load_r && skip_load;
+
+  a_no_load_under_ta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_skipped |=> $stable(exponent_r));
 
   a_no_handback_in_measure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (handback != '0) |-> !measuring_r);
