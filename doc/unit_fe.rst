@@ -183,9 +183,9 @@ These steps do not pass through the delay line.
 
 A deviation register ``D`` takes at every edge the sum over the eight lanes of
 ``2a - corr_L``, without clamping, from the ``a`` values that form ``c`` at
-that edge and the value of ``corr_L`` before it. ``D`` is therefore the lane sum the samples
-would have without the TA term, and a pop stays visible in it while it is
-being corrected. With ``TA_EN`` set, a low-pass accumulator (18-bit signed,
+that edge and the value of ``corr_L`` before it. ``D`` is therefore the lane
+sum the samples would have without the TA term, and a pop stays visible in it
+while it is being corrected. With ``TA_EN`` set, a low-pass accumulator (18-bit signed,
 clamped) and the flag register are updated at every edge from their values
 before it as
 
@@ -210,14 +210,14 @@ the threshold at the reset ``TA_RELEASE``, and the guard covers the rest of the
 decay, so the correction that is left to the baseline loop when ``T`` drops to
 0 is small.
 
-The flag once sped up the decision-directed baseline loop instead (a shift of
-2 while ``o_ta`` was high). A pop of four NRZ units mid-sector then drove the
-correction into a full-scale limit cycle of about 80 cycles over the 31-cycle
-round trip, the lane sum kept the flag high for about 4,400 cycles, the
-erasure span ran to the end of the data field, and the next sector's gain
-acquisition measured the oscillation and lowered the VGA code by 77. No gain
-of that loop is both stable and fast enough for a pop that decays over 50 to
-150 cycles.
+The flag formerly sped up the decision-directed baseline loop instead (a shift
+of 2 while ``o_ta`` was high). A pop of four NRZ units mid-sector
+(``top_case_ta``) then drove the correction into a full-scale limit cycle of
+about 80 cycles over the 31-cycle round trip, the lane sum kept the flag high
+for about 4,400 cycles, the erasure span ran to the end of the data field, and
+the next sector's gain acquisition measured the oscillation and lowered the
+VGA code by 77. No gain of that loop is both stable and fast enough for a pop
+that decays over 40 to 150 cycles.
 
 5. Registers
 ============
