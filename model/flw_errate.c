@@ -8,8 +8,46 @@
 #include <string.h>
 
 #include "flw_model.h"
+#ifndef FLW_FLOAT
+#include "flw_rfe.h"
+#endif
 
 #define PW50_DEFAULT 1.0
+#define PI           3.141592653589793
+
+/* Track around one sector, in bits */
+#define LEAD_BITS     400
+#define DRAIN_BITS    1024
+#define GAP_BITS      64
+#define PREAMBLE_BITS 128
+#define TONE_BITS     32
+#define MARK_BITS     16
+#define HEADER_BITS   (PREAMBLE_BITS + MARK_BITS + TONE_BITS + MARK_BITS)
+#define DATA_OFFSET   (LEAD_BITS + GAP_BITS + HEADER_BITS)
+#define TRACK_BITS    (DATA_OFFSET + FLW_N_BITS + MARK_BITS + GAP_BITS + LEAD_BITS)
+
+/* Register reset values the read path runs with */
+#define RESET_TARGET_G1 10
+#define RESET_TARGET_G2 1
+#define RESET_SCALE     64
+#define RESET_K_EXT     8
+#define RESET_K_AP      8
+#define RESET_K_DEC     4
+#define RESET_ALPHA     6
+#define RESET_PASSES    3
+#define RESET_ROUND     10
+#define RESET_TOTAL     30
+#define LAST_PASS_ROW   58
+#define RELEASE_ROW     140
+
+/* Unit timing in cycles */
+#define DET_PASS_CYCLES 2420
+#define DELIVERY_CYCLES (FLW_SECTOR_BEATS + 8)
+#define QUEUE_DEPTH     8
+#define SLOTS           3
+#define ROWS            144
+
+enum { PATH_BITRATE, PATH_IDEAL, PATH_FRONTEND };
 
 typedef struct {
   double pw50;
@@ -19,14 +57,27 @@ typedef struct {
   int round_iters;
   int total_iters;
   int alpha;
+  int k_dec;
+  int path;
+  int zone;
+  double offset;
+  int load;
+  int trace;
+  int max_failures;
   uint64_t seed;
 } options_t;
+
+/* ============================================================================
+ * Options
+ * ========================================================================== */
 
 static void usage(const char *name)
 {
   fprintf(stderr,
-          "usage: %s --snr DB [--sectors N] [--seed S] [--passes P] [--round-iters I]\n"
-          "          [--total-iters T] [--alpha A] [--pw50 X]\n",
+          "usage: %s --snr DB [--path bitrate|ideal|frontend] [--sectors N] [--seed S]\n"
+          "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
+          "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
+          "          [--max-failures N]\n",
           name);
   exit(2);
 }
@@ -36,124 +87,725 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->pw50 = PW50_DEFAULT;
   opt->snr_db = NAN;
   opt->sectors = 100;
-  opt->passes = 1;
-#ifdef FLW_FLOAT
-  opt->round_iters = FLW_FLOAT_ITERATIONS;
-  opt->total_iters = FLW_FLOAT_ITERATIONS;
-#else
-  opt->round_iters = 10;
-  opt->total_iters = 30;
-#endif
-  opt->alpha = 6;
+  opt->passes = RESET_PASSES;
+  opt->round_iters = RESET_ROUND;
+  opt->total_iters = RESET_TOTAL;
+  opt->alpha = RESET_ALPHA;
+  opt->k_dec = RESET_K_DEC;
+  opt->path = PATH_BITRATE;
+  opt->zone = 7;
+  opt->offset = 0.002;
+  opt->load = 0;
+  opt->trace = 0;
+  opt->max_failures = -1;
   opt->seed = 1;
 
   for (int i = 1; i < argc; i++) {
+    const char *value;
     if (i + 1 >= argc) {
       usage(argv[0]);
     }
-    if (!strcmp(argv[i], "--snr")) {
-      opt->snr_db = atof(argv[++i]);
-    } else if (!strcmp(argv[i], "--sectors")) {
-      opt->sectors = atoi(argv[++i]);
-    } else if (!strcmp(argv[i], "--seed")) {
-      opt->seed = strtoull(argv[++i], NULL, 0);
-    } else if (!strcmp(argv[i], "--passes")) {
-      opt->passes = atoi(argv[++i]);
-    } else if (!strcmp(argv[i], "--round-iters")) {
-      opt->round_iters = atoi(argv[++i]);
-    } else if (!strcmp(argv[i], "--total-iters")) {
-      opt->total_iters = atoi(argv[++i]);
-    } else if (!strcmp(argv[i], "--alpha")) {
-      opt->alpha = atoi(argv[++i]);
-    } else if (!strcmp(argv[i], "--pw50")) {
-      opt->pw50 = atof(argv[++i]);
+    value = argv[++i];
+    if (!strcmp(argv[i - 1], "--snr")) {
+      opt->snr_db = atof(value);
+    } else if (!strcmp(argv[i - 1], "--sectors")) {
+      opt->sectors = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--seed")) {
+      opt->seed = strtoull(value, NULL, 0);
+    } else if (!strcmp(argv[i - 1], "--passes")) {
+      opt->passes = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--round-iters")) {
+      opt->round_iters = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--total-iters")) {
+      opt->total_iters = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--alpha")) {
+      opt->alpha = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--k-dec")) {
+      opt->k_dec = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--zone")) {
+      opt->zone = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--offset")) {
+      opt->offset = atof(value);
+    } else if (!strcmp(argv[i - 1], "--load")) {
+      opt->load = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--trace")) {
+      opt->trace = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--max-failures")) {
+      opt->max_failures = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--pw50")) {
+      opt->pw50 = atof(value);
+    } else if (!strcmp(argv[i - 1], "--path")) {
+      if (!strcmp(value, "bitrate")) {
+        opt->path = PATH_BITRATE;
+      } else if (!strcmp(value, "ideal")) {
+        opt->path = PATH_IDEAL;
+      } else if (!strcmp(value, "frontend")) {
+        opt->path = PATH_FRONTEND;
+      } else {
+        usage(argv[0]);
+      }
     } else {
       usage(argv[0]);
     }
   }
-  if (isnan(opt->snr_db) || opt->sectors <= 0 || opt->passes <= 0) {
+  if (isnan(opt->snr_db) || opt->sectors <= 0 || opt->passes <= 0 || opt->zone < 0
+      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15) {
     usage(argv[0]);
+  }
+#ifdef FLW_FLOAT
+  if (opt->path == PATH_FRONTEND) {
+    fprintf(stderr, "the front end has no floating-point model\n");
+    exit(2);
+  }
+#endif
+}
+
+/* ============================================================================
+ * Sectors
+ * ========================================================================== */
+
+typedef struct {
+  uint8_t codeword[FLW_N_BITS];
+  flw_sample_t samples[FLW_N_BITS];
+  flw_field_t llr[FLW_N_BITS];
+  flw_det_cfg_t cfg;
+  int has_data;
+  int slip;
+} sector_t;
+
+static double pulse(double t, double pw50)
+{
+  double c = 2.0 * sqrt(log(2.0)) / pw50;
+  return (erf(c * t) - erf(c * (t - 1.0))) / 2.0;
+}
+
+static void push_pattern(uint8_t *bits, int *count, unsigned pattern, int width)
+{
+  for (int i = width - 1; i >= 0; i--) {
+    bits[(*count)++] = (uint8_t)((pattern >> i) & 1);
+  }
+}
+
+static void push_tone(uint8_t *bits, int *count, int length)
+{
+  for (int i = 0; i < length; i++) {
+    bits[(*count)++] = (uint8_t)(i % 4 >= 2);
+  }
+}
+
+/* Random bits of an earlier sector, the erased gap, the header, the data
+ * field and postamble, and the gap and bits of a later sector */
+static void build_track(flw_rng_t *rng, const uint8_t codeword[FLW_N_BITS], uint8_t *bits)
+{
+  int count = 0;
+
+  for (int i = 0; i < LEAD_BITS; i++) {
+    bits[count++] = (uint8_t)(flw_rng_next(rng) & 1);
+  }
+  for (int i = 0; i < GAP_BITS; i++) {
+    bits[count++] = 0;
+  }
+  push_tone(bits, &count, PREAMBLE_BITS);
+  push_pattern(bits, &count, 0xBC12, MARK_BITS);
+  push_tone(bits, &count, TONE_BITS);
+  push_pattern(bits, &count, 0x51F6, MARK_BITS);
+  memcpy(bits + count, codeword, FLW_N_BITS);
+  count += FLW_N_BITS;
+  push_pattern(bits, &count, 0x9075, MARK_BITS);
+  for (int i = 0; i < GAP_BITS; i++) {
+    bits[count++] = 0;
+  }
+  while (count < TRACK_BITS) {
+    bits[count++] = (uint8_t)(flw_rng_next(rng) & 1);
+  }
+}
+
+static int reset_taps(int taps[FLW_EQ_TAPS])
+{
+  static const int reset[FLW_EQ_TAPS] = {0, 0, 0, 0, 0, 0, 2, -13, 82, 14, 0, 0, 0, 0, 0, 0};
+  int main_index = 0;
+  memcpy(taps, reset, sizeof(reset));
+  for (int i = 0; i < FLW_EQ_TAPS; i++) {
+    if (abs(taps[i]) > abs(taps[main_index])) {
+      main_index = i;
+    }
+  }
+  return main_index;
+}
+
+static void det_cfg_reset(const options_t *opt, flw_det_cfg_t *cfg)
+{
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->g1 = RESET_TARGET_G1;
+  cfg->g2 = RESET_TARGET_G2;
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    cfg->scale[p] = RESET_SCALE;
+  }
+  cfg->k_ext = RESET_K_EXT;
+  cfg->k_ap = RESET_K_AP;
+  cfg->k_dec = opt->k_dec;
+}
+
+/* Samples at the bit centres, where the reset equalizer was designed, through
+ * that equalizer in floating point. The input is scaled so that the main
+ * cursor of the equalized bit response is exactly the target's. */
+static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bits, sector_t *sector)
+{
+  static double centre[FLW_N_BITS + 2 * FLW_EQ_TAPS];
+  flw_track_t track;
+  int taps[FLW_EQ_TAPS];
+  int delay = reset_taps(taps);
+  double cursor = 0.0;
+  double power = 0.0;
+  double gain, sigma, sigma_out;
+  int scale;
+
+  for (int i = 0; i < FLW_EQ_TAPS; i++) {
+    cursor += taps[i] / 64.0 * pulse((double)(delay - i) + 0.5, opt->pw50);
+    power += (taps[i] / 64.0) * (taps[i] / 64.0);
+  }
+  gain = 1.0 / cursor;
+  sigma = flw_plant_main_tap(opt->pw50) * flw_plant_sigma(opt->snr_db);
+  if (flw_track_init(&track, bits, TRACK_BITS, opt->pw50, sigma, rng) != 0) {
+    fprintf(stderr, "out of memory\n");
+    exit(1);
+  }
+  for (int m = 0; m < FLW_N_BITS + 2 * FLW_EQ_TAPS; m++) {
+    centre[m] = flw_track_read(&track, DATA_OFFSET + m - FLW_EQ_TAPS + 0.5);
+  }
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    double y = 0.0;
+    for (int i = 0; i < FLW_EQ_TAPS; i++) {
+      y += taps[i] / 64.0 * centre[k + delay - i + FLW_EQ_TAPS];
+    }
+    y *= 8.0 * gain;
+#ifdef FLW_FLOAT
+    sector->samples[k] = (flw_sample_t)y;
+#else
+    y = floor(y + 0.5);
+    sector->samples[k] = (flw_sample_t)(y > 31 ? 31 : (y < -32 ? -32 : y));
+#endif
+  }
+  flw_track_free(&track);
+
+  /* Whitening gain matched to the equalized noise */
+  det_cfg_reset(opt, &sector->cfg);
+  sigma_out = sigma * gain * sqrt(power);
+  scale = (int)floor(64.0 / (sigma_out * sqrt(2.0)) + 0.5);
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    sector->cfg.scale[p] = scale > 255 ? 255 : scale;
+  }
+  sector->has_data = 1;
+}
+
+#ifndef FLW_FLOAT
+/* First data bit of a 256-bit window in which more than a quarter of the
+ * sample signs disagree with the bits, as a slip gives, or -1 */
+static int first_wrong_window(const sector_t *sector)
+{
+  int wrong = 0;
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    wrong += (sector->samples[k] > 0) != sector->codeword[k];
+    if (k >= 256) {
+      wrong -= (sector->samples[k - 256] > 0) != sector->codeword[k - 256];
+    }
+    if (wrong > 64) {
+      return k < 256 ? 0 : k - 255;
+    }
+  }
+  return -1;
+}
+
+/* Asynchronous samples of the track through the analog front end of the
+ * plant description into the front-end model, gated as the interface
+ * section asks, with the register reset values */
+static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bits,
+                            sector_t *sector)
+{
+  static flw_rfe_t *rfe;
+  flw_track_t track;
+  flw_rfe_cfg_t cfg;
+  flw_rfe_row_t row;
+  flw_rfe_event_t event;
+  double bits_per_cycle = 4.0 + 3.0 * opt->zone / 7.0;
+  double samples_per_bit = 8.0 / bits_per_cycle;
+  double offset = opt->offset * (2.0 * ((flw_rng_next(rng) >> 11) / 9007199254740992.0) - 1.0);
+  double step = (1.0 + offset) / samples_per_bit;
+  double preamble = LEAD_BITS + GAP_BITS;
+  double gate_rise;
+  double gate_fall = DATA_OFFSET + FLW_N_BITS + MARK_BITS + 24.0;
+  double position;
+  double gain_db = 0.0;
+  double previous = 0.0;
+  int rows = 0;
+  int ends = 0;
+
+  if (rfe == NULL) {
+    rfe = flw_rfe_new();
+  }
+  if (rfe == NULL || flw_track_init(&track, bits, TRACK_BITS, opt->pw50,
+                                    flw_plant_main_tap(opt->pw50)
+                                        * flw_plant_sigma(opt->snr_db),
+                                    rng) != 0) {
+    fprintf(stderr, "out of memory\n");
+    exit(1);
+  }
+  flw_rfe_default_cfg(&cfg);
+  cfg.zone_freq = (uint32_t)lround(samples_per_bit * 4194304.0);
+  flw_rfe_reset(rfe, &cfg);
+  det_cfg_reset(opt, &sector->cfg);
+  sector->cfg.g1 = cfg.g1;
+  sector->cfg.g2 = cfg.g2;
+  sector->has_data = 0;
+  sector->slip = 0;
+
+  /* The preamble reaches the ADC port in the cycle after the gate rises,
+   * within 4 bits */
+  position = preamble - 300.0 - (flw_rng_next(rng) >> 11) / 9007199254740992.0;
+  gate_rise = preamble - 4.0
+              + (flw_rng_next(rng) >> 11) / 9007199254740992.0 * (8.0 - 8.0 * step);
+  while (position < gate_fall + DRAIN_BITS) {
+    int adc[FLW_LANES];
+    int gate = position >= gate_rise && position < gate_fall;
+    double target = (flw_rfe_vga(rfe) - 128) * 24.0 / 256.0;
+    double gain = pow(10.0, (gain_db += (target - gain_db) / 16.0) / 20.0);
+    double boost = flw_rfe_ctle(rfe) / 16.0;
+
+    for (int i = 0; i < FLW_LANES; i++) {
+      double amplified = gain * flw_track_read(&track, position);
+      double value = amplified + boost * (amplified - previous);
+      previous = amplified;
+      value = floor(16.0 * value + 0.5);
+      adc[i] = value > 31 ? 31 : (value < -32 ? -32 : (int)value);
+      position += step;
+    }
+    flw_rfe_edge(rfe, adc, gate, 0, 0, 0, 0);
+    while (flw_rfe_pop_row(rfe, &row)) {
+      if (row.row == rows && rows < ROWS) {
+        memcpy(&sector->samples[FLW_ROW_SAMPLES * rows], row.sample, FLW_ROW_SAMPLES);
+        rows++;
+      }
+    }
+    while (flw_rfe_pop_event(rfe, &event)) {
+      if (event.kind == FLW_EVT_DATA_END || event.kind == FLW_EVT_NO_DATA) {
+        ends++;
+        sector->has_data = event.kind == FLW_EVT_DATA_END;
+        sector->slip = (event.flags & FLW_EVF_CYCLE_SLIP) != 0;
+        sector->cfg.erase_start = event.erase_start;
+        sector->cfg.erase_len = event.erase_len;
+      }
+    }
+  }
+  flw_track_free(&track);
+  if (opt->trace) {
+    fprintf(stderr, "offset %+.5f rows %d ends %d slip %d vga %d first wrong window %d\n", offset,
+            rows, ends, sector->slip, flw_rfe_vga(rfe), first_wrong_window(sector));
+  }
+  if (rows != ROWS || ends != 1) {
+    sector->has_data = 0;
+  }
+}
+#endif
+
+/* Codeword and samples of sector index, with the detector settings */
+static void make_sector(const options_t *opt, int index, sector_t *sector)
+{
+  static uint8_t payload[FLW_PAYLOAD_BYTES];
+  static uint8_t bits[TRACK_BITS];
+  double sigma = flw_plant_sigma(opt->snr_db);
+  flw_rng_t rng;
+
+  flw_rng_seed(&rng, opt->seed * 1000003ULL + (uint64_t)index);
+  if (opt->path == PATH_BITRATE) {
+    if (flw_plant_sector(&rng, (uint64_t)index, opt->pw50, sigma, payload, sector->codeword,
+                         sector->samples)
+        != 0) {
+      fprintf(stderr, "encoder gave a nonzero syndrome\n");
+      exit(1);
+    }
+    flw_plant_det_cfg(opt->pw50, sigma, &sector->cfg);
+    sector->cfg.k_dec = opt->k_dec;
+    sector->has_data = 1;
+    sector->slip = 0;
+    return;
+  }
+
+  for (int i = 0; i < FLW_PAYLOAD_BYTES; i++) {
+    payload[i] = (uint8_t)flw_rng_next(&rng);
+  }
+  if (flw_encode_sector(payload, (uint64_t)index, sector->codeword) != 0) {
+    fprintf(stderr, "encoder gave a nonzero syndrome\n");
+    exit(1);
+  }
+  build_track(&rng, sector->codeword, bits);
+#ifndef FLW_FLOAT
+  if (opt->path == PATH_FRONTEND) {
+    frontend_sector(opt, &rng, bits, sector);
+    return;
+  }
+#endif
+  ideal_sector(opt, &rng, bits, sector);
+  sector->slip = 0;
+}
+
+static int hard_bit(flw_field_t field)
+{
+#ifdef FLW_FLOAT
+  return field.hard;
+#else
+  return (field >> 4) & 1;
+#endif
+}
+
+/* Information bits in error */
+static int info_errors(const sector_t *sector)
+{
+  int errors = 0;
+  for (int m = 0; m < FLW_K_BITS; m++) {
+    errors += hard_bit(sector->llr[m]) != sector->codeword[m];
+  }
+  return errors;
+}
+
+/* ============================================================================
+ * Tally
+ * ========================================================================== */
+
+typedef struct {
+  int trace;
+  int sectors;
+  int failures;
+  long bit_errors;
+  long iterations;
+  long passes;
+  int forced;
+  int slips;
+  int no_data;
+} tally_t;
+
+/* A sector is good only with zero syndrome and every information bit right */
+static void count_sector(tally_t *tally, const sector_t *sector, int syndrome_zero, int passes,
+                         int iterations, int forced)
+{
+  int errors = sector->has_data ? info_errors(sector) : FLW_K_BITS;
+  if (tally->trace) {
+    fprintf(stderr, "sector %d: data %d slip %d forced %d passes %d iterations %d syndrome %d errors %d\n",
+            tally->sectors, sector->has_data, sector->slip, forced, passes, iterations,
+            syndrome_zero, errors);
+  }
+  tally->sectors++;
+  tally->failures += !sector->has_data || !syndrome_zero || errors != 0;
+  tally->bit_errors += errors;
+  tally->iterations += iterations;
+  tally->passes += passes;
+  tally->forced += forced;
+  tally->slips += sector->slip;
+  tally->no_data += !sector->has_data;
+}
+
+/* Passes and rounds within the limits alone */
+static void run_alone(const options_t *opt, tally_t *tally)
+{
+  static sector_t sector;
+
+  for (int s = 0; s < opt->sectors; s++) {
+    int used = 0;
+    int passes = 0;
+    int syndrome_zero = 0;
+
+    make_sector(opt, s, &sector);
+    memset(sector.llr, 0, sizeof(sector.llr));
+    for (int pass = 0; sector.has_data && pass < opt->passes; pass++) {
+      flw_ldpc_result_t result;
+      int limit = opt->round_iters;
+
+      if (limit > opt->total_iters - used) {
+        limit = opt->total_iters - used;
+      }
+      limit = limit < 1 ? 1 : limit;
+      sector.cfg.later = pass > 0;
+      flw_det_pass(&sector.cfg, sector.samples, sector.llr);
+      flw_ldpc_round(limit, opt->alpha, 0, sector.llr, &result);
+      passes++;
+      used += result.iterations;
+      syndrome_zero = result.syndrome_zero;
+      if (syndrome_zero || used >= opt->total_iters) {
+        break;
+      }
+    }
+    count_sector(tally, &sector, syndrome_zero, passes, used, 0);
   }
 }
 
 /* ============================================================================
- * One sector
+ * Back-to-back sectors under the scheduler's rules
  * ========================================================================== */
 
-/* Returns the number of information bits in error */
-static int run_sector(const options_t *opt, int index, int *iterations)
+enum { ST_FREE, ST_CAPTURE, ST_WAIT_DET, ST_DET, ST_WAIT_LDPC, ST_LDPC, ST_DONE, ST_DELIVER };
+
+typedef struct {
+  int state;
+  int sample_slot;  /* -1 without a sample array */
+  int llr_slot;
+  int64_t fill_start;
+  int64_t fill_end;
+  int passes;
+  int used;
+  int rounds;
+  int syndrome_zero;
+  int released;
+  int one_iteration;
+  int stop_failed;
+  int64_t round_start;
+  sector_t data;
+} entry_t;
+
+static entry_t queue[QUEUE_DEPTH];
+static flw_field_t round_input[FLW_N_BITS];
+
+/* A sector of the stream arrives every period, its data field filling the
+ * sample array over the capture time. The detector, decoder and formatter
+ * each serve the oldest ready sector, and a sector that holds a sample array
+ * is cut short when a newer one needs it. */
+static void run_load(const options_t *opt, tally_t *tally)
 {
-  static uint8_t payload[FLW_PAYLOAD_BYTES];
-  static uint8_t codeword[FLW_N_BITS];
-  static flw_sample_t samples[FLW_N_BITS];
-  static flw_field_t llr[FLW_N_BITS];
-  double sigma = flw_plant_sigma(opt->snr_db);
-  flw_det_cfg_t cfg;
-  flw_rng_t rng;
-  int used = 0;
-  int errors = 0;
+  double bits_per_cycle = 4.0 + 3.0 * opt->zone / 7.0;
+  double capture = FLW_N_BITS / bits_per_cycle;
+  double period = (HEADER_BITS + FLW_N_BITS + MARK_BITS + GAP_BITS) / bits_per_cycle;
+  int sample_owner[SLOTS];
+  int llr_owner[SLOTS];
+  int head = 0;
+  int count = 0;
+  int announced = 0;
+  int64_t det_done = -1;
+  int64_t ldpc_done = -1;
+  int64_t fmt_done = -1;
+  int det_entry = -1;
+  int ldpc_entry = -1;
+  int fmt_entry = -1;
+  int limit_of_round = 0;
+  flw_ldpc_result_t result = {0};
 
-  flw_rng_seed(&rng, opt->seed * 1000003ULL + (uint64_t)index);
-  if (flw_plant_sector(&rng, (uint64_t)index, opt->pw50, sigma, payload, codeword, samples) != 0) {
-    fprintf(stderr, "encoder gave a nonzero syndrome\n");
-    exit(1);
+  for (int i = 0; i < SLOTS; i++) {
+    sample_owner[i] = -1;
+    llr_owner[i] = -1;
   }
-  flw_plant_det_cfg(opt->pw50, sigma, &cfg);
-  memset(llr, 0, sizeof(llr));
 
-  for (int pass = 0; pass < opt->passes; pass++) {
-    flw_ldpc_result_t result;
-    int limit = opt->round_iters;
+  for (int64_t t = 0; announced < opt->sectors || count > 0; t++) {
+    int filling = -1;
+    int candidate = -1;
+    int pressure;
+    int free_samples = 0;
+    int free_llr = 0;
 
-    if (limit > opt->total_iters - used) {
-      limit = opt->total_iters - used;
+    /* Data field start of the next sector */
+    if (announced < opt->sectors
+        && t >= (int64_t)(announced * period + HEADER_BITS / bits_per_cycle)) {
+      int slot = -1;
+      for (int i = SLOTS - 1; i >= 0; i--) {
+        if (sample_owner[i] < 0) slot = i;
+      }
+      if (count == QUEUE_DEPTH || slot < 0) {
+        static sector_t lost;
+        make_sector(opt, announced, &lost);
+        lost.has_data = 0;
+        count_sector(tally, &lost, 0, 0, 0, 0);
+      } else {
+        int index = (head + count) % QUEUE_DEPTH;
+        entry_t *e = &queue[index];
+        memset(e, 0, offsetof(entry_t, data));
+        make_sector(opt, announced, &e->data);
+        e->sample_slot = slot;
+        e->llr_slot = -1;
+        sample_owner[slot] = index;
+        e->fill_start = t;
+        e->fill_end = t + (int64_t)capture;
+        e->state = e->data.has_data ? ST_CAPTURE : ST_DONE;
+        if (!e->data.has_data) {
+          sample_owner[slot] = -1;
+          e->sample_slot = -1;
+        }
+        count++;
+      }
+      announced++;
     }
-    cfg.later = pass > 0;
-    flw_det_pass(&cfg, samples, llr);
-    flw_ldpc_round(limit, opt->alpha, 0, llr, &result);
-    used += result.iterations;
-    if (result.syndrome_zero || used >= opt->total_iters) {
-      break;
+
+    for (int n = 0; n < count; n++) {
+      entry_t *e = &queue[(head + n) % QUEUE_DEPTH];
+      if (e->state == ST_CAPTURE && t >= e->fill_end) e->state = ST_WAIT_DET;
+    }
+
+    /* Acknowledgements */
+    if (det_entry >= 0 && t == det_done) {
+      entry_t *e = &queue[det_entry];
+      if (e->released) {
+        e->stop_failed = 1;
+        e->state = ST_DONE;
+      } else {
+        e->state = ST_WAIT_LDPC;
+      }
+      if (e->released || e->passes >= opt->passes) {
+        sample_owner[e->sample_slot] = -1;
+        e->sample_slot = -1;
+      }
+      det_entry = -1;
+    }
+    if (ldpc_entry >= 0 && t == ldpc_done) {
+      entry_t *e = &queue[ldpc_entry];
+      e->used += result.iterations;
+      e->used = e->used > 127 ? 127 : e->used;
+      e->rounds++;
+      e->syndrome_zero = result.syndrome_zero;
+      if (e->syndrome_zero || e->passes >= opt->passes || e->used >= opt->total_iters
+          || e->released) {
+        e->state = ST_DONE;
+        if (e->sample_slot >= 0) {
+          sample_owner[e->sample_slot] = -1;
+          e->sample_slot = -1;
+        }
+      } else {
+        e->state = ST_WAIT_DET;
+      }
+      ldpc_entry = -1;
+    }
+    if (fmt_entry >= 0 && t == fmt_done) {
+      entry_t *e = &queue[fmt_entry];
+      count_sector(tally, &e->data, e->syndrome_zero && !e->stop_failed, e->passes, e->used,
+                   e->released);
+      if (e->llr_slot >= 0) llr_owner[e->llr_slot] = -1;
+      e->state = ST_FREE;
+      head = (head + 1) % QUEUE_DEPTH;
+      count--;
+      fmt_entry = -1;
+    }
+
+    /* Pressure on the oldest sector that holds a sample array */
+    for (int i = 0; i < SLOTS; i++) {
+      free_samples += sample_owner[i] < 0;
+      free_llr += llr_owner[i] < 0;
+    }
+    for (int n = 0; n < count; n++) {
+      int index = (head + n) % QUEUE_DEPTH;
+      entry_t *e = &queue[index];
+      if (e->state == ST_CAPTURE) filling = index;
+      if (candidate < 0 && e->sample_slot >= 0 && e->state != ST_CAPTURE) candidate = index;
+    }
+    pressure = free_samples == 0 && filling >= 0;
+    if (pressure && candidate >= 0) {
+      entry_t *e = &queue[candidate];
+      int row = (int)((t - queue[filling].fill_start) * ROWS / capture);
+      if (row >= RELEASE_ROW && !e->released) {
+        e->released = 1;
+        if (e->state == ST_WAIT_DET) {
+          sample_owner[e->sample_slot] = -1;
+          e->sample_slot = -1;
+          e->state = ST_DONE;
+          if (e->rounds == 0) {
+            e->stop_failed = 1;
+          }
+        } else if (e->state == ST_DET) {
+          det_done = t + 1;
+        } else if (e->state == ST_WAIT_LDPC) {
+          sample_owner[e->sample_slot] = -1;
+          e->sample_slot = -1;
+          e->one_iteration = 1;
+        } else if (e->state == ST_LDPC) {
+          /* Rerun the round with the stop at this cycle */
+          sample_owner[e->sample_slot] = -1;
+          e->sample_slot = -1;
+          memcpy(e->data.llr, round_input, sizeof(round_input));
+          flw_ldpc_round(limit_of_round, opt->alpha, (int)(t - e->round_start), e->data.llr, &result);
+          ldpc_done = e->round_start + flw_ldpc_done_cycle(result.circulants);
+          ldpc_done = ldpc_done <= t ? t + 1 : ldpc_done;
+        }
+      }
+    }
+
+    /* Detector start */
+    if (det_entry < 0) {
+      for (int n = 0; n < count; n++) {
+        int index = (head + n) % QUEUE_DEPTH;
+        entry_t *e = &queue[index];
+        int held = pressure && index == candidate
+                   && (int)((t - queue[filling].fill_start) * ROWS / capture) >= LAST_PASS_ROW;
+        if (e->state != ST_WAIT_DET || held || e->released) continue;
+        if (e->llr_slot < 0) {
+          if (free_llr == 0) continue;
+          for (int i = SLOTS - 1; i >= 0; i--) {
+            if (llr_owner[i] < 0) e->llr_slot = i;
+          }
+          llr_owner[e->llr_slot] = index;
+          memset(e->data.llr, 0, sizeof(e->data.llr));
+        }
+        e->data.cfg.later = e->rounds > 0;
+        flw_det_pass(&e->data.cfg, e->data.samples, e->data.llr);
+        e->passes++;
+        e->state = ST_DET;
+        det_entry = index;
+        det_done = t + DET_PASS_CYCLES;
+        break;
+      }
+    }
+
+    /* Decoder start */
+    if (ldpc_entry < 0) {
+      for (int n = 0; n < count; n++) {
+        int index = (head + n) % QUEUE_DEPTH;
+        entry_t *e = &queue[index];
+        int limit = opt->round_iters < opt->total_iters - e->used ? opt->round_iters
+                                                                    : opt->total_iters - e->used;
+        if (e->state != ST_WAIT_LDPC) continue;
+        limit = e->one_iteration ? 1 : (limit < 1 ? 1 : limit);
+        memcpy(round_input, e->data.llr, sizeof(round_input));
+        flw_ldpc_round(limit, opt->alpha, 0, e->data.llr, &result);
+        limit_of_round = limit;
+        e->round_start = t;
+        e->state = ST_LDPC;
+        ldpc_entry = index;
+        ldpc_done = t + flw_ldpc_done_cycle(result.circulants);
+        break;
+      }
+    }
+
+    /* Delivery in order */
+    if (fmt_entry < 0 && count > 0 && queue[head].state == ST_DONE) {
+      fmt_entry = head;
+      queue[head].state = ST_DELIVER;
+      fmt_done = t + DELIVERY_CYCLES;
     }
   }
-
-  for (int m = 0; m < FLW_K_BITS; m++) {
-#ifdef FLW_FLOAT
-    int hard = llr[m].hard;
-#else
-    int hard = (llr[m] >> 4) & 1;
-#endif
-    errors += hard != codeword[m];
-  }
-  *iterations = used;
-  return errors;
 }
 
 int main(int argc, char **argv)
 {
+  static const char *const path_names[] = {"bitrate", "ideal", "frontend"};
   options_t opt;
-  int failures = 0;
-  long bit_errors = 0;
-  long iterations = 0;
+  tally_t tally = {0};
 
   parse(argc, argv, &opt);
+  tally.trace = opt.trace;
   if (flw_code_load() != 0) {
     fprintf(stderr, "code tables do not load\n");
     return 1;
   }
-  for (int s = 0; s < opt.sectors; s++) {
-    int used;
-    int errors = run_sector(&opt, s, &used);
-    failures += errors > 0;
-    bit_errors += errors;
-    iterations += used;
+  if (opt.load) {
+    run_load(&opt, &tally);
+  } else {
+    run_alone(&opt, &tally);
   }
 #ifdef FLW_FLOAT
   printf("model float");
 #else
   printf("model fixed");
 #endif
-  printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f\n", opt.snr_db,
-         opt.sectors, failures, bit_errors, (double)iterations / opt.sectors);
-  return 0;
+  printf("-%s", path_names[opt.path]);
+  if (opt.path == PATH_FRONTEND) {
+    printf("-zone%d", opt.zone);
+  }
+  printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
+         " forced %d slips %d no_data %d\n",
+         opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,
+         (double)tally.iterations / opt.sectors, (double)tally.passes / opt.sectors, tally.forced,
+         tally.slips, tally.no_data);
+  return opt.max_failures >= 0 && tally.failures > opt.max_failures;
 }

@@ -185,6 +185,27 @@ int flw_plant_sector(flw_rng_t *rng, uint64_t lba, double pw50, double sigma,
                      uint8_t payload[FLW_PAYLOAD_BYTES], uint8_t codeword[FLW_N_BITS],
                      flw_sample_t samples[FLW_N_BITS]);
 
+/* Track of NRZ bits read by a head at any instant: erf transitions at the
+ * cell boundaries, erased outside the bits, and Gaussian noise of sigma (in
+ * NRZ units) band-limited to half the bit rate, drawn for FLW_TRACK_LEAD
+ * bit periods on either side */
+#define FLW_TRACK_LEAD 1024
+
+typedef struct {
+  const uint8_t *bits;
+  int count;
+  double pw50;
+  double *noise;
+} flw_track_t;
+
+int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw50, double sigma,
+                   flw_rng_t *rng);
+void flw_track_free(flw_track_t *track);
+double flw_track_read(const flw_track_t *track, double t);
+
+/* Main tap h(0) of the bit response, the signal of the SNR */
+double flw_plant_main_tap(double pw50);
+
 /* ============================================================================
  * DPI-C entry points of the read path (fixed-point build)
  * ========================================================================== */

@@ -3,11 +3,14 @@
  * ========================================================================== */
 
 #include <math.h>
+#include <stdlib.h>
 
 #include "flw_model.h"
 
-#define PULSE_SPAN 4
-#define SAMPLE_MAX 31
+#define PULSE_SPAN  4
+#define SAMPLE_MAX  31
+#define NOISE_LOBES 8
+#define PI          3.141592653589793
 
 /* ============================================================================
  * Random numbers
@@ -122,4 +125,71 @@ int flw_plant_sector(flw_rng_t *rng, uint64_t lba, double pw50, double sigma,
   weight = flw_encode_sector(payload, lba, codeword);
   flw_plant_samples(codeword, pw50, sigma, rng, samples);
   return weight;
+}
+
+/* ============================================================================
+ * Track read at any instant
+ * ========================================================================== */
+
+int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw50, double sigma,
+                   flw_rng_t *rng)
+{
+  track->bits = bits;
+  track->count = count;
+  track->pw50 = pw50;
+  track->noise = (double *)malloc((size_t)(count + 2 * FLW_TRACK_LEAD) * sizeof(double));
+  if (track->noise == NULL) {
+    return -1;
+  }
+  for (int j = 0; j < count + 2 * FLW_TRACK_LEAD; j++) {
+    track->noise[j] = sigma * flw_rng_gauss(rng);
+  }
+  return 0;
+}
+
+void flw_track_free(flw_track_t *track)
+{
+  free(track->noise);
+  track->noise = NULL;
+}
+
+static double magnetization(const flw_track_t *track, long k)
+{
+  return k >= 0 && k < track->count ? 2.0 * track->bits[k] - 1.0 : -1.0;
+}
+
+double flw_track_read(const flw_track_t *track, double t)
+{
+  long window = (long)ceil(3.0 * track->pw50) + 3;
+  long center = (long)floor(t);
+  double scale = 2.0 * sqrt(log(2.0)) / track->pw50;
+  double value = magnetization(track, center - window - 1);
+
+  /* Readback from the magnetization before the window and the steps in it */
+  for (long k = center - window; k <= center + window; k++) {
+    double step = (magnetization(track, k) - magnetization(track, k - 1)) / 2.0;
+    if (step != 0.0) {
+      value += step * (1.0 + erf(scale * (t - (double)k)));
+    }
+  }
+
+  /* Noise of one value per bit period, Lanczos-interpolated */
+  for (long j = center - NOISE_LOBES + 1; j <= center + NOISE_LOBES; j++) {
+    long cell = j + FLW_TRACK_LEAD;
+    double x = t - (double)j;
+    double kernel = 1.0;
+    if (cell < 0 || cell >= track->count + 2 * FLW_TRACK_LEAD) {
+      continue;
+    }
+    if (x != 0.0) {
+      kernel = sin(PI * x) * sin(PI * x / NOISE_LOBES) / (PI * x * PI * x / NOISE_LOBES);
+    }
+    value += track->noise[cell] * kernel;
+  }
+  return value;
+}
+
+double flw_plant_main_tap(double pw50)
+{
+  return pulse(0.0, pw50);
 }

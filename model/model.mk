@@ -12,24 +12,32 @@ MODEL_SRC  := model/flw_det.c model/flw_ldpc.c model/flw_fmt.c model/flw_plant.c
               model/flw_code.c model/flw_crc.c model/flw_encoder.c model/flw_eq.c
 MODEL_DEPS := $(MODEL_SRC) model/flw_model.h model/flw_code_tables.h
 
-# Error-rate points, in dB of 1 / sigma at the detector input
-ERRATE_SNRS        ?= 5.0 5.2 5.4 5.6 5.8 6.0
-ERRATE_SECTORS     ?= 200
-ERRATE_SEED        ?= 1
-ERRATE_JOBS        ?= 4
-ERRATE_FIXED_ARGS  ?= --passes 1 --round-iters 50 --total-iters 50
-ERRATE_FLOAT_ARGS  ?= --passes 1 --round-iters 50 --total-iters 50
-ERRATE_TARGET      ?= 1e-2
+# Error-rate runs, SNR in dB of the plant description
+ERRATE_SECTORS       ?= 3000
+ERRATE_SEED          ?= 1
+ERRATE_JOBS          ?= 2
+ERRATE_TARGET        ?= 1e-2
+ERRATE_ZONE          ?= 7
+ERRATE_FIXED_SNRS    ?= 16 17 18
+ERRATE_FLOAT_SNRS    ?= 2.6 2.65 2.7 2.75
+ERRATE_FIXED_ARGS    ?= --path frontend --zone $(ERRATE_ZONE) --load 1
+ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
+ERRATE_BITRATE_SNRS  ?= 5.25 5.30 5.35 5.40 5.45
+ERRATE_BITRATE_ARGS  ?= --path bitrate --passes 1 --round-iters 50 --total-iters 50
+ERRATE_KDEC_SNR      ?= 2.7
+ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
+ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
-.PHONY: model-test model-tables model-tables-check model-float-check errate
+.PHONY: model-test model-tables model-tables-check model-float-check errate errate-bitrate \
+        errate-kdec
 
 # ============================================================================
 # Builds
 # ============================================================================
 
-$(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS)
+$(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_errate.c $(MODEL_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
 
 $(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
@@ -58,10 +66,13 @@ $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
 # Checks
 # ============================================================================
 
-model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MODEL_BUILD)/rfe_test
+model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MODEL_BUILD)/rfe_test \
+            $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	$(MODEL_BUILD)/model_test_fixed
 	$(MODEL_BUILD)/model_test_float
 	$(MODEL_BUILD)/rfe_test
+	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
+	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
 
 # Rewrites the committed C header of the code tables
 model-tables:
@@ -73,11 +84,31 @@ model-tables-check:
 model-float-check: $(MODEL_BUILD)/libflw_float.so
 	$(PYTHON) model/py/flw_float_check.py --lib $<
 
-# Fixed against float sector failure rate, each point a separate process
+# One run line per point, at most ERRATE_JOBS at once
+define errate_runs
+	@rm -f $(1)
+	@printf '%s\n' $(2) | xargs -P $(ERRATE_JOBS) -I{} sh -c '{} >> $(1) || echo "run failed: {}" >> $(1)'
+endef
+
+# Fixed point through the front end against the float model on ideal samples
 errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
-	@rm -f $(MODEL_BUILD)/errate.txt
-	@for snr in $(ERRATE_SNRS); do \
-	  echo "$(MODEL_BUILD)/errate_fixed --snr $$snr --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FIXED_ARGS)"; \
-	  echo "$(MODEL_BUILD)/errate_float --snr $$snr --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FLOAT_ARGS)"; \
-	done | xargs -P $(ERRATE_JOBS) -I{} sh -c '{} >> $(MODEL_BUILD)/errate.txt || echo "run failed: {}" >> $(MODEL_BUILD)/errate.txt'
-	$(PYTHON) model/py/errate_gap.py --target $(ERRATE_TARGET) $(MODEL_BUILD)/errate.txt
+	$(call errate_runs,$(MODEL_BUILD)/errate.txt,\
+	  $(foreach snr,$(ERRATE_FIXED_SNRS),"$(MODEL_BUILD)/errate_fixed --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FIXED_ARGS)") \
+	  $(foreach snr,$(ERRATE_FLOAT_SNRS),"$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FLOAT_ARGS)"))
+	$(PYTHON) model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-frontend-zone$(ERRATE_ZONE) \
+	  --float float-ideal $(MODEL_BUILD)/errate.txt
+
+# Both models on bit-rate samples of the plant, without the front end
+errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
+	$(call errate_runs,$(MODEL_BUILD)/errate_bitrate.txt,\
+	  $(foreach snr,$(ERRATE_BITRATE_SNRS),"$(MODEL_BUILD)/errate_fixed --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_BITRATE_ARGS)" \
+	    "$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_BITRATE_ARGS)"))
+	$(PYTHON) model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-bitrate \
+	  --float float-bitrate $(MODEL_BUILD)/errate_bitrate.txt
+
+# Share of the decoder extrinsic on later passes, float model, same sectors
+errate-kdec: $(MODEL_BUILD)/errate_float
+	$(call errate_runs,$(MODEL_BUILD)/errate_kdec.txt,\
+	  $(foreach k,$(ERRATE_KDEC_VALUES),"$(MODEL_BUILD)/errate_float --snr $(ERRATE_KDEC_SNR) --k-dec $(k) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_KDEC_ARGS)"))
+	@sort -t' ' -k3,3n $(MODEL_BUILD)/errate_kdec.txt
+	@! grep -q "run failed" $(MODEL_BUILD)/errate_kdec.txt

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 # =============================================================================
-# errate_gap.py : SNR gap of fixed and float models at a failure rate
+# errate_gap.py : SNR gap of two models at a sector failure rate
 # =============================================================================
-"""Read the error-rate runner's lines and report the SNR of each model at
-the target sector failure rate and their gap.
+"""Read the error-rate runner's lines and report the SNR of two models at the
+target sector failure rate and their gap.
 
 The SNR is interpolated linearly in log10 of the failure rate between the two
-points that bracket the target. A model without a bracket, a point with no
-failure on its low side, or a line that does not parse fails the run.
+points that bracket the target. The same interpolation through the 95% Wilson
+bounds of each point's rate gives the interval of the crossing. A model
+without a bracket, a point with no failure on its low side, or a line that
+does not parse fails the run.
 """
 
 import argparse
@@ -15,12 +17,21 @@ import math
 import re
 import sys
 
-LINE = re.compile(r"model (fixed|float) snr_db (\S+) sectors (\d+) failures (\d+) "
-                  r"bit_errors (\d+) mean_iterations (\S+)$")
+LINE = re.compile(r"model (\S+) snr_db (\S+) sectors (\d+) failures (\d+) "
+                  r"bit_errors (\d+) mean_iterations (\S+)(.*)$")
+Z95 = 1.959964
+
+
+def wilson(failures, sectors):
+    rate = failures / sectors
+    scale = 1.0 + Z95 * Z95 / sectors
+    centre = (rate + Z95 * Z95 / (2 * sectors)) / scale
+    half = Z95 * math.sqrt(rate * (1 - rate) / sectors + Z95 * Z95 / (4 * sectors * sectors)) / scale
+    return max(centre - half, 0.0), centre + half
 
 
 def crossing(points, target):
-    points = sorted(points)
+    """points: sorted (snr, rate); returns the SNR or None and a reason"""
     for snr, rate in points:
         if rate == target:
             return snr, None
@@ -34,14 +45,28 @@ def crossing(points, target):
     return None, "the points do not bracket the target"
 
 
+def bounds(points, target):
+    """Crossings of the upper and lower rate bounds, an SNR interval"""
+    low = [(snr, wilson(f, n)[0]) for snr, f, n in points]
+    high = [(snr, wilson(f, n)[1]) for snr, f, n in points]
+    first, _ = crossing(low, target)
+    last, _ = crossing(high, target)
+    return first, last
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("results")
+    parser.add_argument("--fixed", required=True, help="model name of the fixed-point runs")
+    parser.add_argument("--float", required=True, dest="floating",
+                        help="model name of the floating-point runs")
     parser.add_argument("--target", type=float, default=1e-2)
     parser.add_argument("--limit", type=float, default=0.3)
     args = parser.parse_args()
 
-    points = {"fixed": [], "float": []}
+    names = (args.fixed, args.floating)
+    points = {name: [] for name in names}
+    extra = {name: {} for name in names}
     ok = True
     with open(args.results) as handle:
         for line in handle:
@@ -50,31 +75,40 @@ def main():
                 print(f"line does not parse: {line.strip()}")
                 ok = False
                 continue
-            model, snr, sectors, failures = match.group(1), float(match.group(2)), \
-                int(match.group(3)), int(match.group(4))
-            points[model].append((snr, failures / sectors))
+            name = match.group(1)
+            if name not in points:
+                continue
+            snr, sectors, failures = float(match.group(2)), int(match.group(3)), int(match.group(4))
+            points[name].append((snr, failures, sectors))
+            extra[name][snr] = f"it {match.group(6)}" + match.group(7).replace("mean_", " ")
 
-    print(f"{'SNR dB':>8s} {'fixed SFR':>10s} {'float SFR':>10s}")
-    rates = {model: dict(values) for model, values in points.items()}
-    for snr in sorted(set(rates["fixed"]) | set(rates["float"])):
-        cells = [f"{rates[m][snr]:10.4f}" if snr in rates[m] else f"{'-':>10s}"
-                 for m in ("fixed", "float")]
-        print(f"{snr:8.2f} " + " ".join(cells))
+    for name in names:
+        print(f"{name}:")
+        print(f"  {'SNR dB':>7s} {'sectors':>8s} {'failed':>7s} {'SFR':>8s} {'95% interval':>19s}")
+        for snr, failures, sectors in sorted(points[name]):
+            low, high = wilson(failures, sectors)
+            print(f"  {snr:7.2f} {sectors:8d} {failures:7d} {failures / sectors:8.4f} "
+                  f"{low:9.4f} {high:9.4f}  {extra[name][snr]}")
 
     crossings = {}
-    for model in ("fixed", "float"):
-        value, problem = crossing(points[model], args.target)
+    for name in names:
+        ordered = sorted(points[name])
+        value, problem = crossing([(s, f / n) for s, f, n in ordered], args.target)
         if problem:
-            print(f"{model}: {problem}")
+            print(f"{name}: {problem}")
             ok = False
-        else:
-            crossings[model] = value
-            print(f"{model}: SFR {args.target:g} at {value:.3f} dB")
+            continue
+        crossings[name] = value
+        first, last = bounds(ordered, args.target)
+        interval = (f", 95% interval {first:.2f} to {last:.2f} dB"
+                    if first is not None and last is not None else ", 95% interval open")
+        print(f"{name}: SFR {args.target:g} at {value:.2f} dB{interval}")
     if not ok:
         sys.exit(1)
-    gap = crossings["fixed"] - crossings["float"]
+    gap = crossings[args.fixed] - crossings[args.floating]
     verdict = "met" if gap <= args.limit else "NOT met"
-    print(f"gap fixed - float: {gap:.3f} dB, target {args.limit} dB or less: {verdict}")
+    print(f"gap {args.fixed} - {args.floating}: {gap:.2f} dB, target {args.limit} dB or less: "
+          f"{verdict}")
     if gap > args.limit:
         sys.exit(1)
 
