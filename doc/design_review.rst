@@ -177,5 +177,6 @@ A second reading of the plan found the cases below.
      - A Farrow interpolator of more taps, optimized up to 0.44 of the sample
        rate.
      - ``itr_interp_band`` (0.270 at 0.4375 of the sample rate against 0.71
-       for the four-tap cubic); the float model does not yet interpolate
-       ideally
+       for the four-tap cubic); ``make errate`` compares the fixed-point model
+       through the front end with a float model on ideal bit-centre samples,
+       and the gap there is set by timing slips, not yet by the interpolator

@@ -107,12 +107,45 @@ transition shift and the analog front end are not part of the SNR.
 Operating point
 ---------------
 
-The C model's fixed-point decoder (one detector pass, 50 iterations, PW50/T of
-1.0) reaches a sector failure rate of 1e-2 at 5.39 dB (400 sectors a point),
-measured with ``make errate ERRATE_SNRS="5.25 5.30 5.35 5.40 5.45"
-ERRATE_SECTORS=400 ERRATE_SEED=2``. The operating SNR is 0.5 dB above it, rounded to 5.9 dB, and
-the testbench names it ``OPERATING_SNR_DB``. The top-level read-back tests run
-there.
+The operating point is that of the fixed-point C model run as the block runs.
+Its error-rate runs read the track of each sector at the ADC instants of a
+zone, with the readback and noise above, a random phase and a frequency
+offset drawn within 0.2% either way. The samples pass the analog front-end
+laws of the section below and the front-end model, and the detector and
+decoder follow with every register at its reset value (fixed equalizer, three
+passes, 10 iterations a round and 30 a sector). Sectors arrive back to back,
+and the scheduler section decides when each pass and round runs and which
+sector is released by force. Precompensation, jitter and nonlinear transition
+shift are left out. The floating-point model reads the same track at the bit
+centres, where the reset equalizer was designed, and runs that equalizer,
+the detector and 50 decoder iterations in floating point.
+
+The table below gives the SNR of a sector failure rate of 1e-2 for each
+model, with the 95% interval of the crossing, measured with ``make errate``
+(3,000 sectors a point, seed 1).
+
+.. list-table:: Sector failure rate of 1e-2
+   :header-rows: 1
+   :widths: 58 14 28
+
+   * - Model
+     - SNR
+     - 95% interval
+   * - Fixed point through the front end, zone 7, back to back
+     - 17.09 dB
+     - 16.64 to 17.55 dB
+   * - Floating point at the bit centres, one pass, 50 iterations
+     - 2.71 dB
+     - 2.70 to 2.72 dB
+
+The operating SNR is 0.5 dB above the first line, rounded to 17.6 dB, and the
+testbench names it ``OPERATING_SNR_DB``. The top-level read-back tests run
+there. At each point of the fixed-point run the failed sectors are about
+as many as the sectors flagged ``cycle_slip`` and the sectors released by
+force together, about half each. A slipped sector runs to its limits, and a
+later sector that waits behind it for an LLR array is released by force. The
+point is therefore set by timing recovery and not by the detector and
+decoder.
 
 Timing
 ------

@@ -14,9 +14,9 @@ package flw_tb_plant_pkg;
   localparam logic [15:0] SERVO_AM_PATTERN = 16'hE2B4;
   localparam int SERVO_LEAD_BITS = 8;
 
-  // 0.5 dB above the C model's sector failure rate of 1e-2, in the SNR of the
-  // plant description
-  localparam real OPERATING_SNR_DB = 5.9;
+  // 0.5 dB above the SNR of the plant description at which the fixed-point C
+  // model, read through its front end at zone 7, fails one sector in a hundred
+  localparam real OPERATING_SNR_DB = 17.6;
   // Noise of the earlier read-back runs, which took the SNR on the transition
   localparam real HIGH_SNR_DB = 17.8;
   localparam int NOISE_LOBES = 8;
