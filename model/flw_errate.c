@@ -803,9 +803,9 @@ int main(int argc, char **argv)
     printf("-zone%d", opt.zone);
   }
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
-         " forced %d slips %d no_data %d\n",
+         " forced %d slips %d no_data %d k_dec %d\n",
          opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,
          (double)tally.iterations / opt.sectors, (double)tally.passes / opt.sectors, tally.forced,
-         tally.slips, tally.no_data);
+         tally.slips, tally.no_data, opt.k_dec);
   return opt.max_failures >= 0 && tally.failures > opt.max_failures;
 }

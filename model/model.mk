@@ -110,5 +110,5 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 errate-kdec: $(MODEL_BUILD)/errate_float
 	$(call errate_runs,$(MODEL_BUILD)/errate_kdec.txt,\
 	  $(foreach k,$(ERRATE_KDEC_VALUES),"$(MODEL_BUILD)/errate_float --snr $(ERRATE_KDEC_SNR) --k-dec $(k) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_KDEC_ARGS)"))
-	@sort -t' ' -k3,3n $(MODEL_BUILD)/errate_kdec.txt
+	@sort -t' ' -k22,22n $(MODEL_BUILD)/errate_kdec.txt
 	@! grep -q "run failed" $(MODEL_BUILD)/errate_kdec.txt
