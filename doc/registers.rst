@@ -18,7 +18,7 @@ cycle, the rules below decide.
 * A status bit set by hardware in the cycle in which software clears it stays
   set.
 * A counter cleared in the cycle of an event restarts at zero, and that event is
-  not counted.
+  not counted. The cycle of each event is given under Statistics.
 * A shadow register written in the cycle in which its bank is copied to the
   active set is copied with its old value, and the new value waits for the next
   switch.
@@ -68,11 +68,23 @@ Statistics
 
 The counters (``CNT_*``, ``DET_BUSY``, ``LDPC_BUSY``, ``ITER_TOTAL`` and
 ``CYCLES``) are 32 bits wide and wrap. Writing one to bit 0 of ``STAT_CLEAR``
-clears them, ``LAST_MSE`` and ``LAST_ITERS`` at once. The sector counters,
-``LAST_ITERS`` and ``ITER_TOTAL`` include a delivered packet from the third
-cycle after the edge at which its last beat is accepted. ``CNT_LOST`` includes
-a lost sector from the third cycle after its announcement, which is the cycle
-after the gate is first seen high.
+clears them, ``LAST_MSE``, ``LAST_ITERS`` and ``STATUS.ITR_ERROR`` at once, so
+that a read set up in the cycle after the access phase of the write already
+returns zero. The sector counters, ``LAST_ITERS`` and ``ITER_TOTAL`` include a
+delivered packet from the third cycle after the edge at which its last beat is
+accepted. ``CNT_LOST`` includes a lost sector from the third cycle after its
+announcement, which is the cycle after the gate is first seen high.
+
+The event of a delivered packet is the edge at which its last beat is
+accepted, and that of a lost sector is its announcement cycle. A clear and an
+event meet as follows:
+
+* a packet whose last beat is accepted at an edge before the one that ends the
+  access phase of the ``STAT_CLEAR`` write is cleared, even when it is not yet
+  included at that time;
+* a packet accepted at that edge or later is counted after the clear;
+* a sector lost in a cycle before the access phase is cleared, and one lost in
+  the access phase or later is counted.
 
 ``CYCLES``, ``DET_BUSY`` and ``LDPC_BUSY`` measure the occupancy of the
 detector and the decoder. They advance only while ``STAT_CTRL.COUNT`` is set,

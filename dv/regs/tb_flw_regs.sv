@@ -355,6 +355,43 @@ module tb_flw_regs;
     expect_reg(12'h208, 32'd0);
     expect_reg(12'h214, 32'd0);
 
+    // A read set up in the cycle after the access phase of a clear sees zero,
+    // and a packet reported in that cycle is counted after the clear
+    for (int n = 0; n < 2; n++) begin
+      @(negedge clk);
+      deliver_valid = 1'b1;
+      deliver_status = '0;
+      deliver_status.result = RESULT_CLEAN;
+      deliver_status.iterations = 7'd4;
+      deliver_status.passes = 3'd1;
+    end
+    @(negedge clk);
+    deliver_valid = 1'b0;
+    expect_reg(12'h200, 32'd2);
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h22C;
+    pwdata = 32'h1;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h200;
+    pstrb = 4'h0;
+    deliver_valid = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    deliver_valid = 1'b0;
+    check(pready && (prdata == '0), $sformatf("CNT_CLEAN %08h right after a clear", prdata));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg(12'h200, 32'd1);
+    expect_reg(12'h228, 32'd4);
+
     // Occupancy window: CYCLES, DET_BUSY and LDPC_BUSY count the cycles
     // from the one after the clear to the access phase that closes it
     expect_reg(12'h230, 32'h0000_0001);

@@ -31,8 +31,9 @@ localparam int IRQ_TA = 8;
 localparam int IRQ_FORCED = 9;
 localparam int IRQ_BANK = 10;
 
-localparam logic [11:0] STAT_COUNTERS[10] = '{
-    12'h200, 12'h204, 12'h208, 12'h20C, 12'h210, 12'h214, 12'h218, 12'h21C, 12'h224, 12'h228
+localparam logic [11:0] STAT_COUNTERS[11] = '{
+    12'h200, 12'h204, 12'h208, 12'h20C, 12'h210, 12'h214, 12'h218, 12'h21C, 12'h220, 12'h224,
+    12'h228
 };
 
 localparam logic [31:0] CTRL_TA_EN = 32'h0000_0200;
@@ -1019,8 +1020,7 @@ task automatic test_case_stats();
   end
   check_irq_cause(IRQ_LOST, "LOST");
 
-  // Counters cleared together; LAST_MSE is left out because the map and the
-  // statistics section do not agree on whether it is a counter
+  // Counters cleared together, read from the cycle after the clear on
   apb.write(REG_STAT_CLEAR, 32'h1);
   foreach (STAT_COUNTERS[i]) begin
     check_register(STAT_COUNTERS[i], '0, $sformatf("register %03h after STAT_CLEAR",

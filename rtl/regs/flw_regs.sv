@@ -374,6 +374,16 @@ module flw_regs
     mse_r                <= i_mse;
   end
 
+  // The clear reaches the counters at the edge after the one that ends its
+  // access phase, so a read set up in between is given the cleared value
+  logic [COUNTERS-1:0][31:0] count_read;
+  logic [        31:0]       cycles_read;
+  logic                      itr_error_read;
+
+  assign count_read     = stat_clear_r ? '0 : count_r;
+  assign cycles_read    = stat_clear_r ? '0 : cycles_r;
+  assign itr_error_read = itr_error_r && !stat_clear_r;
+
   assign deliver_data   = deliver_valid_r && (deliver_result_r != RESULT_NO_DATA);
   assign deliver_failed = deliver_valid_r && (deliver_result_r == RESULT_FAILED);
 
@@ -520,7 +530,8 @@ module flw_regs
       REG_BANK_SWITCH: prdata_nxt = {28'd0, pending_r};
       REG_IRQ_STATUS: prdata_nxt = {21'd0, irq_status_r};
       REG_IRQ_ENABLE: prdata_nxt = {21'd0, irq_enable_r};
-      REG_STATUS: prdata_nxt = {24'd0, i_queue_depth, 1'b0, i_write_busy, i_read_busy, itr_error_r};
+      REG_STATUS:
+      prdata_nxt = {24'd0, i_queue_depth, 1'b0, i_write_busy, i_read_busy, itr_error_read};
       REG_SYNC_CFG: prdata_nxt = sync_cfg_r;
       REG_FE_CFG: prdata_nxt = fe_cfg_r;
       REG_ITR_CFG: prdata_nxt = itr_cfg_r;
@@ -550,7 +561,7 @@ module flw_regs
       };
       REG_STAT_CLEAR: prdata_nxt = '0;
       REG_STAT_CTRL: prdata_nxt = {31'd0, count_en_r};
-      REG_CYCLES: prdata_nxt = cycles_r;
+      REG_CYCLES: prdata_nxt = cycles_read;
       REG_WR_LAST: prdata_nxt = wr_last_r;
       REG_CNT_WRITTEN: prdata_nxt = written_r;
       REG_SERVO_CFG: prdata_nxt = servo_cfg_r;
@@ -600,7 +611,7 @@ module flw_regs
         end
         for (int c = 0; c < COUNTERS; c++) begin
           if (is_addr(i_paddr, REG_STAT_BASE + 12'(4 * c))) begin
-            prdata_nxt = count_r[c];
+            prdata_nxt = count_read[c];
             hit_nxt    = 1'b1;
           end
         end
