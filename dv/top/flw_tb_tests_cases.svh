@@ -952,9 +952,21 @@ task automatic test_case_stats();
   if (!word.ta) fail("sector with a TA pop lacks ta");
   begin
     flw_tb_read_packet packet = packet_of_tag(wrong.tag);
-    if (packet != null) begin
+    // The CRC seeded with the wrong LBA must fail the sector whatever the
+    // decoder found; a status-only packet never reached the CRC check
+    if (packet == null) begin
+      fail("sector with a wrong LBA not delivered");
+    end else begin
       word = status_t'(packet.status);
-      if (word.result != RESULT_FAILED || word.crc_ok) fail("sector with a wrong LBA not failed");
+      $display("sector with a wrong LBA tag %0d: %s, %0d beats", wrong.tag, status_text(word),
+               packet.data.size());
+      if (word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED || word.crc_ok) begin
+        fail("sector with a wrong LBA delivered good");
+      end else if (packet.data.size() != SECTOR_BEATS) begin
+        fail("sector with a wrong LBA has no data field, so its CRC check was not reached");
+      end else if (word.result != RESULT_FAILED) begin
+        fail("sector with a wrong LBA not failed");
+      end
     end
   end
   void'(expect_status_only(8'hE0, "gate with no marks"));
