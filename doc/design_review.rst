@@ -101,10 +101,15 @@ that it is not yet written.
      - A forced release stopping a second pass halfway delivers raw detector
        decisions.
      - Low
-     - A last-pass row stops new passes on the release candidate.
-     - ``sched_forced``; ``top_forced`` (a burst of hard sectors among
-       back-to-back sectors, forced sectors flagged and counted, the others
-       undisturbed). A pass running at the forced finish is not visible at
+     - A last-pass row stops new passes on the release candidate. A pass
+       that is still stopped, because the release row lies less than one pass
+       beyond the last-pass row, ends in a failed status-only packet, so a
+       forced sector delivered with data carries its last decoder decisions.
+     - ``sched_forced`` and ``sched_release_wait`` (every release checked
+       against the engines' starts and acknowledgements, one iteration for a
+       sector waiting for the decoder); ``top_forced`` (a burst of hard
+       sectors among back-to-back sectors, forced sectors flagged and
+       counted, the others undisturbed). A pass running at the forced finish is not visible at
        the ports, so the top-level test does not check it
    * - 9
      - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.

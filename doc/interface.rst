@@ -412,8 +412,8 @@ Read data packets
 A sector with a complete data field is delivered as a packet of 1,054 beats
 carrying the descrambled payload in the byte order of the write packet. A
 sector with no complete data field (no sync mark, truncated or overrun), and a
-sector finished by force before its first decoder round, is delivered as a
-status-only packet of one beat with ``TDATA`` zero and ``TLAST`` high.
+sector finished by force before its first decoder round or during a detector
+pass, is delivered as a status-only packet of one beat with ``TDATA`` zero and ``TLAST`` high.
 ``TUSER[7:0]`` carries the tag on every beat, and ``TUSER[71:8]`` carries the
 status word on the last beat and zero on the others. ``o_rd_tvalid`` is never
 taken back before the beat is accepted, and ``TDATA`` and ``TUSER`` hold while
@@ -488,8 +488,8 @@ The status word is 64 bits, given below from bit 0.
        signs, saturated at 255
 
 A status-only packet has result no data, except for a sector released by
-force before its first decoder round, whose status-only packet has result
-failed. A sector is reported clean or corrected only when both ``crc_ok`` and
+force before its first decoder round or during a detector pass, whose
+status-only packet has result failed. A sector is reported clean or corrected only when both ``crc_ok`` and
 ``syndrome_zero`` are set. It is clean when it converged in its first decoder
 round with ``changed`` zero and corrected otherwise. Every other sector with a
 data field is failed, and its payload is the descrambled hard decisions of its
@@ -578,14 +578,14 @@ reaches them. A sector is
 released at most once, and the release frees its sample array so that the
 next sector finds one.
 
-The released sector finishes with the decisions of its last decoder round, as
-listed below, and its status has ``forced`` set. It is reported clean or
+A released sector that is delivered with data carries the decisions of its
+last decoder round, as listed below, and its status has ``forced`` set. It is reported clean or
 corrected only when that round ended with zero syndrome and the CRC of the
 payload matches, and failed otherwise. When it is delivered it counts in
 ``CNT_FORCED`` and in the counter of its result, and it sets ``IRQ.FORCED``,
 ``IRQ.DONE`` and, when failed, ``IRQ.FAILED``. A failed status-only packet
 counts in ``CNT_FAILED``, not in ``CNT_NO_DATA``, and its ``passes`` and
-``iterations`` (zero) update ``LAST_ITERS``.
+``iterations`` update ``LAST_ITERS``.
 
 .. list-table:: Forced release
    :header-rows: 1
@@ -605,16 +605,23 @@ counts in ``CNT_FAILED``, not in ``CNT_NO_DATA``, and its ``passes`` and
      - the pass, if any, is stopped, and the sector is delivered as a failed
        status-only packet with ``passes`` as started and ``iterations`` zero
    * - In a later detector pass
-     - the pass is stopped and the sector is failed, with ``syndrome_zero``
-       clear. The windows that the pass has written hold the detector's
-       decisions and the rest the decisions of the last decoder round.
+     - the pass is stopped, and the sector is delivered as a failed
+       status-only packet with ``passes`` as started, ``iterations`` as used
+       and ``syndrome_zero`` clear. The pass has overwritten part of the
+       decisions of the last round, so no payload is sent.
 
-A detector pass lasts a little over 2,304 cycles, which is 37 rows of data at
-1.6 Gb/s and 64 rows at 2.8 Gb/s. When the release row is at least that many rows past the
-last-pass row, a pass that was running when the capture began has ended before
-the release row, so the last case of the table does not occur. The reset
+A detector pass takes 2,420 cycles (``make test-det_unit``), which is 38 rows
+of data at 1.6 Gb/s and 67 rows at 2.8 Gb/s. When the release row is at least
+that many rows past the last-pass row, a pass of the released sector that was
+running at the last-pass row has ended before the release row, so the last
+case of the table does not occur. The reset
 values of ``ZONE_CTRL`` (last-pass row 58, release row 140) meet this in every
 zone.
+
+The case can be told from the packet alone. A forced status-only packet with
+``iterations`` above zero comes from a stopped later pass, and a forced packet
+with a payload was never stopped in a pass, so its payload holds the decisions
+of its last decoder round.
 
 Reset
 =====

@@ -213,9 +213,8 @@ at most one sector in a hundred, rounded down.
        that newer sectors need their sample arrays. At least one sector
        must be released by force. Sectors ahead of the burst must be neither
        forced nor failed, and every other sector that is not forced must be
-       clean or corrected. A sector forced before its first decoder round
-       must be a one-beat packet with ``iterations`` zero and
-       ``syndrome_zero`` clear.
+       clean or corrected. A forced one-beat packet must have result failed
+       and ``syndrome_zero`` clear.
    * - ``top_stall``
      - The sink holds ``TREADY`` low while 11 back-to-back sectors are
        announced at zone 7, then takes beats 60% of the time. Two more

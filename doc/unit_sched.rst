@@ -105,7 +105,8 @@ detector during a pass and by flw_sched in between. It is freed when the
 sector is finished, when a pass ends that used up the pass limit, or by a
 forced release. The LLR array is taken at the start of the first pass (the free
 one of the lowest slot number) and freed when the delivery is acknowledged, or
-when a sector is finished by force before its first decoder round.
+when a sector is finished by force before its first decoder round or during a
+detector pass.
 
 An owner changes only in the cycle after the acknowledgement of the unit that
 held it (``i_det_done``, ``i_ldpc_done``, ``i_fmt_done`` or the capture event),
@@ -164,15 +165,23 @@ Candidate state Release
 =============== ==========================================================================
 ``WAIT_DET``    sample array freed; finished with the data of its last round, or, with no
                 round yet, finished as a failed status-only sector and its LLR array freed
-``DET``         ``o_det_stop``; at ``i_det_done`` the sample array is freed and the sector
-                is finished as failed (``syndrome_zero`` cleared), or as a failed
-                status-only sector with its LLR array freed when it had no round yet
+``DET``         ``o_det_stop``; at ``i_det_done`` both arrays are freed and the sector is
+                finished as a failed status-only sector, whether or not it had a round
 ``WAIT_LDPC``   sample array freed; one round of exactly one iteration, then finished
 ``LDPC``        sample array freed, ``o_ldpc_stop``; finished at ``i_ldpc_done``
 =============== ==========================================================================
 
-A forced sector carries ``forced`` in its status. The candidate and the two
-row conditions are registered, so they act one cycle after the fill changes.
+A stopped pass has rewritten only part of the LLR array, which then holds
+detector values in some windows and the last decoder decisions in the others.
+Such an array is never delivered. Every forced sector that is delivered with
+data therefore carries the decisions of its last decoder round, and the round
+started on a sector released in ``WAIT_LDPC`` is limited to one iteration
+whatever its snapshot limits allow. A forced sector carries ``forced`` in its
+status. The unit bench finds the state of every released sector from the
+starts and acknowledgements of the engine stand-ins and checks its outcome
+against the table (``make test-sched_forced test-sched_release_wait``).
+
+The candidate and the two row conditions are registered, so they act one cycle after the fill changes.
 While a release is due the candidate is kept out of the detector and decoder
 picks, so it is never started in the cycle of its release, and the release
 is taken from the entry's registers rather than from the other updates of the

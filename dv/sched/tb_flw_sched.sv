@@ -29,6 +29,7 @@ module tb_flw_sched;
   int total_limit = 30;
   int last_pass_row = 90;
   int release_row = 120;
+  int min_wait_releases = 0;
   string test_name = "sched";
 
   // ===========================================================================
@@ -183,7 +184,6 @@ module tb_flw_sched;
 
   expected_t expected[$];
   int det_starts[int];
-  int det_stopped_after_round[int];
   int rounds[int];
   int iter_sum[int];
   bit last_sz[int];
@@ -193,6 +193,8 @@ module tb_flw_sched;
   int lost_count = 0;
   int forced_count = 0;
   int status_only_forced = 0;
+  int one_iteration_releases = 0;
+  int stopped_pass_releases = 0;
   int generated = 0;
   int det_stops = 0;
   int ldpc_stops = 0;
@@ -202,6 +204,127 @@ module tb_flw_sched;
   function automatic void fail(string text);
     errors++;
     $error("%s", text);
+  endfunction
+
+  // ===========================================================================
+  // Engine history
+  // ===========================================================================
+
+  // Starts and acknowledgements of each tag, in cycles, from which the state
+  // of a forced sector at its release is found
+  typedef enum int {
+    EV_DET_START,
+    EV_DET_DONE,
+    EV_LDPC_START,
+    EV_LDPC_DONE
+  } engine_event_e;
+
+  typedef struct {
+    int            tag;
+    longint        cycle;
+    engine_event_e kind;
+    int            value;
+  } engine_record_t;
+
+  typedef enum int {
+    PHASE_WAIT_DET,
+    PHASE_DET,
+    PHASE_WAIT_LDPC,
+    PHASE_LDPC
+  } phase_e;
+
+  engine_record_t history[$];
+  longint forced_cycles[$];
+
+  function automatic void record(int tag, engine_event_e kind, int value, longint at = cycle);
+    engine_record_t entry;
+    entry.tag   = tag;
+    entry.cycle = at;
+    entry.kind  = kind;
+    entry.value = value;
+    history.push_back(entry);
+  endfunction
+
+  function automatic void purge_history(int tag);
+    engine_record_t kept[$];
+    foreach (history[i]) begin
+      if (history[i].tag != tag) kept.push_back(history[i]);
+    end
+    history = kept;
+  endfunction
+
+  // Release rules of the scheduler section, checked on a forced delivery. An
+  // event of the release cycle itself came too late to change the state.
+  function automatic void check_release(fmt_cmd_t cmd, longint released);
+    int     tag = int'(cmd.tag);
+    phase_e phase = PHASE_WAIT_DET;
+    bit     had_round = 1'b0;
+    int     det_after = 0;
+    int     ldpc_after = 0;
+    int     limit_after = 0;
+    int     iterations_after = 0;
+    foreach (history[i]) begin
+      if (history[i].tag != tag) continue;
+      if (history[i].cycle < released) begin
+        unique case (history[i].kind)
+          EV_DET_START:  phase = PHASE_DET;
+          EV_DET_DONE:   phase = PHASE_WAIT_LDPC;
+          EV_LDPC_START: phase = PHASE_LDPC;
+          default: begin
+            phase     = PHASE_WAIT_DET;
+            had_round = 1'b1;
+          end
+        endcase
+      end else begin
+        unique case (history[i].kind)
+          EV_DET_START: det_after++;
+          EV_LDPC_START: begin
+            ldpc_after++;
+            limit_after = history[i].value;
+          end
+          EV_LDPC_DONE: iterations_after = history[i].value;
+          default: begin
+          end
+        endcase
+      end
+    end
+    if (det_after != 0) fail($sformatf("tag %0d started a pass after its release", tag));
+    unique case (phase)
+      PHASE_WAIT_LDPC: begin
+        if ((ldpc_after != 1) || (limit_after != 1) || (iterations_after != 1)) begin
+          fail($sformatf(
+               "tag %0d released waiting for the decoder got %0d rounds, limit %0d, %0d iterations",
+               tag,
+               ldpc_after,
+               limit_after,
+               iterations_after
+               ));
+        end
+        if (!cmd.has_data)
+          fail($sformatf("tag %0d released waiting for the decoder lost its data", tag));
+      end
+      PHASE_LDPC: begin
+        if (ldpc_after != 0) fail($sformatf("tag %0d got a round after a stopped round", tag));
+        if (!cmd.has_data) fail($sformatf("tag %0d released in a round lost its data", tag));
+      end
+      PHASE_DET: begin
+        if (ldpc_after != 0) fail($sformatf("tag %0d got a round after a stopped pass", tag));
+        if (cmd.has_data) fail($sformatf("tag %0d delivered the data of a stopped pass", tag));
+      end
+      default: begin
+        if (ldpc_after != 0) fail($sformatf("tag %0d got a round after its release", tag));
+        if (cmd.has_data != had_round) begin
+          fail($sformatf(
+               "tag %0d released with %0d rounds delivered with data %0b",
+               tag,
+               had_round,
+               cmd.has_data
+               ));
+        end
+      end
+    endcase
+    if (phase == PHASE_WAIT_LDPC) one_iteration_releases++;
+    if (phase == PHASE_DET) stopped_pass_releases++;
   endfunction
 
   // Queue occupancy seen by the bench, to predict lost sectors
@@ -214,7 +337,10 @@ module tb_flw_sched;
         fail($sformatf("queue full %0b, bench count %0d", queue_full, bench_count));
       end
       if (lost) lost_count <= lost_count + 1;
-      if (forced) forced_count <= forced_count + 1;
+      if (forced) begin
+        forced_count <= forced_count + 1;
+        forced_cycles.push_back(cycle);
+      end
     end
   end
 
@@ -285,7 +411,7 @@ module tb_flw_sched;
             iter_sum.delete(next_tag);
             last_sz.delete(next_tag);
             last_changed.delete(next_tag);
-            det_stopped_after_round.delete(next_tag);
+            purge_history(next_tag);
             expected.push_back(entry);
             sy_outcome <= entry.outcome;
           end
@@ -400,6 +526,7 @@ module tb_flw_sched;
   int dt_row;
   bit dt_later;
   bit dt_stop_seen;
+  longint dt_start_cycle;
 
   always @(negedge clk) begin
     det_done <= 1'b0;
@@ -420,8 +547,9 @@ module tb_flw_sched;
         DT_IDLE: begin
           dt_stop_seen <= 1'b0;
           if (det_start) begin
-            dt_later <= det_cmd.later;
-            dt_state <= DT_READ;
+            dt_later       <= det_cmd.later;
+            dt_start_cycle <= cycle;
+            dt_state       <= DT_READ;
           end
         end
         DT_READ: begin
@@ -447,6 +575,7 @@ module tb_flw_sched;
               fail($sformatf("det later pass of tag %0d without decoder LLRs", tag));
             end
             det_starts[tag] = det_starts.exists(tag) ? det_starts[tag] + 1 : 1;
+            record(tag, EV_DET_START, 0, dt_start_cycle);
             dt_count <= $urandom_range(det_min, det_max);
             dt_state <= DT_RUN;
           end
@@ -475,9 +604,7 @@ module tb_flw_sched;
             dt_count <= dt_count - 1;
           end else begin
             det_done <= 1'b1;
-            if (dt_stop_seen && rounds.exists(dt_tag)) begin
-              det_stopped_after_round[dt_tag] = 1;
-            end
+            record(dt_tag, EV_DET_DONE, 0);
             dt_state <= DT_IDLE;
           end
         end
@@ -509,6 +636,7 @@ module tb_flw_sched;
   bit ld_converge;
   bit ld_stop_seen;
   bit ld_first;
+  longint ld_start_cycle;
 
   always @(negedge clk) begin
     ldpc_done <= 1'b0;
@@ -527,8 +655,9 @@ module tb_flw_sched;
         LD_IDLE: begin
           ld_stop_seen <= 1'b0;
           if (ldpc_start) begin
-            ld_limit <= int'(ldpc_cmd.iter_limit);
-            ld_first <= ldpc_cmd.first_round;
+            ld_limit       <= int'(ldpc_cmd.iter_limit);
+            ld_first       <= ldpc_cmd.first_round;
+            ld_start_cycle <= cycle;
             if (ldpc_cmd.iter_limit == '0) fail("ldpc round with no iteration");
             ldpc_llr_req.rd_en       <= 1'b1;
             ldpc_llr_req.rd_row      <= '0;
@@ -556,6 +685,7 @@ module tb_flw_sched;
               fail($sformatf("tag %0d round limit %0d, expected %0d", tag, ld_limit, expect_limit));
             end
             if (ld_first == rounds.exists(tag)) fail("first_round flag wrong");
+            record(tag, EV_LDPC_START, ld_limit, ld_start_cycle);
             ld_converge <= ($urandom_range(99) < converge_pct);
             ld_iters <= 1;
             ld_count <= iter_cycles;
@@ -599,6 +729,7 @@ module tb_flw_sched;
             ldpc_result.changed <= 16'(changed);
             ldpc_done <= 1'b1;
             rounds[ld_tag] = rounds.exists(ld_tag) ? rounds[ld_tag] + 1 : 1;
+            record(ld_tag, EV_LDPC_DONE, ld_iters);
             iter_sum[ld_tag] = (iter_sum.exists(ld_tag) ? iter_sum[ld_tag] : 0) + ld_iters;
             last_sz[ld_tag] = sz;
             last_changed[ld_tag] = changed;
@@ -733,9 +864,19 @@ module tb_flw_sched;
         int iters;
         passes = det_starts.exists(tag) ? det_starts[tag] : 0;
         iters  = iter_sum.exists(tag) ? iter_sum[tag] : 0;
+        if (status.forced) begin
+          if (forced_cycles.size() == 0) begin
+            fail($sformatf("tag %0d delivered forced with no release", tag));
+          end else begin
+            check_release(cmd, forced_cycles.pop_front());
+          end
+        end
         if (!cmd.has_data) begin
-          if (!status.forced || rounds.exists(tag) || (status.result != RESULT_NO_DATA))
-            fail($sformatf("tag %0d status-only without a forced first round", tag));
+          if (!status.forced || (status.result != RESULT_NO_DATA) || status.syndrome_zero
+              || (int'(status.iterations) != saturate(
+                  iters, 127
+              )))
+            fail($sformatf("tag %0d status-only without a forced release", tag));
           status_only_forced++;
         end else begin
           if (!rounds.exists(tag)) fail($sformatf("tag %0d delivered without a round", tag));
@@ -743,7 +884,7 @@ module tb_flw_sched;
             fail($sformatf("tag %0d passes %0d, expected %0d", tag, status.passes, passes));
           if (int'(status.iterations) != saturate(iters, 127))
             fail($sformatf("tag %0d iterations %0d, expected %0d", tag, status.iterations, iters));
-          if (status.syndrome_zero != (last_sz[tag] && !det_stopped_after_round.exists(tag)))
+          if (status.syndrome_zero != last_sz[tag])
             fail($sformatf("tag %0d syndrome_zero wrong", tag));
           if (int'(status.changed) != saturate(last_changed[tag], 255))
             fail($sformatf("tag %0d changed wrong", tag));
@@ -784,6 +925,7 @@ module tb_flw_sched;
     void'($value$plusargs("TOTAL=%d", total_limit));
     void'($value$plusargs("LAST_PASS_ROW=%d", last_pass_row));
     void'($value$plusargs("RELEASE_ROW=%d", release_row));
+    void'($value$plusargs("MIN_WAIT_RELEASES=%d", min_wait_releases));
     void'($value$plusargs("TEST=%s", test_name));
     pred_snap = '0;
     for (int p = 0; p < PATTERNS; p++) begin
@@ -806,7 +948,8 @@ module tb_flw_sched;
       iter_sum.delete();
       last_sz.delete();
       last_changed.delete();
-      det_stopped_after_round.delete();
+      history.delete();
+      forced_cycles.delete();
       generated = 0;
       rst_n = 1'b1;
     end
@@ -823,6 +966,16 @@ module tb_flw_sched;
     $display("%s: %0d generated, %0d delivered, %0d lost, %0d forced (%0d status-only)", test_name,
              sectors, delivered, lost_count, forced_count, status_only_forced);
     $display("%s: %0d detector stops, %0d decoder stops", test_name, det_stops, ldpc_stops);
+    $display("%s: %0d released waiting for the decoder, %0d released in a pass", test_name,
+             one_iteration_releases, stopped_pass_releases);
+    if (forced_cycles.size() != 0) fail("release with no forced delivery");
+    if (one_iteration_releases < min_wait_releases) begin
+      fail($sformatf(
+           "%0d sectors released waiting for the decoder, at least %0d wanted",
+           one_iteration_releases,
+           min_wait_releases
+           ));
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS %s", test_name);
     $finish;

@@ -2,7 +2,7 @@
 # dv/sched/tests.mk : scheduler and buffer benches
 # =============================================================================
 
-TESTS += sched_random sched_stall sched_forced sched_reset
+TESTS += sched_random sched_stall sched_forced sched_reset sched_release_wait
 
 SCHED_BENCH_F := dv/sched/tb_flw_sched.f
 
@@ -27,6 +27,16 @@ sched_forced_ARGS  := +TEST=sched_forced +SECTORS=150 +DET_MIN=300 +DET_MAX=600 
                       +ITER_CYCLES=40 +CONVERGE=20
 sched_forced_SEEDS := 1 2 3
 
+# A slow decoder and a pass limit that frees older sample arrays, so that the
+# release finds sectors waiting for the decoder
+sched_release_wait_TOP   := tb_flw_sched
+sched_release_wait_F     := $(SCHED_BENCH_F)
+sched_release_wait_C     :=
+sched_release_wait_ARGS  := +TEST=sched_release_wait +SECTORS=150 +PASSES=3 +ROUND=8 +TOTAL=16 \
+                            +ITER_CYCLES=50 +DET_MIN=40 +DET_MAX=80 +CONVERGE=20 \
+                            +MIN_WAIT_RELEASES=5
+sched_release_wait_SEEDS := 1 2 3
+
 # Reset in mid-traffic, with an announcement in the first cycle after it
 sched_reset_TOP   := tb_flw_sched
 sched_reset_F     := $(SCHED_BENCH_F)
@@ -35,4 +45,4 @@ sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
 sched_reset_SEEDS := 1 2 3
 
 # One build serves every test of this bench
-$(foreach t,sched_random sched_stall sched_forced sched_reset,$(eval $(t)_BIN := sched_random))
+$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait,$(eval $(t)_BIN := sched_random))

@@ -423,14 +423,15 @@ function automatic void check_load_packets(int order[$], string name,
                      sector.fragment_len.size()));
     end
 
-    // Status-only packets: no data, or failed when forced before the first round
+    // Status-only packets: no data, or failed when forced before the first
+    // round or in a detector pass
     if (packet.data.size() == 1) begin
       if (word.result != (word.forced ? RESULT_FAILED : RESULT_NO_DATA)) begin
         fail($sformatf("%s: one-beat packet with result %0d forced %0d", label, word.result,
                        word.forced));
       end
-      if (word.forced && (word.iterations != 0 || word.syndrome_zero)) begin
-        fail($sformatf("%s: forced before a round with status %016h", label, packet.status));
+      if (word.forced && word.syndrome_zero) begin
+        fail($sformatf("%s: forced status-only packet with status %016h", label, packet.status));
       end
     end else if (packet.data.size() != SECTOR_BEATS || word.result == RESULT_NO_DATA) begin
       fail($sformatf("%s: %0d beats with result %0d", label, packet.data.size(), word.result));

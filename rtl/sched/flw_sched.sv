@@ -316,19 +316,17 @@ module flw_sched
     if (det_busy_r && i_det_done) begin
       index        = det_entry_r;
       det_busy_nxt = 1'b0;
+      // A stopped pass leaves an array of mixed detector and decoder
+      // values, so the sector is finished without its data
       if (ctrl_r[index].stop_pending) begin
         ctrl_nxt[index].stop_pending                = 1'b0;
         ctrl_nxt[index].has_sample                  = 1'b0;
+        ctrl_nxt[index].has_data                    = 1'b0;
+        ctrl_nxt[index].has_llr                     = 1'b0;
         ctrl_nxt[index].state                       = ENTRY_DONE;
+        info_nxt[index].syndrome_zero               = 1'b0;
         sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
-        if (ctrl_r[index].had_round) begin
-          info_nxt[index].syndrome_zero = 1'b0;
-          llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_SCHED;
-        end else begin
-          ctrl_nxt[index].has_data = 1'b0;
-          ctrl_nxt[index].has_llr = 1'b0;
-          llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_FREE;
-        end
+        llr_owner_nxt[ctrl_r[index].llr_slot]       = LLR_FREE;
       end else begin
         ctrl_nxt[index].state = ENTRY_WAIT_LDPC;
         llr_owner_nxt[ctrl_r[index].llr_slot] = LLR_SCHED;
@@ -754,8 +752,8 @@ module flw_sched
 
   a_release_not_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      forced_nxt |-> !(det_start_nxt && (det_entry_nxt == candidate_r))
-                  && !(ldpc_start_nxt && (ldpc_entry_nxt == candidate_r)));
+      !forced_nxt || (!(det_start_nxt && (det_entry_nxt == candidate_r))
+                      && !(ldpc_start_nxt && (ldpc_entry_nxt == candidate_r))));
 
   a_det_llr_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
