@@ -134,7 +134,7 @@ that it is not yet written.
      - Arrays are returned only after the last access, and owners change only
        after that acknowledgement.
      - ownership assertions in ``flw_buf`` and ``flw_sched`` under every
-       ``sched_*`` test; the formal proof is not yet run
+       ``sched_*`` test; ``make formal-sched``, bounded at 15 cycles
 
 Second review
 =============
