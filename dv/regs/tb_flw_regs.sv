@@ -170,6 +170,18 @@ module tb_flw_regs;
     check(rdata == value, $sformatf("%03h reads %08h, expected %08h", addr, rdata, value));
   endtask
 
+  // STAT_CLEAR write, left in its access phase
+  task automatic start_clear();
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h22C;
+    pwdata = 32'h1;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+  endtask
+
   function automatic logic [31:0] zone_freq_reset(input int z);
     return 32'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
   endfunction
@@ -338,14 +350,7 @@ module tb_flw_regs;
     deliver_valid = 1'b0;
     expect_reg(12'h214, 32'd1);
     expect_reg(12'h208, 32'd3);
-    @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h22C;
-    pwdata = 32'h1;
-    pstrb  = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
+    start_clear();
     deliver_valid = 1'b1;
     @(negedge clk);
     psel = 1'b0;
@@ -368,14 +373,7 @@ module tb_flw_regs;
     @(negedge clk);
     deliver_valid = 1'b0;
     expect_reg(12'h200, 32'd2);
-    @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h22C;
-    pwdata = 32'h1;
-    pstrb  = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
+    start_clear();
     @(negedge clk);
     penable = 1'b0;
     pwrite = 1'b0;
@@ -395,14 +393,7 @@ module tb_flw_regs;
     // Occupancy window: CYCLES, DET_BUSY and LDPC_BUSY count the cycles
     // from the one after the clear to the access phase that closes it
     expect_reg(12'h230, 32'h0000_0001);
-    @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h22C;
-    pwdata = 32'h1;
-    pstrb  = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
+    start_clear();
     @(negedge clk);
     psel      = 1'b0;
     penable   = 1'b0;
