@@ -164,8 +164,8 @@ A second reading of the plan found the cases below.
      - High
      - It is delivered as a failed status-only packet, and any LLR array it
        holds is freed.
-     - ``sched_forced``; ``top_case_pressure`` through the plant, not yet
-       run to a verdict
+     - ``sched_forced`` and ``sched_release_wait``; ``top_case_pressure``
+       through the plant (passes, seed 1)
    * - 14
      - Each decoder round starts cold, and a later detector pass writes zeros
        over an erasure span, so the progress of earlier rounds is lost.
