@@ -172,8 +172,8 @@ A second reading of the plan found the cases below.
      - Medium
      - Later passes write the detector extrinsic plus a scaled copy of the
        stored decoder extrinsic, inside erasure spans too.
-     - ``det_unit`` later pass; the scale is not yet settled by the float
-       model
+     - ``det_unit`` later pass; the scale (reset 1/8) gave the fewest
+       failures of the float model at its 1e-2 point in ``make errate-kdec``
    * - 15
      - A four-tap cubic interpolator has a gain of 0.29 at half the bit rate
        at the top zone, varying from bit to bit, and a floating-point

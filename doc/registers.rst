@@ -231,7 +231,7 @@ The map is given below. Reset values are hexadecimal.
    * - 030
      - ``DET_CFG``
      - RW
-     - 00040808
+     - 00010808
      - 7:0 extrinsic output scale, 13:8 a-priori scale, 19:16 share of the
        decoder extrinsic in eighths
    * - 034

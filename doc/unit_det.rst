@@ -304,15 +304,16 @@ asserted while ``o_busy`` is high. ``o_busy`` counted over cycles gives the
 4. Registers
 ============
 
-``DET_CFG`` holds the three scales below. The decoder scale is to be settled
-by the floating-point model, and the reset value is the present setting.
+``DET_CFG`` holds the three scales below. The reset value of the decoder
+scale gave the fewest failed sectors of the floating-point model at its 1e-2
+point, measured with ``make errate-kdec``.
 
 ======= ========== ======= ===================================================
 Bits    Name       Reset   Content
 ======= ========== ======= ===================================================
 7:0     K_EXT      0x08    output scale of the extrinsic, unsigned Q2.6
 13:8    K_AP       8       a-priori scale, metric units per decoder LLR unit
-19:16   K_DEC      4       share of the decoder extrinsic, unsigned, eighths
+19:16   K_DEC      1       share of the decoder extrinsic, unsigned, eighths
 ======= ========== ======= ===================================================
 
 5. Verification

@@ -32,7 +32,7 @@
 #define RESET_SCALE     64
 #define RESET_K_EXT     8
 #define RESET_K_AP      8
-#define RESET_K_DEC     4
+#define RESET_K_DEC     1
 #define RESET_ALPHA     6
 #define RESET_PASSES    3
 #define RESET_ROUND     10

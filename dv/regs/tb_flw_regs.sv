@@ -211,7 +211,7 @@ module tb_flw_regs;
     expect_reg(12'h024, 32'h1279_1580);
     expect_reg(12'h028, 32'h0000_128A);
     expect_reg(12'h02C, 32'h0000_0042);
-    expect_reg(12'h030, 32'h0004_0808);
+    expect_reg(12'h030, 32'h0001_0808);
     expect_reg(12'h034, 32'h0000_0006);
     expect_reg(12'h038, 32'h0032_1030);
     for (int z = 0; z < ZONES; z++) begin

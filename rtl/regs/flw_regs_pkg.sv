@@ -62,7 +62,7 @@ package flw_regs_pkg;
   localparam logic [31:0] FE_CFG_RESET      = 32'h1279_1580;
   localparam logic [31:0] ITR_CFG_RESET     = 32'h0000_128A;
   localparam logic [31:0] EQ_CFG_RESET      = 32'h0000_0042;
-  localparam logic [31:0] DET_CFG_RESET     = 32'h0004_0808;
+  localparam logic [31:0] DET_CFG_RESET     = 32'h0001_0808;
   localparam logic [31:0] TA_CFG_RESET      = 32'h0032_1030;
   localparam logic [31:0] SERVO_CFG_RESET   = 32'h0000_0002;
   localparam logic [31:0] TARGET_RESET      = 32'h0000_010A;
