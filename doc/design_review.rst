@@ -185,3 +185,53 @@ A second reading of the plan found the cases below.
        for the four-tap cubic); ``make errate`` compares the fixed-point model
        through the front end with a float model on ideal bit-centre samples,
        and the gap there is set by timing slips, not yet by the interpolator
+
+Detector window store
+=====================
+
+The detector's window store was later rebuilt as stacks read at fixed places.
+Its section of the specification was read against the requirements alone,
+without the RTL, and the pass was worked through cycle by cycle at its
+start, at the seams between windows, at its end, under a stop and after a
+reset. The pass length of 2,420 cycles, the request slots of each period, the
+store sizes and the metric widths were recomputed and hold. The two cases
+below are faults of the section's timing at the seam between windows.
+
+.. list-table:: Window-store cases
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - The backward recursion over window w takes pair 31 in the cycle that
+       the backward-stack entry of pair 0 of window w + 1 is pushed. The
+       forward recursion reads that pair in cycle 28 of period w and pushes
+       it two cycles later, in cycle 30. With reads four cycles ahead of the
+       steps, the backward steps fall in cycles 2 to 33 of period w + 1
+       rather than in the periods of the pass timing, and the last step over
+       window 71 falls in cycle 1 of period 73. With the steps in cycles 0 to
+       31, pair 31 would be read in cycle 28 of period w, before either of
+       the two entries it needs is pushed.
+     - Low (specification)
+     - Open. The section is to give the two-cycle lag of the backward
+       recursion and the longest output path it leaves before window 71 is
+       written in cycle 9 + e of period 73.
+     - ``det_unit`` pass length of 2,420 cycles and field comparison of
+       every window (seeds 1 to 3)
+   * - 17
+     - The backward recursion over window 71 takes the samples of its pair 31
+       (bits 4,608e + 4,606 and 4,607) from the backward-stack entry of pair
+       0 of window 72, which is pushed only when the forward recursion reads
+       that pair. The forward recursion ends with window 71 (periods -1 to
+       71), so as written that entry is never pushed, and the last two bits
+       of every segment are detected from samples left in the stack.
+     - Low (specification)
+     - Open. The section is to state that the forward stack is read for
+       pair 0 of window 72 in cycle 28 of period 71 without a forward step.
+     - ``det_unit``, which compares every field, the last two bits of every
+       segment included, with a model written from the arithmetic section
+       (seeds 1 to 3)
