@@ -39,8 +39,18 @@ TEST_TIMEOUT ?= 1800
 KNOWN_FILE   := dv/known_failures.txt
 
 VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal \
-                   --x-assign unique --x-initial unique \
-                   -O2 -CFLAGS -O2
+                   --x-assign unique --x-initial unique -O2
+
+# C++ optimization of a bench. Its logic gets NAME_OPT, or -O1 because a
+# unit bench takes longer to build than to run and every mutant rebuilds one.
+# Timed processes longer than COLD_PROC_LINES hold the test sequences, which
+# mostly wait on the clock, and gcc takes minutes to optimize the top
+# bench's. They get NAME_COLD_OPT, or none, and so does code that runs once
+# (constructors, reset values).
+bench_opt        = $(or $($(1)_OPT),-O1)
+cold_opt         = $(or $($(1)_COLD_OPT),-O0)
+BENCH_OPT        = OPT_FAST=$(call bench_opt,$*) OPT_SLOW=-O0 OPT_GLOBAL=-O2
+COLD_PROC_LINES := 5000
 
 KNOWN_TESTS := $(shell sed -e 's/\#.*//' $(KNOWN_FILE) 2>/dev/null)
 
@@ -62,7 +72,15 @@ $(TEST_BUILD)/bin/%/build.stamp: FORCE
 	@$(VERILATOR) $(VERILATOR_FLAGS) --top-module $($*_TOP) \
 	  $(addprefix -f ,$($*_F)) $($*_C) --Mdir $(@D)/obj -o ../sim \
 	  > $(@D)/build.log 2>&1 || touch $(@D)/build.failed
-	@[ -e $(@D)/build.failed ] || $(MAKE) -s -C $(@D)/obj -f V$($*_TOP).mk \
+	@[ -e $(@D)/build.failed ] || awk -v opt=$(call cold_opt,$*) -v logic=$(call bench_opt,$*) \
+	  -v lines=$(COLD_PROC_LINES) -v pch=V$($*_TOP)__pch.h ' \
+	  opt == logic { exit } \
+	  /^VlCoroutine .*\{$$/ { start = FNR } \
+	  /^}$$/ && start { if (FNR - start > lines) cold[FILENAME] = 1; start = 0 } \
+	  END { for (f in cold) { sub(/.*\//, "", f); sub(/\.cpp$$/, ".o", f); \
+	    print f ": override OPT_FAST := " opt; print f ": override VK_PCH_I_FAST := -include " pch } }' \
+	  $(@D)/obj/*.cpp > $(@D)/obj/cold.mk
+	@[ -e $(@D)/build.failed ] || $(MAKE) -s -C $(@D)/obj -f V$($*_TOP).mk -f cold.mk $(BENCH_OPT) \
 	  >> $(@D)/build.log 2>&1 || touch $(@D)/build.failed
 	@! grep -q '%Warning-USER\(ERROR\|FATAL\)' $(@D)/build.log || touch $(@D)/build.failed
 	@touch $@

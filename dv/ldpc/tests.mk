@@ -14,3 +14,6 @@ $(foreach t,$(LDPC_TESTS),$(eval $(t)_SEEDS := 1 2))
 
 # One build serves every test of this bench
 $(foreach t,$(LDPC_TESTS),$(eval $(t)_BIN := ldpc_decode))
+
+# The test sequence computes the reference decoding, so it is optimized too
+ldpc_decode_COLD_OPT := -O1

@@ -12,6 +12,9 @@ top_bench_TOP := flw_tb_top
 top_bench_F   := rtl/flw_top.f dv/top/flw_tb_top.f
 top_bench_C   := model/flw_crc.c model/flw_encoder.c model/flw_dpi_wr.c
 
+# The runs take longer than the build, so the logic is fully optimized
+top_bench_OPT := -O2
+
 $(foreach t,$(TOP_TESTS),$(eval $(t)_BIN := top_bench))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_TOP := $(top_bench_TOP)))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_F := $(top_bench_F)))
