@@ -54,9 +54,19 @@ COLD_PROC_LINES := 5000
 
 KNOWN_TESTS := $(shell sed -e 's/\#.*//' $(KNOWN_FILE) 2>/dev/null)
 
+# Tests started first, longest first by their CPU time in make test: those
+# of the top bench, whose build is the longest, then the benches whose
+# mutants take longest to rebuild. The others follow in registration order.
+LONG_TESTS := top_case_pressure top_case_lms top_load top_sweep top_readback \
+              top_readback_operating top_case_gate top_stall top_case_sync top_servo \
+              top_case_ta top_case_reset top_wr_random top_wr_framing top_forced \
+              top_case_stats top_frontend_rows top_case_split top_case_offset \
+              top_case_bank det_unit ldpc_decode
+TEST_ORDER := $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+
 # A test without seeds gets one result, seed none, which fails
 test_results = $(foreach s,$(or $($(1)_SEEDS),none),$(TEST_BUILD)/$(1)/seed$(s).result)
-ALL_RESULTS  := $(foreach t,$(TESTS),$(call test_results,$(t)))
+ALL_RESULTS  := $(foreach t,$(TEST_ORDER),$(call test_results,$(t)))
 
 # Tests that name the same bench in NAME_BIN share one build, which is made
 # under bin/ with the NAME_TOP, NAME_F and NAME_C of that bench name.
@@ -176,13 +186,22 @@ lint:
 # Mutants and housekeeping
 # =============================================================================
 
-MUTANT_JOBS ?= $(shell nproc)
+# Each row is one job under make's job server. It runs after the unmutated
+# build of its bench, whose objects ccache then serves for the files that the
+# mutation leaves unchanged. MUTANT_ROWS pairs each id with its test, those
+# of LONG_TESTS first.
+MUTANT_DIR  := $(BUILD)/mutants
+MUTANT_ALL  := $(shell awk -F'\t' '!/^\#/ && NF > 6 { print $$1 ":" $$7 }' dv/mutants.tsv)
+MUTANT_ROWS := $(foreach t,$(LONG_TESTS),$(filter %:$(t),$(MUTANT_ALL))) \
+               $(filter-out $(addprefix %:,$(LONG_TESTS)),$(MUTANT_ALL))
+mutant_test  = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_ROWS)))
 
-# The unmutated benches are built first, so that ccache holds their objects
-MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ && NF > 6 { print $$7 }' dv/mutants.tsv | sort -u)
+$(MUTANT_DIR)/%.verdict: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call mutant_test,$$*))/build.stamp FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) scripts/mutants.py one $* $@
 
-mutants: $(foreach t,$(MUTANT_TESTS),$(TEST_BUILD)/bin/$(call bin_of,$(t))/build.stamp)
-	$(PYTHON) scripts/mutants.py run -j $(MUTANT_JOBS)
+mutants: $(foreach r,$(MUTANT_ROWS),$(MUTANT_DIR)/$(firstword $(subst :, ,$(r))).verdict)
+	@$(PYTHON) scripts/mutants.py report $^
 
 clean:
 	rm -rf $(BUILD)

@@ -6,6 +6,8 @@
 
   mutants.py draw UNIT COUNT TEST   append COUNT rows for rtl/UNIT/*.sv
   mutants.py run [-j N] [ID ...]    apply each row to a copy and run its test
+  mutants.py one ID FILE            run one row and write its verdict to FILE
+  mutants.py report FILE ...        summarize the verdict files of `one`
 
 A row whose waiver starts with "equivalent:" runs its proof dv/mutants/ID.eqy
 on the copy instead of its test, with the unmutated file under gold/. Only a
@@ -236,22 +238,48 @@ def prove(row, dest):
     return "proved" if passed else "not proved"
 
 
-def run(args):
+def select(ids):
     rows = read_table()
-    if args.ids:
-        unknown = set(args.ids) - {row["id"] for row in rows}
+    if ids:
+        unknown = set(ids) - {row["id"] for row in rows}
         if unknown:
-            sys.exit(f"run: no such mutant: {' '.join(sorted(unknown))}")
-        rows = [row for row in rows if row["id"] in args.ids]
+            sys.exit(f"no such mutant: {' '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["id"] in ids]
+    return rows
+
+
+def run(args):
+    rows = select(args.ids)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(run_one, rows))
+    return summarize(rows, verdicts)
+
+
+def one(args):
+    row = select([args.id])[0]
+    args.out.write_text(f"{row['id']} {run_one(row)}\n")
+    return 0
+
+
+def report(args):
+    # A verdict file that is missing or unreadable counts as a mutant not killed
+    verdicts = {}
+    for path in args.files:
+        fields = path.read_text().split() if path.exists() else []
+        if len(fields) >= 2:
+            verdicts[fields[0]] = " ".join(fields[1:])
+    rows = select([path.name.split(".")[0] for path in args.files])
+    return summarize(rows, [verdicts.get(row["id"], "no result") for row in rows])
+
+
+def summarize(rows, verdicts):
     if not rows:
         print("0 mutants enabled: dv/mutants.tsv has no rows")
         return 0
     waived = [row for row in rows if row["waiver"] and not row["waiver"].startswith(EQUIVALENT)]
     if len(waived) > MAX_WAIVED:
-        sys.exit(f"run: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
-
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(run_one, rows))
+        print(f"mutants: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
+        return 1
 
     killed = proved = waived_count = failed = 0
     for row, verdict in zip(rows, verdicts):
@@ -283,6 +311,11 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("-j", "--jobs", type=int, default=2)
     p_run.add_argument("ids", nargs="*")
+    p_one = sub.add_parser("one")
+    p_one.add_argument("id")
+    p_one.add_argument("out", type=Path)
+    p_report = sub.add_parser("report")
+    p_report.add_argument("files", nargs="*", type=Path)
     args = parser.parse_args()
     if args.table:
         global TABLE
@@ -290,7 +323,7 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    return {"run": run, "one": one, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":
