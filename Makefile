@@ -30,6 +30,20 @@ include tools/tools.mk
 
 all: lint test
 
+# The Python environment of requirements.txt, made when PYTHON names it and
+# installed in parallel with the bench builds
+VENV       := $(BUILD)/venv
+PYTHON_ENV := $(if $(filter $(VENV)/bin/python,$(PYTHON)),$(VENV)/installed)
+
+$(VENV)/installed: requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/python -m pip install --no-cache-dir --quiet --disable-pip-version-check \
+	  -r requirements.txt
+	@touch $@
+
+code-gen code-check model-tables model-tables-check model-float-check errate errate-bitrate \
+  sram mutants: | $(PYTHON_ENV)
+
 # =============================================================================
 # Tests
 # =============================================================================
@@ -196,7 +210,8 @@ MUTANT_ROWS := $(foreach t,$(LONG_TESTS),$(filter %:$(t),$(MUTANT_ALL))) \
                $(filter-out $(addprefix %:,$(LONG_TESTS)),$(MUTANT_ALL))
 mutant_test  = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_ROWS)))
 
-$(MUTANT_DIR)/%.verdict: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call mutant_test,$$*))/build.stamp FORCE
+$(MUTANT_DIR)/%.verdict: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call mutant_test,$$*))/build.stamp FORCE \
+                         | $(PYTHON_ENV)
 	@mkdir -p $(@D)
 	@$(PYTHON) scripts/mutants.py one $* $@
 
