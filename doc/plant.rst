@@ -122,7 +122,11 @@ the detector and 50 decoder iterations in floating point.
 
 The table below gives the SNR of a sector failure rate of 1e-2 for each
 model, with the 95% interval of the crossing, measured with ``make errate``
-(3,000 sectors a point, seed 1).
+(3,000 sectors a point, seed 1) and ``make errate-bitrate ERRATE_SECTORS=400
+ERRATE_SEED=2`` (400 sectors a point). The first line was measured while
+``DET_CFG`` still reset the share of the decoder extrinsic to 4/8. The last
+two lines use the C model's bit-rate plant above, without the front end and
+the equalizer.
 
 .. list-table:: Sector failure rate of 1e-2
    :header-rows: 1
@@ -137,6 +141,13 @@ model, with the 95% interval of the crossing, measured with ``make errate``
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB
      - 2.70 to 2.72 dB
+   * - Fixed point on bit-rate samples at the cell boundaries, one pass,
+       50 iterations
+     - 5.40 dB
+     - 5.37 dB to past 5.45 dB
+   * - Floating point on the same samples
+     - 5.34 dB
+     - 5.31 to 5.40 dB
 
 The operating SNR is 0.5 dB above the first line, rounded to 17.6 dB, and the
 testbench names it ``OPERATING_SNR_DB``. The top-level read-back tests run
