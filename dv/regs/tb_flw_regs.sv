@@ -390,6 +390,27 @@ module tb_flw_regs;
     expect_reg(12'h200, 32'd1);
     expect_reg(12'h228, 32'd4);
 
+    // The sticky timing error reads clear right after a clear
+    @(negedge clk);
+    itr_error = 1'b1;
+    @(negedge clk);
+    itr_error = 1'b0;
+    expect_reg(12'h018, 32'h0000_0001);
+    start_clear();
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'h018;
+    pstrb   = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    check(pready && (prdata == '0), $sformatf("STATUS %08h right after a clear", prdata));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg(12'h018, 32'h0000_0000);
+    write_reg(12'h010, 32'h0000_0040);
+
     // Occupancy window: CYCLES, DET_BUSY and LDPC_BUSY count the cycles
     // from the one after the clear to the access phase that closes it
     expect_reg(12'h230, 32'h0000_0001);
