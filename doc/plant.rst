@@ -124,9 +124,11 @@ The table below gives the SNR of a sector failure rate of 1e-2 for each
 model, with the 95% interval of the crossing, measured with ``make errate``
 (3,000 sectors a point, seed 1) and ``make errate-bitrate ERRATE_SECTORS=400
 ERRATE_SEED=2`` (400 sectors a point). The first line was measured while
-``DET_CFG`` still reset the share of the decoder extrinsic to 4/8. The last
-two lines use the C model's bit-rate plant above, without the front end and
-the equalizer.
+``DET_CFG`` still reset the share of the decoder extrinsic to 4/8. The zone 0
+line comes from the fixed-point runs of ``make errate ERRATE_ZONE=0
+ERRATE_FIXED_SNRS="12 14 16 17" ERRATE_SECTORS=1000`` (1,000 sectors a point).
+The last two lines use the C model's bit-rate plant above, without the front
+end and the equalizer.
 
 .. list-table:: Sector failure rate of 1e-2
    :header-rows: 1
@@ -138,6 +140,9 @@ the equalizer.
    * - Fixed point through the front end, zone 7, back to back
      - 17.09 dB
      - 16.64 to 17.55 dB
+   * - Fixed point through the front end, zone 0, back to back
+     - 14.34 dB
+     - 13.98 to 15.25 dB
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB
      - 2.70 to 2.72 dB
@@ -149,14 +154,14 @@ the equalizer.
      - 5.34 dB
      - 5.31 to 5.40 dB
 
-The operating SNR is 0.5 dB above the first line, rounded to 17.6 dB, and the
-testbench names it ``OPERATING_SNR_DB``. The top-level read-back tests run
-there. At each point of the fixed-point run the failed sectors are about
-as many as the sectors flagged ``cycle_slip`` and the sectors released by
-force together, about half each. A slipped sector runs to its limits, and a
-later sector that waits behind it for an LLR array is released by force. The
-point is therefore set by timing recovery and not by the detector and
-decoder.
+The operating SNR is 0.5 dB above the first line, the top zone, rounded to
+17.6 dB, and the testbench names it ``OPERATING_SNR_DB``. The top-level
+read-back tests run there. At each point of the zone 7 run the failed sectors
+are about as many as the sectors flagged ``cycle_slip`` and the sectors
+released by force together, about half each. A slipped sector runs to its
+limits, and a later sector that waits behind it for an LLR array is released
+by force. In zone 0 nearly every failed sector is a slipped one. The point is
+therefore set by timing recovery and not by the detector and decoder.
 
 Timing
 ------
