@@ -17,8 +17,12 @@ module flw_itr_cordic
   localparam int unsigned ITERATIONS = 9;
   localparam int unsigned PER_CYCLE = 3;
   localparam int unsigned ROUNDS = ITERATIONS / PER_CYCLE;
-  localparam int unsigned ROUND_W = 3;
-  localparam logic signed [ANGLE_W-1:0] ANGLE[ITERATIONS] = '{
+  localparam int unsigned ROUND_W = $clog2(ROUNDS);
+  localparam int unsigned SHIFT_W = 4;
+
+  // The table covers every value of a SHIFT_W-bit index, so no read can pass
+  // its end. Only the first ITERATIONS entries are used.
+  localparam logic signed [ANGLE_W-1:0] ANGLE[1 << SHIFT_W] = '{
       14'sd2048,
       14'sd1209,
       14'sd639,
@@ -27,7 +31,14 @@ module flw_itr_cordic
       14'sd81,
       14'sd41,
       14'sd20,
-      14'sd10
+      14'sd10,
+      14'sd5,
+      14'sd3,
+      14'sd1,
+      14'sd1,
+      14'sd0,
+      14'sd0,
+      14'sd0
   };
 
   typedef logic signed [CORDIC_W-1:0] vector_t;
@@ -74,9 +85,9 @@ module flw_itr_cordic
     y_nxt = y_r;
     z_nxt = z_r;
     for (int i = 0; i < PER_CYCLE; i++) begin
-      int shift;
+      logic [SHIFT_W-1:0] shift;
       vector_t x_old;
-      shift = int'(round_r) * PER_CYCLE + i;
+      shift = SHIFT_W'(round_r) * SHIFT_W'(PER_CYCLE) + SHIFT_W'(i);
       x_old = x_nxt;
       if (y_nxt >= 0) begin
         x_nxt = x_nxt + (y_nxt >>> shift);
@@ -148,6 +159,9 @@ module flw_itr_cordic
 
   a_no_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+
+  a_round_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> round_r < ROUND_W'(ROUNDS));
 
   a_done_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(ROUNDS+1) o_done);
