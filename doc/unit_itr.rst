@@ -49,7 +49,7 @@ Port              Dir   Type                         Description
 ``i_error_clear`` in    logic                        clears the sticky error
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
 ``o_acq_done``    out   logic                        acquisition loaded
-``o_error``       out   logic                        sticky count-invariant or loop range error
+``o_error``       out   logic                        sticky timing error (sections 3, 5.1, 6)
 ================= ===== ============================ =========================================
 
 3. Phase accumulator
@@ -138,10 +138,14 @@ one word with ``valid`` high, and the rest stay.
 ---------------
 
 The reciprocal ``r = floor(2^42 / i_freq)`` (bits per sample, unsigned Q1.20)
-is formed by a restoring divider that produces one quotient bit per cycle. It
-restarts whenever ``i_freq`` changes and holds its result 22 cycles later, so
-``i_freq`` must be stable for 22 cycles before an acquisition starts. Values of
-``i_freq`` below 1.0 are not supported.
+is formed by a restoring divider that produces one quotient bit per cycle.
+Reset loads the reciprocal of the ``FREQ_RESET`` parameter, which the top level
+sets to the reset value of zone 0's ``ZONE_FREQ``, so an acquisition can start
+at any edge after reset. A change of ``i_freq`` sampled at edge c restarts the
+divider, and the kernel below uses the new ``r`` from edge c + 23 on and the
+old one before. An acquisition whose entry edge lies between c and c + 22
+therefore runs at least in part on the old ``r``, and it sets ``o_error``.
+Values of ``i_freq`` below 1.0 are not supported.
 
 The acquisition starts at the edge where the undelayed ``i_mode`` is
 ``MODE_GAIN_ACQ`` and was not in the previous cycle (the entry edge E). The

@@ -85,6 +85,11 @@ static const uint16_t MARK_POST = 0x9075;
 #define FRAG_QUEUE 16
 #define TRACK_SETTLE 16
 #define ACQ_SPAN 64
+#define ACQ_LEN 32
+#define RESYNC_SPAN 32
+#define RESYNC_LEN 16
+#define FREQ_RESET 8388608  /* ZONE_FREQ of zone 0 after reset */
+#define RECIP_STEPS 21
 
 typedef struct {
   int a[FLW_LANES];
@@ -146,6 +151,13 @@ typedef struct {
   int error;
   int settle;  /* edges since o_acq_done rose, up to TRACK_SETTLE */
   int64_t placed;
+  /* reciprocal of the zone frequency and the lane offsets built from it */
+  int64_t divisor;
+  int recip_steps;
+  int64_t recip;
+  int recip_ready;
+  int64_t offset_recip;
+  int offset_ready;
   /* acquisition */
   int acq_prev_mode;
   int acq_active;
@@ -378,6 +390,11 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   rfe->itr.step1_edge = -1;
   rfe->itr.acq_prev_mode = FLW_MODE_IDLE;
   rfe->itr.acq_span = ACQ_SPAN;
+  rfe->itr.divisor = FREQ_RESET;
+  rfe->itr.recip = (1LL << 42) / FREQ_RESET;
+  rfe->itr.recip_ready = 1;
+  rfe->itr.offset_recip = rfe->itr.recip;
+  rfe->itr.offset_ready = 1;
 
   memcpy(rfe->eq.eq.taps, cfg->taps, sizeof(rfe->eq.eq.taps));
   rfe->eq.eq.g1 = cfg->g1;
@@ -719,6 +736,21 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
 
   for (int k = 0; k <= FLW_LANES; k++) next->table[k] = (int64_t)k * itr->w + itr->delta;
 
+  /* Reciprocal, a new one reaches the lane offsets 22 edges after a change */
+  next->offset_recip = itr->recip;
+  next->offset_ready = itr->recip_ready && freq == itr->divisor;
+  if (freq != itr->divisor) {
+    next->divisor = freq;
+    next->recip_steps = RECIP_STEPS;
+    next->recip_ready = 0;
+  } else if (itr->recip_steps != 0) {
+    next->recip_steps = itr->recip_steps - 1;
+    if (itr->recip_steps == 1) {
+      next->recip = (1LL << 42) / itr->divisor;
+      next->recip_ready = 1;
+    }
+  }
+
   /* Acquisition DFT on the undelayed samples */
   next->acq_prev_mode = mode;
   if (mode == FLW_MODE_IDLE) {
@@ -733,11 +765,13 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->sum_i[0] = next->sum_i[1] = 0;
     next->sum_q[0] = next->sum_q[1] = 0;
     next->step1_edge = -1;
+    if (!itr->offset_ready) next->error = 1;
   }
   if (next->acq_active) {
-    int64_t recip = (1LL << 42) / freq;
+    int64_t recip = itr->offset_recip;
     int valid = (fe->valid_pipe >> 2) & 1;
     int span = next->acq_span;
+    int len = span == RESYNC_SPAN ? RESYNC_LEN : ACQ_LEN;
     for (int i = 0; i < FLW_LANES; i++) {
       int64_t kappa = next->kappa + i * recip;
       int64_t bit = kappa >> 20;

@@ -229,7 +229,9 @@ module flw_top
       .o_ta       (ta)
   );
 
-  flw_itr u_itr (
+  flw_itr #(
+      .FREQ_RESET(ZONE_FREQ_RESET[0])
+  ) u_itr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sample     (fe_sample),

@@ -5,7 +5,9 @@
 module flw_itr
   import flw_pkg::*;
   import flw_itr_pkg::*;
-(
+#(
+    parameter logic [FREQ_W-1:0] FREQ_RESET = FREQ_W'(1) << (FREQ_W - 1)
+) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
     input  logic             [ LANES-1:0][FE_W-1:0] i_sample,
@@ -205,10 +207,13 @@ module flw_itr
   // ---------------------------------------------------------------------------
 
   logic acq_done;
+  logic acq_early;
   logic signed [TERR_W-1:0] error_1;
   logic signed [TERR_W-1:0] error_2;
 
-  flw_itr_acq u_acq (
+  flw_itr_acq #(
+      .FREQ_RESET(FREQ_RESET)
+  ) u_acq (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_start  (acq_entry),
@@ -219,6 +224,7 @@ module flw_itr
       .i_sample (i_sample),
       .i_valid  (i_valid),
       .o_done   (acq_done),
+      .o_early  (acq_early),
       .o_error_1(error_1),
       .o_error_2(error_2)
   );
@@ -537,7 +543,7 @@ module flw_itr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_error <= 1'b0;
-    end else if (count_mismatch || range_fault || freq_fault) begin
+    end else if (count_mismatch || range_fault || freq_fault || acq_early) begin
       o_error <= 1'b1;
     end else if (i_error_clear) begin
       o_error <= 1'b0;

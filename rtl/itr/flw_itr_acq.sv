@@ -6,7 +6,9 @@ module flw_itr_acq
   import flw_pkg::*;
   import flw_itr_pkg::*;
   import flw_farrow_pkg::*;
-(
+#(
+    parameter logic [FREQ_W-1:0] FREQ_RESET = FREQ_W'(1) << (FREQ_W - 1)
+) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic                               i_start,
@@ -17,6 +19,7 @@ module flw_itr_acq
     input  logic        [ LANES-1:0][FE_W-1:0] i_sample,
     input  logic                               i_valid,
     output logic                               o_done,
+    output logic                               o_early,
     output logic signed [TERR_W-1:0]           o_error_1,
     output logic signed [TERR_W-1:0]           o_error_2
 );
@@ -40,8 +43,12 @@ module flw_itr_acq
   // ===========================================================================
 
   // Restoring division of 2^42 by ZONE_FREQ, one quotient bit per cycle. It
-  // restarts whenever i_freq changes, so the zone word must settle at least
-  // RECIP_W + 1 cycles before an acquisition starts.
+  // restarts whenever i_freq changes and keeps the last result until the new
+  // one is complete. Reset loads the reciprocal of the reset zone's frequency,
+  // so that an acquisition can start right after reset.
+  localparam int unsigned RECIP_SHIFT = RECIP_FRAC + PH_FRAC;
+  localparam logic [RECIP_W-1:0] RECIP_RESET = RECIP_W'((64'd1 << RECIP_SHIFT) / 64'(FREQ_RESET));
+
   logic [FREQ_W-1:0] divisor_r;
   logic [REMAINDER_W-1:0] remainder_r;
   logic [RECIP_W-2:0] quotient_r;
@@ -55,7 +62,14 @@ module flw_itr_acq
   assign quotient_bit = (remainder_shifted >= REMAINDER_W'(divisor_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (i_freq != divisor_r)) begin
+    if (!i_rst_n) begin
+      divisor_r     <= FREQ_RESET;
+      remainder_r   <= '0;
+      quotient_r    <= '0;
+      steps_left_r  <= '0;
+      recip_r       <= RECIP_RESET;
+      recip_ready_r <= 1'b1;
+    end else if (i_freq != divisor_r) begin
       divisor_r     <= i_freq;
       remainder_r   <= REMAINDER_W'(1) << RECIP_W;
       quotient_r    <= '0;
@@ -84,11 +98,25 @@ module flw_itr_acq
   logic armed_r;
   logic armed;
 
+  logic offset_ready_r;
+
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < TABLE_N; k++) begin
-      offset_r[k] <= KAPPA_W'(k) * KAPPA_W'(recip_r);
+    if (!i_rst_n) begin
+      for (int k = 0; k < TABLE_N; k++) begin
+        offset_r[k] <= KAPPA_W'(k) * KAPPA_W'(RECIP_RESET);
+      end
+      offset_ready_r <= 1'b1;
+    end else begin
+      for (int k = 0; k < TABLE_N; k++) begin
+        offset_r[k] <= KAPPA_W'(k) * KAPPA_W'(recip_r);
+      end
+      offset_ready_r <= recip_ready_r && (i_freq == divisor_r);
     end
   end
+
+  // An acquisition that starts before the new reciprocal has reached the
+  // lane offsets runs with the old one and is reported
+  assign o_early = i_start && !offset_ready_r;
 
   assign kappa_base = i_start ? '0 : kappa_r;
   assign armed = i_start || (armed_r && !i_stop);
@@ -385,8 +413,9 @@ module flw_itr_acq
   a_window_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_1_r[1] |-> !last_1_r[0]);
 
-  a_start_after_reciprocal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> recip_ready_r);
+  a_offsets_follow_reciprocal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offset_ready_r |-> offset_r[1] == KAPPA_W'(recip_r));
 
   a_kernel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
