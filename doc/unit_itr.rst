@@ -160,13 +160,17 @@ accumulated word by word. The accumulation stops once ``kappa`` of lane 0
 reaches 512. Because the accumulator restarts ``p`` at the delayed entry edge
 E + 16, output j of the interpolator after that edge lies on ``kappa = j``
 (within the rounding of ``r``). Window 1 holds the samples with
-``S <= floor(kappa) < S + 32`` and window 2 those with
-``S + P <= floor(kappa) < S + P + 32``, where ``S = ACQ_SKIP`` and the span
-``P`` is 64 bits. When ``i_mode`` was ``MODE_HOLD`` in the cycle before the
-entry edge, the fragment is a continuation whose resync field holds only 64
-bits, and ``P`` is 32 bits for that acquisition. Samples are
-counted only between the entry edge and the next ``MODE_IDLE``, and a sample
-of a word with ``i_valid`` low counts as zero.
+``S <= floor(kappa) < S + N`` and window 2 those with
+``S + P <= floor(kappa) < S + P + N``, where ``S = ACQ_SKIP``, the window
+length ``N`` is 32 bits and the span ``P`` is 64 bits. Samples are counted only
+between the entry edge and the next ``MODE_IDLE``, and a sample of a word with
+``i_valid`` low counts as zero.
+
+When ``i_mode`` was ``MODE_HOLD`` in the cycle before the entry edge, the
+fragment is a continuation. Its resync field holds only 64 bits and starts
+within a few bits of ``kappa = 0``, so ``N`` is 16 bits and ``P`` is 32 bits
+for that acquisition, and window 2 ends at bit 52 with ``S`` = 4, well before
+the resync mark.
 
 The kernel index is ``k = floor((kappa mod 4) * 16 + 1/2) mod 64``, computed as
 ``kappa`` bits 21 to 15 plus one, shifted right by one. The weights are read from
@@ -211,8 +215,11 @@ A positive ``e`` means the outputs fall after the bit centres.
 
 The pipeline from a word to the load is given below for the word sampled at
 edge t that holds the last sample of window 2 (the word in which
-``floor(kappa)`` of the next word's lane 0 reaches ``S + P + 32``). Window 1 runs
-through the same stages.
+``floor(kappa)`` of the next word's lane 0 reaches ``S + P + N``). Window 1 runs
+through the same stages. Step 1 is taken at t + 10, or at E + 18 when that is
+later, so that the count ``J`` below starts from the restarted accumulator.
+This delays only continuations at the fastest zones, whose short windows end
+by edge E + 7.
 
 =========== ==========================================================
 Edge        Step
@@ -224,13 +231,13 @@ t+3         sums of lanes 0 to 3 and 4 to 7 of each window registered
 t+4         lane sums of each window registered
 t+5         window sums complete
 t+6         CORDIC loaded, three micro-rotations at each of t+7 to t+9
-t+10        ``e_2``, ``d`` and ``M`` registered (step 1)
+t+10        ``e_2``, ``d`` and ``M`` registered (step 1, at E+18 at the earliest)
 t+11        ``f`` registered (step 2)
 t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
 =========== ==========================================================
 
 #. At step 1 the unit takes ``e_2``, the drift ``d = wrap_8(e_2 - e_1)`` and
-   ``M = clamp(J + 5 n - S - P - 16, -128, 127)``, where ``J`` is the number of
+   ``M = clamp(J + 5 n - S - P - N / 2, -128, 127)``, where ``J`` is the number of
    outputs placed from the edge after the delayed entry edge up to two edges
    before step 1, and ``n`` the count placed at the edge before step 1.
    ``wrap_8`` keeps the low eight bits as a signed value. ``M`` is the index of
@@ -241,9 +248,15 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
 
-Step 3 must come after the delayed entry edge E + 16. It comes at least 20
-cycles after E for ``i_freq`` of 1.0 and above, because window 2 ends at least
-64 bits after E and a word holds at most 8 bits. With P = 64 the drift ``d``
+A continuation keeps the loop frequency held across the wedge, because its
+short windows would estimate the frequency far less well than the loop has
+tracked it. Its step 3 writes ``w`` with the value that ``w`` had at the
+delayed entry edge, clamped as in tracking, instead of the correction above.
+Its ``d`` still enters ``f``, because the accumulator runs at ``i_freq``
+from the delayed entry edge up to the load.
+
+Step 3 comes at least 20 cycles after E for ``i_freq`` of 1.0 and above, so
+after the delayed entry edge E + 16. With P = 64 the drift ``d``
 is unambiguous for frequency offsets up to 1/128 (0.78%). A larger offset
 aliases, and the loop then cannot pull in (section 6).
 Because the load acts on the delayed samples, it lands at the interpolator
@@ -286,9 +299,11 @@ cycle before E + 4 (sampled at E + 4)
 where ``freq`` is ``i_freq``. A tracking update whose unclamped ``w`` lies
 outside that range sets ``o_error``, because the offset is then beyond the
 loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the loop
-loads ``w`` from ``i_freq``. When the delayed hold is high or the delayed mode
-is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its value, so the
-accumulator runs free. An undelayed ``MODE_IDLE`` stops the acquisition.
+loads ``w`` from ``i_freq``, and at the delayed entry edge of a continuation it
+also keeps the old ``w`` for step 3 (section 5.2). When the delayed hold is high
+or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its
+value, so the accumulator runs free. An undelayed ``MODE_IDLE`` stops the
+acquisition.
 
 From the accumulator's output to the next ``D`` the loop has a delay of about
 19 cycles (interpolator, gearbox, flw_eq and the stages above), which is 76
@@ -316,24 +331,27 @@ The unit testbench (``make test-itr_acquisition``) drives an erf transition
 response at PW50/T of 1.0 with 1.5 LSB of white noise, a 128-bit 0011 preamble
 and a 36,864-bit random data field, and closes the timing loop through a
 behavioral slicer with a six-cycle delay. Acquisition is entered at the first
-preamble bit, or from a hold for the continuation cases, which acquire on the
-first 64 preamble bits. The timing error is taken from the accumulator
-positions of every output. The table gives, over seeds 1 to 4, the preamble
-bit at which the load takes effect, the RMS error over bits 112 to 143 (the
-end of the preamble and SM1), and the RMS error over the data field. The test
-fails if the load lands at bit 112 or later (bit 80 for a continuation) or if
-the data field RMS reaches the target of 0.05 bit.
+preamble bit. A continuation case first acquires and tracks a fragment with
+2,400 data bits, holds over a 600-bit wedge, and then acquires on a 64-bit
+resync field that was written with a phase of its own and is followed by the
+resync mark and the data field. The timing error is taken from the accumulator
+positions of every output. The table gives, over seeds 1 to 4, the preamble or
+resync field bit at which the load takes effect, the RMS error over bits 112 to
+143 of the same field (the end of the preamble and SM1, or early data), and the
+RMS error over the data field. The test fails if the load lands at bit 112 or
+later (bit 80 for a continuation) or if the data field RMS reaches the target
+of 0.05 bit.
 
 =========== ======= ============== ================ ================
 Samples/bit Offset  Load at bit    Bits 112 to 143  Data field RMS
 =========== ======= ============== ================ ================
-2.000       +0.2 %  104 to 105     0.003 to 0.013   0.004 to 0.007
-2.000       -0.2 %  105 to 106     0.001 to 0.010   0.005 to 0.007
-1.143       +0.2 %  103            0.013 to 0.021   0.007 to 0.010
-1.143       -0.2 %  104 to 105     0.002 to 0.010   0.006 to 0.014
-1.500       +0.1 %  101 to 102     0.009 to 0.025   0.005 to 0.009
-1.143 cont. -0.2 %  69 to 70       (tracking)       0.009 to 0.022
-2.000 cont. +0.2 %  72 to 73       (tracking)       0.006 to 0.009
+2.000       +0.2 %  103 to 105     0.003 to 0.011   0.004 to 0.006
+2.000       -0.2 %  105 to 106     0.001 to 0.011   0.004 to 0.007
+1.143       +0.2 %  102 to 104     0.004 to 0.036   0.006 to 0.011
+1.143       -0.2 %  104 to 105     0.005 to 0.015   0.008 to 0.009
+1.500       +0.1 %  101 to 103     0.004 to 0.009   0.005 to 0.007
+1.143 cont. -0.2 %  61             0.019 to 0.036   0.007 to 0.008
+2.000 cont. +0.2 %  54             0.006 to 0.054   0.004 to 0.006
 =========== ======= ============== ================ ================
 
 The 1.5 LSB of noise puts this bench far above the operating SNR. At the

@@ -76,7 +76,7 @@ Mode                   Cycles
 ``MODE_GAIN_ACQ``      ``g + 1`` to ``g + L``
 ``MODE_TIMING_ACQ``    ``g + L + 1`` to ``g + 2L``
 ``MODE_SYNC_SEARCH``   from ``g + 2L + 1`` until the data field starts
-``MODE_DATA``          from the cycle after the capture side starts the data field
+``MODE_DATA``          from the cycle after the capture side finds a fragment's mark
 ``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero
 ====================== ==========================================================
 
@@ -94,10 +94,13 @@ preamble and 32 bits of the 64-bit resync field of a continuation:
 
 The preamble is expected at the ADC port from cycle ``g + 1``. The units count
 their own acquisition windows from the entry into ``MODE_GAIN_ACQ``, so
-``MODE_TIMING_ACQ`` and ``MODE_SYNC_SEARCH`` only bound them. flw_fe, flw_itr
-and flw_eq treat ``MODE_SYNC_SEARCH`` and ``MODE_DATA`` alike. The change to
-``MODE_DATA`` is reported for observation only and comes a pipeline delay after
-the mark has passed the ADC port.
+``MODE_TIMING_ACQ`` and ``MODE_SYNC_SEARCH`` only bound them. The mark that
+ends the search is SM1 or SM2 for a new sector and the resync mark for a
+continuation (section 4.2). The change to ``MODE_DATA`` comes a pipeline delay
+after the mark has passed the ADC port. flw_itr and flw_eq
+treat ``MODE_SYNC_SEARCH`` and ``MODE_DATA`` alike, while flw_fe tracks the VGA
+gain only in ``MODE_DATA``, so the gain is tracked again in the data of a
+continuation.
 
 3.2 Hold
 --------

@@ -140,6 +140,7 @@ typedef struct {
   int64_t cum[HIST];  /* outputs placed up to and including each edge */
   int64_t p;
   int64_t w;
+  int64_t w_held;  /* w at the delayed entry of a continuation */
   int64_t delta;
   int64_t table[FLW_LANES + 1];
   itr_out_t pipe[PIPE];
@@ -386,6 +387,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   rfe->fe.g = flw_rfe_gain(0);
 
   rfe->itr.w = cfg->zone_freq;
+  rfe->itr.w_held = FREQ_RESET;
   for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * cfg->zone_freq;
   rfe->itr.step1_edge = -1;
   rfe->itr.acq_prev_mode = FLW_MODE_IDLE;
@@ -760,7 +762,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   if (mode == FLW_MODE_GAIN_ACQ && itr->acq_prev_mode != FLW_MODE_GAIN_ACQ) {
     next->acq_active = 1;
     next->acq_entry = t;
-    next->acq_span = itr->acq_prev_mode == FLW_MODE_HOLD ? ACQ_SPAN / 2 : ACQ_SPAN;
+    next->acq_span = itr->acq_prev_mode == FLW_MODE_HOLD ? RESYNC_SPAN : ACQ_SPAN;
     next->kappa = 0;
     next->sum_i[0] = next->sum_i[1] = 0;
     next->sum_q[0] = next->sum_q[1] = 0;
@@ -775,8 +777,8 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     for (int i = 0; i < FLW_LANES; i++) {
       int64_t kappa = next->kappa + i * recip;
       int64_t bit = kappa >> 20;
-      int win = (bit >= skip && bit < skip + 32) ? 0
-                : ((bit >= skip + span && bit < skip + span + 32) ? 1 : -1);
+      int win = (bit >= skip && bit < skip + len) ? 0
+                : ((bit >= skip + span && bit < skip + span + len) ? 1 : -1);
       if (win >= 0) {
         int re, im;
         int x = valid ? fe->s[i] : 0;
@@ -786,11 +788,12 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       }
     }
     next->kappa += 8 * recip;
-    if ((next->kappa >> 20) >= skip + span + 32) {
+    if ((next->kappa >> 20) >= skip + span + len) {
       next->acq_active = 0;
       next->e1 = flw_rfe_cordic((int)floor_div(next->sum_i[0], 256), (int)floor_div(next->sum_q[0], 256));
       next->e2 = flw_rfe_cordic((int)floor_div(next->sum_i[1], 256), (int)floor_div(next->sum_q[1], 256));
-      next->step1_edge = t + 10;
+      /* step 1 waits for the grid restart to count its first edge */
+      next->step1_edge = t + 10 > next->acq_entry + 18 ? t + 10 : next->acq_entry + 18;
     }
   }
 
@@ -799,7 +802,8 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     int64_t j_count = itr->cum[(t - 2) & (HIST - 1)] - itr->cum[(itr->acq_entry + 16) & (HIST - 1)];
     int64_t n_last = itr->cum[(t - 1) & (HIST - 1)] - itr->cum[(t - 2) & (HIST - 1)];
     next->drift = wrap8(itr->e2 - itr->e1);
-    next->index_m = (int)clamp64(j_count + 5 * n_last - skip - itr->acq_span - 16, -128, 127);
+    int len = itr->acq_span == RESYNC_SPAN ? RESYNC_LEN : ACQ_LEN;
+    next->index_m = (int)clamp64(j_count + 5 * n_last - skip - itr->acq_span - len / 2, -128, 127);
   }
   if (itr->step1_edge >= 0 && t == itr->step1_edge + 1) {
     next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, itr->acq_span));
@@ -835,11 +839,15 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
 
   /* Loop writes */
   next->delta = 0;
+  if (dentry && before->mode == FLW_MODE_HOLD) next->w_held = itr->w;
   if (dmode == FLW_MODE_IDLE || dentry) {
     next->w = freq;
   } else if (itr->step1_edge >= 0 && t == itr->step1_edge + 2) {
     int64_t w8 = (itr->w >> 16) & 255;
-    next->w = clamp64(itr->w - (256 / itr->acq_span) * itr->drift * w8, freq - 65536, freq + 65536);
+    if (itr->acq_span == RESYNC_SPAN)
+      next->w = clamp64(itr->w_held, freq - 65536, freq + 65536);
+    else
+      next->w = clamp64(itr->w - (256 / itr->acq_span) * itr->drift * w8, freq - 65536, freq + 65536);
     next->delta = -256 * itr->phase_f * w8;
     next->step1_edge = -1;
   } else if (tracking_write) {
@@ -1064,10 +1072,9 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
       if (found) {
         next->state = CAP_DATA;
         next->frag_base = next->data_words;
-        if (!(next->flags & FLW_EVF_SPLIT)) {
+        if (!(next->flags & FLW_EVF_SPLIT))
           push_event(rfe, t + 2, FLW_EVT_DATA_START, next->sector.tag, next->flags, 0, 0);
-          next->data_mode_edge = t + cfg->data_lag;
-        }
+        next->data_mode_edge = t + cfg->data_lag;
       } else if (next->words >= SEARCH_WORDS) {
         if (next->flags & FLW_EVF_SPLIT)
           sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);

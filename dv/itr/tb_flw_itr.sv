@@ -18,7 +18,11 @@ module tb_flw_itr;
   localparam int LEAD_BITS = 240;
   localparam int DATA_BITS = 36864;
   localparam int FIELD_BITS = PREAMBLE_BITS + SM_BITS + GAP_BITS + SM_BITS;
-  localparam int TOTAL_BITS = LEAD_BITS + FIELD_BITS + DATA_BITS + 64;
+  localparam int FIRST_DATA_BITS = 2400;  // data of the fragment before a wedge
+  localparam int WEDGE_BITS = 600;
+  localparam int FIRST_BITS = LEAD_BITS + FIELD_BITS + FIRST_DATA_BITS + WEDGE_BITS;
+  localparam int RESYNC_FIELD_BITS = RESYNC_BITS + SM_BITS;
+  localparam int TOTAL_BITS = FIRST_BITS + FIELD_BITS + DATA_BITS + 64;
   localparam int ENTRY_BITS = 0;  // preamble bits before the mode change
   localparam int FEEDBACK_DELAY = 6;  // cycles, as through the equalizer
   localparam int WATCHDOG_CYCLES = 200000;
@@ -64,6 +68,8 @@ module tb_flw_itr;
   int nrz[TOTAL_BITS];
   real samples_per_bit;
   real phase_bits;
+  int jump_start;  // first bit written after the wedge
+  real jump_bits;  // where those bits lie late by
   real pulse_c0;
   real pulse_c1;
 
@@ -92,7 +98,7 @@ module tb_flw_itr;
     for (int k = center - 5; k <= center + 5; k++) begin
       int level;
       level = ((k >= 0) && (k < TOTAL_BITS)) ? nrz[k] : -1;
-      sum += real'(level) * pulse(t - real'(k) - 0.5);
+      sum += real'(level) * pulse(t - real'(k) - 0.5 - ((k >= jump_start) ? jump_bits : 0.0));
     end
     return sum;
   endfunction
@@ -220,6 +226,7 @@ module tb_flw_itr;
         position = real'(8 * (word_index - longint'(SAMPLE_DELAY)))
             + real'(dut.u_phase.place[k]) / real'(1 << PH_FRAC);
         t = phase_bits + position / samples_per_bit;
+        if (t >= real'(jump_start)) t -= jump_bits;
         error = wrap_bits(t);
         if ((t >= real'(preamble_start_bit + PREAMBLE_BITS)) && (error_at_preamble_end > 1.0)) begin
           error_at_preamble_end = error;
@@ -248,37 +255,55 @@ module tb_flw_itr;
   // Cases
   // ===========================================================================
 
-  // A continuation enters from a hold and acquires on its 64-bit resync field,
-  // here the first 64 bits of the preamble
+  // A continuation enters from a hold after a fragment that was acquired and
+  // tracked, and acquires on its 64-bit resync field. The fragment after the
+  // wedge was written with its own phase.
+  function automatic longint word_of(input int bit_index);
+    return longint'((real'(bit_index) - phase_bits) * samples_per_bit / 8.0);
+  endfunction
+
   task automatic run_case(input int number, input real spb, input real offset, input bit resync,
                           output bit passed);
     longint samples_total;
+    longint first_word;
+    longint hold_word;
     longint entry_word;
+    longint timing_word;
     longint search_word;
     longint data_word;
     longint last_word;
+    int tone_bits;
     real rms;
     real mark_rms;
     bit early;
 
     samples_per_bit = spb * (1.0 + offset);
     phase_bits = real'($urandom_range(999, 0)) / 1000.0;
-    preamble_start_bit = LEAD_BITS;
-    data_start_bit = LEAD_BITS + FIELD_BITS;
+    preamble_start_bit = resync ? FIRST_BITS : LEAD_BITS;
+    tone_bits = resync ? RESYNC_BITS : PREAMBLE_BITS;
+    data_start_bit = preamble_start_bit + (resync ? RESYNC_FIELD_BITS : FIELD_BITS);
+    jump_start = resync ? FIRST_BITS : TOTAL_BITS;
+    jump_bits = resync ? real'($urandom_range(999, 0)) / 1000.0 : 0.0;
     for (int k = 0; k < TOTAL_BITS; k++) begin
-      if ((k >= LEAD_BITS) && (k < LEAD_BITS + PREAMBLE_BITS)) begin
+      nrz[k] = $urandom_range(1, 0) ? 1 : -1;
+      if ((k >= preamble_start_bit) && (k < preamble_start_bit + tone_bits)) begin
+        nrz[k] = PREAMBLE_PATTERN[3-((k-preamble_start_bit)%4)] ? 1 : -1;
+      end else if (resync && (k >= preamble_start_bit + tone_bits) && (k < data_start_bit)) begin
+        nrz[k] = RESYNC_PATTERN[SM_BITS-1-(k-preamble_start_bit-tone_bits)] ? 1 : -1;
+      end else if (resync && (k >= LEAD_BITS) && (k < LEAD_BITS + PREAMBLE_BITS)) begin
         nrz[k] = PREAMBLE_PATTERN[3-((k-LEAD_BITS)%4)] ? 1 : -1;
-      end else begin
-        nrz[k] = $urandom_range(1, 0) ? 1 : -1;
       end
     end
 
     freq = FREQ_W'(longint'(spb * real'(1 << PH_FRAC) + 0.5));
-    entry_word = longint'((real'(LEAD_BITS + ENTRY_BITS) - phase_bits) * samples_per_bit / 8.0) + 1;
-    search_word = longint'((real'(LEAD_BITS + PREAMBLE_BITS) - phase_bits) * samples_per_bit / 8.0);
-    data_word = longint'((real'(data_start_bit) - phase_bits) * samples_per_bit / 8.0);
-    last_word   = longint'((real'(data_start_bit + DATA_BITS) - phase_bits) * samples_per_bit / 8.0)
-        + 8 + SAMPLE_DELAY;
+    first_word = word_of(LEAD_BITS + ENTRY_BITS) + 1;
+    hold_word = word_of(LEAD_BITS + FIELD_BITS + FIRST_DATA_BITS);
+    entry_word = longint'((real'(preamble_start_bit + ENTRY_BITS) - phase_bits - jump_bits)
+                          * samples_per_bit / 8.0) + 1;
+    timing_word = entry_word + (resync ? 4 : 9);
+    search_word = word_of(preamble_start_bit + tone_bits);
+    data_word = word_of(data_start_bit);
+    last_word = word_of(data_start_bit + DATA_BITS) + 8 + SAMPLE_DELAY;
 
     sum_square = 0.0;
     mark_square = 0.0;
@@ -290,7 +315,7 @@ module tb_flw_itr;
     load_seen = 1'b0;
 
     rst_n = 1'b0;
-    mode = resync ? MODE_HOLD : MODE_IDLE;
+    mode = MODE_IDLE;
     hold = 1'b0;
     word_index = 0;
     measuring = 1'b0;
@@ -301,8 +326,18 @@ module tb_flw_itr;
       for (int lane = 0; lane < LANES; lane++) begin
         sample[lane] = adc(8 * word_index + lane);
       end
+      if (resync) begin
+        if (word_index == first_word) mode = MODE_GAIN_ACQ;
+        if (word_index == first_word + 9) mode = MODE_TIMING_ACQ;
+        if (word_index == word_of(LEAD_BITS + PREAMBLE_BITS)) mode = MODE_SYNC_SEARCH;
+        if (word_index == word_of(LEAD_BITS + FIELD_BITS)) mode = MODE_DATA;
+        if (word_index == hold_word) mode = MODE_HOLD;
+      end
+
+      // The first load's flag has fallen once the entry has passed the delay
+      if (word_index == entry_word + SAMPLE_DELAY + 2) load_seen = 1'b0;
       if (word_index == entry_word) mode = MODE_GAIN_ACQ;
-      if (word_index == entry_word + 9) mode = MODE_TIMING_ACQ;
+      if (word_index == timing_word) mode = MODE_TIMING_ACQ;
       if (word_index == search_word) mode = MODE_SYNC_SEARCH;
       if (word_index == data_word) mode = MODE_DATA;
       measuring = 1'b1;

@@ -249,8 +249,31 @@ module flw_itr
                       - (MIDDLE_W + 3)'(i_cfg.acq_skip)
                       - (MIDDLE_W + 3)'(span_middle);
   assign drift_phase = drift_r * since_middle_r;
-  assign span_middle = resync_r ? MIDDLE_W'(ACQ_LEN + ACQ_LEN / 2) : MIDDLE_W'(ACQ_SPAN + ACQ_LEN / 2);
+  assign span_middle = resync_r ? MIDDLE_W'(RESYNC_SPAN + RESYNC_LEN / 2)
+                               : MIDDLE_W'(ACQ_SPAN + ACQ_LEN / 2);
   assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
+
+  // A resync field's windows can end before the grid restart at the fastest
+  // zones, so step 1 waits until the restarted grid has counted its first edge
+  logic measured_r;
+  logic grid_fresh_r;
+  logic measure_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || acq_entry) begin
+      measured_r   <= 1'b0;
+      grid_fresh_r <= 1'b0;
+    end else begin
+      if (acq_done) begin
+        measured_r <= 1'b1;
+      end
+      if (grid_clear_r) begin
+        grid_fresh_r <= 1'b1;
+      end
+    end
+  end
+
+  assign measure_ready = (acq_done || measured_r) && grid_fresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,7 +288,7 @@ module flw_itr
     end else begin
       case (acq_state_r)
         ACQ_MEASURE: begin
-          if (acq_done) begin
+          if (measure_ready) begin
             acq_state_r   <= ACQ_PHASE;
             phase_error_r <= error_2;
             drift_r       <= error_2 - error_1;
@@ -281,7 +304,7 @@ module flw_itr
         ACQ_PHASE: begin
           acq_state_r <= ACQ_LOAD;
           if (resync_r) begin
-            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_LEN_SHIFT);
+            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> RESYNC_SPAN_SHIFT);
           end else begin
             phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_SPAN_SHIFT);
           end
@@ -444,10 +467,18 @@ module flw_itr
   assign drift_product = drift_r * step_msb;
 
   always_ff @(posedge i_clk) begin
-    if (resync_r) begin
-      freq_step_r <= WIDE_W'(drift_product) <<< FREQ_SHIFT;
-    end else begin
-      freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
+    freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
+  end
+
+  // The frequency held across a wedge is kept for the continuation, because
+  // the short resync field gives too coarse an estimate of it
+  logic [STEP_W-1:0] held_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_step_r <= STEP_W'(FREQ_RESET);
+    end else if (late_entry && (late_mode_r == MODE_HOLD)) begin
+      held_step_r <= step_r;
     end
   end
 
@@ -459,7 +490,9 @@ module flw_itr
 
   always_comb begin
     step_target = step_wide;
-    if (acq_load) begin
+    if (acq_load && resync_r) begin
+      step_target = WIDE_W'(held_step_r);
+    end else if (acq_load) begin
       step_target = step_wide - freq_step_r;
     end else if (tracking && z_valid) begin
       step_target = step_wide + integral_r;

@@ -148,10 +148,12 @@ module flw_itr_acq
   bits_t window_2_start;
   bits_t window_2_end;
 
-  // A resync field of 64 bits has room only for adjacent windows
+  // A resync field of 64 bits, placed within a few bits of the entry, has
+  // room only for short windows that end well before the resync mark
   logic  short_r;
   logic  short_span;
   bits_t span;
+  bits_t length;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -162,11 +164,12 @@ module flw_itr_acq
   end
 
   assign short_span     = i_start ? i_short : short_r;
-  assign span           = short_span ? bits_t'(ACQ_LEN) : bits_t'(ACQ_SPAN);
+  assign span           = short_span ? bits_t'(RESYNC_SPAN) : bits_t'(ACQ_SPAN);
+  assign length         = short_span ? bits_t'(RESYNC_LEN) : bits_t'(ACQ_LEN);
   assign window_1_start = bits_t'(i_skip);
-  assign window_1_end   = bits_t'(i_skip) + bits_t'(ACQ_LEN);
+  assign window_1_end   = bits_t'(i_skip) + length;
   assign window_2_start = bits_t'(i_skip) + span;
-  assign window_2_end   = bits_t'(i_skip) + span + bits_t'(ACQ_LEN);
+  assign window_2_end   = bits_t'(i_skip) + span + length;
 
   bits_t first_whole;
   bits_t next_whole;

@@ -32,6 +32,9 @@ package flw_itr_pkg;
   localparam int unsigned ACQ_LEN_SHIFT = $clog2(ACQ_LEN);
   localparam int unsigned ACQ_SPAN = 64;  // bits from window 1 to window 2
   localparam int unsigned ACQ_SPAN_SHIFT = $clog2(ACQ_SPAN);
+  localparam int unsigned RESYNC_LEN = 16;  // bits per DFT window on a resync field
+  localparam int unsigned RESYNC_SPAN = 32;  // bits from window 1 to window 2 there
+  localparam int unsigned RESYNC_SPAN_SHIFT = $clog2(RESYNC_SPAN);
   localparam int unsigned ACQ_CNT_W = 10;
   localparam int unsigned RECIP_FRAC = 20;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;  // bits per sample, Q1.20
