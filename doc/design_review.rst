@@ -92,8 +92,9 @@ that it is not yet written.
      - High
      - Feed-forward gain and timing acquisition from the preamble.
      - ``itr_acquisition`` at both zone extremes, both offset signs and on a
-       continuation's resync field (load at preamble bits 101 to 106, data
-       field RMS error 0.4% to 1.4% of a bit); ``top_readback`` seeds 1 to 7
+       continuation's resync field (load at preamble bits 101 to 106 and at
+       resync field bits 54 to 61, data field RMS error 0.4% to 1.1% of a
+       bit); ``top_readback`` seeds 1 to 7
        through the plant at 17.8 dB, every sector held lock; at the
        operating SNR ``top_readback_operating`` still loses sectors (known
        failure)
