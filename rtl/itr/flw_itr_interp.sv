@@ -22,6 +22,7 @@ module flw_itr_interp
   localparam int unsigned TAPS = FARROW_TAPS;
   localparam int unsigned ORDER = FARROW_ORDER;
   localparam int unsigned WINDOW_OFFSET = LANES + FARROW_FIRST_TAP - 2;
+  localparam int unsigned WINDOW_SPAN = 1 << $clog2(WINDOW_N + TAPS);
   localparam int unsigned V_SHIFT = FARROW_COEF_FRAC - 2;
   localparam logic signed [V_W:0] V_MAX = (V_W + 1)'((1 <<< (V_W - 1)) - 1);
   localparam logic signed [V_W:0] V_MIN = -(V_W + 1)'(1 <<< (V_W - 1));
@@ -60,7 +61,7 @@ module flw_itr_interp
 
   logic [LANES-1:0][FE_W-1:0] word_r[3];
   logic [2:0] word_valid_r;
-  logic [FE_W-1:0] window[WINDOW_N];
+  logic [FE_W-1:0] window[WINDOW_SPAN];
 
   always_ff @(posedge i_clk) begin
     word_r[0] <= i_sample;
@@ -76,7 +77,13 @@ module flw_itr_interp
     end
   end
 
+  // Lanes beyond the count carry selects past the three words, and their
+  // outputs are never used. The window is padded with zeros to a power of two
+  // so that every tap read is in range.
   always_comb begin
+    for (int k = WINDOW_N; k < WINDOW_SPAN; k++) begin
+      window[k] = '0;
+    end
     for (int k = 0; k < LANES; k++) begin
       window[k]         = word_r[2][k];
       window[LANES+k]   = word_r[1][k];
