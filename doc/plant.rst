@@ -242,3 +242,13 @@ accepted. It can hold a packet back at a chosen beat. The sink of read data
 asserts ``TREADY`` at random, checks that ``TVALID``, ``TDATA`` and ``TUSER``
 hold while a beat waits, and collects each packet with its tag and status.
 The APB4 host performs one access at a time with a random ``PPROT``.
+
+C model of the media
+====================
+
+The C model carries the same writer, read head and analog front end for runs
+of the front-end model outside the testbench (``flw_media`` in
+``model/flw_plant.c``). It follows sections 2 to 4 with these differences:
+the erf is the C library's, the noise values are drawn in the order of the
+read and not per cell, and thermal asperities and servo wedges are left out.
+``make model-rfe-slip`` uses it to count cycle slips at 5.9 dB.

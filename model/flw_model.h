@@ -206,6 +206,25 @@ double flw_track_read(const flw_track_t *track, double t);
 /* Main tap h(0) of the bit response, the signal of the SNR */
 double flw_plant_main_tap(double pw50);
 
+/* Track of the testbench's media read through its analog front end: erf
+ * transitions with precompensation, jitter and NLTS, noise band-limited to
+ * half the bit rate at an SNR on h(0), VGA, CTLE and a 6-bit ADC */
+typedef struct flw_media flw_media_t;
+
+flw_media_t *flw_media_new(long bits, double pw50, double snr_db, double jitter, double nlts,
+                           uint64_t seed);
+void flw_media_free(flw_media_t *media);
+double flw_media_uniform(flw_media_t *media);
+void flw_media_write(flw_media_t *media, long start, const uint8_t *bits, long count,
+                     unsigned precomp);
+/* Head at a random phase within one sample after position, in write bit periods */
+void flw_media_start_read(flw_media_t *media, double position, double samples_per_bit,
+                          double offset);
+double flw_media_position(const flw_media_t *media);
+double flw_media_step(const flw_media_t *media);
+/* Eight ADC samples at the VGA and CTLE codes of the cycle */
+void flw_media_adc(flw_media_t *media, int vga, int ctle, int adc[FLW_LANES]);
+
 /* ============================================================================
  * DPI-C entry points of the read path (fixed-point build)
  * ========================================================================== */

@@ -4,6 +4,7 @@
 
 #include <math.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "flw_model.h"
 
@@ -192,4 +193,159 @@ double flw_track_read(const flw_track_t *track, double t)
 double flw_plant_main_tap(double pw50)
 {
   return pulse(0.0, pw50);
+}
+
+/* ============================================================================
+ * Media read back through the analog front end
+ * ========================================================================== */
+
+#define NOISE_RING  1024
+#define ERF_SCALE   1.6651092223153954  /* 2 sqrt(ln 2) */
+
+struct flw_media {
+  long bits;
+  signed char *mag;
+  double *shift;
+  double pw50;
+  double jitter;
+  double nlts;
+  double sigma;
+  flw_rng_t rng;
+  /* read head */
+  double position;
+  double step;
+  long noise_next;  /* first bit period without a drawn noise value */
+  double noise[NOISE_RING];
+  /* analog front end */
+  double gain_db;
+  double previous;
+};
+
+flw_media_t *flw_media_new(long bits, double pw50, double snr_db, double jitter, double nlts,
+                           uint64_t seed)
+{
+  flw_media_t *media = (flw_media_t *)calloc(1, sizeof(*media));
+  if (media == NULL) return NULL;
+  media->mag = (signed char *)malloc((size_t)bits);
+  media->shift = (double *)calloc((size_t)bits, sizeof(double));
+  if (media->mag == NULL || media->shift == NULL) {
+    flw_media_free(media);
+    return NULL;
+  }
+  memset(media->mag, -1, (size_t)bits);
+  media->bits = bits;
+  media->pw50 = pw50;
+  media->jitter = jitter;
+  media->nlts = nlts;
+  media->sigma = erf(ERF_SCALE / pw50) / 2.0 * pow(10.0, -snr_db / 20.0);
+  flw_rng_seed(&media->rng, seed);
+  return media;
+}
+
+void flw_media_free(flw_media_t *media)
+{
+  if (media == NULL) return;
+  free(media->mag);
+  free(media->shift);
+  free(media);
+}
+
+double flw_media_uniform(flw_media_t *media)
+{
+  return uniform(&media->rng);
+}
+
+void flw_media_write(flw_media_t *media, long start, const uint8_t *bits, long count,
+                     unsigned precomp)
+{
+  for (long i = 0; i < count; i++) {
+    long k = start + i;
+    int index = ((i >= 2 ? bits[i - 2] : 0) << 2) | ((i >= 1 ? bits[i - 1] : 0) << 1) | bits[i];
+    int code = (int)(precomp >> (2 * index)) & 3;
+    signed char a = bits[i] ? 1 : -1;
+    if (k < 2 || k >= media->bits) continue;
+    media->mag[k] = a;
+    media->shift[k] = 0.0;
+    if (a != media->mag[k - 1]) {
+      media->shift[k] = media->jitter * flw_rng_gauss(&media->rng) - code / 32.0;
+      if (media->mag[k - 1] != media->mag[k - 2]) media->shift[k] += media->nlts;
+    }
+  }
+}
+
+void flw_media_start_read(flw_media_t *media, double position, double samples_per_bit,
+                          double offset)
+{
+  media->step = (1.0 + offset) / samples_per_bit;
+  media->position = position + media->step * uniform(&media->rng);
+  media->noise_next = (long)floor(media->position) - NOISE_LOBES;
+  media->gain_db = -12.0;
+  media->previous = 0.0;
+}
+
+double flw_media_position(const flw_media_t *media)
+{
+  return media->position;
+}
+
+double flw_media_step(const flw_media_t *media)
+{
+  return media->step;
+}
+
+static double media_signal(const flw_media_t *media, double t)
+{
+  long window = (long)ceil(3.0 * media->pw50) + 3;
+  long low = (long)floor(t) - window;
+  long high = (long)floor(t) + window;
+  double scale = ERF_SCALE / media->pw50;
+  double value;
+
+  if (low < 1) low = 1;
+  if (high >= media->bits) high = media->bits - 1;
+  value = media->mag[low - 1];
+  for (long k = low; k <= high; k++) {
+    if (media->mag[k] != media->mag[k - 1]) {
+      value += (media->mag[k] - media->mag[k - 1]) / 2.0
+               * (1.0 + erf(scale * (t - (double)k - media->shift[k])));
+    }
+  }
+  return value;
+}
+
+/* One Gaussian value per bit period, interpolated with an eight-lobe Lanczos
+ * kernel, so the noise is band-limited to half the bit rate */
+static double media_noise(flw_media_t *media, double t)
+{
+  long center = (long)floor(t);
+  double sum = 0.0;
+
+  while (media->noise_next <= center + NOISE_LOBES) {
+    media->noise[media->noise_next & (NOISE_RING - 1)] = media->sigma * flw_rng_gauss(&media->rng);
+    media->noise_next++;
+  }
+  for (long j = center - NOISE_LOBES + 1; j <= center + NOISE_LOBES; j++) {
+    double x = t - (double)j;
+    double kernel = 1.0;
+    if (x != 0.0) {
+      kernel = sin(PI * x) * sin(PI * x / NOISE_LOBES) / (PI * x * PI * x / NOISE_LOBES);
+    }
+    sum += media->noise[j & (NOISE_RING - 1)] * kernel;
+  }
+  return sum;
+}
+
+void flw_media_adc(flw_media_t *media, int vga, int ctle, int adc[FLW_LANES])
+{
+  double target = -12.0 + vga * 24.0 / 256.0;
+  media->gain_db += (target - media->gain_db) / 16.0;
+  for (int i = 0; i < FLW_LANES; i++) {
+    double t = media->position;
+    double amplified = pow(10.0, media->gain_db / 20.0) * (media_signal(media, t) + media_noise(media, t));
+    double boosted = amplified + ctle / 16.0 * (amplified - media->previous);
+    long code = (long)floor(16.0 * boosted + 0.5);
+    media->previous = amplified;
+    adc[i] = code > 31 ? 31 : (code < -32 ? -32 : (int)code);
+    media->position += media->step;
+  }
 }

@@ -28,7 +28,7 @@ ERRATE_KDEC_SNR      ?= 2.7
 ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
-.PHONY: model-test model-tables model-tables-check model-float-check errate errate-bitrate \
+.PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip errate errate-bitrate \
         errate-kdec
 
 # ============================================================================
@@ -58,6 +58,12 @@ $(MODEL_BUILD)/rfe_test: model/flw_rfe_test.c $(RFE_DEPS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -o $@ model/flw_rfe_test.c $(RFE_SRC) -lm
 
+# The slip count includes the front-end model's source to read its state
+$(MODEL_BUILD)/rfe_slip: model/flw_rfe_slip.c $(RFE_DEPS) $(MODEL_DEPS)
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -Imodel -o $@ model/flw_rfe_slip.c \
+	  $(MODEL_SRC) model/flw_eq_lms.c -lm
+
 $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -fPIC -shared -o $@ $(MODEL_SRC) -lm
@@ -80,6 +86,15 @@ model-tables:
 
 model-tables-check:
 	$(PYTHON) model/gen_code_tables.py --check
+
+# Acquisition errors and cycle slips at 5.9 dB, outside CI
+RFE_SLIP_SNR    ?= 5.9
+RFE_SLIP_TRACKS ?= 40
+
+model-rfe-slip: $(MODEL_BUILD)/rfe_slip
+	for zone in 0 7; do for offset in 0.002 -0.002; do \
+	  $(MODEL_BUILD)/rfe_slip $$zone $$offset $(RFE_SLIP_SNR) $(RFE_SLIP_TRACKS) 1 || exit 1; \
+	done; done
 
 model-float-check: $(MODEL_BUILD)/libflw_float.so
 	$(PYTHON) model/py/flw_float_check.py --lib $<

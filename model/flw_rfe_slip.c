@@ -1,0 +1,263 @@
+/* =============================================================================
+ * flw_rfe_slip.c : acquisition errors and cycle slips of the front-end model
+ * ========================================================================== */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+
+/* The model source is included to read the accumulator and capture state */
+#include "flw_rfe.c"
+
+#define SECTOR_BITS   37072
+#define HEADER_BITS   192
+#define PITCH         38000
+#define SECTORS       5
+#define TRACK_BITS    (2000 + SECTORS * PITCH + 2000)
+#define EQ_LAG        8        /* stream index of an output minus its placement index */
+#define FE_LAG        20       /* edges from the ADC word to the interpolator's base word */
+#define LOCK_POINT    0.33     /* tracking lock point after the cell start, in bits */
+#define OUTPUT_RING   (1 << 20)
+#define EDGE_RING     (1 << 16)
+#define EARLY_BITS    2000
+
+typedef struct {
+  long sectors;
+  long no_data;
+  long slipped;
+  long flagged;
+  long flag_only;
+  long slip_only;
+  long slip_before_data;
+  long slip_early;
+  long slip_late;
+  double load_square;
+  double phase_sum;
+  double phase_square;
+  double jitter_square;
+  long jitter_count;
+} tally_t;
+
+static double output_at[OUTPUT_RING];
+static double word_at[EDGE_RING];
+
+static void push_tone(uint8_t *bits, int *count, int length)
+{
+  for (int i = 0; i < length; i++) bits[(*count)++] = (uint8_t)(i % 4 >= 2);
+}
+
+static void push_mark(uint8_t *bits, int *count, unsigned mark)
+{
+  for (int i = 15; i >= 0; i--) bits[(*count)++] = (uint8_t)((mark >> i) & 1);
+}
+
+static long bit_of(long index)
+{
+  return lround(output_at[index & (OUTPUT_RING - 1)] - LOCK_POINT);
+}
+
+static double error_of(long index)
+{
+  double x = output_at[index & (OUTPUT_RING - 1)] - LOCK_POINT;
+  return x - (double)lround(x);
+}
+
+/* One media of SECTORS sectors read back to back */
+static void run_track(int zone, double offset, double snr_db, uint64_t seed, int verbose,
+                      tally_t *tally)
+{
+  static uint8_t bits[SECTOR_BITS];
+  double samples_per_bit = 8.0 / (4.0 + 3.0 * zone / 7.0);
+  flw_media_t *media = flw_media_new(TRACK_BITS, 1.0, snr_db, 0.02, 0.05, seed);
+  flw_rfe_t *rfe = flw_rfe_new();
+  flw_rfe_cfg_t cfg;
+  long start[SECTORS];
+  long placed = 0;
+  long load_index = 0;
+  double load_w = 0.0;
+  double gate_on;
+  double gate_off = 0.0;
+  double true_w;
+  int sector = 0;
+  int gate = 0;
+  int acq_before = 0;
+  int drain = 0;
+
+  if (media == NULL || rfe == NULL) {
+    fprintf(stderr, "out of memory\n");
+    exit(2);
+  }
+  for (int s = 0; s < SECTORS; s++) {
+    int count = 0;
+    start[s] = 2000 + (long)s * PITCH;
+    push_tone(bits, &count, 128);
+    push_mark(bits, &count, MARK_SM1);
+    push_tone(bits, &count, 32);
+    push_mark(bits, &count, MARK_SM2);
+    for (int i = 0; i < FLW_N_BITS; i++) bits[count++] = (uint8_t)(flw_media_uniform(media) < 0.5);
+    push_mark(bits, &count, MARK_POST);
+    flw_media_write(media, start[s], bits, count, 0x0220);
+  }
+
+  flw_rfe_default_cfg(&cfg);
+  cfg.zone_freq = (uint32_t)floor(samples_per_bit * 4194304.0 + 0.5);
+  flw_rfe_reset(rfe, &cfg);
+  true_w = cfg.zone_freq / (1.0 + offset);
+  flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);
+  gate_on = start[0] - (int)(flw_media_uniform(media) * 5);
+
+  while (drain < 4000) {
+    int adc[FLW_LANES];
+    const itr_t *itr = &rfe->itr;
+    int64_t t = rfe->edge;
+    flw_rfe_event_t event;
+
+    /* Gate within 4 bits before each preamble, down 24 bits after the sector */
+    if (!gate && sector < SECTORS && flw_media_position(media) >= gate_on) {
+      gate = 1;
+      gate_off = start[sector] + SECTOR_BITS + 24.0;
+    } else if (gate && flw_media_position(media) >= gate_off) {
+      gate = 0;
+      sector++;
+      if (sector < SECTORS) gate_on = start[sector] - (int)(flw_media_uniform(media) * 5);
+    }
+    if (sector >= SECTORS && !gate) drain++;
+
+    word_at[t & (EDGE_RING - 1)] = flw_media_position(media);
+    flw_media_adc(media, flw_rfe_vga(rfe), flw_rfe_ctle(rfe), adc);
+
+    /* Track position of every output placed at this edge */
+    if (t >= SAMPLE_DELAY + 2) {
+      const itr_in_t *now = &itr->hist[(t - SAMPLE_DELAY) & (HIST - 1)];
+      const itr_in_t *before = &itr->hist[(t - SAMPLE_DELAY - 1) & (HIST - 1)];
+      const itr_in_t *older = &itr->hist[(t - SAMPLE_DELAY - 2) & (HIST - 1)];
+      if (now->valid && before->valid && older->valid) {
+        for (int k = 0; k < FLW_LANES; k++) {
+          int64_t q = itr->p + itr->table[k];
+          if (q >= (8LL << 22)) break;
+          output_at[(placed + EQ_LAG) & (OUTPUT_RING - 1)] =
+              word_at[(t - FE_LAG) & (EDGE_RING - 1)] + q / 4194304.0 * flw_media_step(media);
+          placed++;
+        }
+      }
+    }
+
+    flw_rfe_edge(rfe, adc, gate, 1 + sector, 0, 0, 0);
+
+    if (flw_rfe_acq_done(rfe) && !acq_before) {
+      load_w = rfe->itr.w;
+      load_index = placed + EQ_LAG;
+    }
+    acq_before = flw_rfe_acq_done(rfe);
+
+    while (flw_rfe_pop_event(rfe, &event)) {
+      const sync_t *sync = &rfe->sync;
+      long first = (long)sync->first_bit;
+      long post = (long)sync->post_bit;
+      long data_bit;
+      long offset_first;
+      long offset_post;
+      long offset_now;
+      long slip_at = -1;
+      double phase = 0.0;
+      double sum = 0.0;
+      double square = 0.0;
+      int flag;
+      int slipped;
+
+      if (event.kind == FLW_EVT_NO_DATA) {
+        tally->sectors++;
+        tally->no_data++;
+        if (verbose) printf("  seed %llu sector %d: no data, flags %02x\n", (unsigned long long)seed,
+                            event.tag - 1, event.flags);
+        continue;
+      }
+      if (event.kind != FLW_EVT_DATA_END) continue;
+      tally->sectors++;
+      data_bit = start[event.tag - 1] + HEADER_BITS;
+
+      /* Bit under each stream index against the written one */
+      offset_first = bit_of(first) - data_bit;
+      offset_post = bit_of(post) - (data_bit + FLW_N_BITS);
+      offset_now = offset_first;
+      for (long i = first; i < post; i++) {
+        long offset_i = bit_of(i) - data_bit - (i - first);
+        double error = error_of(i);
+        sum += error;
+        square += error * error;
+        if (offset_i != offset_now && slip_at < 0) slip_at = i - first;
+        offset_now = offset_i;
+      }
+      flag = (event.flags & FLW_EVF_CYCLE_SLIP) != 0;
+      slipped = offset_first != 0 || offset_post != 0 || slip_at >= 0;
+      for (long i = load_index + 8; i < load_index + 24; i++) phase += error_of(i) / 16.0;
+
+      tally->flagged += flag;
+      tally->slipped += slipped;
+      tally->flag_only += flag && !slipped;
+      tally->slip_only += slipped && !flag;
+      if (offset_first != 0) {
+        tally->slip_before_data++;
+      } else if (slip_at >= 0 && slip_at < EARLY_BITS) {
+        tally->slip_early++;
+      } else if (slipped) {
+        tally->slip_late++;
+      }
+      tally->load_square += (load_w / true_w - 1.0) * (load_w / true_w - 1.0);
+      tally->phase_sum += phase;
+      tally->phase_square += phase * phase;
+      if (!slipped) {
+        double mean = sum / (double)(post - first);
+        tally->jitter_square += square / (double)(post - first) - mean * mean;
+        tally->jitter_count++;
+      }
+      if (verbose && (slipped || flag)) {
+        printf("  seed %llu sector %d: flags %02x, bit offset %ld at data start, %ld at postamble,"
+               " first change at data bit %ld, frequency error %+.4f%% at load\n",
+               (unsigned long long)seed, event.tag - 1, event.flags, offset_first, offset_post, slip_at,
+               100.0 * (load_w / true_w - 1.0));
+      }
+    }
+  }
+  flw_rfe_free(rfe);
+  flw_media_free(media);
+}
+
+int main(int argc, char **argv)
+{
+  int zone = argc > 1 ? atoi(argv[1]) : 7;
+  double offset = argc > 2 ? atof(argv[2]) : 0.002;
+  double snr_db = argc > 3 ? atof(argv[3]) : 5.9;
+  int tracks = argc > 4 ? atoi(argv[4]) : 20;
+  int first_seed = argc > 5 ? atoi(argv[5]) : 1;
+  int verbose = getenv("FLW_SLIP_VERBOSE") != NULL;
+  tally_t tally = {0};
+  long measured;
+
+  if (argc > 6 || tracks < 1) {
+    fprintf(stderr, "usage: %s [zone offset snr_db tracks first_seed]\n", argv[0]);
+    return 2;
+  }
+  for (int i = 0; i < tracks; i++) {
+    run_track(zone, offset, snr_db, (uint64_t)(first_seed + i) * 7919u + (uint64_t)zone, verbose, &tally);
+  }
+  measured = tally.sectors - tally.no_data;
+  if (measured == 0) {
+    printf("zone %d, offset %+.2f%%, %.2f dB: no sector reached its data field\n", zone,
+           100.0 * offset, snr_db);
+    return 1;
+  }
+  printf("zone %d, offset %+.2f%%, %.2f dB: %ld sectors, %ld without data, %ld slipped"
+         " (%ld before the data, %ld in its first %d bits, %ld later), %ld flagged cycle_slip,"
+         " %ld flagged without a slip, %ld slipped without the flag; frequency error at load"
+         " %.4f%% RMS; phase after load %+.3f mean, %.3f SD bit;"
+         " timing error of unslipped sectors %.4f bit RMS\n",
+         zone, 100.0 * offset, snr_db, tally.sectors, tally.no_data, tally.slipped,
+         tally.slip_before_data, tally.slip_early, EARLY_BITS, tally.slip_late, tally.flagged,
+         tally.flag_only, tally.slip_only, 100.0 * sqrt(tally.load_square / measured),
+         tally.phase_sum / measured,
+         sqrt(tally.phase_square / measured
+              - (tally.phase_sum / measured) * (tally.phase_sum / measured)),
+         tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0);
+  return 0;
+}
