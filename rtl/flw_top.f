@@ -13,6 +13,7 @@ rtl/sync/flw_sync_pkg.sv
 rtl/wr/flw_wr_pkg.sv
 rtl/common/flw_crc64.sv
 rtl/common/flw_fifo.sv
+rtl/common/flw_ram_pkg.sv
 rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv

@@ -19,45 +19,24 @@ module flw_ram_sp #(
   // Macro choice
   // ---------------------------------------------------------------------------
 
-  // Single-port shapes of the platform, with their Liberty area in 0.001 um2.
-  // The 64-word shapes would multiply the macro count of the wide arrays, and
-  // 64 x 256 costs twice the area per bit, so neither is offered.
-  localparam int SHAPES = 3;
-  localparam int SHAPE_DEPTH[SHAPES] = '{256, 128, 256};
-  localparam int SHAPE_WIDTH[SHAPES] = '{256, 64, 32};
-  localparam longint SHAPE_AREA[SHAPES] = '{2751883, 343985, 343985};
+  // Single-port shapes of the platform. The 64-word shapes would multiply the
+  // macro count of the wide arrays, and 64 x 256 costs twice the area per
+  // bit, so neither is offered.
+  localparam flw_ram_pkg::shape_table_t SHAPE_TABLE = '{
+      '{depth: 256, width: 256, area: 2751883},
+      '{depth: 128, width: 64, area: 343985},
+      '{depth: 256, width: 32, area: 343985}
+  };
 
-  // Arrays of up to 4,096 bits, and those shallower than 16 words, whose
-  // macros would leave most rows empty, are built from registers
-  localparam int REGISTER_BITS = 4096;
-  localparam int REGISTER_DEPTH = 16;
-  localparam bit USE_MACROS = (DEPTH * WIDTH > REGISTER_BITS) && (DEPTH >= REGISTER_DEPTH);
-
-  // Smallest macro area in whole um2, then fewest macros
-  function automatic int pick_shape();
-    int best = 0;
-    for (int s = 1; s < SHAPES; s++) begin
-      int count = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s])
-                * ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
-      int best_count = ((DEPTH + SHAPE_DEPTH[best] - 1) / SHAPE_DEPTH[best])
-                     * ((WIDTH + SHAPE_WIDTH[best] - 1) / SHAPE_WIDTH[best]);
-      longint area = longint'(count) * SHAPE_AREA[s] / 1000;
-      longint best_area = longint'(best_count) * SHAPE_AREA[best] / 1000;
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
-        best = s;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int SHAPE = pick_shape();
-  localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
-  localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+  localparam flw_ram_pkg::tiling_t TILING = flw_ram_pkg::choose_tiling(SHAPE_TABLE, DEPTH, WIDTH);
+  localparam bit USE_MACROS = TILING.use_macros;
+  localparam int SHAPE = TILING.shape;
+  localparam int MACRO_DEPTH = TILING.macro_depth;
+  localparam int MACRO_WIDTH = TILING.macro_width;
   localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-  localparam int ROWS = USE_MACROS ? (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH : 0;
-  localparam int COLUMNS = USE_MACROS ? (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH : 0;
-  localparam int TILED_BITS = USE_MACROS ? ROWS * COLUMNS * MACRO_DEPTH * MACRO_WIDTH
-                                         : DEPTH * WIDTH;
+  localparam int ROWS = TILING.rows;
+  localparam int COLUMNS = TILING.columns;
+  localparam int TILED_BITS = TILING.tiled_bits;
 
   if (USE_MACROS) begin : g_macros
 

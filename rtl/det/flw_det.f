@@ -1,6 +1,7 @@
 rtl/flw_pkg.sv
 rtl/flw_code_pkg.sv
 rtl/det/flw_det_pkg.sv
+rtl/common/flw_ram_pkg.sv
 rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
