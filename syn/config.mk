@@ -2,9 +2,10 @@
 # config.mk : OpenROAD-flow-scripts settings for the block
 # =============================================================================
 
+# The block or one of its units, named on the command line
 export PLATFORM        = asap7
-export DESIGN_NAME     = flw_top
-export DESIGN_NICKNAME = flw_top
+export DESIGN_NAME     ?= flw_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # The flow starts from the synthesized netlist (SYNTH_NETLIST_FILES)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
@@ -26,3 +27,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# Pins on every track of two layer pairs, because a unit laid out alone has
+# thousands of ports that are internal nets of the block
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Per-corner slack, cell count and unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_summary.tcl
