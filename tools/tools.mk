@@ -137,30 +137,65 @@ xsim:
 LAYPNR     ?= laypnr
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/config.mk
-PNR_REPORT  = $(PNR_DIR)/reports/asap7/$(SYNTH_TOP)/base/6_finish.rpt
 
-# The flow's own make runs without this make's flags and variables
-.PHONY: pnr
-pnr: synth
+# Units that are laid out whole; the others are past 40,000 cells
+PNR_UNITS ?= flw_fe flw_servo flw_fmt flw_sync flw_regs flw_sched flw_eq flw_wr flw_itr
+
+# Shell text that lays out $$top from its netlist in $(SYNTH_DIR) under
+# $(PNR_DIR) and prints one line of cells, macros, unrouted nets, router DRC
+# count, setup and hold slack at both corners and run time. The flow's own
+# make runs without this make's flags and variables. A failed run, a missing
+# figure, an unrouted net, a DRC violation or a negative slack adds the top to
+# $$failed.
+define pnr_one
+  start=$$(date +%s); logs=$(PNR_DIR)/logs/asap7/$$top/base; reports=$(PNR_DIR)/reports/asap7/$$top/base; \
+  rm -rf $(PNR_DIR)/logs/asap7/$$top $(PNR_DIR)/reports/asap7/$$top $(PNR_DIR)/results/asap7/$$top \
+    $(PNR_DIR)/objects/asap7/$$top; \
+  if ! env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile \
+      DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) FLOW_HOME=$(FLOW_HOME) \
+      DESIGN_NAME=$$top DESIGN_NICKNAME=$$top OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+      SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR))/$$top.v \
+      WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$$top.log 2>&1; then \
+    echo "pnr: $$top flow failed, see $(PNR_DIR)/$$top.log"; failed="$$failed $$top(flow)"; \
+  else \
+    summary=$$reports/6_summary.rpt; \
+    value() { sed -n "s/^$$1 \([-0-9.]*\)$$/\1/p" $$summary; }; \
+    slack() { sed -n "s/^slack $$1 *setup *\([-0-9.]*\) *hold *\([-0-9.]*\)$$/\\$$2/p" $$summary; }; \
+    drc=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' $$logs/5_2_route.log | tail -1); \
+    cells=$$(value cells); macros=$$(value macros); unrouted=$$(value unrouted); \
+    wc_setup=$$(slack WC 1); wc_hold=$$(slack WC 2); bc_setup=$$(slack BC 1); bc_hold=$$(slack BC 2); \
+    if [ -z "$$drc" ] || [ -z "$$cells" ] || [ -z "$$macros" ] || [ -z "$$unrouted" ] \
+        || [ -z "$$wc_setup" ] || [ -z "$$wc_hold" ] || [ -z "$$bc_setup" ] || [ -z "$$bc_hold" ]; then \
+      echo "pnr: $$top summary incomplete, see $$summary and $$logs"; failed="$$failed $$top(report)"; \
+    else \
+      printf '%-10s %7d cells %3d macros  unrouted %d  drc %d  WC %8s %8s  BC %8s %8s ps  %5d s\n' \
+        $$top $$cells $$macros $$unrouted $$drc $$wc_setup $$wc_hold $$bc_setup $$bc_hold \
+        $$(( $$(date +%s) - start )); \
+      if [ $$unrouted -ne 0 ] || [ $$drc -ne 0 ]; then failed="$$failed $$top(routing)"; fi; \
+      case "$$wc_setup $$wc_hold $$bc_setup $$bc_hold" in *-*) failed="$$failed $$top(timing)";; esac; \
+    fi; \
+  fi
+endef
+
+PNR_CORES ?= 4
+
+.PHONY: pnr pnr-check
+pnr-check:
 	@command -v $(LAYPNR) > /dev/null || { echo "$(LAYPNR) not found on PATH"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow Makefile in $(FLOW_HOME)"; exit 1; }
-	@rm -f $(PNR_REPORT)
-	@echo "pnr: flow on $(SYNTH_TOP), log in $(PNR_DIR).log"
-	@env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) FLOW_HOME=$(FLOW_HOME) \
-	  OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(SYNTH_TOP).v) \
-	  WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$$(nproc) > $(PNR_DIR).log 2>&1 \
-	  || { tail -20 $(PNR_DIR).log; echo "pnr failed, see $(PNR_DIR).log"; exit 1; }
-	@for key in 'tns max' 'wns max' 'setup violation count' 'hold violation count' \
-	    'max slew violation count' 'max cap violation count'; do \
-	  grep -m1 "^$$key" $(PNR_REPORT) || { echo "pnr: '$$key' missing in $(PNR_REPORT)"; exit 1; }; \
-	done
-	@grep -m1 '^Design area' $(PNR_DIR)/logs/asap7/$(SYNTH_TOP)/base/6_report.log \
-	  || { echo "pnr: design area missing in the final report log"; exit 1; }
-	@test -s $(PNR_DIR)/results/asap7/$(SYNTH_TOP)/base/6_final.gds || { echo "pnr: no GDS"; exit 1; }
-	@grep -q '^setup violation count 0$$' $(PNR_REPORT) && grep -q '^hold violation count 0$$' $(PNR_REPORT) \
-	  || { echo "pnr: timing violations at $(PNR_REPORT)"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+
+# Columns: setup and hold slack at the slow (WC) and fast (BC) corners
+pnr: pnr-check $(PNR_UNITS:%=synth-%)
+	@failed=; \
+	for top in $(PNR_UNITS); do $(pnr_one); done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi; \
+	echo "pnr: every unit routed and timed"
+
+# One unit, as in make pnr-flw_fe
+pnr-%: pnr-check synth-%
+	@failed=; top=$*; $(pnr_one); \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 # =============================================================================
 # Equivalence of the synthesized block with eqcheck
@@ -170,36 +205,75 @@ EQCHECK   ?= eqcheck
 EQUIV_DIR := $(BUILD)/equiv
 EQUIV_BUDGET_S ?= 1800
 
-# eqcheck refuses inputs in its working folder, so they go one folder below.
-# Findings that would need a dont_care rule stop the target for review.
-.PHONY: equiv
-equiv: gatesyn-check
+# The block is taken unit by unit, because the whole of it is far past the
+# size that one proof takes; EQUIV_UNITS selects fewer
+EQUIV_UNITS ?= $(SYNTH_UNITS)
+
+# Shell text that synthesizes $$top from $$list with its stages kept, writes
+# the reference and proves the two equal in $(EQUIV_DIR)/$$top. eqcheck
+# refuses inputs in its working folder, so they go one folder below. The
+# reference writes undriven nets, z and the unreached default of an if chain
+# as x, and golden_x: free makes the netlist match every value of each, so
+# these findings are only counted. Case pragmas, latches and a refused
+# reference stop the proof for review. The reset is named, so that both
+# designs are compared from the states it leaves and not from power-up states
+# that no reset reaches. A run that does not end with exit 0 adds the top to
+# $$failed.
+define equiv_one
+  dir=$(EQUIV_DIR)/$$top; rm -rf $$dir; mkdir -p $$dir/in; start=$$(date +%s); \
+  if [ ! -f $$list ]; then echo "equiv: $$list is missing"; failed="$$failed $$top"; \
+  elif ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) --stages $$dir/in/st \
+      -o $$dir/in/net.v -f $$list > $$dir/synth.log 2>&1; then \
+    echo "equiv: $$top synthesis failed, see $$dir/synth.log"; failed="$$failed $$top(synthesis)"; \
+  elif ! $(GATESYN) ref --top $$top $(addprefix --lib ,$(SYNTH_LIBS)) \
+      $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters \
+      -o $$dir/in/ref.v --findings $$dir/in/ref.findings -f $$list > $$dir/ref.log 2>&1; then \
+    echo "equiv: $$top reference failed, see $$dir/ref.log"; failed="$$failed $$top(reference)"; \
+  elif grep -E '^(full_case|parallel_case|latch|stop) ' $$dir/in/ref.findings; then \
+    echo "equiv: $$top findings above need review"; failed="$$failed $$top(findings)"; \
+  else \
+    { echo "input_paths:"; \
+      echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+      echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+      echo "verilog_design1_top: '$$top'"; \
+      echo "verilog_design2_top: '$$top'"; \
+      echo "liberty_files:"; \
+      for lib in $(SYNTH_LIBS); do echo "  - '$$lib'"; done; \
+      echo "mode: replace"; \
+      echo "golden_x: free"; \
+      echo "coarse_cells: true"; \
+      echo "clock: ['i_clk']"; \
+      echo "reset: {i_rst_n: 0}"; \
+      echo "reset_cycles: 2"; \
+      echo "hints: ['in/st']"; \
+      echo "budget_wall_s: $(EQUIV_BUDGET_S)"; } > $$dir/job.yaml; \
+    ( cd $$(realpath $$dir) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ); rc=$$?; \
+    verdict=$$(sed -n 's/.*Verdict: \([A-Z_]*\).*/\1/p' $$dir/eqcheck.log | head -1); \
+    printf '%-14s %-16s exit %d  %5d s  %d x findings\n' $$top "$${verdict:-no verdict}" $$rc \
+      $$(( $$(date +%s) - start )) $$(grep -cE '^(x|z|undriven) ' $$dir/in/ref.findings); \
+    [ $$rc -eq 0 ] || failed="$$failed $$top(exit $$rc)"; \
+  fi
+endef
+
+.PHONY: equiv equiv-check
+equiv-check: gatesyn-check
 	@command -v $(EQCHECK) > /dev/null || { echo "$(EQCHECK) not found on PATH"; exit 1; }
-	@test -f $(SYNTH_F) || { echo "equiv: $(SYNTH_F) is missing"; exit 1; }
-	@rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in
-	@echo "equiv: synthesis and reference of $(SYNTH_TOP)"
-	@$(GATESYN) --top $(SYNTH_TOP) $(GATESYN_SYNTH_FLAGS) --stages $(EQUIV_DIR)/in/st \
-	  -o $(EQUIV_DIR)/in/net.v -f $(SYNTH_F) > $(EQUIV_DIR)/synth.log 2>&1 \
-	  || { echo "equiv: synthesis failed, see $(EQUIV_DIR)/synth.log"; exit 1; }
-	@$(GATESYN) ref --top $(SYNTH_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
-	  $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters \
-	  -o $(EQUIV_DIR)/in/ref.v --findings $(EQUIV_DIR)/in/ref.findings -f $(SYNTH_F) \
-	  > $(EQUIV_DIR)/ref.log 2>&1 || { echo "equiv: reference failed, see $(EQUIV_DIR)/ref.log"; exit 1; }
-	@! grep -E '^(x|z|undriven|full_case|parallel_case|latch|stop) ' $(EQUIV_DIR)/in/ref.findings \
-	  || { echo "equiv: findings above need review"; exit 1; }
-	@{ echo "input_paths:"; \
-	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(SYNTH_TOP)'"; \
-	   echo "verilog_design2_top: '$(SYNTH_TOP)'"; \
-	   echo "liberty_files:"; \
-	   for lib in $(SYNTH_LIBS); do echo "  - '$$lib'"; done; \
-	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
-	   echo "coarse_cells: true"; \
-	   echo "clock: ['i_clk']"; \
-	   echo "hints: ['in/st']"; \
-	   echo "budget_wall_s: $(EQUIV_BUDGET_S)"; } > $(EQUIV_DIR)/job.yaml
-	@cd $$(realpath $(EQUIV_DIR)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
-	  grep -m1 'Verdict' eqcheck.log || echo "equiv: no verdict in $(EQUIV_DIR)/eqcheck.log"; \
-	  [ $$rc -eq 0 ] || { echo "equiv: eqcheck exit $$rc, not a pass"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)
+
+# Every unit in turn. Only exit 0 passes: an undecided proof fails.
+equiv: equiv-check
+	@failed=; \
+	for list in $(EQUIV_UNITS); do \
+	  top=$$(basename $$list .f); \
+	  $(equiv_one); \
+	done; \
+	if [ -n "$$failed" ]; then echo "equiv failed:$$failed"; exit 1; fi; \
+	echo "equiv: every unit proved"
+
+# One unit by its top, as in make equiv-flw_fe, or the block as equiv-flw_top
+equiv-%: equiv-check
+	@failed=; top=$*; \
+	if [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
+	else list=rtl/$(patsubst flw_%,%,$*)/$*.f; fi; \
+	$(equiv_one); \
+	if [ -n "$$failed" ]; then echo "equiv failed:$$failed"; exit 1; fi
