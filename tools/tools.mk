@@ -215,6 +215,11 @@ EQUIV_UNITS ?= $(SYNTH_UNITS)
 # not by their width, and under golden_x: free no proof closed in 1,800 s.
 EQUIV_DONT_CARE ?= flw_itr
 
+# Extra options of both the synthesis and the reference, such as a black box
+# or a parameter of the top, and a file list for a top that is no unit
+EQUIV_FLAGS ?=
+EQUIV_LIST  ?=
+
 # Shell text that synthesizes $$top from $$list with its stages kept, writes
 # the reference and proves the two equal in $(EQUIV_DIR)/$$top. eqcheck
 # refuses inputs in its working folder, so they go one folder below. The
@@ -229,11 +234,11 @@ define equiv_one
   dir=$(EQUIV_DIR)/$$top; rm -rf $$dir; mkdir -p $$dir/in; start=$$(date +%s); \
   case " $(EQUIV_DONT_CARE) " in *" $$top "*) golden_x=dont_care;; *) golden_x=free;; esac; \
   if [ ! -f $$list ]; then echo "equiv: $$list is missing"; failed="$$failed $$top"; \
-  elif ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) --stages $$dir/in/st \
+  elif ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) $(EQUIV_FLAGS) --stages $$dir/in/st \
       -o $$dir/in/net.v -f $$list > $$dir/synth.log 2>&1; then \
     echo "equiv: $$top synthesis failed, see $$dir/synth.log"; failed="$$failed $$top(synthesis)"; \
   elif ! $(GATESYN) ref --top $$top $(addprefix --lib ,$(SYNTH_LIBS)) \
-      $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters \
+      $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters $(EQUIV_FLAGS) \
       -o $$dir/in/ref.v --findings $$dir/in/ref.findings -f $$list > $$dir/ref.log 2>&1; then \
     echo "equiv: $$top reference failed, see $$dir/ref.log"; failed="$$failed $$top(reference)"; \
   elif grep -E '^(full_case|parallel_case|latch|stop) ' $$dir/in/ref.findings; then \
@@ -280,7 +285,8 @@ equiv: equiv-check
 # One unit by its top, as in make equiv-flw_fe, or the block as equiv-flw_top
 equiv-%: equiv-check
 	@failed=; top=$*; \
-	if [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
+	if [ -n "$(EQUIV_LIST)" ]; then list=$(EQUIV_LIST); \
+	elif [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
 	else list=rtl/$(patsubst flw_%,%,$*)/$*.f; fi; \
 	$(equiv_one); \
 	if [ -n "$$failed" ]; then echo "equiv failed:$$failed"; exit 1; fi
