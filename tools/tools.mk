@@ -210,9 +210,9 @@ EQUIV_BUDGET_S ?= 1800
 EQUIV_UNITS ?= $(SYNTH_UNITS)
 
 # Units proved with golden_x: dont_care, which lets the netlist give any value
-# where the reference has x. flw_itr reads its phase table and interpolator
-# window at indices that stay in range by design but not by their width, and
-# under golden_x: free no proof closed in 1,800 s.
+# where the reference has x. flw_itr reads its lane positions at the lane
+# count, which stays in range by design but not by its width, and under
+# golden_x: free no proof closed in 1,800 s.
 EQUIV_DONT_CARE ?= flw_itr
 
 # Extra options of both the synthesis and the reference, such as a black box
