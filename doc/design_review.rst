@@ -135,7 +135,7 @@ that it is not yet written.
      - Arrays are returned only after the last access, and owners change only
        after that acknowledgement.
      - ownership assertions in ``flw_buf`` and ``flw_sched`` under every
-       ``sched_*`` test; ``make formal-sched``, bounded at 15 cycles
+       ``sched_*`` test; ``make formal-sched``, bounded at 18 cycles
 
 Second review
 =============

@@ -228,10 +228,9 @@ assertions of the unit, on a queue of four entries and the three slots. The
 environment announces sectors, gives capture events only where the sequence
 allows them, answers every start once and never in its own cycle, and leaves
 the rows, limits and decoder results free. The proof is bounded at a depth of
-15 cycles from reset, and its cover task reaches a delivery finished by force
-in 12 cycles. Deeper runs were not completed: the bounded check of cycle 15
-took over ten minutes without an answer, and an unbounded property-directed
-run did not close within 50 minutes.
+18 cycles from reset, and its cover task reaches a delivery finished by force
+in 12 cycles. An unbounded property-directed run did not close within 50
+minutes.
 
 8. Reset
 ========
