@@ -133,7 +133,7 @@ module flw_eq_lms
   always_ff @(posedge i_clk) begin
     if (index_s_r < coeff_idx_t'(FIR_TAPS)) begin
       operand_r[0].kind    <= KIND_TAP;
-      operand_r[0].operand <= grad_t'(i_window[2*LANES-1-int'(index_s_r)]);
+      operand_r[0].operand <= grad_t'(i_window[2*LANES-1-int'(index_s_r[TAP_IDX_W-1:0])]);
     end else begin
       operand_r[0].kind    <= (index_s_r == coeff_idx_t'(FIR_TAPS)) ? KIND_G1 : KIND_G2;
       operand_r[0].operand <= '0;
@@ -235,14 +235,25 @@ module flw_eq_lms
   acc_t     acc_r   [COEFFS];
   pending_t commit;
   logic     apply;
+  acc_t     current;
   acc_t     updated;
 
   assign commit = pending_r[commit_ptr];
   assign apply  = i_sample && commit.enable && (drop_r == '0);
 
+  // Selected by comparison, so that no index past the last coefficient reads
+  always_comb begin
+    current = '0;
+    for (int i = 0; i < COEFFS; i++) begin
+      if (commit_index == coeff_idx_t'(i)) begin
+        current = acc_r[i];
+      end
+    end
+  end
+
   always_comb begin
     logic signed [ACC_W:0] difference;
-    difference = (ACC_W + 1)'(acc_r[commit_index]) - (ACC_W + 1)'(commit.increment);
+    difference = (ACC_W + 1)'(current) - (ACC_W + 1)'(commit.increment);
     if (difference > (ACC_W + 1)'(ACC_MAX)) begin
       updated = ACC_MAX;
     end else if (difference < (ACC_W + 1)'(ACC_MIN)) begin
