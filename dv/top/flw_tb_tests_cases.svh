@@ -60,10 +60,10 @@ task automatic wait_read_position(real position);
   while (media.read_position < position) @(posedge clk);
 endtask
 
-// One read-gate window from a track position to another
+// One read-gate window from the first bit of a fragment to a track position
 task automatic read_window(logic [TAG_W-1:0] tag, logic [LBA_W-1:0] lba, bit cont, int len,
-                           real start, real stop);
-  wait_read_position(start);
+                           real first, real stop);
+  wait_field(first);
   tb.frag_tag   <= tag;
   tb.frag_lba   <= lba;
   tb.frag_cont  <= cont;
@@ -71,7 +71,7 @@ task automatic read_window(logic [TAG_W-1:0] tag, logic [LBA_W-1:0] lba, bit con
   tb.read_gate  <= 1'b1;
   if (!cont) announced.push_back(tag);
   @(posedge clk);
-  wait_read_position(stop);
+  wait_head(stop);
   tb.read_gate <= 1'b0;
   @(posedge clk);
 endtask
@@ -83,11 +83,10 @@ localparam int NO_CUT = -1_000_000;
 task automatic read_sector(flw_tb_sector sector, logic [LBA_W-1:0] lba, int cut = NO_CUT);
   for (int index = 0; index < sector.fragment_len.size(); index++) begin
     longint first = fragment_start(sector, index);
-    real    start = real'(first) - real'($urandom_range(4, 0));
     real    stop = real'(first + sector.fragment_bits_count(index)) + 24.0;
 
     if (cut != NO_CUT) stop = real'(sector.track_start) + real'(HEADER_BITS) + real'(cut);
-    read_window(sector.tag, lba, index != 0, sector.fragment_len[index], start, stop);
+    read_window(sector.tag, lba, index != 0, sector.fragment_len[index], real'(first), stop);
     if (index + 1 < sector.fragment_len.size()) begin
       longint wedge = wedge_position(sector, index);
       int     found = -1;
@@ -95,9 +94,12 @@ task automatic read_sector(flw_tb_sector sector, logic [LBA_W-1:0] lba, int cut 
       if (found < 0) begin
         fail($sformatf("tag %0d: no wedge at %0d", sector.tag, wedge));
       end else begin
-        wait_read_position(real'(wedge));
+        // Gate from 1 to 12 servo bits before the servo preamble to past burst D
+        real servo_bit = real'(writer.rate_x7) / 28.0;
+        real preamble = real'(wedge) + servo_bit * real'(SERVO_LEAD_BITS);
+        wait_head(preamble - servo_bit * (1.0 + 11.0 * uniform()));
         tb.servo_gate <= 1'b1;
-        wait_read_position(real'(wedge + media.wedge_length[found]));
+        wait_head(real'(wedge + media.wedge_length[found]) + 4.0);
         tb.servo_gate <= 1'b0;
       end
     end
@@ -779,7 +781,7 @@ task automatic test_case_reset();
   packet = queue_packet(interrupted);
   interrupted.encode();
   raise_write_gate(interrupted.tag, interrupted.lba, 1'b0, 0, interrupted.track_start);
-  wait_read_position(real'(sectors[2].track_start) - real'($urandom_range(4, 0)));
+  wait_field(real'(sectors[2].track_start));
   tb.frag_tag  <= sectors[2].tag;
   tb.frag_lba  <= sectors[2].lba;
   tb.frag_cont <= 1'b0;
@@ -811,9 +813,9 @@ task automatic test_case_reset();
   after_write.encode();
   expect_status(after_write.tag, WST_OK);
 
-  // Released one cycle before the next sector's preamble reaches the head
-  start = real'(after_read.track_start) - real'($urandom_range(4, 0));
-  wait_read_position(start - zone_bits_per_cycle(0));
+  // Released one cycle before the gate, which is placed as for any preamble
+  start = real'(after_read.track_start) - 4.0 + uniform() * (8.0 - 8.0 * media.read_step);
+  wait_head(start - 8.0 * media.read_step);
   tb.rst_n <= 1'b1;
   sink.ready_percent = 100;
   fork
@@ -822,7 +824,7 @@ task automatic test_case_reset();
       if (value != 32'h464C5752 || slverr) fail($sformatf("ID %08h after reset", value));
     end
   join_none
-  @(posedge clk);
+  @(negedge clk);
   writer.pending_position = after_write.track_start;
   tb.frag_tag   <= after_read.tag;
   tb.frag_lba   <= after_read.lba;

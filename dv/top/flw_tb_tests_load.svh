@@ -215,12 +215,6 @@ endfunction
 // Read of the placed track
 // ===========================================================================
 
-// At the falling edge the front end has taken the samples of the cycle, so the
-// head position is that of the first sample presented after the next edge
-task automatic wait_head(real position);
-  do @(negedge clk); while (media.read_position < position);
-endtask
-
 // Every sector starts at a new random phase and at its own SNR. The head is
 // restarted in the gap before the sector, where every gate is low.
 task automatic load_read();
@@ -252,10 +246,7 @@ task automatic load_read();
       media.snr_db = load_snr[window.sector];
       media.start_read(media.read_position, bits_per_cycle);
     end
-    // The preamble or resync field reaches the ADC port in the cycle after the
-    // gate is first seen high, within 4 bits, although the head moves up to 7
-    // bits a cycle
-    wait_head(real'(window.start) - 4.0 + uniform() * (8.0 - 8.0 * media.read_step));
+    wait_field(real'(window.start));
     tb.frag_tag  <= load_sectors[window.sector].tag;
     tb.frag_lba  <= load_sectors[window.sector].lba;
     tb.frag_cont <= (window.fragment != 0);

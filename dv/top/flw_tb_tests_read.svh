@@ -23,20 +23,30 @@ task automatic write_sectors(int count, ref flw_tb_sector sectors[$]);
   end
 endtask
 
+// At the falling edge the front end has taken the samples of the cycle, so the
+// head position is that of the first sample presented after the next edge
+task automatic wait_head(real position);
+  do @(negedge clk); while (media.read_position < position);
+endtask
+
+// Returns at a falling edge where a gate set at once puts the field starting
+// at track bit `first` on the ADC port in the cycle after the gate is first
+// seen high, within 4 bits, although the head moves up to 7 bits a cycle
+task automatic wait_field(real first);
+  wait_head(first - 4.0 + uniform() * (8.0 - 8.0 * media.read_step));
+endtask
+
 // Reads the sectors in one pass over the track, each under its own read gate
 task automatic read_sectors(flw_tb_sector sectors[$], logic [LBA_W-1:0] read_lba[$], int zone);
   media.start_read(real'(sectors[0].track_start) - 500.0, zone_bits_per_cycle(zone));
   foreach (sectors[i]) begin
-    // The preamble must reach the ADC port within 4 bits of the gate
-    real start = real'(sectors[i].track_start) - real'($urandom_range(4, 0));
-    real stop = real'(sectors[i].track_start + SECTOR_BITS) + 24.0;
-    while (media.read_position < start) @(posedge clk);
+    wait_field(real'(sectors[i].track_start));
     tb.frag_tag  <= sectors[i].tag;
     tb.frag_lba  <= read_lba[i];
     tb.frag_cont <= 1'b0;
     tb.frag_len  <= '0;
     tb.read_gate <= 1'b1;
-    while (media.read_position < stop) @(posedge clk);
+    wait_head(real'(sectors[i].track_start + SECTOR_BITS) + 24.0);
     tb.read_gate <= 1'b0;
   end
   media.reading = 1'b0;
@@ -58,7 +68,10 @@ task automatic test_readback(real snr_db);
   int                       count = 5;
   int                       zone = $urandom_range(7);
 
-  set_read_channel(snr_db, (uniform() - 0.5) * 0.004);
+  real                      offset = (uniform() - 0.5) * 0.004;
+
+  void'($value$plusargs("offset=%f", offset));
+  set_read_channel(snr_db, offset);
   set_zone(zone, PRECOMP_RESET);
   writer.set_rate(zone, READY_ZONE);
   sink.ready_percent = 70;
@@ -117,6 +130,20 @@ function automatic void check_read_packets(flw_tb_sector sectors[$], int wrong_l
     if (packet.data.size() != SECTOR_BEATS) begin
       fail($sformatf("%s: %0d beats", name, packet.data.size()));
       continue;
+    end
+    // Where a failed sector's payload goes wrong: bit errors per eighth
+    if (!good && i != wrong_lba_index) begin
+      int    errors[8] = '{default: 0};
+      int    first_error = -1;
+      string profile = "";
+      for (int index = 0; index < PAYLOAD_BYTES; index++) begin
+        logic [7:0] difference = packet.data[index/4][8*(index%4)+:8] ^ sectors[i].payload[index];
+        if (difference != 0 && first_error < 0) first_error = 8 * index;
+        errors[8*index/PAYLOAD_BYTES] += $countones(difference);
+      end
+      foreach (errors[k]) profile = {profile, $sformatf(" %0d", errors[k])};
+      $display("%s: payload bit errors by eighth%s, first in byte at data bit %0d", name, profile,
+               first_error);
     end
     if (good) begin
       for (int beat = 0; beat < SECTOR_BEATS; beat++) begin
