@@ -7,10 +7,12 @@ module flw_tb_eq_probe
 (
     input logic                    i_clk,
     input logic                    i_rst_n,
+    input logic                    i_hold,
     input data_mark_t              i_data_mark,
     input timing_feedback_t        o_feedback,
     input target_t                 o_capture_target,
     input eq_set_t                 o_taps,
+    input target_t                 o_target,
     input logic             [31:0] o_mse,
     input logic                    o_mse_valid
 );
@@ -28,6 +30,16 @@ module flw_tb_eq_probe
   longint unsigned  expected;
   bit               strobe_due;
   eq_set_t          taps_r;
+  target_t          target_r;
+  bit               coefficients_seen;
+  bit               hold_r;
+
+  function automatic int moved_coefficients(eq_set_t taps, target_t target);
+    int count = 0;
+    for (int i = 0; i < FIR_TAPS; i++) count += (taps.tap[i] !== taps_r.tap[i]);
+    count += (target.g1 !== target_r.g1) + (target.g2 !== target_r.g2);
+    return count;
+  endfunction
 
   function automatic void error(string message);
     if (flw_tb_probe_pkg::eq_check) flw_tb_pkg::report_error(message);
@@ -42,6 +54,8 @@ module flw_tb_eq_probe
       held_valid = 0;
       computed_valid = 0;
       strobe_due = 0;
+      coefficients_seen = 0;
+      hold_r = 0;
     end else begin
       // Strobe one edge after the mark of data word 4,607
       if (o_mse_valid === 1'b1) begin
@@ -99,9 +113,30 @@ module flw_tb_eq_probe
       held_valid = (o_feedback.valid === 1'b1);
       held = o_feedback;
 
-      // Taps seen to move
+      // Taps seen to move, stamped with the first edge that samples them
       if (o_taps !== taps_r) flw_tb_probe_pkg::eq_tap_changes++;
+      if (coefficients_seen && (o_taps !== taps_r || o_target !== target_r)) begin
+        flw_tb_probe_pkg::eq_change_t change;
+        change.stamp  = $time;
+        change.taps   = o_taps;
+        change.target = o_target;
+        change.moved  = moved_coefficients(o_taps, o_target);
+        flw_tb_probe_pkg::eq_changes.push_back(change);
+      end
       taps_r = o_taps;
+      target_r = o_target;
+      coefficients_seen = 1;
+
+      // Hold intervals as sampled
+      if (i_hold === 1'b1 && !hold_r) begin
+        flw_tb_probe_pkg::eq_hold_t hold;
+        hold.first = $time;
+        hold.last  = $time;
+        flw_tb_probe_pkg::eq_holds.push_back(hold);
+      end else if (i_hold === 1'b1) begin
+        flw_tb_probe_pkg::eq_holds[$].last = $time;
+      end
+      hold_r = (i_hold === 1'b1);
     end
   end
 
@@ -110,10 +145,12 @@ endmodule
 bind flw_eq flw_tb_eq_probe eq_probe (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
+    .i_hold          (i_hold),
     .i_data_mark     (i_data_mark),
     .o_feedback      (o_feedback),
     .o_capture_target(o_capture_target),
     .o_taps          (o_taps),
+    .o_target        (o_target),
     .o_mse           (o_mse),
     .o_mse_valid     (o_mse_valid)
 );

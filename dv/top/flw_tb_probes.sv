@@ -13,6 +13,9 @@ package flw_tb_probe_pkg;
 
   // Timing recovery
   longint itr_hold_cycles;
+  longint itr_error_rises;
+  longint itr_clears_held;  // clears after which o_error was still high
+  longint itr_held_last;    // time of the last such clear
 
   // Equalizer: squared-error sum of the last data field as the testbench
   // computes it from the filter outputs, and tap movements
@@ -24,6 +27,23 @@ package flw_tb_probe_pkg;
   longint          eq_tap_changes;
   bit              eq_check;  // report equalizer mismatches as errors
 
+  // Equalizer coefficients and hold, stamped with the simulation time of the
+  // edge that samples them, one clock period after the edge that wrote a set
+  typedef struct {
+    longint           stamp;
+    flw_pkg::eq_set_t taps;
+    flw_pkg::target_t target;
+    int               moved;  // coefficients that differ from the set before
+  } eq_change_t;
+
+  typedef struct {
+    longint first;  // first edge that samples i_hold high
+    longint last;   // last edge that samples it high
+  } eq_hold_t;
+
+  eq_change_t      eq_changes[$];
+  eq_hold_t        eq_holds[$];
+
   function automatic void clear_counts();
     fe_ta_cycles         = 0;
     fe_ta_rises          = 0;
@@ -31,11 +51,15 @@ package flw_tb_probe_pkg;
     fe_vga_steps_in_hold = 0;
     fe_hold_mode_cycles  = 0;
     itr_hold_cycles      = 0;
+    itr_error_rises      = 0;
+    itr_clears_held      = 0;
     eq_mse_strobes       = 0;
     eq_mse_mismatches    = 0;
     eq_ideal_mismatches  = 0;
     eq_data_words        = 0;
     eq_tap_changes       = 0;
+    eq_changes.delete();
+    eq_holds.delete();
   endfunction
 
 endpackage
@@ -83,11 +107,25 @@ endmodule
 module flw_tb_itr_probe (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_hold
+    input logic i_hold,
+    input logic i_error_clear,
+    input logic o_error
 );
 
+  logic clear_r;
+  logic error_r;
+
+  // A clear sampled at one edge leaves o_error low after it, unless the
+  // error is raised again at the same edge
   always @(posedge i_clk) begin
     if (i_rst_n && i_hold === 1'b1) flw_tb_probe_pkg::itr_hold_cycles++;
+    if (i_rst_n && o_error === 1'b1 && error_r !== 1'b1) flw_tb_probe_pkg::itr_error_rises++;
+    if (i_rst_n && clear_r === 1'b1 && o_error === 1'b1) begin
+      flw_tb_probe_pkg::itr_clears_held++;
+      flw_tb_probe_pkg::itr_held_last = $time;
+    end
+    clear_r <= i_rst_n ? i_error_clear : 1'b0;
+    error_r <= i_rst_n ? o_error : 1'b0;
   end
 
 endmodule
@@ -105,7 +143,9 @@ bind flw_fe flw_tb_fe_probe fe_probe (
 );
 
 bind flw_itr flw_tb_itr_probe itr_probe (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_hold (i_hold)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_hold       (i_hold),
+    .i_error_clear(i_error_clear),
+    .o_error      (o_error)
 );
