@@ -25,8 +25,10 @@ module flw_tb_top;
   localparam logic [11:0] REG_CNT_WRITTEN = 12'h244;
   localparam int IRQ_WRITE = 5;
 
+  localparam longint CLOCK_PERIOD = 2;
+
   logic clk = 1'b0;
-  always #1 clk = !clk;
+  always #(CLOCK_PERIOD / 2) clk = !clk;
 
   flw_tb_if tb (.clk(clk));
 
@@ -448,6 +450,7 @@ module flw_tb_top;
   `include "flw_tb_tests_cases.svh"
   `include "flw_tb_tests_load.svh"
   `include "flw_tb_tests_frontend.svh"
+  `include "flw_tb_tests_adapt.svh"
 
   // ===========================================================================
   // Main
@@ -491,6 +494,7 @@ module flw_tb_top;
       if (!found) run_write_test(test_name, found);
       if (!found) run_read_test(test_name, found);
       if (!found) run_cases_test(test_name, found);
+      if (!found) run_adapt_test(test_name, found);
       if (!found) run_load_test(test_name, found);
       if (!found) run_frontend_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
