@@ -26,6 +26,7 @@ localparam int IRQ_FAILED = 1;
 localparam int IRQ_NO_SYNC = 2;
 localparam int IRQ_OVERRUN = 3;
 localparam int IRQ_LOST = 4;
+localparam int IRQ_ITR = 6;
 localparam int IRQ_SERVO = 7;
 localparam int IRQ_TA = 8;
 localparam int IRQ_FORCED = 9;
@@ -885,6 +886,90 @@ task automatic test_case_offset();
   end
 endtask
 
+// Sectors read 1% off frequency in each direction, in zone 0, where the loop
+// range is 0.78%. The sticky error is cleared before each sector, so that a
+// range error in any sector raises IRQ.ITR.
+task automatic test_case_range();
+  flw_tb_sector sectors[$];
+  real          offsets[2] = '{0.01, -0.01};
+  int           fired[2] = '{0, 0};
+  localparam int PER_SIGN = 3;
+
+  case_setup(0, 24.0, 0.0);
+  for (int i = 0; i < 2 * PER_SIGN; i++) sectors.push_back(new_sector());
+  foreach (sectors[i]) begin
+    void'(queue_packet(sectors[i]));
+    write_sector(sectors[i]);
+  end
+
+  foreach (sectors[i]) begin
+    int                sign = i / PER_SIGN;
+    flw_tb_read_packet packet;
+    status_t           word;
+    logic       [31:0] status_value;
+    logic       [31:0] irq;
+    logic       [31:0] mse;
+    string             name = $sformatf("offset %0.3f tag %0d", offsets[sign], sectors[i].tag);
+
+    apb.write(REG_STAT_CLEAR, 32'h1);
+    apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ITR);
+    apb.read(REG_IRQ_STATUS, irq);
+    if (irq[IRQ_ITR]) fail($sformatf("%s: IRQ.ITR not cleared before the read", name));
+    media.read_offset = offsets[sign];
+    read_alone(sectors[i], mse);
+    packet = packet_of_tag(sectors[i].tag);
+    if (packet == null) continue;
+    word = status_t'(packet.status);
+    apb.read(REG_STATUS, status_value);
+    apb.read(REG_IRQ_STATUS, irq);
+    $display("%s: %s, STATUS %08h, IRQ_STATUS %08h", name, status_text(word), status_value, irq);
+
+    // Never good with wrong data
+    if ((word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED)
+        && !payload_matches(packet, sectors[i])) begin
+      fail($sformatf("%s: delivered as good with wrong data", name));
+    end
+
+    // Sector flag, sticky error and interrupt agree
+    if (word.itr_error && !status_value[0]) begin
+      fail($sformatf("%s: itr_error in the status but STATUS.ITR_ERROR clear", name));
+    end
+    if (status_value[0] != irq[IRQ_ITR]) begin
+      fail($sformatf("%s: STATUS.ITR_ERROR %0d but IRQ_STATUS.ITR %0d", name, status_value[0],
+                     irq[IRQ_ITR]));
+    end
+    if (status_value[0]) begin
+      fired[sign]++;
+      check_irq_cause(IRQ_ITR, "ITR");
+      flw_tb_probe_pkg::itr_clears_held = 0;
+      apb.write(REG_STAT_CLEAR, 32'h1);
+      apb.read(REG_STATUS, status_value);
+      if (status_value[0]) begin
+        int tries = 0;
+        fail($sformatf("%s: STATUS.ITR_ERROR not cleared by STAT_CLEAR, o_error of flw_itr %s",
+                       name, (flw_tb_probe_pkg::itr_clears_held != 0)
+                       ? "still high after its clear" : "cleared"));
+        // How long the error outlasts the sector, for the report
+        while (status_value[0] && tries < 400) begin
+          wait_cycles(100);
+          apb.write(REG_STAT_CLEAR, 32'h1);
+          apb.read(REG_STATUS, status_value);
+          tries++;
+        end
+        $display("%s: STATUS.ITR_ERROR cleared by STAT_CLEAR %0d cycles later", name, 100 * tries);
+      end
+      apb.read(REG_IRQ_STATUS, irq);
+      if (irq[IRQ_ITR]) fail($sformatf("%s: IRQ.ITR set again by STAT_CLEAR", name));
+    end
+  end
+  check_delivery_order();
+  $display("range error in %0d of %0d sectors at +1%% and %0d of %0d at -1%%", fired[0], PER_SIGN,
+           fired[1], PER_SIGN);
+  if (fired[0] + fired[1] == 0) begin
+    fail("no range error at 1% off frequency, so IRQ.ITR was not exercised");
+  end
+endtask
+
 // Gates over a short stretch of the track, announcing sectors with no marks
 task automatic short_gates(int count, logic [TAG_W-1:0] first_tag);
   for (int i = 0; i < count; i++) begin
@@ -1180,6 +1265,7 @@ task automatic run_cases_test(string name, inout bit found);
     "top_case_stats":    test_case_stats();
     "top_case_pressure": test_case_pressure();
     "top_case_lms":      test_case_lms();
+    "top_case_range":    test_case_range();
     default:           found = 1'b0;
   endcase
 endtask

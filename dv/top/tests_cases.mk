@@ -4,7 +4,7 @@
 
 CASE_TESTS := top_case_sync top_case_ta top_case_split top_case_gate top_case_bank \
               top_case_reset top_case_offset top_case_stats top_case_pressure \
-              top_case_lms
+              top_case_lms top_case_range
 
 TESTS += $(CASE_TESTS)
 
@@ -21,3 +21,4 @@ top_case_offset_SEEDS := 1 2
 top_case_stats_SEEDS  := 1
 top_case_pressure_SEEDS := 1
 top_case_lms_SEEDS      := 1 2
+top_case_range_SEEDS    := 1 2
