@@ -684,6 +684,85 @@ task automatic test_forced();
   end
 endtask
 
+// Rounds that a sector with `iterations` used has had: every round before
+// the last runs to its limit, because a round ends early only at zero
+// syndrome, which finishes the sector
+function automatic int rounds_of(int iterations, int round_limit, int total_limit);
+  int used = 0;
+  int rounds = 0;
+  while (used < iterations) begin
+    int limit = (total_limit - used < round_limit) ? total_limit - used : round_limit;
+    used += (limit < 1) ? 1 : limit;
+    rounds++;
+  end
+  return rounds;
+endfunction
+
+// Hard sectors among back-to-back sectors, so that sample arrays are needed:
+// no detector pass may run when a sector is finished by force
+task automatic test_forced_finish();
+  int           count = plusarg_int("sectors", 14);
+  int           first_hard = 3;
+  int           hard = plusarg_int("hard", 4);
+  real          snr = plusarg_real("snr", LOAD_SNR_DB);
+  real          hard_snr = plusarg_real("hard_snr", snr - 3.0);
+  int           order[$];
+  load_counts_t counts;
+  logic [31:0]  limits;
+  int           round_limit;
+  int           total_limit;
+  int           forced_after_round = 0;
+
+  load_new_track(LOAD_LEAD_BITS + longint'(count + 2) * (SECTOR_BITS + LOAD_GAP_BITS));
+  load_begin(7, snr, (uniform() - 0.5) * 0.004);
+  set_zone(7, PRECOMP_RESET);
+  apb.read(REG_LIMIT_ACTIVE, limits);
+  round_limit = (limits[13:8] == 0) ? 1 : int'(limits[13:8]);
+  total_limit = int'(limits[22:16]);
+  sink.ready_percent = 80;
+  for (int i = 0; i < count; i++) begin
+    bit is_hard = (i >= first_hard && i < first_hard + hard);
+    void'(place_sector('{}, is_hard ? hard_snr : snr, LOAD_GAP_BITS));
+    order.push_back(i);
+  end
+  open_statistics();
+  load_read();
+  wait_load_packets(count);
+  check_load_packets(order, "forced finish", counts);
+  report_counts("forced finish", counts);
+  check_statistics("forced finish", counts, 0);
+
+  // A forced sector has had as many passes as rounds, except one forced in
+  // its first pass, which is a status-only packet
+  foreach (sink.packets[i]) begin
+    status_t word = status_t'(sink.packets[i].status);
+    int      rounds;
+
+    if (i >= count || !word.forced) continue;
+    rounds = rounds_of(int'(word.iterations), round_limit, total_limit);
+    if (sink.packets[i].data.size() == 1) begin
+      if (word.passes > 1) begin
+        fail($sformatf("forced finish: sector %0d forced before a round after %0d passes", i,
+                       word.passes));
+      end
+      continue;
+    end
+    forced_after_round++;
+    $display("forced finish: sector %0d forced with %0d passes, %0d iterations in %0d rounds", i,
+             word.passes, word.iterations, rounds);
+    if (int'(word.passes) != rounds) begin
+      fail($sformatf("forced finish: sector %0d has %0d passes for %0d rounds, so a pass ran at its release",
+                     i, word.passes, rounds));
+    end
+    if (word.result == RESULT_FAILED && word.crc_ok && word.syndrome_zero) begin
+      fail($sformatf("forced finish: sector %0d failed with crc_ok and syndrome_zero", i));
+    end
+  end
+  if (forced_after_round == 0) begin
+    fail("forced finish: no sector was forced after a decoder round, so the case was not exercised");
+  end
+endtask
+
 // The output stream stalled over eleven announced sectors, with a write packet
 // waiting under backpressure throughout
 task automatic test_stall();
@@ -802,6 +881,7 @@ task automatic run_load_test(string name, inout bit found);
     "top_servo":  test_servo();
     "top_load":   test_load();
     "top_forced": test_forced();
+    "top_forced_finish": test_forced_finish();
     "top_stall":  test_stall();
     "top_sweep":  test_sweep();
     default:      found = 1'b0;

@@ -2,7 +2,7 @@
 # dv/top/tests_load.mk : top-level servo and load tests
 # =============================================================================
 
-LOAD_TESTS := top_servo top_load top_forced top_stall top_sweep
+LOAD_TESTS := top_servo top_load top_forced top_forced_finish top_stall top_sweep
 
 TESTS += $(LOAD_TESTS)
 
@@ -19,12 +19,16 @@ top_load_ARGS   := +test=top_load +sectors=20
 # At 21 dB, 3 dB under the read-back SNR, the present plant's sectors still
 # decode, so the burst is read at 8 dB
 top_forced_ARGS := +test=top_forced +hard_snr=8
+# At 5 dB the hard sectors run to their limits and need their arrays after
+# decoder rounds
+top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=5 +hard=5
 top_stall_ARGS  := +test=top_stall
 top_sweep_ARGS  := +test=top_sweep +sectors=3
 
 top_servo_SEEDS  := 1 2
 top_load_SEEDS   := 1
 top_forced_SEEDS := 1
+top_forced_finish_SEEDS := 1 2
 top_stall_SEEDS  := 1
 top_sweep_SEEDS  := 1
 
