@@ -86,6 +86,45 @@ task automatic test_readback(real snr_db);
   check_read_packets(sectors, count - 1);
 endtask
 
+// Alignment of a failed sector's decisions with the written codeword, by
+// eighths of the payload: the delivered payload with the scrambler key put
+// back gives the decisions, and a slip shows as the shift at which they agree
+// with the codeword again. A positive shift means that data bit m was read
+// from written bit m + shift.
+function automatic string alignment_profile(flw_tb_read_packet packet, flw_tb_sector sector);
+  localparam int BITS = PAYLOAD_BYTES * 8;
+  localparam int SPAN = 12;
+  bit          hard[];
+  logic [15:0] key = 16'hACE1;
+  string       text = "";
+
+  hard = new[BITS];
+  for (int m = 0; m < BITS; m++) begin
+    logic [7:0] value = packet.data[m/32][8*((m/8)%4)+:8];
+    hard[m] = value[7-m%8] ^ key[15];
+    key = {key[14:0], key[15] ^ key[13] ^ key[12] ^ key[10]};
+  end
+  for (int part = 0; part < 8; part++) begin
+    int first = part * BITS / 8;
+    int last = (part + 1) * BITS / 8;
+    int best_shift = 0;
+    int best_errors = BITS;
+    for (int shift = -SPAN; shift <= SPAN; shift++) begin
+      int errors = 0;
+      for (int m = first; m < last; m++) begin
+        int k = m + shift;
+        errors += (k < 0 || k >= N_BITS) ? 1 : int'(hard[m] != sector.codeword[k][0]);
+      end
+      if (errors < best_errors) begin
+        best_errors = errors;
+        best_shift  = shift;
+      end
+    end
+    text = {text, $sformatf(" %0d (%0d%%)", best_shift, 100 * best_errors / (last - first))};
+  end
+  return text;
+endfunction
+
 function automatic void check_read_packets(flw_tb_sector sectors[$], int wrong_lba_index);
   if (sink.packets.size() != sectors.size()) begin
     fail($sformatf(
@@ -144,6 +183,8 @@ function automatic void check_read_packets(flw_tb_sector sectors[$], int wrong_l
       foreach (errors[k]) profile = {profile, $sformatf(" %0d", errors[k])};
       $display("%s: payload bit errors by eighth%s, first in byte at data bit %0d", name, profile,
                first_error);
+      $display("%s: best shift and its bit errors by eighth%s", name,
+               alignment_profile(packet, sectors[i]));
     end
     if (good) begin
       for (int beat = 0; beat < SECTOR_BEATS; beat++) begin
