@@ -85,7 +85,9 @@ that it is not yet written.
        through the plant (pop mid-sector: flag, span over the pop, VGA and
        timing held, sector decoded; one inserted bit gives ``cycle_slip``),
        ``fe_directed`` (pops of either sign: one flag, lane mean removed,
-       loops and VGA code held, flag down only below the release level)
+       loops and VGA code held, flag down only below the release level);
+       ``top_adapt_ta`` (no coefficient written from a decision under the
+       hold or its 64-edge tail, through the plant with adaptation on)
    * - 7
      - Feedback acquisition cannot lock within an 18-cycle preamble at the top
        zone.
@@ -110,8 +112,10 @@ that it is not yet written.
        against the engines' starts and acknowledgements, one iteration for a
        sector waiting for the decoder); ``top_forced`` (a burst of hard
        sectors among back-to-back sectors, forced sectors flagged and
-       counted, the others undisturbed). A pass running at the forced finish is not visible at
-       the ports, so the top-level test does not check it
+       counted, the others undisturbed); ``top_forced_finish`` (sectors
+       forced after decoder rounds show as many passes as rounds, so no pass
+       ran at their release). The payload of a forced sector is not compared
+       with the C model at the top level
    * - 9
      - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.
      - Medium

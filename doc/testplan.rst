@@ -114,7 +114,10 @@ later beats.
        +-0.2% and a sink with 30% stall cycles. Every sector must be delivered
        once and in order, each good sector with the written payload. The last
        sector is read with a wrong LBA and must be failed with
-       ``syndrome_zero`` set and ``crc_ok`` clear.
+       ``syndrome_zero`` set and ``crc_ok`` clear. For every other failed
+       sector the test prints, for each eighth of the payload, the shift of
+       up to 12 bits at which the decisions (the payload with the scrambler
+       key put back) best match the written codeword, which shows a slip.
    * - ``top_frontend_rows``
      - Two sectors written and read back in zone 0 and two in zone 7, at
        random phase and a frequency offset of 0.2% (opposite signs in the two
@@ -207,6 +210,18 @@ at most one sector in a hundred, rounded down.
        ``cycle_slip`` or ``itr_error``, and the failed ones must stay within
        the 1e-2 point. The test reports passes and iterations per sector
        and the occupancy. ``make load-long`` runs 200 sectors.
+   * - ``top_forced_finish``
+     - As ``top_forced``, with sectors 3 to 7 read at 5 dB, so that the hard
+       sectors are released by force after decoder rounds. With the reset
+       rows no pass may be running at a release, which the Forced release
+       section lets the status word show. A forced status-only packet must
+       have ``iterations`` zero and at most one pass. A forced sector with a
+       payload must show as many passes as rounds, where the rounds follow
+       from ``iterations`` because every round before the last runs to its
+       limit (a round that reaches zero syndrome finishes the sector). At
+       least one sector must be forced after a round. The payload of a forced
+       sector is not compared with the C model, because the bench has no
+       model of the detector and decoder.
    * - ``top_forced``
      - 14 back-to-back sectors at zone 7, of which sectors 3 to 6 are read
        at 8 dB, where the decoder does not converge within its limits, so
@@ -263,7 +278,9 @@ Read-side case tests
 The tests below are registered in ``dv/top/tests_cases.mk``. They read
 sectors back through the plant at 24 dB SNR and PW50/T of 1.0 and take their
 expected outcomes from the table of errors and special cases of the interface
-specification and the sections it points to. Probes bound to the ports of
+specification and the sections it points to. Their read gates, and those of
+the read-back tests, are placed as in the load tests, and each servo gate
+rises 1 to 12 servo bits before the servo preamble. Probes bound to the ports of
 ``flw_fe`` and ``flw_itr`` count the TA flag, the timing-recovery hold and
 every VGA step taken under the flag or in ``MODE_HOLD``. Every test checks
 that each announced sector is delivered once and in order, and that a sector
@@ -329,6 +346,18 @@ delivered clean or corrected carries the written payload.
      - Zone 0, three sectors at +1% or -1%, drawn from the seed, beyond the
        clamp of the timing loop. No sector may be delivered clean or corrected
        with a payload other than the written one.
+   * - ``top_case_range``
+     - Zone 0, whose loop range is 0.78%: three sectors read alone at +1% and
+       three at -1%, with ``STAT_CLEAR`` and ``IRQ.ITR`` cleared before each.
+       No sector may be delivered clean or corrected with a payload other
+       than the written one. After each sector ``STATUS.ITR_ERROR`` and
+       ``IRQ.ITR`` must agree, and a sector with ``itr_error`` must have
+       set both. When the error has fired, ``IRQ.ITR`` is raised, masked and
+       cleared, and ``STAT_CLEAR`` must clear ``STATUS.ITR_ERROR`` without
+       raising ``IRQ.ITR`` again. The error must fire at least once in the
+       run. On seeds 1 and 2 every sector at +1% ends ``truncated``, because
+       the gate falls before the block has counted the data field, and the
+       error fires in one of the three sectors at -1%.
    * - ``top_case_stats``
      - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
        one read with a wrong LBA, a short write packet, a bank switch with the
@@ -347,6 +376,47 @@ delivered clean or corrected carries the written payload.
        ``overrun``, ``IRQ.OVERRUN``). With the reset release row, the fourth
        of six sectors is released by force while the sixth is captured
        (failed status-only, ``forced``, ``CNT_FORCED``, ``IRQ.FORCED``).
+
+Adaptation tests
+================
+
+The tests below are registered in ``dv/top/tests_adapt.mk``. They read
+sectors through the plant at 24 dB with ``CTRL.LMS_EN`` set, as the
+read-side case tests do. A probe bound to the ports of ``flw_eq`` records
+every edge at which ``o_taps`` or ``o_target`` takes a new value, the number
+of coefficients that changed, and every interval in which ``i_hold`` is
+high. An update is decided at the data mark of the next word and written
+with the word 12 words later, so it is written 4 to 31 edges after its
+decision at the word rates of the zones. Outside a load, every write must
+change exactly one coefficient.
+
+.. list-table:: Adaptation tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_adapt_ta``
+     - ``CTRL.TA_EN`` set, three sectors in zones 0 to 5 and a pop of
+       amplitude 4 to 5 decaying over 300 to 600 bits at data bit 16,000 to
+       20,000 of the second. The equalizer's hold must last as many cycles
+       as the TA flag with its guard, within two. Coefficients must have
+       moved in the data field before the pop, and no coefficient may be
+       written from 32 edges after the first edge of a hold to 68 edges after
+       its last, which covers the 64-edge tail of the equalizer section.
+   * - ``top_adapt_bank``
+     - Taps at seven eighths of their reset values and a target of 0.375
+       and 0.0625 written to the shadow sets at data bit 12,000 of the first
+       sector, with bits 0 and 1 of ``BANK_SWITCH``. The gate stays high 400
+       bits past the postamble, so the boundary is the edge that samples it
+       low. ``BANK_SWITCH`` reads pending until the boundary. The
+       coefficients must keep adapting between the request and the
+       boundary, the loaded set must appear at the equalizer 26 to 29
+       edges after the boundary (the load delay is 27), no coefficient may
+       move between the load and the next sector, and adaptation must go on
+       in the next sector one coefficient at a time. ``EQ_ACTIVE`` and
+       ``TARGET_ACTIVE`` read the loaded set after the boundary, the first
+       sector decodes, and ``IRQ.BANK`` is raised, masked and cleared.
 
 Cover points
 ============
@@ -387,6 +457,15 @@ bench does not yet collect them in a coverage database.
      - ``top_stall``
    * - Forced release under a burst of hard sectors
      - ``top_forced``
+   * - Forced release after decoder rounds, with passes equal to rounds
+     - ``top_forced_finish``
+   * - Adaptation frozen over a TA flag, its guard and the hold tail
+     - ``top_adapt_ta``
+   * - Bank switch of the equalizer and target with adaptation on
+     - ``top_adapt_bank``
+   * - Range error of the timing loop, ``IRQ.ITR`` raised, masked and
+       cleared, ``STATUS.ITR_ERROR`` cleared by ``STAT_CLEAR``
+     - ``top_case_range``
    * - Sequence queue full, lost sectors and ``lost_before``
      - ``top_stall``
    * - Write packet waiting under backpressure during reads
@@ -397,13 +476,12 @@ bench does not yet collect them in a coverage database.
 Not yet covered
 ===============
 
-The following parts of the end-to-end plan have no test yet: the report of
-SRAM bits, the freeze of the equalizer adaptation over a TA and its load at
-a bank switch with adaptation on. ``IRQ.ITR`` is not raised by any test,
-because no stimulus at the ports makes the interpolator count differ from
-the phase advance in a correct design. At the top level no test sees whether a detector pass is still
-running when a sector is finished by force, because the ports do not show
-it.
+The following part of the end-to-end plan has no test yet: the report of
+SRAM bits. ``IRQ.ITR`` is raised only by the range error of ``top_case_range``
+at -1%, which fires there in only some of the sectors. No stimulus at the
+ports makes the interpolator count differ from the phase advance in a correct
+design. ``top_forced_finish`` checks from the status words that no detector
+pass is running when a sector is finished by force.
 A gate rise with ``i_frag_cont`` low while a sector is in progress is not
 tested. A discarded packet long enough that the announced sector runs dry
 before its own packet arrives is not tested either, because the interface
