@@ -140,6 +140,16 @@ word ``u`` carries stream bits ``4u`` to ``4u + 3`` in lanes ``p``, ``p + 2``,
 ``p + 4`` and ``p + 6``. The chosen sample of stream bit ``j`` is written
 ``v[j]`` and its decision is ``d[j] = 1`` when ``v[j] >= 0`` and 0 otherwise.
 
+The choice is made once per wedge and is not tracked afterwards. Over the
+preamble the chosen sample lies up to half a sample from the bit centre, and a
+frequency offset ``f`` moves it by a further ``2f`` samples per servo bit. At
+0.2% that adds up to 0.45 samples over the 110 servo bits from the preamble
+words to the last wedge-number bit, so a wedge whose preamble phase lies near
+the 22.5-degree boundary is sampled close to the bit edges in its last
+Manchester pairs, and noise decides those bits. The unit therefore does not
+meet the exact track and wedge numbers that the Interface specification
+requires in its section on servo results at a frequency offset of 0.2%.
+
 7. Address mark
 ===============
 
