@@ -17,7 +17,8 @@ as they arrive, over two windows of 32 bits whose starts are 64 bits apart.
 The interpolator works on the same samples delayed by ``SAMPLE_DELAY`` = 16
 cycles, so the phase of the second window loads the accumulator (zero-phase
 start), and the phase difference of the two windows corrects the frequency,
-before the end of the preamble reaches the interpolator.
+before the end of the preamble reaches the interpolator. A third window on the
+tone between SM1 and SM2 refines the frequency and phase after SM1.
 After acquisition a Mueller-Muller detector on the equalized samples and the
 tentative decisions of flw_eq drives a proportional-integral loop. Its gains
 are scaled by the zone's samples per bit, so the loop's bandwidth and damping
@@ -162,15 +163,17 @@ E + 16, output j of the interpolator after that edge lies on ``kappa = j``
 (within the rounding of ``r``). Window 1 holds the samples with
 ``S <= floor(kappa) < S + N`` and window 2 those with
 ``S + P <= floor(kappa) < S + P + N``, where ``S = ACQ_SKIP``, the window
-length ``N`` is 32 bits and the span ``P`` is 64 bits. Samples are counted only
-between the entry edge and the next ``MODE_IDLE``, and a sample of a word with
-``i_valid`` low counts as zero.
+length ``N`` is 32 bits and the span ``P`` is 64 bits. Window 3 holds the
+samples with ``S + 144 <= floor(kappa) < S + 164``, which lie on the tone
+between SM1 and SM2 when the preamble starts between 8 bits before and 4 bits
+after the entry edge. Samples are counted only between the entry edge and the
+next ``MODE_IDLE``, and a sample of a word with ``i_valid`` low counts as zero.
 
 When ``i_mode`` was ``MODE_HOLD`` in the cycle before the entry edge, the
 fragment is a continuation. Its resync field holds only 64 bits and starts
 within a few bits of ``kappa = 0``, so ``N`` is 16 bits and ``P`` is 32 bits
 for that acquisition, and window 2 ends at bit 52 with ``S`` = 4, well before
-the resync mark.
+the resync mark. A resync field has no gap tone, so window 3 is not used.
 
 The kernel index is ``k = floor((kappa mod 4) * 16 + 1/2) mod 64``, computed as
 ``kappa`` bits 21 to 15 plus one, shifted right by one. The weights are read from
@@ -188,7 +191,8 @@ q   real weight (cos)      imaginary weight (-sin)
 === ====================== ======================
 
 Each window sums sample times weight into ``I`` and ``Q`` (22 bits, exact), and
-the CORDIC takes ``floor(I / 256)`` and ``floor(Q / 256)`` (14 bits).
+the CORDIC takes ``floor(I / 256)`` and ``floor(Q / 256)`` (14 bits). Window 3
+shares the CORDIC of window 1.
 
 5.2 Phase and load
 ------------------
@@ -248,15 +252,35 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
 
+Window 3 runs through the same pipeline, and its phase ``e_3`` refines the
+frequency and phase of a preamble acquisition in three more steps. Step R1 is
+the edge t + 10 for the word that holds the last sample of window 3 (the word
+in which ``floor(kappa)`` of the next word's lane 0 reaches ``S + 164``).
+
+#. At step R1 the unit takes the residual of window 3 against the line of
+   windows 1 and 2, ``r = wrap_8(e_3 - e_2 - floor(74 d / 64))``, where 74 bits
+   separate the middles of windows 2 and 3, and ``M`` as in step 1.
+#. At step R2 the phase step ``g = wrap_8(floor(r M / 128))`` is formed, and
+   the frequency step ``2 r w_8`` is taken with ``w_8`` of this edge.
+#. At step R3 ``w <- w - 2 r w_8`` (clamped as in tracking) and
+   ``D = -256 g w_8`` are written. A tracking update due at this edge is
+   dropped.
+
+The refined line keeps the phase of window 2 and corrects the drift of windows
+1 and 2 by ``r / 128`` per bit. Its slope weighs ``e_1``, ``e_2`` and ``e_3``
+by -54, -10 and 64 (units of 1/8,192 per bit), which cuts the variance of the
+slope by a factor of about 3.4 against the two windows alone.
+
 A continuation keeps the loop frequency held across the wedge, because its
 short windows would estimate the frequency far less well than the loop has
 tracked it. Its step 3 writes ``w`` with the value that ``w`` had at the
 delayed entry edge, clamped as in tracking, instead of the correction above.
 Its ``d`` still enters ``f``, because the accumulator runs at ``i_freq``
-from the delayed entry edge up to the load.
+from the delayed entry edge up to the load. It takes no steps R1 to R3.
 
-Step 3 comes at least 20 cycles after E for ``i_freq`` of 1.0 and above, so
-after the delayed entry edge E + 16. With P = 64 the drift ``d``
+Step 3 must come after the delayed entry edge E + 16. It comes at least 20
+cycles after E for ``i_freq`` of 1.0 and above, because step 1 is taken at
+E + 18 at the earliest. With P = 64 the drift ``d``
 is unambiguous for frequency offsets up to 1/128 (0.78%). A larger offset
 aliases, and the loop then cannot pull in (section 6).
 Because the load acts on the delayed samples, it lands at the interpolator
@@ -308,58 +332,114 @@ acquisition.
 From the accumulator's output to the next ``D`` the loop has a delay of about
 19 cycles (interpolator, gearbox, flw_eq and the stages above), which is 76
 bits at 2.0 samples per bit and 133 bits at 1.143. The reset gains
-(``KP_SHIFT`` 10, ``KI_SHIFT`` 20) keep the loop stable with that delay at the
-top zone. Shifts of 11 and 18 make it unstable there.
+(``KP_SHIFT`` 8, ``KI_SHIFT`` 17) are the strongest the top zone takes with
+that delay. A ``KP_SHIFT`` of 7, or a ``KI_SHIFT`` of 16 with 8, makes the loop
+unstable there at the operating SNR.
+
+The proportional path can hold a frequency error only up to the largest
+detector output times its gain. With the earlier gains (``KP_SHIFT`` 10,
+``KI_SHIFT`` 20) that was about 0.02% for outputs that drift early and 0.05%
+for outputs that drift late, while the integral path needed thousands of bits
+to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at the
+operating SNR. The loop slipped before it caught up, and because the detector's
+mean output over a slipping cycle is negative, ``w`` then ran away to its
+clamp. About half the sectors at the operating SNR failed that way (section
+8.2). The stronger gains and the refinement on window 3 remove most of these
+slips. A frequency error below about -0.1% after the refinement still runs
+away at the top zone.
 
 7. Registers
 ============
 
-The ``ITR_CFG`` fields are listed below. The reset value is ``0x0000128A``.
+The ``ITR_CFG`` fields are listed below. The reset value is ``0x00001228``.
 
 =========== ============ ======= ==================================================
 Bits        Field        Reset   Description
 =========== ============ ======= ==================================================
-4:0         KP_SHIFT     10      proportional gain shift, gain in bits
-9:5         KI_SHIFT     20      integral gain shift, gain in bits
+4:0         KP_SHIFT     8       proportional gain shift, gain in bits
+9:5         KI_SHIFT     17      integral gain shift, gain in bits
 17:10       ACQ_SKIP     4       outputs skipped before window 1
 =========== ============ ======= ==================================================
 
 8. Measured performance
 =======================
 
+8.1 Unit testbench
+------------------
+
 The unit testbench (``make test-itr_acquisition``) drives an erf transition
-response at PW50/T of 1.0 with 1.5 LSB of white noise, a 128-bit 0011 preamble
-and a 36,864-bit random data field, and closes the timing loop through a
-behavioral slicer with a six-cycle delay. Acquisition is entered at the first
-preamble bit. A continuation case first acquires and tracks a fragment with
-2,400 data bits, holds over a 600-bit wedge, and then acquires on a 64-bit
-resync field that was written with a phase of its own and is followed by the
-resync mark and the data field. The timing error is taken from the accumulator
-positions of every output. The table gives, over seeds 1 to 4, the preamble or
-resync field bit at which the load takes effect, the RMS error over bits 112 to
-143 of the same field (the end of the preamble and SM1, or early data), and the
-RMS error over the data field. The test fails if the load lands at bit 112 or
-later (bit 80 for a continuation) or if the data field RMS reaches the target
-of 0.05 bit.
+response at PW50/T of 1.0 with 1.5 LSB of white noise, the sector fields
+(128-bit 0011 preamble, SM1, 32-bit gap tone, SM2) and a 36,864-bit random
+data field, and closes the timing loop through a behavioral slicer with a
+six-cycle delay whose samples and ideal values have the equalizer's scale of
+32 per NRZ unit. Acquisition is entered at the first preamble bit. A
+continuation case first acquires and tracks a fragment with 2,400 data bits,
+holds over a 600-bit wedge, and then acquires on a 64-bit resync field that
+was written with a phase of its own and is followed by the resync mark and the
+data field. The timing error is taken from the accumulator positions of every
+output. The table gives, over seeds 1 to 4 with the reset gains, the preamble
+or resync field bit at which the load takes effect, the RMS error over bits
+112 to 143 of the same field (the end of the preamble and SM1, or early data),
+and the RMS error over the data field. The test fails if the load lands at bit
+112 or later (bit 80 for a continuation) or if the data field RMS reaches the
+target of 0.05 bit.
 
 =========== ======= ============== ================ ================
 Samples/bit Offset  Load at bit    Bits 112 to 143  Data field RMS
 =========== ======= ============== ================ ================
-2.000       +0.2 %  103 to 105     0.003 to 0.011   0.004 to 0.006
-2.000       -0.2 %  105 to 106     0.001 to 0.011   0.004 to 0.007
-1.143       +0.2 %  102 to 104     0.004 to 0.036   0.006 to 0.011
+2.000       +0.2 %  103 to 105     0.003 to 0.011   0.004 to 0.005
+2.000       -0.2 %  105 to 106     0.001 to 0.011   0.005
+1.143       +0.2 %  102 to 104     0.004 to 0.036   0.006 to 0.009
 1.143       -0.2 %  104 to 105     0.005 to 0.015   0.008 to 0.009
 1.500       +0.1 %  101 to 103     0.004 to 0.009   0.005 to 0.007
-1.143 cont. -0.2 %  61             0.019 to 0.036   0.007 to 0.008
-2.000 cont. +0.2 %  54             0.006 to 0.054   0.004 to 0.006
+1.143 cont. -0.2 %  61             0.021 to 0.036   0.006 to 0.008
+2.000 cont. +0.2 %  54             0.006 to 0.026   0.005
 =========== ======= ============== ================ ================
 
-The 1.5 LSB of noise puts this bench far above the operating SNR. At the
-operating SNR the two-window estimate of the frequency has an error of about
-0.09% RMS, which the loop must pull in with its delay of 133 bits at the top
-zone. In a run of 30 preambles per case at that SNR (a debug run of this
-bench, not registered) about one in five at 1.143 samples per bit slipped a
-bit before the loop settled.
+The 1.5 LSB of noise puts this bench far above the operating SNR.
+
+8.2 Operating SNR
+-----------------
+
+``make model-rfe-slip`` reads tracks of five back-to-back sectors through the
+front-end model at the operating SNR of 5.9 dB, with the testbench's media and
+analog front end (section 6 of the plant models, transition jitter 0.02 and
+NLTS 0.05 bit), random phase, the gate up to 4 bits before each preamble and
+every register at its reset value. It places every interpolator output on the
+track, so a slip is counted where the bit under an output moves against the
+written bits, apart from the sync unit's postamble check. The residual timing
+error is taken about each sector's mean over its data field, in sectors
+without a slip. Each row below is 200 sectors (tracks 1 to 40).
+The rows for the earlier design (gains of 10 and 20, no window 3) were
+measured with the same plant and method before the change, with the residual
+error then taken about a fixed lock point, so it is left out.
+
+======= ======= ========= =========== ============= ============ ===========
+Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
+                                      a slip        error (RMS)  error (RMS)
+======= ======= ========= =========== ============= ============ ===========
+0       +0.2 %  earlier   100         0             0.081 %      n/a
+0       -0.2 %  earlier   97          0             0.087 %      n/a
+7       +0.2 %  earlier   110         0             0.090 %      n/a
+7       -0.2 %  earlier   107         0             0.088 %      n/a
+0       +0.2 %  now       0           0             0.045 %      0.032 bit
+0       -0.2 %  now       0           0             0.045 %      0.032 bit
+7       +0.2 %  now       9           0             0.054 %      0.045 bit
+7       -0.2 %  now       7           0             0.052 %      0.045 bit
+======= ======= ========= =========== ============= ============ ===========
+
+With the earlier design 408 of the 414 slips began in the first 2,000 data
+bits, after the loop had failed to pull in the frequency error of the
+two-window estimate, and most ran on to hundreds of bits. No sector lost its
+data start. Every ``cycle_slip`` flag was a real slip, and 7 of the 414
+slipped sectors slipped back before the postamble and were not flagged.
+Now the frequency error is the one after the refinement on window 3. The
+remaining slips at the top zone all begin in the first 2,000 data bits, in
+sectors whose refined frequency error lies below about -0.1%, where the
+loop's hold range on early outputs ends, and all are flagged.
+
+8.3 Interpolator
+----------------
 
 The interpolator alone is measured by ``make test-itr_interp_band`` with
 full-scale tones at random positions. Its worst error is 0.045 at 0.125 fs,

@@ -90,6 +90,9 @@ static const uint16_t MARK_POST = 0x9075;
 #define RESYNC_LEN 16
 #define FREQ_RESET 8388608  /* ZONE_FREQ of zone 0 after reset */
 #define RECIP_STEPS 21
+#define ACQ_GAP 144  /* bits from window 1 to window 3 on the gap tone */
+#define ACQ_GAP_LEN 20
+#define ACQ_GAP_LAG 74  /* bits from the middle of window 2 to that of window 3 */
 
 typedef struct {
   int a[FLW_LANES];
@@ -165,11 +168,16 @@ typedef struct {
   int64_t acq_entry;
   int acq_span;  /* P */
   int64_t kappa;
-  int64_t sum_i[2];
-  int64_t sum_q[2];
+  int64_t sum_i[3];
+  int64_t sum_q[3];
   int64_t step1_edge;  /* -1 when no load is pending */
+  int64_t refine_edge;  /* -1 when no refinement is pending */
   int e1;
   int e2;
+  int e3;
+  int residual;
+  int phase_r;
+  int64_t refine_freq;
   int drift;
   int index_m;
   int phase_f;
@@ -343,7 +351,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memset(cfg, 0, sizeof(*cfg));
   cfg->fe_cfg = 0x12791580u;
   cfg->ta_cfg = 0x00321030u;
-  cfg->itr_cfg = 0x0000128Au;
+  cfg->itr_cfg = 0x00001228u;
   cfg->sync_cfg = 0x00000302u;
   cfg->ctrl = 0;
   cfg->zone_freq = 8388608u;
@@ -390,6 +398,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   rfe->itr.w_held = FREQ_RESET;
   for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * cfg->zone_freq;
   rfe->itr.step1_edge = -1;
+  rfe->itr.refine_edge = -1;
   rfe->itr.acq_prev_mode = FLW_MODE_IDLE;
   rfe->itr.acq_span = ACQ_SPAN;
   rfe->itr.divisor = FREQ_RESET;
@@ -758,16 +767,18 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   if (mode == FLW_MODE_IDLE) {
     next->acq_active = 0;
     next->step1_edge = -1;
+    next->refine_edge = -1;
   }
   if (mode == FLW_MODE_GAIN_ACQ && itr->acq_prev_mode != FLW_MODE_GAIN_ACQ) {
     next->acq_active = 1;
     next->acq_entry = t;
     next->acq_span = itr->acq_prev_mode == FLW_MODE_HOLD ? RESYNC_SPAN : ACQ_SPAN;
     next->kappa = 0;
-    next->sum_i[0] = next->sum_i[1] = 0;
-    next->sum_q[0] = next->sum_q[1] = 0;
+    memset(next->sum_i, 0, sizeof(next->sum_i));
+    memset(next->sum_q, 0, sizeof(next->sum_q));
     next->step1_edge = -1;
     if (!itr->offset_ready) next->error = 1;
+    next->refine_edge = -1;
   }
   if (next->acq_active) {
     int64_t recip = itr->offset_recip;
@@ -779,6 +790,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       int64_t bit = kappa >> 20;
       int win = (bit >= skip && bit < skip + len) ? 0
                 : ((bit >= skip + span && bit < skip + span + len) ? 1 : -1);
+      if (span == ACQ_SPAN && bit >= skip + ACQ_GAP && bit < skip + ACQ_GAP + ACQ_GAP_LEN) win = 2;
       if (win >= 0) {
         int re, im;
         int x = valid ? fe->s[i] : 0;
@@ -787,13 +799,20 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
         next->sum_q[win] += x * im;
       }
     }
-    next->kappa += 8 * recip;
-    if ((next->kappa >> 20) >= skip + span + len) {
-      next->acq_active = 0;
-      next->e1 = flw_rfe_cordic((int)floor_div(next->sum_i[0], 256), (int)floor_div(next->sum_q[0], 256));
-      next->e2 = flw_rfe_cordic((int)floor_div(next->sum_i[1], 256), (int)floor_div(next->sum_q[1], 256));
-      /* step 1 waits for the grid restart to count its first edge */
-      next->step1_edge = t + 10 > next->acq_entry + 18 ? t + 10 : next->acq_entry + 18;
+    {
+      int64_t before_bits = next->kappa >> 20;
+      next->kappa += 8 * recip;
+      if (before_bits < skip + span + len && (next->kappa >> 20) >= skip + span + len) {
+        next->e1 = flw_rfe_cordic((int)floor_div(next->sum_i[0], 256), (int)floor_div(next->sum_q[0], 256));
+        next->e2 = flw_rfe_cordic((int)floor_div(next->sum_i[1], 256), (int)floor_div(next->sum_q[1], 256));
+        /* step 1 waits for the grid restart to count its first edge */
+        next->step1_edge = t + 10 > next->acq_entry + 18 ? t + 10 : next->acq_entry + 18;
+        if (span != ACQ_SPAN) next->acq_active = 0;
+      } else if ((next->kappa >> 20) >= skip + ACQ_GAP + ACQ_GAP_LEN) {
+        next->acq_active = 0;
+        next->e3 = flw_rfe_cordic((int)floor_div(next->sum_i[2], 256), (int)floor_div(next->sum_q[2], 256));
+        next->refine_edge = t + 10;
+      }
     }
   }
 
@@ -807,6 +826,18 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   }
   if (itr->step1_edge >= 0 && t == itr->step1_edge + 1) {
     next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, itr->acq_span));
+  }
+
+  /* Refinement on the gap tone, steps 1 and 2 */
+  if (itr->refine_edge >= 0 && t == itr->refine_edge) {
+    int64_t j_count = itr->cum[(t - 2) & (HIST - 1)] - itr->cum[(itr->acq_entry + 16) & (HIST - 1)];
+    int64_t n_last = itr->cum[(t - 1) & (HIST - 1)] - itr->cum[(t - 2) & (HIST - 1)];
+    next->residual = wrap8(itr->e3 - itr->e2 - (int)floor_div((int64_t)itr->drift * ACQ_GAP_LAG, ACQ_SPAN));
+    next->index_m = (int)clamp64(j_count + 5 * n_last - skip - ACQ_SPAN - 16, -128, 127);
+  }
+  if (itr->refine_edge >= 0 && t == itr->refine_edge + 1) {
+    next->phase_r = wrap8((int)floor_div((int64_t)itr->residual * itr->index_m, 128));
+    next->refine_freq = 2 * itr->residual * ((itr->w >> 16) & 255);
   }
 
   /* Timing detector */
@@ -850,6 +881,11 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       next->w = clamp64(itr->w - (256 / itr->acq_span) * itr->drift * w8, freq - 65536, freq + 65536);
     next->delta = -256 * itr->phase_f * w8;
     next->step1_edge = -1;
+  } else if (itr->refine_edge >= 0 && t == itr->refine_edge + 2) {
+    int64_t w8 = (itr->w >> 16) & 255;
+    next->w = clamp64(itr->w - itr->refine_freq, freq - 65536, freq + 65536);
+    next->delta = -256 * itr->phase_r * w8;
+    next->refine_edge = -1;
   } else if (tracking_write) {
     next->delta = itr->step_delta;
     w_next = itr->w + itr->step_w;

@@ -25,12 +25,13 @@ module tb_flw_itr;
   localparam int TOTAL_BITS = FIRST_BITS + FIELD_BITS + DATA_BITS + 64;
   localparam int ENTRY_BITS = 0;  // preamble bits before the mode change
   localparam int FEEDBACK_DELAY = 6;  // cycles, as through the equalizer
+  localparam real EQ_UNIT = 32.0;  // equalizer output per NRZ unit, sets the detector gain
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int CASES = 7;
   localparam int LOCK_BIT = PREAMBLE_BITS - SM_BITS;  // load must land before SM1 is read
   localparam int RESYNC_LOCK_BIT = 80;  // end of a continuation's resync field and mark
 
-  localparam itr_cfg_t CFG = '{acq_skip: 8'd4, ki_shift: 5'd20, kp_shift: 5'd10};
+  localparam itr_cfg_t CFG = '{acq_skip: 8'd4, ki_shift: 5'd17, kp_shift: 5'd8};
 
   logic clk = 1'b0;
   logic rst_n;
@@ -158,9 +159,9 @@ module tb_flw_itr;
         history_level[0] = history_level[1];
         history_level[1] = history_level[2];
         history_level[2] = (value >= 0) ? 1 : -1;
-        ideal = 2.0 * AMPLITUDE * (pulse_c1 * real'(history_level[0] + history_level[2])
-                                   + pulse_c0 * real'(history_level[1]));
-        next.sample[k] = full(2 * history_sample[1]);
+        ideal = EQ_UNIT * (pulse_c1 * real'(history_level[0] + history_level[2])
+                           + pulse_c0 * real'(history_level[1]));
+        next.sample[k] = full(int'($floor(EQ_UNIT / AMPLITUDE * real'(history_sample[1]) + 0.5)));
         next.ideal[k] = full(int'($floor(ideal + 0.5)));
       end
     end
@@ -284,14 +285,27 @@ module tb_flw_itr;
     data_start_bit = preamble_start_bit + (resync ? RESYNC_FIELD_BITS : FIELD_BITS);
     jump_start = resync ? FIRST_BITS : TOTAL_BITS;
     jump_bits = resync ? real'($urandom_range(999, 0)) / 1000.0 : 0.0;
+    // Preamble, SM1, gap tone, SM2 and random data, as in the sector format,
+    // then for a continuation the resync field and mark after the wedge
     for (int k = 0; k < TOTAL_BITS; k++) begin
+      int field_bit;
+      int resync_bit;
+      field_bit = k - LEAD_BITS;
+      resync_bit = k - FIRST_BITS;
       nrz[k] = $urandom_range(1, 0) ? 1 : -1;
-      if ((k >= preamble_start_bit) && (k < preamble_start_bit + tone_bits)) begin
-        nrz[k] = PREAMBLE_PATTERN[3-((k-preamble_start_bit)%4)] ? 1 : -1;
-      end else if (resync && (k >= preamble_start_bit + tone_bits) && (k < data_start_bit)) begin
-        nrz[k] = RESYNC_PATTERN[SM_BITS-1-(k-preamble_start_bit-tone_bits)] ? 1 : -1;
-      end else if (resync && (k >= LEAD_BITS) && (k < LEAD_BITS + PREAMBLE_BITS)) begin
-        nrz[k] = PREAMBLE_PATTERN[3-((k-LEAD_BITS)%4)] ? 1 : -1;
+      if ((field_bit >= 0) && (field_bit < PREAMBLE_BITS)) begin
+        nrz[k] = PREAMBLE_PATTERN[3-(field_bit%4)] ? 1 : -1;
+      end else if ((field_bit >= PREAMBLE_BITS) && (field_bit < PREAMBLE_BITS + SM_BITS)) begin
+        nrz[k] = SM1_PATTERN[PREAMBLE_BITS+SM_BITS-1-field_bit] ? 1 : -1;
+      end else if ((field_bit >= PREAMBLE_BITS + SM_BITS)
+                   && (field_bit < PREAMBLE_BITS + SM_BITS + GAP_BITS)) begin
+        nrz[k] = PREAMBLE_PATTERN[3-(field_bit%4)] ? 1 : -1;
+      end else if ((field_bit >= PREAMBLE_BITS + SM_BITS + GAP_BITS) && (field_bit < FIELD_BITS)) begin
+        nrz[k] = SM2_PATTERN[FIELD_BITS-1-field_bit] ? 1 : -1;
+      end else if (resync && (resync_bit >= 0) && (resync_bit < RESYNC_BITS)) begin
+        nrz[k] = PREAMBLE_PATTERN[3-(resync_bit%4)] ? 1 : -1;
+      end else if (resync && (resync_bit >= RESYNC_BITS) && (resync_bit < RESYNC_FIELD_BITS)) begin
+        nrz[k] = RESYNC_PATTERN[RESYNC_FIELD_BITS-1-resync_bit] ? 1 : -1;
       end
     end
 

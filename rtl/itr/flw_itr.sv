@@ -23,11 +23,14 @@ module flw_itr
     output logic                                    o_error
 );
 
-  typedef enum logic [1:0] {
-    ACQ_IDLE    = 2'd0,
-    ACQ_MEASURE = 2'd1,
-    ACQ_PHASE   = 2'd2,
-    ACQ_LOAD    = 2'd3
+  typedef enum logic [2:0] {
+    ACQ_IDLE     = 3'd0,
+    ACQ_MEASURE  = 3'd1,
+    ACQ_PHASE    = 3'd2,
+    ACQ_LOAD     = 3'd3,
+    ACQ_GAP_WAIT = 3'd4,
+    ACQ_RESIDUAL = 3'd5,
+    ACQ_REFINE   = 3'd6
   } acq_state_e;
 
   localparam int unsigned WIDE_W = 40;
@@ -208,6 +211,7 @@ module flw_itr
 
   logic acq_done;
   logic acq_early;
+  logic acq_gap_done;
   logic signed [TERR_W-1:0] error_1;
   logic signed [TERR_W-1:0] error_2;
 
@@ -225,6 +229,7 @@ module flw_itr
       .i_valid  (i_valid),
       .o_done   (acq_done),
       .o_early  (acq_early),
+      .o_refine (acq_gap_done),
       .o_error_1(error_1),
       .o_error_2(error_2)
   );
@@ -234,13 +239,17 @@ module flw_itr
   // ---------------------------------------------------------------------------
 
   logic signed [TERR_W-1:0] drift_r;
+  logic signed [TERR_W-1:0] window_2_error_r;
   logic signed [TERR_W-1:0] phase_error_r;
   logic signed [TERR_W-1:0] since_middle_r;
   logic signed [MU_W:0] step_msb;
   logic signed [MIDDLE_W+2:0] since_middle;
   logic signed [2*TERR_W-1:0] drift_phase;
   logic [MIDDLE_W-1:0] span_middle;
+  logic signed [TERR_W-1:0] since_middle_clamped;
+  logic signed [TERR_W-1:0] gap_prediction;
   logic acq_load;
+  logic acq_refine;
 
   // Outputs still placed at the old frequency are predicted from the last count
   assign step_msb = {1'b0, step_r[FREQ_W-1-:MU_W]};
@@ -252,6 +261,22 @@ module flw_itr
   assign span_middle = resync_r ? MIDDLE_W'(RESYNC_SPAN + RESYNC_LEN / 2)
                                : MIDDLE_W'(ACQ_SPAN + ACQ_LEN / 2);
   assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
+  assign acq_refine = (acq_state_r == ACQ_REFINE) && grid_armed_r;
+
+  // Phase of window 3 expected from windows 1 and 2
+  assign gap_prediction = TERR_W'((drift_r * $signed(
+      (TERR_W + 8)'(ACQ_GAP_LAG)
+  )) >>> ACQ_SPAN_SHIFT);
+
+  always_comb begin
+    if (since_middle < -(MIDDLE_W + 3)'(128)) begin
+      since_middle_clamped = TERR_W'(-128);
+    end else if (since_middle > (MIDDLE_W + 3)'(127)) begin
+      since_middle_clamped = TERR_W'(127);
+    end else begin
+      since_middle_clamped = TERR_W'(since_middle);
+    end
+  end
 
   // A resync field's windows can end before the grid restart at the fastest
   // zones, so step 1 waits until the restarted grid has counted its first edge
@@ -277,10 +302,11 @@ module flw_itr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acq_state_r    <= ACQ_IDLE;
-      drift_r        <= '0;
-      phase_error_r  <= '0;
-      since_middle_r <= '0;
+      acq_state_r      <= ACQ_IDLE;
+      drift_r          <= '0;
+      window_2_error_r <= '0;
+      phase_error_r    <= '0;
+      since_middle_r   <= '0;
     end else if (acq_entry) begin
       acq_state_r <= ACQ_MEASURE;
     end else if (acq_stop) begin
@@ -289,16 +315,11 @@ module flw_itr
       case (acq_state_r)
         ACQ_MEASURE: begin
           if (measure_ready) begin
-            acq_state_r   <= ACQ_PHASE;
-            phase_error_r <= error_2;
-            drift_r       <= error_2 - error_1;
-            if (since_middle < -(MIDDLE_W + 3)'(128)) begin
-              since_middle_r <= TERR_W'(-128);
-            end else if (since_middle > (MIDDLE_W + 3)'(127)) begin
-              since_middle_r <= TERR_W'(127);
-            end else begin
-              since_middle_r <= TERR_W'(since_middle);
-            end
+            acq_state_r      <= ACQ_PHASE;
+            phase_error_r    <= error_2;
+            window_2_error_r <= error_2;
+            drift_r          <= error_2 - error_1;
+            since_middle_r   <= since_middle_clamped;
           end
         end
         ACQ_PHASE: begin
@@ -310,6 +331,23 @@ module flw_itr
           end
         end
         ACQ_LOAD: begin
+          acq_state_r <= resync_r ? ACQ_IDLE : ACQ_GAP_WAIT;
+        end
+        // Refinement on the gap tone: the residual of window 3 against the
+        // line of windows 1 and 2 replaces the drift, and the phase step is
+        // the residual's share at the landing output
+        ACQ_GAP_WAIT: begin
+          if (acq_gap_done) begin
+            acq_state_r    <= ACQ_RESIDUAL;
+            drift_r        <= error_1 - window_2_error_r - gap_prediction;
+            since_middle_r <= since_middle_clamped;
+          end
+        end
+        ACQ_RESIDUAL: begin
+          acq_state_r   <= ACQ_REFINE;
+          phase_error_r <= TERR_W'(drift_phase >>> ACQ_GAP_SHIFT);
+        end
+        ACQ_REFINE: begin
           acq_state_r <= ACQ_IDLE;
         end
         default: begin
@@ -467,7 +505,11 @@ module flw_itr
   assign drift_product = drift_r * step_msb;
 
   always_ff @(posedge i_clk) begin
-    freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
+    if (acq_state_r == ACQ_RESIDUAL) begin
+      freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_GAP_SHIFT);
+    end else begin
+      freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
+    end
   end
 
   // The frequency held across a wedge is kept for the continuation, because
@@ -492,7 +534,7 @@ module flw_itr
     step_target = step_wide;
     if (acq_load && resync_r) begin
       step_target = WIDE_W'(held_step_r);
-    end else if (acq_load) begin
+    end else if (acq_load || acq_refine) begin
       step_target = step_wide - freq_step_r;
     end else if (tracking && z_valid) begin
       step_target = step_wide + integral_r;
@@ -508,7 +550,7 @@ module flw_itr
   end
 
   // An offset beyond the loop's range is reported with the count errors
-  assign freq_fault = freq_clamped && tracking && z_valid;
+  assign freq_fault = freq_clamped && tracking && z_valid && !acq_refine;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -520,7 +562,7 @@ module flw_itr
         step_r <= STEP_W'(i_freq);
       end else if (!holding) begin
         step_r <= STEP_W'(step_target);
-        if (acq_load) begin
+        if (acq_load || acq_refine) begin
           delta_r <= -load_phase;
         end else if (tracking && z_valid) begin
           if (proportional_r > delta_limit) begin

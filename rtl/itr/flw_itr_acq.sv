@@ -20,11 +20,12 @@ module flw_itr_acq
     input  logic                               i_valid,
     output logic                               o_done,
     output logic                               o_early,
+    output logic                               o_refine,
     output logic signed [TERR_W-1:0]           o_error_1,
     output logic signed [TERR_W-1:0]           o_error_2
 );
 
-  localparam int unsigned WINDOWS = 2;
+  localparam int unsigned WINDOWS = 3;
   localparam int unsigned STEP_COUNT_W = 5;
   localparam int unsigned REMAINDER_W = FREQ_W + 1;
   localparam int unsigned INDEX_IN_W = TONE_INDEX_W + 1;
@@ -147,6 +148,8 @@ module flw_itr_acq
   bits_t window_1_end;
   bits_t window_2_start;
   bits_t window_2_end;
+  bits_t window_3_start;
+  bits_t window_3_end;
 
   // A resync field of 64 bits, placed within a few bits of the entry, has
   // room only for short windows that end well before the resync mark
@@ -170,6 +173,8 @@ module flw_itr_acq
   assign window_1_end   = bits_t'(i_skip) + length;
   assign window_2_start = bits_t'(i_skip) + span;
   assign window_2_end   = bits_t'(i_skip) + span + length;
+  assign window_3_start = bits_t'(i_skip) + bits_t'(ACQ_GAP);
+  assign window_3_end   = bits_t'(i_skip) + bits_t'(ACQ_GAP + ACQ_GAP_LEN);
 
   bits_t first_whole;
   bits_t next_whole;
@@ -196,12 +201,16 @@ module flw_itr_acq
           window_1_r[k] <= WIN_1;
         end else if ((whole >= window_2_start) && (whole < window_2_end)) begin
           window_1_r[k] <= WIN_2;
+        end else if (!short_span && (whole >= window_3_start) && (whole < window_3_end)) begin
+          window_1_r[k] <= WIN_3;
         end else begin
           window_1_r[k] <= WIN_NONE;
         end
       end
       last_1_r[0] <= armed && (first_whole < window_1_end) && (next_whole >= window_1_end);
       last_1_r[1] <= armed && (first_whole < window_2_end) && (next_whole >= window_2_end);
+      last_1_r[2] <= armed && !short_span && (first_whole < window_3_end)
+                   && (next_whole >= window_3_end);
     end
   end
 
@@ -363,7 +372,7 @@ module flw_itr_acq
   // Phase of each window
   // ===========================================================================
 
-  logic [WINDOWS-1:0] done;
+  logic [1:0] done;
   logic signed [DFT_W-1:0] real_scaled[WINDOWS];
   logic signed [DFT_W-1:0] imag_scaled[WINDOWS];
 
@@ -374,12 +383,21 @@ module flw_itr_acq
     end
   end
 
+  // Window 3 ends long after window 1, so the first CORDIC serves both
+  logic gap_start;
+  logic signed [DFT_W-1:0] first_real;
+  logic signed [DFT_W-1:0] first_imag;
+
+  assign gap_start  = start_r[2];
+  assign first_real = gap_start ? real_scaled[2] : real_scaled[0];
+  assign first_imag = gap_start ? imag_scaled[2] : imag_scaled[0];
+
   flw_itr_cordic u_cordic_1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_start(start_r[0]),
-      .i_real (real_scaled[0]),
-      .i_imag (imag_scaled[0]),
+      .i_start(start_r[0] || gap_start),
+      .i_real (first_real),
+      .i_imag (first_imag),
       .o_done (done[0]),
       .o_error(o_error_1)
   );
@@ -395,16 +413,26 @@ module flw_itr_acq
   );
 
   logic first_ready_r;
+  logic gap_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       first_ready_r <= 1'b0;
-    end else if (done[0]) begin
-      first_ready_r <= 1'b1;
+      gap_pending_r <= 1'b0;
+    end else begin
+      if (done[0]) begin
+        first_ready_r <= 1'b1;
+      end
+      if (gap_start) begin
+        gap_pending_r <= 1'b1;
+      end else if (done[0]) begin
+        gap_pending_r <= 1'b0;
+      end
     end
   end
 
-  assign o_done = done[1] && first_ready_r;
+  assign o_done   = done[1] && first_ready_r;
+  assign o_refine = done[0] && gap_pending_r;
 
   // ===========================================================================
   // Assertions
@@ -415,6 +443,12 @@ module flw_itr_acq
 
   a_window_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_1_r[1] |-> !last_1_r[0]);
+
+  a_gap_after_window_2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_1_r[2] |-> !last_1_r[1]);
+
+  a_cordic_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gap_start |-> first_ready_r && !start_r[0]);
 
   a_offsets_follow_reciprocal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -35,6 +35,10 @@ package flw_itr_pkg;
   localparam int unsigned RESYNC_LEN = 16;  // bits per DFT window on a resync field
   localparam int unsigned RESYNC_SPAN = 32;  // bits from window 1 to window 2 there
   localparam int unsigned RESYNC_SPAN_SHIFT = $clog2(RESYNC_SPAN);
+  localparam int unsigned ACQ_GAP = 144;  // bits from window 1 to window 3 on the gap tone
+  localparam int unsigned ACQ_GAP_LEN = 20;  // bits of window 3
+  localparam int unsigned ACQ_GAP_LAG = 74;  // bits from the middle of window 2 to that of window 3
+  localparam int unsigned ACQ_GAP_SHIFT = 7;  // refinement weight 1/128
   localparam int unsigned ACQ_CNT_W = 10;
   localparam int unsigned RECIP_FRAC = 20;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;  // bits per sample, Q1.20
@@ -61,7 +65,8 @@ package flw_itr_pkg;
   typedef enum logic [1:0] {
     WIN_NONE = 2'd0,
     WIN_1    = 2'd1,
-    WIN_2    = 2'd2
+    WIN_2    = 2'd2,
+    WIN_3    = 2'd3
   } acq_window_e;
 
   // ITR_CFG bits 17:0
