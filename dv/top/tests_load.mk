@@ -16,9 +16,9 @@ $(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_C = $$(top_bench_C)))
 
 top_servo_ARGS  := +test=top_servo
 top_load_ARGS   := +test=top_load +sectors=20
-# At 21 dB, 3 dB under the read-back SNR, the present plant's sectors still
-# decode, so the burst is read at 8 dB
-top_forced_ARGS := +test=top_forced +hard_snr=8
+# The burst must keep the decoder busy. Since the timing loop stopped slipping
+# at 8 dB, sectors there decode in a few iterations, so the burst is read at 4 dB
+top_forced_ARGS := +test=top_forced +hard_snr=4
 # At 5 dB the hard sectors run to their limits and need their arrays after
 # decoder rounds
 top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=5 +hard=5
