@@ -334,16 +334,16 @@ From the accumulator's output to the next ``D`` the loop has a delay of about
 bits at 2.0 samples per bit and 133 bits at 1.143. The reset gains
 (``KP_SHIFT`` 8, ``KI_SHIFT`` 17) are the strongest the top zone takes with
 that delay. A ``KP_SHIFT`` of 7, or a ``KI_SHIFT`` of 16 with 8, makes the loop
-unstable there at the operating SNR.
+unstable there at 5.9 dB.
 
 The proportional path can hold a frequency error only up to the largest
 detector output times its gain. With the earlier gains (``KP_SHIFT`` 10,
 ``KI_SHIFT`` 20) that was about 0.02% for outputs that drift early and 0.05%
 for outputs that drift late, while the integral path needed thousands of bits
-to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at the
-operating SNR. The loop slipped before it caught up, and because the detector's
+to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at
+5.9 dB. The loop slipped before it caught up, and because the detector's
 mean output over a slipping cycle is negative, ``w`` then ran away to its
-clamp. About half the sectors at the operating SNR failed that way (section
+clamp. About half the sectors at 5.9 dB failed that way (section
 8.2). The stronger gains and the refinement on window 3 remove most of these
 slips. A frequency error below about -0.1% after the refinement still runs
 away at the top zone.
@@ -396,13 +396,14 @@ Samples/bit Offset  Load at bit    Bits 112 to 143  Data field RMS
 2.000 cont. +0.2 %  54             0.006 to 0.026   0.005
 =========== ======= ============== ================ ================
 
-The 1.5 LSB of noise puts this bench far above the operating SNR.
+The 1.5 LSB of noise puts this bench far above 5.9 dB.
 
-8.2 Operating SNR
------------------
+8.2 Slips at 5.9 dB
+-------------------
 
 ``make model-rfe-slip`` reads tracks of five back-to-back sectors through the
-front-end model at the operating SNR of 5.9 dB, with the testbench's media and
+front-end model at 5.9 dB, 0.5 dB above the fixed-point model's 1e-2 point
+on bit-rate samples, with the testbench's media and
 analog front end (section 6 of the plant models, transition jitter 0.02 and
 NLTS 0.05 bit), random phase, the gate up to 4 bits before each preamble and
 every register at its reset value. It places every interpolator output on the
