@@ -19,9 +19,9 @@ top_load_ARGS   := +test=top_load +sectors=20
 # The burst must keep the decoder busy. Since the timing loop stopped slipping
 # at 8 dB, sectors there decode in a few iterations, so the burst is read at 4 dB
 top_forced_ARGS := +test=top_forced +hard_snr=4
-# At 5 dB the hard sectors run to their limits and need their arrays after
-# decoder rounds
-top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=5 +hard=5
+# The hard sectors must run to their limits and need their arrays after
+# decoder rounds. At 5 dB they now decode, so they are read at 4 dB
+top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=4 +hard=5
 top_stall_ARGS  := +test=top_stall
 top_sweep_ARGS  := +test=top_sweep +sectors=3
 
