@@ -211,7 +211,7 @@ at most one sector in a hundred, rounded down.
        the 1e-2 point. The test reports passes and iterations per sector
        and the occupancy. ``make load-long`` runs 200 sectors.
    * - ``top_forced_finish``
-     - As ``top_forced``, with sectors 3 to 7 read at 5 dB, so that the hard
+     - As ``top_forced``, with sectors 3 to 7 read at 4 dB, so that the hard
        sectors are released by force after decoder rounds. With the reset
        rows no pass may be running at a release, which the Forced release
        section lets the status word show. A forced status-only packet must
@@ -224,7 +224,7 @@ at most one sector in a hundred, rounded down.
        model of the detector and decoder.
    * - ``top_forced``
      - 14 back-to-back sectors at zone 7, of which sectors 3 to 6 are read
-       at 8 dB, where the decoder does not converge within its limits, so
+       at 4 dB, where the decoder does not converge within its limits, so
        that newer sectors need their sample arrays. At least one sector
        must be released by force. Sectors ahead of the burst must be neither
        forced nor failed, and every other sector that is not forced must be
