@@ -180,9 +180,9 @@ the delivered packets as listed below.
 
 The table gives the stimulus and the expected outcome of each test. The load
 tests are meant to run at the operating SNR, 0.5 dB above the C model's 1e-2
-point. The plant section does not state that point yet, so they run at 24 dB
-on the plant's present definition (``+snr=`` sets another), and a run may fail
-at most one sector in a hundred, rounded down.
+point, which the plant section gives. They have not been moved there yet and
+run at 24 dB (``+snr=`` sets another), and a run may fail at most one sector
+in a hundred, rounded down.
 
 .. list-table:: Load and servo tests
    :header-rows: 1

@@ -36,8 +36,8 @@ localparam longint LOAD_LEAD_BITS = 2000;
 localparam longint WEDGE_GAP_BITS = 2000;  // a sector gap that holds a wedge
 localparam int WEDGE_OFFSET_BITS = 200;  // wedge start after the previous fragment
 
-// The plant section does not yet state the operating point, 0.5 dB above the C
-// model's 1e-2 point, so the load tests run at the read-back SNR until it does
+// The load tests have not yet been moved to the operating point of the plant
+// section and run at 24 dB
 localparam real LOAD_SNR_DB = 24.0;
 localparam real SERVO_SNR_DB = 30.0;
 
