@@ -97,9 +97,9 @@ that it is not yet written.
        continuation's resync field (load at preamble bits 101 to 106 and at
        resync field bits 54 to 61, data field RMS error 0.4% to 1.1% of a
        bit); ``top_readback`` seeds 1 to 7
-       through the plant at 17.8 dB, every sector held lock; at the
-       operating SNR ``top_readback_operating`` still loses sectors (known
-       failure)
+       through the plant at 17.8 dB, every sector held lock;
+       ``top_readback_operating`` seeds 1 to 3 at the operating SNR, every
+       sector with the right LBA corrected
    * - 8
      - A forced release stopping a second pass halfway delivers raw detector
        decisions.

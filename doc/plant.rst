@@ -120,15 +120,16 @@ shift are left out. The floating-point model reads the same track at the bit
 centres, where the reset equalizer was designed, and runs that equalizer,
 the detector and 50 decoder iterations in floating point.
 
-The table below gives the SNR of a sector failure rate of 1e-2 for each
-model, with the 95% interval of the crossing, measured with ``make errate``
-(3,000 sectors a point, seed 1) and ``make errate-bitrate ERRATE_SECTORS=400
-ERRATE_SEED=2`` (400 sectors a point). The first line was measured while
-``DET_CFG`` still reset the share of the decoder extrinsic to 4/8. The zone 0
-line comes from the fixed-point runs of ``make errate ERRATE_ZONE=0
-ERRATE_FIXED_SNRS="12 14 16 17" ERRATE_SECTORS=1000`` (1,000 sectors a point).
-The last two lines use the C model's bit-rate plant above, without the front
-end and the equalizer.
+The table below gives the SNR of a sector failure rate of 1e-2 for each model,
+with the 95% interval of the crossing. The first and third lines were measured
+with ``make errate`` (points at 6.5, 7 and 8 dB) and the zone 0 line comes
+from the fixed-point runs of
+``make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="4.5 5 6 7"``, all at
+3,000 sectors a point and seed 1. The two fixed-point lines were measured with
+the reset share of the decoder extrinsic of 1/8. The last two lines use the C
+model's bit-rate plant above, without the front end and the equalizer, and
+were measured with ``make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2``
+(400 sectors a point).
 
 .. list-table:: Sector failure rate of 1e-2
    :header-rows: 1
@@ -138,11 +139,11 @@ end and the equalizer.
      - SNR
      - 95% interval
    * - Fixed point through the front end, zone 7, back to back
-     - 17.09 dB
-     - 16.64 to 17.55 dB
+     - 7.13 dB
+     - 6.88 to 7.40 dB
    * - Fixed point through the front end, zone 0, back to back
-     - 14.34 dB
-     - 13.98 to 15.25 dB
+     - 5.00 dB
+     - 4.73 to 5.33 dB
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB
      - 2.70 to 2.72 dB
@@ -155,13 +156,13 @@ end and the equalizer.
      - 5.31 to 5.40 dB
 
 The operating SNR is 0.5 dB above the first line, the top zone, rounded to
-17.6 dB, and the testbench names it ``OPERATING_SNR_DB``. The top-level
-read-back tests run there. At each point of the zone 7 run the failed sectors
-are about as many as the sectors flagged ``cycle_slip`` and the sectors
-released by force together, about half each. A slipped sector runs to its
-limits, and a later sector that waits behind it for an LLR array is released
-by force. In zone 0 nearly every failed sector is a slipped one. The point is
-therefore set by timing recovery and not by the detector and decoder.
+7.6 dB, and the testbench names it ``OPERATING_SNR_DB``. The top-level
+read-back tests run there. The runner's sector trace (``--trace 1``) shows
+that in the zone 7 runs every failed sector was flagged ``cycle_slip`` and
+released by force, and at most two slipped sectors a point still decoded. In
+zone 0 every failed sector but one was flagged ``cycle_slip`` and none was
+released by force. The point is therefore still set by timing recovery and not
+by the detector and decoder.
 
 Timing
 ------

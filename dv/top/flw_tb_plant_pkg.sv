@@ -16,7 +16,7 @@ package flw_tb_plant_pkg;
 
   // 0.5 dB above the SNR of the plant description at which the fixed-point C
   // model, read through its front end at zone 7, fails one sector in a hundred
-  localparam real OPERATING_SNR_DB = 17.6;
+  localparam real OPERATING_SNR_DB = 7.6;
   // Noise of the earlier read-back runs, which took the SNR on the transition
   localparam real HIGH_SNR_DB = 17.8;
   localparam int NOISE_LOBES = 8;
