@@ -32,6 +32,7 @@ typedef struct {
   long slip_early;
   long slip_late;
   double load_square;
+  double refine_square;
   double phase_sum;
   double phase_square;
   double jitter_square;
@@ -75,12 +76,14 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
   long placed = 0;
   long load_index = 0;
   double load_w = 0.0;
+  double refine_w = 0.0;
   double gate_on;
   double gate_off = 0.0;
   double true_w;
   int sector = 0;
   int gate = 0;
   int acq_before = 0;
+  int64_t refine_before = -1;
   int drain = 0;
 
   if (media == NULL || rfe == NULL) {
@@ -149,6 +152,8 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
       load_index = placed + EQ_LAG;
     }
     acq_before = flw_rfe_acq_done(rfe);
+    if (refine_before >= 0 && rfe->itr.refine_edge < 0) refine_w = rfe->itr.w;
+    refine_before = rfe->itr.refine_edge;
 
     while (flw_rfe_pop_event(rfe, &event)) {
       const sync_t *sync = &rfe->sync;
@@ -204,6 +209,7 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
         tally->slip_late++;
       }
       tally->load_square += (load_w / true_w - 1.0) * (load_w / true_w - 1.0);
+      tally->refine_square += (refine_w / true_w - 1.0) * (refine_w / true_w - 1.0);
       tally->phase_sum += phase;
       tally->phase_square += phase * phase;
       if (!slipped) {
@@ -213,9 +219,9 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
       }
       if (verbose && (slipped || flag)) {
         printf("  seed %llu sector %d: flags %02x, bit offset %ld at data start, %ld at postamble,"
-               " first change at data bit %ld, frequency error %+.4f%% at load\n",
+               " first change at data bit %ld, frequency error %+.4f%% at load, %+.4f%% refined\n",
                (unsigned long long)seed, event.tag - 1, event.flags, offset_first, offset_post, slip_at,
-               100.0 * (load_w / true_w - 1.0));
+               100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0));
       }
     }
   }
@@ -250,12 +256,12 @@ int main(int argc, char **argv)
   printf("zone %d, offset %+.2f%%, %.2f dB: %ld sectors, %ld without data, %ld slipped"
          " (%ld before the data, %ld in its first %d bits, %ld later), %ld flagged cycle_slip,"
          " %ld flagged without a slip, %ld slipped without the flag; frequency error at load"
-         " %.4f%% RMS; phase after load %+.3f mean, %.3f SD bit;"
+         " %.4f%% RMS, refined %.4f%% RMS; phase after load %+.3f mean, %.3f SD bit;"
          " timing error of unslipped sectors %.4f bit RMS\n",
          zone, 100.0 * offset, snr_db, tally.sectors, tally.no_data, tally.slipped,
          tally.slip_before_data, tally.slip_early, EARLY_BITS, tally.slip_late, tally.flagged,
          tally.flag_only, tally.slip_only, 100.0 * sqrt(tally.load_square / measured),
-         tally.phase_sum / measured,
+         100.0 * sqrt(tally.refine_square / measured), tally.phase_sum / measured,
          sqrt(tally.phase_square / measured
               - (tally.phase_sum / measured) * (tally.phase_sum / measured)),
          tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0);
