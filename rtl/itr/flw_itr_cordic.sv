@@ -18,11 +18,7 @@ module flw_itr_cordic
   localparam int unsigned PER_CYCLE = 3;
   localparam int unsigned ROUNDS = ITERATIONS / PER_CYCLE;
   localparam int unsigned ROUND_W = $clog2(ROUNDS);
-  localparam int unsigned SHIFT_W = 4;
-
-  // The table covers every value of a SHIFT_W-bit index, so no read can pass
-  // its end. Only the first ITERATIONS entries are used.
-  localparam logic signed [ANGLE_W-1:0] ANGLE[1 << SHIFT_W] = '{
+  localparam logic signed [ANGLE_W-1:0] ANGLE[ITERATIONS] = '{
       14'sd2048,
       14'sd1209,
       14'sd639,
@@ -31,14 +27,7 @@ module flw_itr_cordic
       14'sd81,
       14'sd41,
       14'sd20,
-      14'sd10,
-      14'sd5,
-      14'sd3,
-      14'sd1,
-      14'sd1,
-      14'sd0,
-      14'sd0,
-      14'sd0
+      14'sd10
   };
 
   typedef logic signed [CORDIC_W-1:0] vector_t;
@@ -85,18 +74,37 @@ module flw_itr_cordic
     y_nxt = y_r;
     z_nxt = z_r;
     for (int i = 0; i < PER_CYCLE; i++) begin
-      logic [SHIFT_W-1:0] shift;
-      vector_t x_old;
-      shift = SHIFT_W'(round_r) * SHIFT_W'(PER_CYCLE) + SHIFT_W'(i);
-      x_old = x_nxt;
+      vector_t x_shifted;
+      vector_t y_shifted;
+      logic signed [ANGLE_W-1:0] angle;
+
+      // Each rotation picks one of three fixed shifts, not a barrel shift
+      unique case (round_r)
+        ROUND_W'(0): begin
+          x_shifted = x_nxt >>> i;
+          y_shifted = y_nxt >>> i;
+          angle     = ANGLE[i];
+        end
+        ROUND_W'(1): begin
+          x_shifted = x_nxt >>> (PER_CYCLE + i);
+          y_shifted = y_nxt >>> (PER_CYCLE + i);
+          angle     = ANGLE[PER_CYCLE+i];
+        end
+        default: begin
+          x_shifted = x_nxt >>> (2 * PER_CYCLE + i);
+          y_shifted = y_nxt >>> (2 * PER_CYCLE + i);
+          angle     = ANGLE[2*PER_CYCLE+i];
+        end
+      endcase
+
       if (y_nxt >= 0) begin
-        x_nxt = x_nxt + (y_nxt >>> shift);
-        y_nxt = y_nxt - (x_old >>> shift);
-        z_nxt = z_nxt + ANGLE[shift];
+        x_nxt = x_nxt + y_shifted;
+        y_nxt = y_nxt - x_shifted;
+        z_nxt = z_nxt + angle;
       end else begin
-        x_nxt = x_nxt - (y_nxt >>> shift);
-        y_nxt = y_nxt + (x_old >>> shift);
-        z_nxt = z_nxt - ANGLE[shift];
+        x_nxt = x_nxt - y_shifted;
+        y_nxt = y_nxt + x_shifted;
+        z_nxt = z_nxt - angle;
       end
     end
   end
