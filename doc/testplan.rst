@@ -178,11 +178,13 @@ the delivered packets as listed below.
        more than 421 (k - 1) + 161 and at most 421 k + 161 cycles.
        ``LDPC_BUSY / CYCLES`` is reported as the decoder occupancy.
 
-The table gives the stimulus and the expected outcome of each test. The load
-tests are meant to run at the operating SNR, 0.5 dB above the C model's 1e-2
-point, which the plant section gives. They have not been moved there yet and
-run at 24 dB (``+snr=`` sets another), and a run may fail at most one sector
-in a hundred, rounded down.
+The table gives the stimulus and the expected outcome of each test.
+``top_load``, ``top_sweep`` and their long runs measure error rate and run at
+the operating SNR, 0.5 dB above the C model's 1e-2 point, which the plant
+section gives. The scheduling tests (``top_forced``, ``top_forced_finish``
+and ``top_stall``) run at 24 dB apart from their hard sectors. ``+snr=`` sets
+another SNR, and a run may fail at most one sector in a hundred, rounded
+down.
 
 .. list-table:: Load and servo tests
    :header-rows: 1

@@ -36,8 +36,7 @@ localparam longint LOAD_LEAD_BITS = 2000;
 localparam longint WEDGE_GAP_BITS = 2000;  // a sector gap that holds a wedge
 localparam int WEDGE_OFFSET_BITS = 200;  // wedge start after the previous fragment
 
-// The load tests have not yet been moved to the operating point of the plant
-// section and run at 24 dB
+// Noise of the scheduling tests, which do not measure error rate
 localparam real LOAD_SNR_DB = 24.0;
 localparam real SERVO_SNR_DB = 30.0;
 
@@ -615,7 +614,7 @@ endtask
 // Back-to-back sectors at 2.8 Gb/s at the operating point
 task automatic test_load();
   int           count = plusarg_int("sectors", 20);
-  real          snr = plusarg_real("snr", LOAD_SNR_DB);
+  real          snr = plusarg_real("snr", OPERATING_SNR_DB);
   int           order[$];
   load_counts_t counts;
 
@@ -840,7 +839,7 @@ endtask
 // Read-back at both zone extremes and both offset limits
 task automatic test_sweep();
   int           count = plusarg_int("sectors", 3);
-  real          snr = plusarg_real("snr", LOAD_SNR_DB);
+  real          snr = plusarg_real("snr", OPERATING_SNR_DB);
   int           zones[4] = '{0, 0, 7, 7};
   real          offsets[4] = '{0.002, -0.002, 0.002, -0.002};
   int           order[$];
