@@ -251,10 +251,7 @@ down.
        the failed ones must stay within the 1e-2 point. ``make sweep-long``
        runs 50 sectors at each of the four points.
 
-The long runs gave the results below at 24 dB on the present plant, seed 1.
-Every sector was delivered exactly once and in order in both, and every
-sector reported clean or corrected carried the payload as written. The
-failures are the timing-lock losses listed as known failures.
+The long runs gave the results below at the operating SNR of 7.6 dB, seed 1.
 
 .. list-table:: Results of the long runs
    :header-rows: 1
@@ -263,16 +260,14 @@ failures are the timing-lock losses listed as known failures.
    * - Run
      - Result
    * - ``make load-long``, 200 sectors at zone 7
-     - 165 clean or corrected, 35 failed, of which 28 lost timing lock
-       (``cycle_slip``) and 25 were released by force (7 before their first
-       pass). Passes per sector 1.13 on average (7 with none, 169 with one,
-       15 with two, 9 with three), iterations 4.59 on average (2 to 30).
-       Decoder occupancy 33.8% (``LDPC_BUSY`` 360,958 of 1,066,953 cycles),
-       detector 51.3%.
+     - 200 delivered exactly once and in order, all corrected with the
+       payload as written, none flagged ``cycle_slip`` and none released by
+       force. One pass for every sector, 2.37 iterations on average (2 to
+       3). Decoder occupancy 18.9% (``LDPC_BUSY`` 201,791 of 1,067,452
+       cycles), detector 45.3%.
    * - ``make sweep-long``, 50 sectors at each point
-     - Zone 0 at +0.2%: 48 good, 2 lost lock. Zone 0 at -0.2%: 46 good, 4
-       lost lock. Zone 7 at +0.2%: 42 good, 8 failed (7 lost lock), 4 released by force.
-       Zone 7 at -0.2%: 42 good, 8 lost lock, 5 released by force.
+     - Not run to its end on the present design. Its short version,
+       ``top_sweep``, passes (3 sectors at each point).
 
 Read-side case tests
 ====================
