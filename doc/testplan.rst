@@ -266,8 +266,9 @@ The long runs gave the results below at the operating SNR of 7.6 dB, seed 1.
        3). Decoder occupancy 18.9% (``LDPC_BUSY`` 201,791 of 1,067,452
        cycles), detector 45.3%.
    * - ``make sweep-long``, 50 sectors at each point
-     - Not run to its end on the present design. Its short version,
-       ``top_sweep``, passes (3 sectors at each point).
+     - Stopped after its first point. Zone 0 at +0.2%: 50 delivered, all
+       corrected, none flagged, 2.00 iterations on average. Its short
+       version, ``top_sweep``, passes (3 sectors at each point).
 
 Read-side case tests
 ====================

@@ -169,4 +169,4 @@ weakness, with its reason. The failing tests are listed in
 - The interpolator loses about 4% of a constant input at mid fractions, because the rounded Farrow coefficient rows do not sum exactly; a design with exact row sums raised the error at 0.1 of the sample rate from 0.033 to 0.048 and was not taken.
 - LMS adaptation updates one coefficient per valid word, which is one per cycle only at the highest word rate; at the top level a round of 18 coefficients takes 21 to 36 cycles. Its interaction with the gain and timing loops, which act on the same gain and phase, has not been studied.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
-- `.ci/run` took 13 minutes on 8 cores at the previous landing, against the aim of ten. The bench builds have since been made cheaper and the longest runs start first; a model of the measured steps puts a run at about 9 minutes on 8 cores and about 35 on 2, and a 2-core machine has not been timed.
+- `.ci/run` took 615 s on 8 cores on a clean clone with an empty ccache, against the aim of ten minutes; the top-level bench build took about 7 minutes of it. A 2-core machine has not been timed, and a model of the measured steps puts it at about 35 minutes.
