@@ -182,6 +182,25 @@ module tb_flw_regs;
     penable = 1'b1;
   endtask
 
+  // A clear, then a read of addr set up in the cycle after its access phase,
+  // with a packet reported in that cycle when report is set
+  task automatic expect_clear_read(input logic [11:0] addr, input bit report, input string name);
+    start_clear();
+    @(negedge clk);
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = addr;
+    pstrb         = 4'h0;
+    deliver_valid = report;
+    @(negedge clk);
+    penable       = 1'b1;
+    deliver_valid = 1'b0;
+    check(pready && (prdata == '0), $sformatf("%s %08h right after a clear", name, prdata));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   function automatic logic [31:0] zone_freq_reset(input int z);
     return 32'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
   endfunction
@@ -373,20 +392,7 @@ module tb_flw_regs;
     @(negedge clk);
     deliver_valid = 1'b0;
     expect_reg(12'h200, 32'd2);
-    start_clear();
-    @(negedge clk);
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = 12'h200;
-    pstrb = 4'h0;
-    deliver_valid = 1'b1;
-    @(negedge clk);
-    penable = 1'b1;
-    deliver_valid = 1'b0;
-    check(pready && (prdata == '0), $sformatf("CNT_CLEAN %08h right after a clear", prdata));
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+    expect_clear_read(12'h200, 1'b1, "CNT_CLEAN");
     expect_reg(12'h200, 32'd1);
     expect_reg(12'h228, 32'd4);
 
@@ -396,18 +402,7 @@ module tb_flw_regs;
     @(negedge clk);
     itr_error = 1'b0;
     expect_reg(12'h018, 32'h0000_0001);
-    start_clear();
-    @(negedge clk);
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = 12'h018;
-    pstrb   = 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    check(pready && (prdata == '0), $sformatf("STATUS %08h right after a clear", prdata));
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+    expect_clear_read(12'h018, 1'b0, "STATUS");
     expect_reg(12'h018, 32'h0000_0000);
     write_reg(12'h010, 32'h0000_0040);
 
