@@ -222,9 +222,11 @@ below are faults of the section's timing at the seam between windows.
        31, pair 31 would be read in cycle 28 of period w, before either of
        the two entries it needs is pushed.
      - Low (specification)
-     - Open. The section is to give the two-cycle lag of the backward
-       recursion and the longest output path it leaves before window 71 is
-       written in cycle 9 + e of period 73.
+     - The section now gives the two-cycle lag of the backward recursion,
+       with its steps over window w from cycle 2 of period w + 1 to cycle 1
+       of period w + 2, and the output of window 71 in cycle 6 of period 73,
+       held in cycle 7 and written in cycle 9 + e (detector, sections 1.2
+       and 3.3). The RTL already ran so and is unchanged.
      - ``det_unit`` pass length of 2,420 cycles and field comparison of
        every window (seeds 1 to 3)
    * - 17
@@ -235,8 +237,13 @@ below are faults of the section's timing at the seam between windows.
        71), so as written that entry is never pushed, and the last two bits
        of every segment are detected from samples left in the stack.
      - Low (specification)
-     - Open. The section is to state that the forward stack is read for
-       pair 0 of window 72 in cycle 28 of period 71 without a forward step.
+     - The premise does not hold for the RTL, and the section now says why.
+       The backward stack is pushed in every cycle from the register of the
+       samples of the pair read before, which only a forward read changes.
+       After the last forward read (pair 31 of window 71) the push in cycle
+       30 of period 71 therefore carries the samples of that pair, and no
+       read of window 72 is needed (detector, section 1.2). The RTL is
+       unchanged.
      - ``det_unit``, which compares every field, the last two bits of every
        segment included, with a model written from the arithmetic section
        (seeds 1 to 3)

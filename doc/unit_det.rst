@@ -65,6 +65,12 @@ the table below, with the periods of section 3.2 counted at the steps. The
 reads run four cycles, the depth of the branch-metric pipeline, ahead of
 the steps.
 
+The backward recursion runs two cycles behind the periods. Its steps over
+window w fall in cycles 2 to 31 of period w + 1 and cycles 0 and 1 of period
+w + 2, and its reads in cycle 30 of period w to cycle 29 of period w + 1.
+The lag is needed because pair 31, which is read first, takes the entry that
+is pushed in cycle 30 of period w.
+
 .. list-table:: Passage of one window
    :header-rows: 1
    :widths: 20 20 60
@@ -86,7 +92,7 @@ the steps.
      - pushed with each pair as the acquisition reads it, and popped in bit
        order by the forward recursion
    * - Backward stack
-     - periods w and w + 1
+     - periods w and w + 1, and cycles 0 and 1 of period w + 2
      - pushed with each forward pair two cycles after its read, and popped
        last pair first by the backward recursion
 
@@ -95,10 +101,18 @@ every period. In one period it is pushed at entry 0 and read at entry 31 while
 it shifts up, and in the next it is pushed at entry 31 and read at entry 0
 while it shifts down, so the pair pushed last in a period is the first read
 in the next. A forward stack entry holds the two samples of its pair, and the
-two samples before the pair come from a register of the pair read before. A
-backward stack entry holds the two samples before its pair. The two samples
-of the pair itself come from the entry read the cycle before, or for pair 31
-from the entry of pair 0 of the next window, which is pushed in that cycle.
+two samples before the pair come from a register of the pair read before.
+
+The backward stack is pushed in every cycle, and an entry holds the two
+samples before its pair, taken from that register. The two samples of the
+pair itself come from the entry read the cycle before. For pair 31 they come
+from the entry pushed in the same cycle, two cycles after the forward read
+of pair 0 of the next window, when the register still holds pair 31. The
+register changes only on a forward read, so after the last forward read of
+a pass (pair 31 of window 71) the push in cycle 30 of period 71 still
+carries the samples of that pair. The last two bits of the segment are
+therefore detected from their own samples, although no forward read of
+window 72 takes place.
 
 The forward warm-up window w = -1 never passes the acquisition. It goes from
 the capture register straight into the forward stack when window 0 arrives,
@@ -287,9 +301,12 @@ segment is read before the next engine writes it.
 3.3 Pass timing
 ---------------
 
-A pass runs the forward recursion in periods -1 to 71, the acquisition in
-periods 0 to 71 and the backward recursion in periods 1 to 72. The last write
-is issued in cycle 16 of period 73, and ``o_done`` is asserted
+A pass runs the forward recursion in periods -1 to 71 and the acquisition in
+periods 0 to 71. The backward recursion runs two cycles behind (section 1.2),
+from cycle 2 of period 1 to cycle 1 of period 73. The fields of window 71
+leave the output stages in cycle 6 of period 73, are held in cycle 7 and are
+written in cycle 9 + e. The last write is issued in cycle 16 of period 73,
+and ``o_done`` is asserted
 ``BUF_READ_LATENCY`` cycles later. With ``i_start`` in cycle 0, the last write
 is in cycle 2,417 and ``o_done`` in cycle 2,420, on every pass.
 
