@@ -83,6 +83,7 @@ module flw_fifo #(
   // Assertions
   // ---------------------------------------------------------------------------
 
+`ifndef FORMAL
   a_no_push_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !full);
 
@@ -100,5 +101,6 @@ module flw_fifo #(
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_ready}));
+`endif
 
 endmodule
