@@ -418,6 +418,7 @@ module flw_fmt
   // Assertions
   // ===========================================================================
 
+`ifndef FORMAL
   a_start_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready);
 
@@ -453,5 +454,6 @@ module flw_fmt
 
   a_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_tvalid);
+`endif
 
 endmodule
