@@ -9,6 +9,7 @@ module fv_flw_sched
     input logic                     i_rst_n,
     input logic                     i_announce,
     input sync_event_e              i_event_kind,
+    input sync_event_t              i_event_flags,
     input logic                     i_det_done,
     input logic                     i_ldpc_done,
     input ldpc_result_t             i_ldpc_result,
@@ -21,6 +22,7 @@ module fv_flw_sched
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned STOP_BOUND = 4;
 
   // ===========================================================================
   // Design
@@ -45,9 +47,16 @@ module fv_flw_sched
   logic busy;
   logic capturing_r;
 
+  // Tags number the sectors in announcement order, so that an event names
+  // the sector that the capture pointer reaches
+  logic [TAG_W-1:0] announce_tag_r;
+  logic [TAG_W-1:0] capture_tag_r;
+
   always_comb begin
-    sync_event      = '0;
-    sync_event.kind = i_event_kind;
+    sync_event          = i_event_flags;
+    sync_event.kind     = i_event_kind;
+    sync_event.frag     = '0;
+    sync_event.frag.tag = capture_tag_r;
   end
 
   flw_sched #(
@@ -56,7 +65,7 @@ module fv_flw_sched
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_announce     (i_announce),
-      .i_announce_tag ('0),
+      .i_announce_tag (announce_tag_r),
       .i_announce_lba ('0),
       .i_event        (sync_event),
       .i_filling      (capturing_r),
@@ -97,6 +106,10 @@ module fv_flw_sched
   logic ldpc_busy_r;
   logic fmt_busy_r;
   logic [3:0] pending_r;
+  logic det_stopped_r;
+  logic ldpc_stopped_r;
+  logic [2:0] det_stop_wait_r;
+  logic [2:0] ldpc_stop_wait_r;
   logic initial_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -107,6 +120,12 @@ module fv_flw_sched
       fmt_busy_r  <= 1'b0;
       capturing_r <= 1'b0;
       pending_r   <= '0;
+      announce_tag_r   <= '0;
+      capture_tag_r    <= '0;
+      det_stopped_r    <= 1'b0;
+      ldpc_stopped_r   <= 1'b0;
+      det_stop_wait_r  <= '0;
+      ldpc_stop_wait_r <= '0;
     end else begin
       det_busy_r  <= (det_busy_r && !i_det_done) || det_start;
       ldpc_busy_r <= (ldpc_busy_r && !i_ldpc_done) || ldpc_start;
@@ -118,6 +137,13 @@ module fv_flw_sched
       end
       pending_r <= pending_r + 4'(i_announce && !queue_full)
                  - 4'((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA));
+      announce_tag_r <= announce_tag_r + TAG_W'(i_announce && !queue_full);
+      capture_tag_r <= capture_tag_r
+                     + TAG_W'((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA));
+      det_stopped_r <= (det_stopped_r || det_stop) && !i_det_done;
+      ldpc_stopped_r <= (ldpc_stopped_r || ldpc_stop) && !i_ldpc_done;
+      det_stop_wait_r <= det_stopped_r && !i_det_done ? det_stop_wait_r + 1'b1 : '0;
+      ldpc_stop_wait_r <= ldpc_stopped_r && !i_ldpc_done ? ldpc_stop_wait_r + 1'b1 : '0;
     end
   end
 
@@ -131,6 +157,13 @@ module fv_flw_sched
   assume property (@(posedge i_clk) !i_fmt_done || fmt_busy_r);
   m_fmt_ready :
   assume property (@(posedge i_clk) !i_fmt_ready || !fmt_busy_r);
+  // A stopped engine answers within STOP_BOUND cycles
+  m_det_stop :
+  assume property (@(posedge i_clk) !det_stopped_r || i_det_done
+                   || (det_stop_wait_r < 3'(STOP_BOUND)));
+  m_ldpc_stop :
+  assume property (@(posedge i_clk) !ldpc_stopped_r || i_ldpc_done
+                   || (ldpc_stop_wait_r < 3'(STOP_BOUND)));
   m_event_kind :
   assume property (@(posedge i_clk) i_event_kind <= SYNC_EVT_NO_DATA
                    && i_event_kind != SYNC_EVT_ANNOUNCE);

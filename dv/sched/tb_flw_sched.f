@@ -9,3 +9,7 @@ rtl/common/flw_ram_sp.sv
 rtl/buf/flw_buf.sv
 rtl/sched/flw_sched.sv
 dv/sched/tb_flw_sched.sv
+dv/sched/fv_flw_sched_props.sv
+dv/sched/fv_flw_sched_bind.sv
+dv/buf/fv_flw_buf_props.sv
+dv/buf/fv_flw_buf_bind.sv

@@ -47,11 +47,3 @@ sched_reset_SEEDS := 1 2 3
 # One build serves every test of this bench
 $(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait,$(eval $(t)_BIN := sched_random))
 
-# Formal proof of slot ownership and delivery order, bounded and cover tasks
-SBY ?= sby
-
-.PHONY: formal-sched
-formal-sched:
-	@mkdir -p $(BUILD)/formal
-	cd dv/sched && $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/sched_bmc fv_flw_sched.sby bmc
-	cd dv/sched && $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/sched_cover fv_flw_sched.sby cover
