@@ -20,6 +20,7 @@ export CCACHE_NOHASHDIR := 1
 endif
 
 -include $(wildcard dv/*/tests*.mk)
+-include dv/formal.mk
 -include scripts/code.mk
 -include model/model.mk
 include tools/tools.mk

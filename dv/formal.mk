@@ -1,0 +1,54 @@
+# =============================================================================
+# dv/formal.mk : SymbiYosys proofs of the unit properties
+# =============================================================================
+
+SBY            ?= sby
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS    ?= 4
+
+# Each proof is NAME := sby file and task; make formal-NAME runs one
+FORMAL_PROOFS := fifo buf fmt sched sched_cover
+
+fifo_SBY        := dv/common/fv_flw_fifo.sby
+buf_SBY         := dv/buf/fv_flw_buf.sby
+fmt_SBY         := dv/fmt/fv_flw_fmt.sby
+sched_SBY       := dv/sched/fv_flw_sched.sby
+sched_TASK      := bmc
+sched_cover_SBY := dv/sched/fv_flw_sched.sby
+sched_cover_TASK := cover
+
+# Run one proof under a wall-clock limit. Only a finished run whose status
+# is PASS passes; a failed, undecided, timed-out or broken run fails.
+$(FORMAL_DIR)/%.verdict: FORMAL_FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/$* $@
+	@start=$$(date +%s); \
+	( cd $(dir $($*_SBY)) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(CURDIR)/$(FORMAL_DIR)/$* \
+	    $(notdir $($*_SBY)) $($*_TASK) ) > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	status=$$(cat $(FORMAL_DIR)/$*/status 2>/dev/null | awk '{ print $$1 }'); \
+	if [ $$rc -eq 124 ]; then verdict=timeout; \
+	elif [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then verdict=pass; \
+	else verdict=fail; fi; \
+	echo "$* $$verdict" > $@; \
+	echo "$$verdict: formal $* ($${status:-no status}, exit $$rc) in $$(( $$(date +%s) - start )) s" \
+	  "($(FORMAL_DIR)/$*.log)"
+
+.PHONY: formal formal-run FORMAL_FORCE
+FORMAL_FORCE:
+
+formal-run: $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.verdict)
+
+formal:
+	@command -v $(SBY) > /dev/null || { echo "$(SBY) not found on PATH"; exit 1; }
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-run; \
+	cat $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.verdict) /dev/null 2>&1 | awk -v want=$(words $(FORMAL_PROOFS)) ' \
+	  $$2 == "pass" { pass++; next } { fail++; failed = failed " " $$1 "(" $$2 ")" } \
+	  END { if (NR < want) { fail += want - NR; failed = failed " (missing verdicts)" } \
+	    if (failed != "") print "failed:" failed; \
+	    printf "%d proofs passed, %d failed\n", pass, fail; exit (fail > 0 || pass == 0) }'
+
+formal-%: FORMAL_FORCE
+	@command -v $(SBY) > /dev/null || { echo "$(SBY) not found on PATH"; exit 1; }
+	@$(MAKE) --no-print-directory $(FORMAL_DIR)/$*.verdict
+	@grep -q ' pass$$' $(FORMAL_DIR)/$*.verdict
