@@ -139,7 +139,9 @@ that it is not yet written.
      - Arrays are returned only after the last access, and owners change only
        after that acknowledgement.
      - ownership assertions in ``flw_buf`` and ``flw_sched`` under every
-       ``sched_*`` test; ``make formal-sched``, bounded at 18 cycles
+       ``sched_*`` test; ``make formal``: the buffer routes every access to
+       the slot its unit owned (unbounded), and the scheduler changes an
+       owner only at an acknowledgement (bounded at 14 cycles)
 
 Second review
 =============

@@ -224,13 +224,15 @@ and as an immediate assertion of the same expression for the formal proof.
 * The queue count equals the distance between its pointers.
 
 ``make formal-sched`` proves these properties, with the handshake and release
-assertions of the unit, on a queue of four entries and the three slots. The
+assertions of the unit and the delivery, handover and release properties
+bound into it, on a queue of four entries and the three slots. The
 environment announces sectors, gives capture events only where the sequence
-allows them, answers every start once and never in its own cycle, and leaves
-the rows, limits and decoder results free. The proof is bounded at a depth of
-18 cycles from reset, and its cover task reaches a delivery finished by force
-in 12 cycles. An unbounded property-directed run did not close within 50
-minutes.
+allows them, answers every start once and never in its own cycle, answers a
+stop within four cycles, and leaves the rows, limits, status flags and
+decoder results free. The proof is bounded at a depth of 14 cycles from
+reset (18 in ``make formal-sched_deep``), and its cover task reaches a
+delivery finished by force in 12 cycles. An unbounded property-directed run
+did not close within 50 minutes.
 
 8. Reset
 ========

@@ -18,6 +18,11 @@ sched_TASK      := bmc
 sched_cover_SBY := dv/sched/fv_flw_sched.sby
 sched_cover_TASK := cover
 
+# Deeper scheduler proof, outside make formal; give it a longer limit, as in
+# make formal-sched_deep FORMAL_TIMEOUT=14400
+sched_deep_SBY  := dv/sched/fv_flw_sched.sby
+sched_deep_TASK := deep
+
 # Run one proof under a wall-clock limit. Only a finished run whose status
 # is PASS passes; a failed, undecided, timed-out or broken run fails.
 $(FORMAL_DIR)/%.verdict: FORMAL_FORCE
