@@ -86,6 +86,7 @@ module tb_flw_top_xreset;
   // Control outputs must be known from the cycle after the first reset edge.
   // Data outputs are only counted, because they are qualified by a valid.
   int errors = 0;
+  int reset_errors = 0;
   int data_unknown = 0;
 
   task automatic check_outputs(input string phase, input int cycle);
@@ -123,13 +124,16 @@ module tb_flw_top_xreset;
       check_outputs("reset", cycle);
       @(posedge clk);
     end
+    reset_errors = errors;
     rst_n <= 1'b1;
     for (int cycle = 0; cycle < idle_cycles; cycle++) begin
       @(negedge clk);
       check_outputs("idle", cycle);
       @(posedge clk);
     end
-    $display("%0d cycles after reset, %0d with an unknown data output", idle_cycles, data_unknown);
+    $display("%0d failed checks in reset, %0d in %0d cycles after reset", reset_errors,
+             errors - reset_errors, idle_cycles);
+    $display("%0d cycles with an unknown data output", data_unknown);
     if (errors == 0) begin
       $display("PASS tb_flw_top_xreset");
     end else begin
