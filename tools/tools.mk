@@ -130,6 +130,72 @@ xsim:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
+# The unit benches whose properties are proved in make formal. Their file
+# lists bind the properties in, so Poppy checks them as concurrent SVA.
+XSIM_PROPS_TESTS ?= common_fifo fmt_unit sched_random sched_stall sched_forced sched_reset \
+                    sched_release_wait
+
+.PHONY: xsim-props
+xsim-props:
+	@$(MAKE) --no-print-directory xsim XSIM_TESTS="$(XSIM_PROPS_TESTS)"
+
+# =============================================================================
+# Netlist simulation with Poppy
+# =============================================================================
+
+# The block netlist of make synth-flw_top with the ASAP7 cell models, timing
+# off, and the RAM macros' models. The netlist's top is renamed, so that a
+# shell of the block's name can stand under the top-level testbench.
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST := $(SYNTH_DIR)/$(SYNTH_TOP).v
+GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_MODELS   = $(sort $(wildcard $(GLS_CELLS)/asap7sc7p5t_*_RVT_*.v)) $(GLS_CELLS)/empty.v \
+               $(sort $(wildcard rtl/common/macros/*.sv))
+GLS_TEST    ?= top_readback
+GLS_SEED    ?= 1
+GLS_TIMEOUT ?= 14400
+
+$(GLS_NETLIST):
+	@$(MAKE) --no-print-directory synth-$(SYNTH_TOP)
+
+$(GLS_DIR)/flw_top_netlist.v: $(GLS_NETLIST)
+	@mkdir -p $(GLS_DIR)
+	@sed '1,5s/^module $(SYNTH_TOP)(/module $(SYNTH_TOP)_netlist(/' $< > $@
+	@grep -q '^module $(SYNTH_TOP)_netlist(' $@ || { echo "gls: no module $(SYNTH_TOP) in $<"; rm -f $@; exit 1; }
+
+.PHONY: gls xsim-netlist gls-check
+gls-check:
+	@command -v $(POPPY) > /dev/null || { echo "$(POPPY) not found on PATH"; exit 1; }
+	@test -d $(GLS_CELLS) || { echo "gls: no ASAP7 cell models in $(GLS_CELLS)"; exit 1; }
+
+# One top-level test on the block netlist, passed on the rule of make test
+$(GLS_DIR)/packages.f: $(SYNTH_F)
+	@mkdir -p $(GLS_DIR)
+	@grep '_pkg\.sv$$' $< > $@
+
+gls: gls-check $(GLS_DIR)/flw_top_netlist.v $(GLS_DIR)/packages.f
+	@log=$(GLS_DIR)/$(GLS_TEST)_seed$(GLS_SEED).log; start=$$(date +%s); \
+	timeout $(GLS_TIMEOUT) $(POPPY) sim -nospecify $(GLS_DIR)/flw_top_netlist.v $(GLS_MODELS) \
+	  -f $(GLS_DIR)/packages.f dv/netlist/flw_gls_top.sv $(addprefix -f ,$(filter-out rtl/flw_top.f,$(top_bench_F))) \
+	  $(top_bench_C) --top $(top_bench_TOP) --seed $(GLS_SEED) $($(GLS_TEST)_ARGS) > $$log 2>&1; rc=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ]; then verdict=timeout; \
+	elif [ $$rc -eq 0 ] && grep -Eq '^PASS( .*)?$$' $$log \
+	    && ! grep -Eq '%Error|%Fatal|ERROR|Assertion failed' $$log; then verdict=pass; \
+	else verdict=fail; fi; \
+	echo "$$verdict: $(GLS_TEST) seed $(GLS_SEED) on the block netlist in $$elapsed s ($$log)"; \
+	[ $$verdict = pass ]
+
+# The block netlist from X: outputs at their reset values in reset, and every
+# control output known after it
+xsim-netlist: gls-check $(GLS_DIR)/flw_top_netlist.v $(GLS_DIR)/packages.f
+	@log=$(GLS_DIR)/xreset.log; start=$$(date +%s); \
+	$(POPPY) sim -nospecify $(GLS_DIR)/flw_top_netlist.v $(GLS_MODELS) dv/netlist/flw_gls_top.sv \
+	  -f $(GLS_DIR)/packages.f dv/netlist/tb_flw_top_xreset.sv --top tb_flw_top_xreset --seed 1 > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -Eq '^PASS( .*)?$$' $$log && ! grep -Eq 'ERROR|Assertion failed' $$log; then \
+	  echo "pass: block netlist leaves reset with every control output known ($$log)"; \
+	else echo "fail: block netlist from X, exit $$rc, see $$log"; grep -m 10 -e ERROR -e 'failed checks' $$log; exit 1; fi
+
 # =============================================================================
 # Place and route with laypnr under OpenROAD-flow-scripts
 # =============================================================================
