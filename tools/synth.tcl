@@ -39,8 +39,10 @@ read_sdc $env(SYNTH_SDC)
 # estimate keeps that margin instead of trading it for area
 set_layout_estimate -figures [list aim [expr {1.0 - double($env(SYNTH_MARGIN)) / double($env(SYNTH_PERIOD))}]]
 
-# Build and report
-synthesize
+# Build and report, with the inner stages kept for the proof of the routed
+# netlist
+file delete -force $out.stages
+synthesize -stages $out.stages
 write_netlist $out.v
 report_cell_usage
 report_estimate -path_count 4

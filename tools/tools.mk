@@ -55,7 +55,7 @@ elab: gatesyn-check
 # missing figure or a missed clock adds the top to $$failed.
 define synth_one
   out=$(SYNTH_DIR)/$$top; \
-  if [ ! -f $$list ]; then echo "synth: $$list is missing"; failed="$$failed $$top"; \
+  if [ ! -f "$$list" ]; then echo "synth: no file list for $$top"; failed="$$failed $$top"; \
   elif ! SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
       SYNTH_MODELS="$(SYNTH_MODELS)" SYNTH_MARGIN=$(SYNTH_MARGIN) SYNTH_PERIOD=$(SYNTH_PERIOD) \
       SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) \
@@ -98,11 +98,17 @@ synth: synth-check
 	done; \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
 
-# One unit by its top, as in make synth-flw_det, or the block as synth-flw_top
+# File list of a unit, or of the unit whose folder holds a module, so that
+# a module below a unit can be taken alone with its parameters' defaults
+unit_list = $(or $(wildcard rtl/$(patsubst flw_%,%,$(1))/$(1).f), \
+  $(foreach d,$(patsubst rtl/%/,%,$(dir $(firstword $(wildcard rtl/*/$(1).sv)))),rtl/$(d)/flw_$(d).f))
+
+# One unit by its top, as in make synth-flw_det, a module below a unit, as in
+# make synth-flw_det_bm, or the block as synth-flw_top
 synth-%: synth-check
 	@failed=; top=$*; \
 	if [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
-	else list=rtl/$(patsubst flw_%,%,$*)/$*.f; fi; \
+	else list=$(call unit_list,$*); fi; \
 	$(synth_one); \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
 
@@ -264,7 +270,7 @@ pnr-%: pnr-check synth-%
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 # =============================================================================
-# Equivalence of the synthesized block with eqcheck
+# Equivalence of the synthesized or routed block with eqcheck
 # =============================================================================
 
 EQCHECK   ?= eqcheck
@@ -286,6 +292,11 @@ EQUIV_DONT_CARE ?= flw_itr
 EQUIV_FLAGS ?=
 EQUIV_LIST  ?=
 
+# With EQUIV_ROUTED=1 the netlist proved is the routed one of make pnr-<top>,
+# guided by the stages of the synthesis that the layout started from, in
+# place of a synthesis of its own
+EQUIV_ROUTED ?=
+
 # Shell text that synthesizes $$top from $$list with its stages kept, writes
 # the reference and proves the two equal in $(EQUIV_DIR)/$$top. eqcheck
 # refuses inputs in its working folder, so they go one folder below. The
@@ -294,13 +305,20 @@ EQUIV_LIST  ?=
 # these findings are only counted. Case pragmas, latches and a refused
 # reference stop the proof for review. The reset is named, so that both
 # designs are compared from the states it leaves and not from power-up states
-# that no reset reaches. A run that does not end with exit 0 adds the top to
-# $$failed.
+# that no reset reaches. A module taken alone may lack the clock or the reset,
+# and the job then names only the ports it has. A run that does not end with
+# exit 0 adds the top to $$failed.
 define equiv_one
   dir=$(EQUIV_DIR)/$$top; rm -rf $$dir; mkdir -p $$dir/in; start=$$(date +%s); \
   case " $(EQUIV_DONT_CARE) " in *" $$top "*) golden_x=dont_care;; *) golden_x=free;; esac; \
-  if [ ! -f $$list ]; then echo "equiv: $$list is missing"; failed="$$failed $$top"; \
-  elif ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) $(EQUIV_FLAGS) --stages $$dir/in/st \
+  routed=$(PNR_DIR)/results/asap7/$$top/base; \
+  if [ ! -f "$$list" ]; then echo "equiv: no file list for $$top"; failed="$$failed $$top"; \
+  elif [ -n "$(EQUIV_ROUTED)" ] && ! { cmp -s $(SYNTH_DIR)/$$top.v $$routed/1_2_yosys.v \
+      && [ -f $$routed/6_final.v ] && [ -d $(SYNTH_DIR)/$$top.stages ] \
+      && cp $$routed/6_final.v $$dir/in/net.v && cp -r $(SYNTH_DIR)/$$top.stages $$dir/in/st; }; then \
+    echo "equiv: $$top has no routed netlist from the synthesis in $(SYNTH_DIR)"; \
+    failed="$$failed $$top(routed)"; \
+  elif [ -z "$(EQUIV_ROUTED)" ] && ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) $(EQUIV_FLAGS) --stages $$dir/in/st \
       -o $$dir/in/net.v -f $$list > $$dir/synth.log 2>&1; then \
     echo "equiv: $$top synthesis failed, see $$dir/synth.log"; failed="$$failed $$top(synthesis)"; \
   elif ! $(GATESYN) ref --top $$top $(addprefix --lib ,$(SYNTH_LIBS)) \
@@ -320,20 +338,21 @@ define equiv_one
       echo "mode: replace"; \
       echo "golden_x: $$golden_x"; \
       echo "coarse_cells: true"; \
-      echo "clock: ['i_clk']"; \
-      echo "reset: {i_rst_n: 0}"; \
-      echo "reset_cycles: 2"; \
+      if grep -Eq '^ *input +i_clk *;' $$dir/in/net.v; then echo "clock: ['i_clk']"; fi; \
+      if grep -Eq '^ *input +i_rst_n *;' $$dir/in/net.v; then \
+        echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2"; fi; \
       echo "hints: ['in/st']"; \
       echo "budget_wall_s: $(EQUIV_BUDGET_S)"; } > $$dir/job.yaml; \
     ( cd $$(realpath $$dir) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ); rc=$$?; \
     verdict=$$(sed -n 's/.*Verdict: \([A-Z_]*\).*/\1/p' $$dir/eqcheck.log | head -1); \
-    printf '%-14s %-16s exit %d  %5d s  %d x findings, golden_x %s\n' $$top "$${verdict:-no verdict}" \
-      $$rc $$(( $$(date +%s) - start )) $$(grep -cE '^(x|z|undriven) ' $$dir/in/ref.findings) $$golden_x; \
+    printf '%-14s %-16s exit %d  %5d s  %d x findings, golden_x %s, %s netlist\n' $$top "$${verdict:-no verdict}" \
+      $$rc $$(( $$(date +%s) - start )) $$(grep -cE '^(x|z|undriven) ' $$dir/in/ref.findings) $$golden_x \
+      $(if $(EQUIV_ROUTED),routed,synthesized); \
     [ $$rc -eq 0 ] || failed="$$failed $$top(exit $$rc)"; \
   fi
 endef
 
-.PHONY: equiv equiv-check
+.PHONY: equiv equiv-check equiv-routed
 equiv-check: gatesyn-check
 	@command -v $(EQCHECK) > /dev/null || { echo "$(EQCHECK) not found on PATH"; exit 1; }
 	@mkdir -p $(EQUIV_DIR)
@@ -348,11 +367,20 @@ equiv: equiv-check
 	if [ -n "$$failed" ]; then echo "equiv failed:$$failed"; exit 1; fi; \
 	echo "equiv: every unit proved"
 
+# The routed netlist of every unit and module of PNR_UNITS in turn, each
+# after its make pnr-<top>
+equiv-routed: EQUIV_ROUTED = 1
+equiv-routed: equiv-check
+	@failed=; \
+	$(foreach t,$(PNR_UNITS),top=$(t); list=$(call unit_list,$(t)); $(equiv_one);) \
+	if [ -n "$$failed" ]; then echo "equiv failed:$$failed"; exit 1; fi; \
+	echo "equiv: every routed unit proved"
+
 # One unit by its top, as in make equiv-flw_fe, or the block as equiv-flw_top
 equiv-%: equiv-check
 	@failed=; top=$*; \
 	if [ -n "$(EQUIV_LIST)" ]; then list=$(EQUIV_LIST); \
 	elif [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
-	else list=rtl/$(patsubst flw_%,%,$*)/$*.f; fi; \
+	else list=$(call unit_list,$*); fi; \
 	$(equiv_one); \
 	if [ -n "$$failed" ]; then echo "equiv failed:$$failed"; exit 1; fi
