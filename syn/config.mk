@@ -24,6 +24,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair keeps this margin in ps, because the repair works on the
+# parasitics of global routing and detailed routing adds a few ps to some
+# paths, enough to leave a register into a RAM macro short at the fast corner
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
