@@ -41,6 +41,8 @@ rtl/itr/flw_itr_gearbox.sv
 rtl/itr/flw_itr_interp.sv
 rtl/itr/flw_itr_phase.sv
 rtl/ldpc/flw_ldpc.sv
+rtl/ldpc/flw_ldpc_sum.sv
+rtl/ldpc/flw_ldpc_cnu.sv
 rtl/ldpc/flw_ldpc_check.sv
 rtl/ldpc/flw_ldpc_ctrl.sv
 rtl/ldpc/flw_ldpc_rebuild.sv
