@@ -10,18 +10,13 @@ FORMAL_JOBS    ?= 4
 # Each proof is NAME := sby file and task; make formal-NAME runs one
 FORMAL_PROOFS := fifo buf fmt sched sched_cover
 
-fifo_SBY        := dv/common/fv_flw_fifo.sby
-buf_SBY         := dv/buf/fv_flw_buf.sby
-fmt_SBY         := dv/fmt/fv_flw_fmt.sby
-sched_SBY       := dv/sched/fv_flw_sched.sby
-sched_TASK      := bmc
-sched_cover_SBY := dv/sched/fv_flw_sched.sby
-sched_cover_TASK := cover
-
-# Deeper scheduler proof, outside make formal; give it a longer limit, as in
-# make formal-sched_deep FORMAL_TIMEOUT=14400
-sched_deep_SBY  := dv/sched/fv_flw_sched.sby
-sched_deep_TASK := deep
+fifo_SBY           := dv/common/fv_flw_fifo.sby
+buf_SBY            := dv/buf/fv_flw_buf.sby
+fmt_SBY            := dv/fmt/fv_flw_fmt.sby
+sched_SBY          := dv/sched/fv_flw_sched.sby
+sched_TASK         := prove
+sched_cover_SBY    := dv/sched/fv_flw_sched.sby
+sched_cover_TASK   := cover
 
 # Run one proof under a wall-clock limit. Only a finished run whose status
 # is PASS passes; a failed, undecided, timed-out or broken run fails.

@@ -1,17 +1,14 @@
 # =============================================================================
-# fv_flw_sched.sby : bounded proofs of the scheduler properties
+# fv_flw_sched.sby : proofs of the scheduler properties
 # =============================================================================
 
 [tasks]
-bmc
-deep
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
-deep: mode bmc
-deep: depth 18
+prove: mode prove
+prove: depth 10
 cover: mode cover
 cover: depth 40
 
@@ -19,7 +16,8 @@ cover: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+prove: read_slang -D FORMAL -D FV_INVARIANTS --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+~prove: read_slang -D FORMAL --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
 prep -top fv_flw_sched
 
 [files]

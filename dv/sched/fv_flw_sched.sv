@@ -10,8 +10,8 @@ module fv_flw_sched
     input logic                     i_announce,
     input sync_event_e              i_event_kind,
     input sync_event_t              i_event_flags,
-    input logic                     i_det_done,
-    input logic                     i_ldpc_done,
+    input logic                     i_det_answer,
+    input logic                     i_ldpc_answer,
     input ldpc_result_t             i_ldpc_result,
     input logic                     i_fmt_ready,
     input logic                     i_fmt_done,
@@ -46,6 +46,8 @@ module fv_flw_sched
   logic [3:0] queue_depth;
   logic busy;
   logic capturing_r;
+  logic det_done;
+  logic ldpc_done;
 
   // Tags number the sectors in announcement order, so that an event names
   // the sector that the capture pointer reaches
@@ -81,11 +83,11 @@ module fv_flw_sched
       .o_det_start    (det_start),
       .o_det_cmd      (det_cmd),
       .o_det_stop     (det_stop),
-      .i_det_done     (i_det_done),
+      .i_det_done     (det_done),
       .o_ldpc_start   (ldpc_start),
       .o_ldpc_cmd     (ldpc_cmd),
       .o_ldpc_stop    (ldpc_stop),
-      .i_ldpc_done    (i_ldpc_done),
+      .i_ldpc_done    (ldpc_done),
       .i_ldpc_result  (i_ldpc_result),
       .o_fmt_start    (fmt_start),
       .o_fmt_cmd      (fmt_cmd),
@@ -112,6 +114,10 @@ module fv_flw_sched
   logic [2:0] ldpc_stop_wait_r;
   logic initial_r = 1'b1;
 
+  // A stopped engine answers within STOP_BOUND cycles
+  assign det_done  = i_det_answer || (det_stopped_r && (det_stop_wait_r == 3'(STOP_BOUND - 1)));
+  assign ldpc_done = i_ldpc_answer || (ldpc_stopped_r && (ldpc_stop_wait_r == 3'(STOP_BOUND - 1)));
+
   always_ff @(posedge i_clk) begin
     initial_r <= 1'b0;
     if (!i_rst_n) begin
@@ -127,8 +133,8 @@ module fv_flw_sched
       det_stop_wait_r  <= '0;
       ldpc_stop_wait_r <= '0;
     end else begin
-      det_busy_r  <= (det_busy_r && !i_det_done) || det_start;
-      ldpc_busy_r <= (ldpc_busy_r && !i_ldpc_done) || ldpc_start;
+      det_busy_r  <= (det_busy_r && !det_done) || det_start;
+      ldpc_busy_r <= (ldpc_busy_r && !ldpc_done) || ldpc_start;
       fmt_busy_r  <= (fmt_busy_r && !i_fmt_done) || fmt_start;
       if (i_event_kind == SYNC_EVT_DATA_START) begin
         capturing_r <= 1'b1;
@@ -140,30 +146,23 @@ module fv_flw_sched
       announce_tag_r <= announce_tag_r + TAG_W'(i_announce && !queue_full);
       capture_tag_r <= capture_tag_r
                      + TAG_W'((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA));
-      det_stopped_r <= (det_stopped_r || det_stop) && !i_det_done;
-      ldpc_stopped_r <= (ldpc_stopped_r || ldpc_stop) && !i_ldpc_done;
-      det_stop_wait_r <= det_stopped_r && !i_det_done ? det_stop_wait_r + 1'b1 : '0;
-      ldpc_stop_wait_r <= ldpc_stopped_r && !i_ldpc_done ? ldpc_stop_wait_r + 1'b1 : '0;
+      det_stopped_r <= (det_stopped_r || det_stop) && !det_done;
+      ldpc_stopped_r <= (ldpc_stopped_r || ldpc_stop) && !ldpc_done;
+      det_stop_wait_r <= det_stopped_r && !det_done ? det_stop_wait_r + 1'b1 : '0;
+      ldpc_stop_wait_r <= ldpc_stopped_r && !ldpc_done ? ldpc_stop_wait_r + 1'b1 : '0;
     end
   end
 
   m_reset_first :
   assume property (@(posedge i_clk) !initial_r || !i_rst_n);
   m_det_done :
-  assume property (@(posedge i_clk) !i_det_done || det_busy_r);
+  assume property (@(posedge i_clk) !det_done || det_busy_r);
   m_ldpc_done :
-  assume property (@(posedge i_clk) !i_ldpc_done || ldpc_busy_r);
+  assume property (@(posedge i_clk) !ldpc_done || ldpc_busy_r);
   m_fmt_done :
   assume property (@(posedge i_clk) !i_fmt_done || fmt_busy_r);
   m_fmt_ready :
   assume property (@(posedge i_clk) !i_fmt_ready || !fmt_busy_r);
-  // A stopped engine answers within STOP_BOUND cycles
-  m_det_stop :
-  assume property (@(posedge i_clk) !det_stopped_r || i_det_done
-                   || (det_stop_wait_r < 3'(STOP_BOUND)));
-  m_ldpc_stop :
-  assume property (@(posedge i_clk) !ldpc_stopped_r || i_ldpc_done
-                   || (ldpc_stop_wait_r < 3'(STOP_BOUND)));
   m_event_kind :
   assume property (@(posedge i_clk) i_event_kind <= SYNC_EVT_NO_DATA
                    && i_event_kind != SYNC_EVT_ANNOUNCE);
@@ -181,5 +180,195 @@ module fv_flw_sched
 
   f_progress_cover :
   cover property (@(posedge i_clk) i_rst_n && fmt_start && fmt_cmd.status.forced);
+
+`ifdef FV_INVARIANTS
+  // ===========================================================================
+  // Strengthening invariants for the induction proof
+  // ===========================================================================
+
+  import flw_sched_pkg::*;
+
+  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
+
+  logic inv_live;
+  logic inv_capture;
+  logic inv_entries;
+  logic inv_engines;
+  logic inv_env;
+  logic inv_info;
+  logic inv_tracker;
+
+  always_comb begin
+    int det_entries;
+    int ldpc_entries;
+    logic [PTR_W-1:0] index;
+    logic [2:0] captured;
+    inv_live = 1'b1;
+    inv_capture = 1'b1;
+    inv_entries = 1'b1;
+    det_entries = 0;
+    ldpc_entries = 0;
+    captured = 3'(u_sched.count_r) - 3'(pending_r);
+    inv_capture  = (pending_r <= 4'(u_sched.count_r))
+                 && (PTR_W'(u_sched.capture_r - u_sched.head_r) == PTR_W'(captured))
+                 && (capturing_r == ((pending_r != '0)
+                                     && (u_sched.ctrl_r[u_sched.capture_r].state == ENTRY_CAPTURE)));
+    for (int offset = 0; offset < QUEUE_DEPTH; offset++) begin
+      entry_ctrl_t entry;
+      logic live;
+      logic uncaptured;
+      index = u_sched.head_r + PTR_W'(offset);
+      entry = u_sched.ctrl_r[index];
+      live = offset < int'(u_sched.count_r);
+      uncaptured = live && (offset >= int'(captured));
+      inv_live = inv_live && (live == (entry.state != ENTRY_EMPTY))
+               && (!live || (entry.state <= ENTRY_DELIVER));
+      inv_capture = inv_capture
+                  && (uncaptured == ((entry.state == ENTRY_ANNOUNCED)
+                                     || (entry.state == ENTRY_CAPTURE)))
+                  && ((entry.state != ENTRY_CAPTURE) || (index == u_sched.capture_r));
+      inv_entries = inv_entries && (!entry.has_sample || (entry.sample_slot < SLOT_W'(SLOTS)))
+                  && (!entry.has_llr || (entry.llr_slot < SLOT_W'(SLOTS)))
+                  && (!entry.had_round || ((entry.has_llr || !entry.has_data) && (entry.passes != '0)))
+                  && (entry.forced == entry.last_round) && (!entry.one_iteration || entry.forced)
+                  && (!entry.stop_pending || (entry.state == ENTRY_DET));
+      // A sample array is given up early only when no further pass may start
+      if (((entry.state == ENTRY_WAIT_LDPC) || (entry.state == ENTRY_LDPC)) && !entry.has_sample) begin
+        inv_entries = inv_entries && (entry.last_round || (entry.passes >= ((
+            u_sched.info_r[index].limits.passes == '0) ? 4'd1 : u_sched.info_r[index].limits.passes)));
+      end
+      det_entries += int'(entry.state == ENTRY_DET);
+      ldpc_entries += int'(entry.state == ENTRY_LDPC);
+      unique case (entry.state)
+        ENTRY_EMPTY: inv_entries = inv_entries && (entry == '0);
+        ENTRY_ANNOUNCED:
+        inv_entries = inv_entries && !entry.has_sample && !entry.has_llr && entry.has_data
+                    && !entry.had_round && !entry.forced && !entry.stop_pending
+                    && !entry.last_round && !entry.one_iteration && (entry.passes == '0)
+                    && (entry.iterations == '0);
+        ENTRY_CAPTURE:
+        inv_entries = inv_entries && entry.has_sample && !entry.has_llr && entry.has_data
+                    && !entry.had_round && !entry.forced && !entry.stop_pending
+                    && !entry.last_round && !entry.one_iteration && (entry.passes == '0)
+                    && (entry.iterations == '0)
+                    && (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_FE);
+        ENTRY_WAIT_DET:
+        inv_entries = inv_entries && entry.has_sample && entry.has_data && !entry.forced
+                    && !entry.stop_pending && (entry.had_round == entry.has_llr)
+                    && (entry.had_round || ((entry.passes == '0) && (entry.iterations == '0)))
+                    && (entry.sample_slot < SLOT_W'(SLOTS))
+                    && (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_SCHED)
+                    && (!entry.has_llr || (u_sched.llr_owner_r[entry.llr_slot] == LLR_SCHED));
+        ENTRY_DET:
+        inv_entries = inv_entries && entry.has_sample && entry.has_llr && entry.has_data
+                    && (entry.stop_pending == entry.forced) && (entry.passes != '0)
+                    && u_sched.det_busy_r && (u_sched.det_entry_r == index)
+                    && (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_DET)
+                    && (u_sched.llr_owner_r[entry.llr_slot] == LLR_DET);
+        ENTRY_WAIT_LDPC:
+        inv_entries = inv_entries && entry.has_llr && entry.has_data && !entry.stop_pending
+                    && (entry.passes != '0)
+                    && (!entry.forced || !entry.has_sample)
+                    && (u_sched.llr_owner_r[entry.llr_slot] == LLR_SCHED)
+                    && (!entry.has_sample
+                        || (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_SCHED));
+        ENTRY_LDPC:
+        inv_entries = inv_entries && entry.has_llr && entry.has_data && !entry.stop_pending
+                    && (entry.passes != '0)
+                    && (!entry.forced || !entry.has_sample)
+                    && u_sched.ldpc_busy_r && (u_sched.ldpc_entry_r == index)
+                    && (u_sched.llr_owner_r[entry.llr_slot] == LLR_LDPC)
+                    && (!entry.has_sample
+                        || (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_SCHED));
+        ENTRY_DONE:
+        inv_entries = inv_entries && !entry.has_sample && !entry.stop_pending
+                    && (entry.has_data == entry.has_llr) && (!entry.has_data || entry.had_round)
+                    && (!entry.has_llr || (u_sched.llr_owner_r[entry.llr_slot] == LLR_SCHED));
+        ENTRY_DELIVER:
+        inv_entries = inv_entries && !entry.has_sample && !entry.stop_pending && (offset == 0)
+                    && u_sched.fmt_busy_r && (entry.has_data == entry.has_llr)
+                    && (!entry.has_data || entry.had_round)
+                    && (!entry.has_llr || (u_sched.llr_owner_r[entry.llr_slot] == LLR_FMT));
+        default: inv_entries = 1'b0;
+      endcase
+    end
+    inv_info = (u_sched.delivered_seq_r
+                == u_sched.seq_r - SEQ_W'(u_sched.count_r) + SEQ_W'(u_sched.fmt_busy_r))
+             && (u_sched.u_props.uncaptured_r == 5'(pending_r))
+             && (u_sched.u_props.undelivered_r
+                 == 5'(u_sched.count_r) - 5'(u_sched.fmt_busy_r && !u_sched.fmt_start_r))
+             && (u_sched.u_props.lost_pending_r == u_sched.lost_pending_r)
+             && (u_sched.u_props.refused_r == u_sched.lost_r);
+    for (int offset = 0; offset < QUEUE_DEPTH; offset++) begin
+      index = u_sched.head_r + PTR_W'(offset);
+      if (offset < int'(u_sched.count_r)) begin
+        inv_info = inv_info
+                 && (u_sched.info_r[index].tag
+                     == announce_tag_r - TAG_W'(u_sched.count_r) + TAG_W'(offset))
+                 && (u_sched.info_r[index].seq
+                     == u_sched.seq_r - SEQ_W'(u_sched.count_r) + SEQ_W'(offset));
+      end
+    end
+
+    // The tracked sector sits at the offset of the sectors ahead of it
+    inv_tracker = 1'b1;
+    if (u_sched.u_props.tracking_r) begin
+      int tracked;
+      entry_ctrl_t entry;
+      entry_info_t info;
+      tracked = int'(u_sched.u_props.deliver_ahead_r)
+              + int'(u_sched.fmt_busy_r && !u_sched.fmt_start_r);
+      index = u_sched.head_r + PTR_W'(tracked);
+      entry = u_sched.ctrl_r[index];
+      info = u_sched.info_r[index];
+      inv_tracker = (tracked < int'(u_sched.count_r))
+                  && (info.tag == u_sched.u_props.tag_r)
+                  && (info.lost_before == u_sched.u_props.lost_before_r)
+                  && (u_sched.u_props.captured_r == (tracked < int'(captured)))
+                  && (u_sched.u_props.captured_r
+                      || (int'(u_sched.u_props.capture_ahead_r) == tracked - int'(captured)))
+                  && (!u_sched.u_props.captured_r
+                      || ((u_sched.u_props.flags_r[7:0]
+                           == {info.sm1_missed, info.no_sync, info.truncated, info.overrun,
+                               info.cycle_slip, info.itr_error, info.split, info.ta})
+                          && (!u_sched.u_props.flags_r.no_data || !entry.has_data)
+                          && (entry.has_data || u_sched.u_props.flags_r.no_data
+                              || entry.forced)));
+    end
+
+    inv_engines = (u_sched.det_busy_r == (det_entries == 1)) && (det_entries <= 1)
+                && (u_sched.ldpc_busy_r == (ldpc_entries == 1)) && (ldpc_entries <= 1)
+                && (u_sched.fmt_busy_r == ((u_sched.count_r != '0)
+                                           && (u_sched.ctrl_r[u_sched.head_r].state
+                                               == ENTRY_DELIVER)));
+    inv_env = (det_busy_r == (u_sched.det_busy_r && !u_sched.det_start_r))
+            && (ldpc_busy_r == (u_sched.ldpc_busy_r && !u_sched.ldpc_start_r))
+            && (fmt_busy_r == (u_sched.fmt_busy_r && !u_sched.fmt_start_r))
+            && (!det_stopped_r || (det_busy_r && u_sched.ctrl_r[u_sched.det_entry_r].stop_pending))
+            && (!u_sched.det_busy_r || !u_sched.ctrl_r[u_sched.det_entry_r].stop_pending
+                || det_stopped_r || u_sched.det_stop_r)
+            && (!ldpc_stopped_r || (ldpc_busy_r && u_sched.ctrl_r[u_sched.ldpc_entry_r].forced))
+            && ((det_stop_wait_r == '0) || det_stopped_r) && (det_stop_wait_r < 3'(STOP_BOUND))
+            && ((ldpc_stop_wait_r == '0) || ldpc_stopped_r) && (ldpc_stop_wait_r < 3'(STOP_BOUND))
+            && (!u_sched.det_stop_r || u_sched.det_busy_r)
+            && (!u_sched.ldpc_stop_r || u_sched.ldpc_busy_r)
+            && (capture_tag_r == announce_tag_r - TAG_W'(pending_r));
+  end
+
+  f_inv_live :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_live);
+  f_inv_capture :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_capture);
+  f_inv_entries :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_entries);
+  f_inv_engines :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_engines);
+  f_inv_info :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_info);
+  f_inv_tracker :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_tracker);
+  f_inv_env :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_env);
+`endif
 
 endmodule

@@ -4,7 +4,7 @@
 
 bind flw_sched fv_flw_sched_props #(
 `ifdef FORMAL
-    .RELEASE_BOUND(12)
+    .RELEASE_BOUND(8)
 `else
     .RELEASE_BOUND(48)
 `endif

@@ -5,7 +5,7 @@
 module fv_flw_sched_props
   import flw_pkg::*;
 #(
-    parameter int unsigned RELEASE_BOUND = 12
+    parameter int unsigned RELEASE_BOUND = 8
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
