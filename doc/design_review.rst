@@ -140,8 +140,8 @@ that it is not yet written.
        after that acknowledgement.
      - ownership assertions in ``flw_buf`` and ``flw_sched`` under every
        ``sched_*`` test; ``make formal``: the buffer routes every access to
-       the slot its unit owned (unbounded), and the scheduler changes an
-       owner only at an acknowledgement (bounded at 14 cycles)
+       the slot its unit owned, and the scheduler changes an owner only at an
+       acknowledgement (both unbounded)
 
 Second review
 =============

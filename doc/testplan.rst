@@ -471,6 +471,123 @@ bench does not yet collect them in a coverage database.
    * - Zones 0 and 7 at +0.2% and -0.2% offset
      - ``top_sweep``
 
+Formal proofs
+=============
+
+The properties of the FIFO, the sector buffer, the read formatter and the
+scheduler are written in property modules (``dv/<unit>/fv_*_props.sv``) that
+are bound into the units. Each property is there twice: as a concurrent
+assertion, which the unit benches check under Verilator in ``make test`` and
+in four-state simulation in ``make xsim-props``, and as a clocked assertion of
+one expression, which SymbiYosys proves through Yosys's read_slang. A formal
+environment (``dv/<unit>/fv_flw_*.sv``) instantiates the unit with free
+inputs, starts from reset and assumes only the rules of the unit's interface.
+Where a property follows one item through a queue, the proof chooses the item
+freely, so every position is covered, and the benches follow the next item
+after each delivery.
+
+``make formal`` runs the proofs below, four at a time, each under a limit of
+900 s (``FORMAL_TIMEOUT``). A proof that fails, ends undecided, times out or
+does not run fails the target. ``make formal-NAME`` runs one of them. The
+times below were measured by ``make formal`` on the shared machine under a
+load of about 25, where the whole target took 6 min 4 s, so an idle machine
+takes less.
+
+.. list-table:: Proofs of make formal
+   :header-rows: 1
+   :widths: 12 40 18 16 14
+
+   * - Proof
+     - Properties
+     - Size
+     - Result
+     - Time (s)
+   * - ``fifo``
+     - No word is lost, repeated or reordered. ``o_valid`` and ``o_ready``
+       follow the number of words held.
+     - Depth 4, width 8
+     - Proved, unbounded (ABC pdr)
+     - 13
+   * - ``buf``
+     - Every access at a sample or LLR array is the request of the unit that
+       owned the slot in the request cycle, with its row, quarters, kind and
+       write data, and every request of an owner reaches its array. The
+       formatter never writes. This is the buffer's half of design review
+       case 11.
+     - Three slots, RAM read data free
+     - Proved, unbounded (k-induction, depth 3)
+     - 61
+   * - ``fmt``
+     - Beats come only inside a sector and carry its tag. Only the last beat
+       has ``TLAST`` and a status, the 1,054th beat of a data sector and as the
+       only beat of a status-only sector, whose result is ``NO_DATA``, or
+       ``FAILED`` when forced. One done and one status follow the last beat.
+       LLR rows are read once each, in order, below row 132. The first beat
+       comes within 8 cycles while the sink is ready.
+     - Full sector (the formatter has no length parameter)
+     - Bounded, 20 cycles
+     - 125
+   * - ``sched``
+     - The ownership, count, delivery-at-head and handshake rules of the
+       scheduler's own assertions. Every accepted sector is delivered once,
+       in announcement order, after its end event, with that event's status
+       flags and its ``lost_before`` flag, and ``o_lost`` follows each
+       refused announcement. An array leaves the front end only at an end
+       event, an engine only at its acknowledgement, and reaches an engine
+       only with its start. With the release row reached and no free sample
+       array, an array is free again within 8 cycles when a stopped engine
+       answers within 4.
+     - Queue of four entries, three slots
+     - Proved, unbounded (k-induction, depth 10)
+     - 363
+   * - ``sched_cover``
+     - The cover points of the scheduler environment: a delivery finished by
+       force (step 12), a tracked delivery with data (step 12) and one after a
+       lost sector (step 17), and a release wait of two cycles (step 10).
+     - Queue of four entries, three slots
+     - All reached
+     - 299
+
+The formatter's data sector takes more than 1,054 cycles, so within 20
+cycles the proof reaches its first beats but not its last beat or its done.
+Those are checked in the status-only sector and, for data sectors, by the
+same assertions in ``fmt_unit``.
+
+The scheduler's induction proof is closed by invariants of its environment,
+asserted with the properties and so proved with them: every queue entry
+between the head and the tail is live and every other entry is empty, the
+entries ahead of the capture pointer are captured and the others are not,
+each entry state has its own owners, flags and counts, each busy engine has
+exactly one entry in its state, the tags and sequence numbers run in
+announcement order, and the tracked sector sits where its counts place it.
+Without them, induction fails at once on unreachable states. In the
+environment a stopped engine is made to answer within four cycles rather
+than assumed to.
+
+Netlist runs
+============
+
+The block netlist of ``make synth-flw_top`` (1,405,928 cells) runs in the
+four-state simulator with the ASAP7 cell models, without timing, as listed
+below, and the time includes the build. Neither run is part of CI.
+
+.. list-table:: Netlist runs
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Target
+     - Run
+     - Result
+   * - ``make gls``
+     - ``top_readback``, seed 1, on the block netlist
+     - Passed, 583 s
+   * - ``make xsim-netlist``
+     - From unknown state, reset held four cycles, then 200 idle cycles
+     - Fails in reset: ``o_vga_code`` and ``o_ctle_code`` are unknown in the
+       first cycle after the first reset edge, on the RTL as well, and hold
+       their reset values from the second. Every control output is known in
+       the 200 cycles after reset. 18 s.
+
 Not yet covered
 ===============
 

@@ -229,10 +229,10 @@ bound into it, on a queue of four entries and the three slots. The
 environment announces sectors, gives capture events only where the sequence
 allows them, answers every start once and never in its own cycle, answers a
 stop within four cycles, and leaves the rows, limits, status flags and
-decoder results free. The proof is bounded at a depth of 14 cycles from
-reset (18 in ``make formal-sched_deep``), and its cover task reaches a
-delivery finished by force in 12 cycles. An unbounded property-directed run
-did not close within 50 minutes.
+decoder results free. The proof is unbounded, by k-induction at a depth of
+10 cycles, closed by invariants that tie the queue pointers, the entry
+states, the owners and the engines together. Its cover task reaches a
+delivery finished by force in 12 cycles.
 
 8. Reset
 ========
