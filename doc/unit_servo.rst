@@ -16,8 +16,10 @@ per period) runs on every ADC word. Over the preamble it gives the phase of the
 tone, and from that phase the unit chooses which of the two samples of each
 servo bit is used for decisions. The sign of the chosen sample gives the bit
 stream, in which the address mark is searched with a Hamming-distance
-threshold. The mark fixes the position of every later field. The track and
-wedge numbers are decoded from Manchester pairs, and the same DFT measures the
+threshold. The mark fixes the position of every later field. The Gray-coded
+track and wedge numbers are decoded from Manchester pairs at a sample phase
+that follows the transition in the middle of each pair, so that a frequency
+offset does not carry the decisions to the bit edges. The same DFT measures the
 four bursts over fixed windows. A shared CORDIC stage turns each burst into a
 magnitude, and an iterative shift-subtract divider forms the position error.
 
@@ -140,15 +142,12 @@ word ``u`` carries stream bits ``4u`` to ``4u + 3`` in lanes ``p``, ``p + 2``,
 ``p + 4`` and ``p + 6``. The chosen sample of stream bit ``j`` is written
 ``v[j]`` and its decision is ``d[j] = 1`` when ``v[j] >= 0`` and 0 otherwise.
 
-The choice is made once per wedge and is not tracked afterwards. Over the
-preamble the chosen sample lies up to half a sample from the bit centre, and a
-frequency offset ``f`` moves it by a further ``2f`` samples per servo bit. At
-0.2% that adds up to 0.45 samples over the 110 servo bits from the preamble
-words to the last wedge-number bit, so a wedge whose preamble phase lies near
-the 22.5-degree boundary is sampled close to the bit edges in its last
-Manchester pairs, and noise decides those bits. The unit therefore does not
-meet the exact track and wedge numbers that the Interface specification
-requires in its section on servo results at a frequency offset of 0.2%.
+The parity is chosen once per wedge. The address mark (section 7) and the
+burst windows (section 9.1) use it throughout, and the Manchester pairs start
+from it (section 8). Over the preamble the chosen sample lies up to half a
+sample from the bit centre, and a frequency offset ``f`` moves the bit centres
+by a further ``2f`` samples per servo bit. At 0.2% that adds up to 0.24 samples
+by the last mark bit and 0.45 samples by the last wedge-number bit.
 
 7. Address mark
 ===============
@@ -170,19 +169,54 @@ later word. Words 18 to 24 cover every mark position the format allows.
 
 The last sample of the mark is ``m = 2E + p``.
 
+At a frequency offset of 0.2% the last mark bits can be decided on samples up
+to 0.74 samples from their centres, so at low SNR a mark is found more reliably
+with the reset ``AM_TOL`` of 2 than with 0.
+
 8. Track and wedge numbers
 ==========================
 
-Manchester bit ``i`` (``i`` from 0 to 23) is formed from stream bits
-``E + 1 + 2i`` and ``E + 2 + 2i``. It is 1 when ``v[E + 1 + 2i] > v[E + 2 +
-2i]`` and 0 otherwise (equal samples give 0). Manchester bits 0 to 15 are the
-Gray-coded track number ``g``, most significant bit first, and bits 16 to 23
-are the wedge number, most significant bit first.
+8.1 Pair phase
+--------------
 
-The track number is converted to binary as ``t[15] = g[15]`` and
-``t[i] = t[i + 1] XOR g[i]`` for ``i`` from 14 down to 0. ``o_result.track``
-is ``t`` and ``o_result.wedge`` is the wedge number in bits 7:0 with bits 15:8
-zero.
+Manchester pair ``i`` (``i`` from 0 to 23) holds stream bits ``E + 1 + 2i``
+and ``E + 2 + 2i``, whose chosen samples are ``n = m + 2 + 4i`` and ``n + 2``.
+Each pair is read at a phase of -1, 0 or +1 samples from them. Pair 0 is
+entered with phase 0, and every later pair with the phase of the pair before
+it.
+
+A pair entered with phase ``h`` takes the samples ``a = x[n + h]``,
+``e = x[n + h + 1]`` and ``b = x[n + h + 2]``, where ``x[k]`` is sample ``k``
+of the wedge, and forms ``D = a - b``. The two bits of a pair always differ, so
+``e`` lies on the transition between them. Its zero crossing is more than half a
+sample after ``e`` when ``e`` and ``e + b`` have the sign of ``D``, and more
+than half a sample before ``e`` when ``e`` and ``a + e`` have the opposite sign.
+The phase of the pair is
+
+* ``h + 1`` when ``D``, ``e`` and ``e + b`` are all nonzero, ``e`` and
+  ``e + b`` have the sign of ``D``, and ``h < 1``,
+* ``h - 1`` when ``D``, ``e`` and ``a + e`` are all nonzero, ``e`` and
+  ``a + e`` have the sign opposite to ``D``, and ``h > -1``,
+* ``h`` otherwise.
+
+With ``k`` the phase of the pair, Manchester bit ``i`` is 1 when
+``x[n + k] > x[n + k + 2]`` and 0 otherwise (equal samples give 0).
+
+The phase keeps the samples of every pair within about half a sample of the bit
+centres while those stay within 1.5 samples of ``n``. At 0.2% the preamble
+choice and the drift of section 6 together reach 0.95 samples, and the phase
+needs at most one step in a wedge.
+
+8.2 Numbers
+-----------
+
+Manchester bits 0 to 15 are the Gray-coded track number ``g``, most significant
+bit first, and bits 16 to 23 the Gray-coded wedge number ``w``, most
+significant bit first. Both are converted to binary as ``t[15] = g[15]`` and
+``t[i] = t[i + 1] XOR g[i]`` for ``i`` from 14 down to 0, and ``u[7] = w[7]``
+and ``u[i] = u[i + 1] XOR w[i]`` for ``i`` from 6 down to 0.
+``o_result.track`` is ``t`` and ``o_result.wedge`` is ``u`` in bits 7:0 with
+bits 15:8 zero.
 
 The two numbers have no check bits, and the unit reports whatever the
 Manchester decisions give, so a bit decided wrongly at low SNR reaches
@@ -292,34 +326,41 @@ and ``o_result`` is zero in the cycle after reset is asserted.
 The unit testbench (``make test-servo_unit``) writes wedges through a
 behavioral channel: an erf transition response at PW50/T of 1.0 at the servo
 bit rate, white Gaussian noise up to 1.5 LSB RMS on a data-field level of
-18 LSB, rounding and clipping to 6 bits. The preamble starts at a random real
-position from 0 to 32 samples after sample 0, and the head offset, track and
-wedge numbers are random. The checks are listed below.
+18 LSB, a frequency offset between the written bits and the samples, rounding
+and clipping to 6 bits. The preamble starts at a random real position from 0 to
+32 samples after sample 0, and the head offset, track and wedge numbers are
+random. Half of the wedges are read at an offset of exactly +0.2% or -0.2% and
+the rest at a random offset within that range. The drift wedges are read at
+0.2% with 1.5 LSB of noise and ``AM_TOL`` of 2, with the bit centres placed at
+the middle of the preamble words just inside the parity boundary on the side
+the offset moves them to, so that their last pairs need a phase step. The mark
+threshold episodes are read without an offset.
+
+The testbench keeps its own model of this section and computes every result
+from the samples it drives: the parity, the mark search, the pair phases, the
+Gray decoding, the burst sums, the CORDIC, the quotient and the ``o_valid``
+cycle. The checks are listed below.
 
 ======================= ==========================================================
 Result                  Check
 ======================= ==========================================================
-track, wedge            equal to the written numbers
+every field, cycle      equal to the model, exactly
+track, wedge            the model's numbers equal to the written ones
 ``am_missed``           set exactly for a corrupted mark, an early gate fall and an
                         erased wedge, with every other field zero
-bursts                  within 1 % plus 200 LSB of 26.348 times the testbench's own
-                        floating-point DFT magnitude over the 48 samples from the
-                        sample nearest to the start of burst bit 4
-pes, exact              equal to the quotient of section 10 on the reported bursts
-pes, against the DFT    within 0.005 of ``(A - B) / (A + B)`` of the testbench's DFT
-``o_valid`` cycle       the latencies of section 11, with ``m`` the sample nearest
-                        to the centre of the last mark bit
+last mark sample        the model's ``m`` within one sample of the centre of the
+                        last mark bit
+bursts                  the model's bursts within 1 % plus 200 LSB of 26.348 times
+                        the testbench's floating-point DFT magnitude over the
+                        model's window
+pes, against the DFT    the model's pes within 0.005 of ``(A - B) / (A + B)`` of
+                        the testbench's DFT
 reset                   a reset in mid-wedge gives no result, a gate high at reset
                         release gives none, and a rise in the first cycle after
                         reset gives a normal result
+pair phase              at least one wedge of the run needs a phase step
 ======================= ==========================================================
-
-When the centre of a bit lies within 0.2 samples of the midpoint between two
-samples, either sample is a correct choice, so the testbench accepts both
-windows and both ``o_valid`` cycles.
 
 A mark with ``AM_TOL`` errors must be found and one with at least three more
 must be missed. The testbench confirms both against its own search on the
-written bits. The exact threshold of the parity rule, the CORDIC arithmetic and
-the Manchester tie rule change the results only by amounts within the
-tolerances above, so only a bit-exact reference model checks them.
+written bits.
