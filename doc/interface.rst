@@ -779,7 +779,7 @@ fields below, in this order.
        Manchester pair (``1`` as ``10``, ``0`` as ``01``)
    * - Wedge number
      - 16
-     - 8-bit binary, most significant bit first, Manchester pairs
+     - 8-bit Gray code, most significant bit first, Manchester pairs
    * - Pad
      - 8
      - ``0000``  ``0000``
@@ -796,8 +796,8 @@ otherwise, relative to the data-field amplitude.
 Servo results
 -------------
 
-For each wedge the servo demodulator reports the decoded track number (Gray
-code converted to binary), the wedge number, the four burst amplitudes and
+For each wedge the servo demodulator reports the decoded track and wedge
+numbers (Gray code converted to binary), the four burst amplitudes and
 the position error ``PES = (A - B) / (A + B)`` as a signed fraction with 15
 fractional bits. The amplitude of a burst is the magnitude of a single-bin DFT
 at the burst tone over a window inside the burst. An address mark that is not
@@ -816,9 +816,9 @@ Servo field checks
 ------------------
 
 The track and wedge numbers carry no check bits, so a number decoded wrongly
-at low SNR is reported like a correct one. One wrong Manchester bit of the
-Gray code changes the binary track number by up to ``2^(i+1) - 1`` for bit
-``i``, so a single error can name a track far from the head. The channel does
+at low SNR is reported like a correct one. One wrong Manchester bit of a
+Gray code changes the binary number by up to ``2^(i+1) - 1`` for bit ``i``,
+so a single error can name a track far from the head. The channel does
 not flag such a result, and the controller must check every wedge against the
 wedges before it:
 

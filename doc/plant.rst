@@ -187,7 +187,7 @@ A servo wedge holds the fields of the servo format in the specification,
 written at four servo bits per cycle, so a servo bit lasts B / 4 bit periods in
 a zone of B bits per cycle. The wedge starts with 8 servo bits without
 transitions, followed by the servo preamble, the address mark, the Gray-coded
-track number and the wedge number as Manchester pairs, and the pad. Each burst
+track and wedge numbers as Manchester pairs, and the pad. Each burst
 is 32 servo bits of ``0011`` followed by 8 zero bits. The readback inside
 burst A, B, C or D is scaled by that burst's amplitude for the head offset x
 set by the test. The disk controller holds the servo gate high while the head
