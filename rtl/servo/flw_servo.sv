@@ -301,7 +301,7 @@ module flw_servo
   always_ff @(posedge i_clk) begin
     if (fields_valid) begin
       track_r <= gray_to_binary(fields[FIELD_BITS-1:WEDGE_BITS]);
-      wedge_r <= fields[WEDGE_BITS-1:0];
+      wedge_r <= WEDGE_BITS'(gray_to_binary(TRACK_BITS'(fields[WEDGE_BITS-1:0])));
     end
   end
 

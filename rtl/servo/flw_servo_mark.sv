@@ -25,10 +25,59 @@ module flw_servo_mark
 
   localparam int unsigned STREAM_BITS = (HISTORY_WORDS + 1) * BITS_PER_WORD;
   localparam int unsigned NIBBLES = AM_BITS / 4;
+  localparam int unsigned PAIR_SAMPLES = 5;
+  localparam int unsigned PAIR_SPAN = PAIR_SAMPLES + BITS_PER_WORD;
+  localparam int unsigned PAIR_LANE_W = $clog2(BITS_PER_WORD);
+  localparam int unsigned DIFF_W = ADC_W + 1;
 
   typedef logic [NIBBLE_W-1:0] nibble_count_t;
   typedef logic [DIST_W-1:0] dist_t;
-  typedef sample_t [BITS_PER_WORD-1:0] chosen_word_t;
+  typedef sample_t [LANES-1:0] word_t;
+
+  typedef sample_t [PAIR_SAMPLES-1:0] pair_window_t;
+  typedef sample_t [PAIR_SPAN-1:0] pair_span_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef pair_phase_e [PAIR_PHASES-1:0] phase_map_t;
+
+  function automatic logic agrees(input diff_t value, input diff_t reference);
+    agrees = (value != '0) && (value[DIFF_W-1] == reference[DIFF_W-1]);
+  endfunction
+
+  function automatic logic opposes(input diff_t value, input diff_t reference);
+    opposes = (value != '0) && (value[DIFF_W-1] != reference[DIFF_W-1]);
+  endfunction
+
+  // Next phase of a pair for each phase it can be entered with. At phase h the
+  // pair is read as a = x[n - 1 + h], e = x[n + h] and b = x[n + 1 + h], where
+  // e sits on the mid-pair transition. The zero crossing lies more than half a
+  // sample after e when e and e + b have the sign of a - b, and more than half
+  // a sample before it when e and a + e have the opposite sign.
+  function automatic phase_map_t pair_step(input pair_window_t window);
+    for (int h = 0; h < PAIR_PHASES; h++) begin
+      diff_t difference;
+      diff_t lag_sum;
+      diff_t lead_sum;
+      logic  late;
+      logic  early;
+      difference = diff_t'(window[h]) - diff_t'(window[h+2]);
+      lag_sum = diff_t'(window[h+1]) + diff_t'(window[h+2]);
+      lead_sum = diff_t'(window[h]) + diff_t'(window[h+1]);
+      late = (difference != '0) && agrees(diff_t'(window[h+1]), difference) &&
+          agrees(lag_sum, difference);
+      early = (difference != '0) && opposes(diff_t'(window[h+1]), difference) &&
+          opposes(lead_sum, difference);
+      pair_step[h] = pair_phase_e'(h);
+      if (late && (h < PAIR_PHASES - 1)) pair_step[h] = pair_phase_e'(h + 1);
+      else if (early && (h > 0)) pair_step[h] = pair_phase_e'(h - 1);
+    end
+  endfunction
+
+  // Manchester decision at each phase: x[n - 1 + h] > x[n + 1 + h]
+  function automatic logic [PAIR_PHASES-1:0] pair_bits(input pair_window_t window);
+    for (int h = 0; h < PAIR_PHASES; h++) begin
+      pair_bits[h] = $signed(window[h]) > $signed(window[h+2]);
+    end
+  endfunction
 
   function automatic nibble_count_t popcount4(input logic [3:0] bits);
     popcount4 = nibble_count_t'(bits[0]) + nibble_count_t'(bits[1]) + nibble_count_t'(bits[2])
@@ -54,7 +103,6 @@ module flw_servo_mark
 
   // Stream bit 0 is the oldest, from word u-4
   logic [STREAM_BITS-1:0] stream;
-  chosen_word_t chosen;
 
   always_comb begin
     for (int bit_idx = 0; bit_idx < BITS_PER_WORD; bit_idx++) begin
@@ -63,7 +111,6 @@ module flw_servo_mark
             sign_history_r[age][2*bit_idx+int'(i_parity)];
       end
       stream[HISTORY_WORDS*BITS_PER_WORD+bit_idx] = signs[2*bit_idx+int'(i_parity)];
-      chosen[bit_idx] = sample_t'(i_word[2*bit_idx+int'(i_parity)]);
     end
   end
 
@@ -86,7 +133,7 @@ module flw_servo_mark
   // ===========================================================================
 
   nibble_count_t [BITS_PER_WORD-1:0][NIBBLES-1:0] nibble_counts_r;
-  chosen_word_t chosen_s1_r;
+  word_t samples_s1_r;
   logic search_s1_r;
   logic last_s1_r;
   logic gate_s1_r;
@@ -95,7 +142,7 @@ module flw_servo_mark
 
   always_ff @(posedge i_clk) begin
     nibble_counts_r <= nibble_counts;
-    chosen_s1_r     <= chosen;
+    samples_s1_r    <= word_t'(i_word);
     word_s1_r       <= i_word_idx;
   end
 
@@ -179,48 +226,40 @@ module flw_servo_mark
   end
 
   // ===========================================================================
-  // Stage 2: Manchester pairs
+  // Stage 2: Manchester pair windows
   // ===========================================================================
 
-  chosen_word_t chosen_s2_r;
-  sample_t previous_last_r;
+  // Pair i is decided on the five samples from m + 1 + 4i, two pairs a word.
+  // In the cycle of found_r the older word of the span is the mark word.
+  word_t samples_s2_r;
 
   always_ff @(posedge i_clk) begin
-    chosen_s2_r     <= chosen_s1_r;
-    previous_last_r <= chosen_s2_r[BITS_PER_WORD-1];
+    samples_s2_r <= samples_s1_r;
   end
 
-  // Pairs start on odd stream bits when the mark ends on an even one
-  logic collecting_r;
-  logic odd_start_r;
-  logic [FIELD_COUNT_W-1:0] count_r;
-  logic [FIELD_BITS-1:0] fields_r;
-  logic fields_valid_r;
+  sample_t [2*LANES-1:0] span;
+  assign span = {samples_s1_r, samples_s2_r};
 
-  logic odd_start;
+  logic [LANE_W:0] first_lane;
+  logic [PAIR_LANE_W-1:0] pair_lane;
+  logic [PAIR_LANE_W-1:0] pair_lane_r;
+  logic collecting_r;
+  logic [FIELD_COUNT_W-1:0] count_r;
+
+  assign first_lane = (LANE_W + 1)'({mark_bit_r, i_parity}) + (LANE_W + 1)'(1);
+  assign pair_lane  = found_r ? first_lane[PAIR_LANE_W-1:0] : pair_lane_r;
+
+  // The mark word holds both pairs of its span only when the first one starts
+  // in its lanes 0 to 3, and neither when it starts in the next word
   logic take_first;
   logic take_second;
-  logic first_bit;
-  logic second_bit;
 
-  assign odd_start = found_r ? !mark_bit_r[0] : odd_start_r;
-
-  always_comb begin
-    if (odd_start) begin
-      first_bit  = $signed(previous_last_r) > $signed(chosen_s2_r[0]);
-      second_bit = $signed(chosen_s2_r[1]) > $signed(chosen_s2_r[2]);
-    end else begin
-      first_bit  = $signed(chosen_s2_r[0]) > $signed(chosen_s2_r[1]);
-      second_bit = $signed(chosen_s2_r[2]) > $signed(chosen_s2_r[3]);
-    end
-  end
-
-  // The mark word itself holds a pair only when the mark ends on bit 0 or 1
   always_comb begin
     take_first  = 1'b0;
     take_second = 1'b0;
     if (found_r) begin
-      take_second = (mark_bit_r < MARK_BIT_W'(2));
+      take_first  = (first_lane < (LANE_W + 1)'(BITS_PER_WORD));
+      take_second = (first_lane < (LANE_W + 1)'(LANES));
     end else if (collecting_r) begin
       take_first  = (count_r < FIELD_COUNT_W'(FIELD_BITS));
       take_second = (count_r < FIELD_COUNT_W'(FIELD_BITS - 1));
@@ -228,34 +267,47 @@ module flw_servo_mark
   end
 
   logic [FIELD_COUNT_W-1:0] count_nxt;
-  logic [FIELD_BITS-1:0] fields_nxt;
 
   always_comb begin
-    fields_nxt = fields_r;
-    count_nxt  = count_r;
-    if (found_r) begin
-      count_nxt = '0;
+    count_nxt = found_r ? '0 : count_r;
+    if (take_first) count_nxt = count_nxt + FIELD_COUNT_W'(1);
+    if (take_second) count_nxt = count_nxt + FIELD_COUNT_W'(1);
+  end
+
+  pair_span_t pair_span;
+
+  always_comb begin
+    for (int i = 0; i < PAIR_SPAN; i++) begin
+      pair_span[i] = span[int'(pair_lane)+i];
     end
-    if (take_first) begin
-      fields_nxt = {fields_nxt[FIELD_BITS-2:0], first_bit};
-      count_nxt  = count_nxt + FIELD_COUNT_W'(1);
-    end
-    if (take_second) begin
-      fields_nxt = {fields_nxt[FIELD_BITS-2:0], second_bit};
-      count_nxt  = count_nxt + FIELD_COUNT_W'(1);
-    end
+  end
+
+  pair_span_t pair_span_r;
+  logic first_pair_r;
+  logic take_first_r;
+  logic take_second_r;
+  logic fields_last_r;
+
+  always_ff @(posedge i_clk) begin
+    pair_span_r <= pair_span;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      collecting_r   <= 1'b0;
-      odd_start_r    <= 1'b0;
-      count_r        <= '0;
-      fields_valid_r <= 1'b0;
+      collecting_r  <= 1'b0;
+      first_pair_r  <= 1'b0;
+      pair_lane_r   <= '0;
+      count_r       <= '0;
+      take_first_r  <= 1'b0;
+      take_second_r <= 1'b0;
+      fields_last_r <= 1'b0;
     end else begin
-      odd_start_r    <= odd_start;
-      count_r        <= count_nxt;
-      fields_valid_r <= collecting_r && (count_nxt == FIELD_COUNT_W'(FIELD_BITS));
+      first_pair_r  <= found_r;
+      pair_lane_r   <= pair_lane;
+      count_r       <= count_nxt;
+      take_first_r  <= take_first;
+      take_second_r <= take_second;
+      fields_last_r <= collecting_r && (count_nxt == FIELD_COUNT_W'(FIELD_BITS));
       if (found_r) begin
         collecting_r <= 1'b1;
       end else if (count_nxt == FIELD_COUNT_W'(FIELD_BITS)) begin
@@ -264,8 +316,64 @@ module flw_servo_mark
     end
   end
 
+  // ===========================================================================
+  // Stage 3: pair phase and Manchester decisions
+  // ===========================================================================
+
+  pair_window_t first_window;
+  pair_window_t second_window;
+
+  assign first_window  = pair_span_r[PAIR_SAMPLES-1:0];
+  assign second_window = pair_span_r[PAIR_SPAN-1:BITS_PER_WORD];
+
+  phase_map_t first_step;
+  phase_map_t second_step;
+  logic [PAIR_PHASES-1:0] first_bits;
+  logic [PAIR_PHASES-1:0] second_bits;
+
+  assign first_step  = pair_step(first_window);
+  assign second_step = pair_step(second_window);
+  assign first_bits  = pair_bits(first_window);
+  assign second_bits = pair_bits(second_window);
+
+  pair_phase_e phase_r;
+  pair_phase_e phase_in;
+  pair_phase_e phase_mid;
+  pair_phase_e phase_out;
+
+  // Every wedge starts its pairs at the phase of the preamble parity
+  assign phase_in  = first_pair_r ? PAIR_NOMINAL : phase_r;
+  assign phase_mid = take_first_r ? first_step[phase_in] : phase_in;
+  assign phase_out = take_second_r ? second_step[phase_mid] : phase_mid;
+
+  logic first_bit;
+  logic second_bit;
+
+  assign first_bit  = first_bits[phase_mid];
+  assign second_bit = second_bits[phase_out];
+
+  logic [FIELD_BITS-1:0] fields_nxt;
+  logic [FIELD_BITS-1:0] fields_r;
+  logic fields_valid_r;
+
+  always_comb begin
+    fields_nxt = fields_r;
+    if (take_first_r) fields_nxt = {fields_nxt[FIELD_BITS-2:0], first_bit};
+    if (take_second_r) fields_nxt = {fields_nxt[FIELD_BITS-2:0], second_bit};
+  end
+
   always_ff @(posedge i_clk) begin
     fields_r <= fields_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r        <= PAIR_NOMINAL;
+      fields_valid_r <= 1'b0;
+    end else begin
+      phase_r        <= phase_out;
+      fields_valid_r <= fields_last_r;
+    end
   end
 
   assign o_found        = found_r;
@@ -286,8 +394,15 @@ module flw_servo_mark
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(found_r && missed_r));
 
+  a_pairs_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      collecting_r && take_second |-> take_first);
+
   a_no_start_while_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !live_r && !collecting_r);
+
+  a_phase_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r != PAIR_PHASE_UNUSED);
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FIELD_COUNT_W'(FIELD_BITS));

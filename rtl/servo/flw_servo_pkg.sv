@@ -76,6 +76,16 @@ package flw_servo_pkg;
     SERVO_FINISH = 2'd3
   } servo_state_e;
 
+  // Sample phase of a Manchester pair, one sample either side of the parity
+  localparam int unsigned PAIR_PHASES = 3;
+
+  typedef enum logic [1:0] {
+    PAIR_EARLY        = 2'd0,
+    PAIR_NOMINAL      = 2'd1,
+    PAIR_LATE         = 2'd2,
+    PAIR_PHASE_UNUSED = 2'd3
+  } pair_phase_e;
+
   // Accumulator control, carried alongside the DFT pipeline
   typedef struct packed {
     logic use_word;
