@@ -10,7 +10,7 @@ module tb_flw_servo;
   import flw_regs_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
-  localparam int unsigned EPISODES_DEFAULT = 60;
+  localparam int unsigned EPISODES_DEFAULT = 150;
 
   // Servo format, in servo bits from the first preamble bit
   localparam int unsigned PREAMBLE_LEN = 64;
@@ -25,6 +25,7 @@ module tb_flw_servo;
   localparam real PW50_SAMPLES = 2.0;  // PW50/T = 1.0 at two samples per bit
   localparam real LEVEL = 18.0;  // ADC LSBs of the data-field amplitude
   localparam real NOISE_MAX = 1.5;
+  localparam real OFFSET_MAX = 0.002;
 
   // Checks
   localparam real AMPLITUDE_SCALE = 26.348;  // CORDIC gain * 256 / 16
@@ -44,7 +45,8 @@ module tb_flw_servo;
     EP_NO_WEDGE,
     EP_RESET_MID,
     EP_RESET_EDGE,
-    EP_MUTE
+    EP_MUTE,
+    EP_DRIFT
   } episode_e;
 
   // ===========================================================================
@@ -124,14 +126,18 @@ module tb_flw_servo;
   real levels[$];
   int sample_values[$];
 
-  task automatic render(input real origin, input real sigma, input int unsigned samples);
+  // Sample n is taken at time n (1 + offset), so a positive offset reads fast
+  task automatic render(input real origin, input real offset, input real sigma,
+                        input int unsigned samples);
     sample_values.delete();
     for (int n = 0; n < samples; n++) begin
       real value;
+      real t;
       int first_bit, last_bit;
       value = 0.0;
-      first_bit = int'($floor((real'(n) - origin - 12.0) / 2.0));
-      last_bit = int'($ceil((real'(n) - origin + 12.0) / 2.0));
+      t = real'(n) * (1.0 + offset);
+      first_bit = int'($floor((t - origin - 12.0) / 2.0));
+      last_bit = int'($ceil((t - origin + 12.0) / 2.0));
       for (int k = first_bit; k <= last_bit; k++) begin
         real lvl;
         real t0;
@@ -139,7 +145,7 @@ module tb_flw_servo;
         else if (k >= levels.size()) lvl = levels[levels.size()-1];
         else lvl = levels[k];
         t0 = origin + 2.0 * real'(k);
-        value += lvl * (step(real'(n) - t0) - step(real'(n) - t0 - 2.0));
+        value += lvl * (step(t - t0) - step(t - t0 - 2.0));
       end
       value = LEVEL * value + sigma * gaussian();
       value = $floor(value + 0.5);
@@ -171,6 +177,19 @@ module tb_flw_servo;
   // Expected results
   // ===========================================================================
 
+  // The bench's own model of the servo unit section, on the rendered samples
+  typedef struct {
+    bit          missed;
+    int          valid_word;   // o_valid cycle, in words after the rise
+    int          parity;
+    int          mark_sample;  // m, in samples after the rise
+    int unsigned track;
+    int unsigned wedge;
+    int unsigned burst[4];
+    int          pes;
+    int          steps;        // pair phase changes
+  } model_t;
+
   typedef struct {
     episode_e    kind;
     bit          expect_result;
@@ -178,9 +197,9 @@ module tb_flw_servo;
     int unsigned track;
     int unsigned wedge;
     real         x;
-    real         dft[2][4];      // two candidate windows near a sample tie
-    int          valid_word[2];  // accepted o_valid cycles, in words after the rise
+    real         offset;
     int unsigned am_tol;
+    model_t      model;
   } expect_t;
 
   int  failures = 0;
@@ -191,11 +210,162 @@ module tb_flw_servo;
   int  offset_results = 0;
   int  mute_count = 0;
   int  saturated = 0;
+  int  stepped_wedges = 0;
+  int  offset_wedges = 0;
 
   function automatic void fail(input string text);
     failures++;
     $error("%s", text);
   endfunction
+
+  function automatic int round_half_up(input real value);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  // ===========================================================================
+  // Model of the specification
+  // ===========================================================================
+
+  localparam int DFT_C[8] = '{256, 181, 0, -181, -256, -181, 0, 181};
+  localparam int DFT_S[8] = '{0, 181, 256, 181, 0, -181, -256, -181};
+
+  function automatic longint absolute(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Both nonzero and of the same sign
+  function automatic bit same_sign(input int value, input int reference);
+    return value != 0 && reference != 0 && ((value < 0) == (reference < 0));
+  endfunction
+
+  function automatic bit opposite_sign(input int value, input int reference);
+    return value != 0 && reference != 0 && ((value < 0) != (reference < 0));
+  endfunction
+
+  function automatic int unsigned gray_to_binary(input int unsigned gray, input int width);
+    int unsigned value;
+    value = 0;
+    for (int i = width - 1; i >= 0; i--) begin
+      value[i] = ((i == width - 1) ? 1'b0 : value[i+1]) ^ gray[i];
+    end
+    return value;
+  endfunction
+
+  // Samples from the rise sample base; gate_low_word is the first word after
+  // the rise that is sampled with the gate low
+  function automatic model_t model_wedge(input int base, input int unsigned am_tol,
+                                         input int gate_low_word);
+    model_t model;
+    longint preamble_re, preamble_im, low, high;
+    int mark_end, phase, m;
+    int unsigned fields;
+
+    model = '{default: 0};
+    preamble_re = 0;
+    preamble_im = 0;
+    for (int n = 40; n < 104; n++) begin
+      preamble_re += longint'(sample_values[base+n]) * DFT_C[n%8];
+      preamble_im += longint'(sample_values[base+n]) * DFT_S[n%8];
+    end
+    low = (absolute(preamble_re) < absolute(preamble_im)) ? absolute(preamble_re) :
+        absolute(preamble_im);
+    high = (absolute(preamble_re) < absolute(preamble_im)) ? absolute(preamble_im) :
+        absolute(preamble_re);
+    model.parity = (128 * low < 53 * high) ? 1 : 0;
+
+    // Address mark
+    mark_end = -1;
+    for (int e = 72; e <= 99; e++) begin
+      int distance;
+      if (e / 4 >= gate_low_word) break;
+      distance = 0;
+      for (int i = 0; i < 16; i++) begin
+        bit decision;
+        decision = sample_values[base+2*(e-15+i)+model.parity] >= 0;
+        distance += int'(decision != MARK[15-i]);
+      end
+      if (distance <= int'(am_tol)) begin
+        mark_end = e;
+        break;
+      end
+    end
+    if (mark_end < 0) begin
+      model.missed = 1'b1;
+      model.valid_word = ((gate_low_word < SEARCH_LAST_WORD) ? gate_low_word : SEARCH_LAST_WORD)
+                       + LATENCY_MISS;
+      return model;
+    end
+    m = 2 * mark_end + model.parity;
+    model.mark_sample = m;
+    model.valid_word = (m + 121 + 240) / 8 + LATENCY_BURST;
+
+    // Manchester pairs, each at the phase it leaves for the next
+    phase = 0;
+    fields = 0;
+    for (int i = 0; i < 24; i++) begin
+      int n, a, e, b, difference;
+      n = base + m + 2 + 4 * i + phase;
+      a = sample_values[n];
+      e = sample_values[n+1];
+      b = sample_values[n+2];
+      difference = a - b;
+      if (same_sign(e, difference) && same_sign(e + b, difference) && phase < 1) begin
+        phase++;
+        model.steps++;
+      end else if (opposite_sign(
+              e, difference
+          ) && opposite_sign(
+              a + e, difference
+          ) && phase > -1) begin
+        phase--;
+        model.steps++;
+      end
+      n = base + m + 2 + 4 * i + phase;
+      fields = (fields << 1) | int'(sample_values[n] > sample_values[n+2]);
+    end
+    model.track = gray_to_binary(fields >> 8, 16);
+    model.wedge = gray_to_binary(fields & 32'hff, 8);
+
+    // Bursts: DFT over the window, CORDIC vectoring, quotient
+    for (int burst = 0; burst < 4; burst++) begin
+      longint re, im, x, y;
+      int first;
+      first = base + m + 121 + 80 * burst;
+      re = 0;
+      im = 0;
+      for (int n = first; n < first + 48; n++) begin
+        re += longint'(sample_values[n]) * DFT_C[(n-base)%8];
+        im += longint'(sample_values[n]) * DFT_S[(n-base)%8];
+      end
+      x = absolute(re);
+      y = absolute(im);
+      for (int i = 0; i < 8; i++) begin
+        longint x_next;
+        if (y >= 0) begin
+          x_next = x + (y >>> i);
+          y = y - (x >>> i);
+        end else begin
+          x_next = x - (y >>> i);
+          y = y + (x >>> i);
+        end
+        x = x_next;
+      end
+      model.burst[burst] = 32'(x >>> 4);
+    end
+    begin
+      longint a, b, q;
+      a = longint'(model.burst[0]);
+      b = longint'(model.burst[1]);
+      q = (a + b == 0) ? 0 : (absolute(a - b) * 32768) / (a + b);
+      if (q > 32767) q = 32767;
+      model.pes = (a >= b) ? int'(q) : -int'(q);
+    end
+    return model;
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
 
   // Tone-bin magnitude over 48 samples from first_sample, in unit weights
   function automatic real bench_dft(input int first_sample, input int rise_sample);
@@ -211,132 +381,128 @@ module tb_flw_servo;
     return $sqrt(re * re + im * im);
   endfunction
 
-  function automatic int round_half_up(input real value);
-    return int'($floor(value + 0.5));
+  // The model against what was written: the numbers, the mark sample, and the
+  // bursts and position error against the bench's floating-point DFT
+  function automatic void check_model(input expect_t exp, input real mark_centre,
+                                      input int rise_word);
+    model_t model;
+    string  name;
+    model = exp.model;
+    name  = $sformatf("%s, model of the specification", exp.kind.name());
+    if (model.missed != exp.am_missed) begin
+      fail($sformatf("%s: am_missed %0b, expected %0b, AM_TOL %0d, offset %0.5f", name, model.missed,
+                     exp.am_missed, exp.am_tol, exp.offset));
+      return;
+    end
+    if (model.missed) return;
+    if (model.steps != 0) stepped_wedges++;
+    if (exp.offset != 0.0) offset_wedges++;
+    if (model.track != exp.track[15:0] || model.wedge != exp.wedge[7:0]) begin
+      fail($sformatf(
+           "%s: track %0d wedge %0d, written %0d %0d at offset %0.5f",
+           name,
+           model.track,
+           model.wedge,
+           exp.track,
+           exp.wedge,
+           exp.offset
+           ));
+    end
+    if (absolute(longint'(round_half_up(4.0 * (real'(model.mark_sample) - mark_centre)))) > 4) begin
+      fail($sformatf(
+           "%s: last mark sample %0d, bit centre at %0.2f", name, model.mark_sample, mark_centre));
+    end
+    begin
+      real dft[4];
+      real den, bench_pes, pes_err, burst_err;
+      bit ok;
+      ok = 1'b1;
+      burst_err = 0.0;
+      for (int b = 0; b < 4; b++) begin
+        real want, err;
+        dft[b] = bench_dft(8 * rise_word + model.mark_sample + 121 + 80 * b, 8 * rise_word);
+        want = AMPLITUDE_SCALE * dft[b];
+        err = real'(model.burst[b]) - want;
+        if (err < 0.0) err = -err;
+        if (err > BURST_TOL_REL * want + BURST_TOL_ABS) ok = 1'b0;
+        if (err > burst_err) burst_err = err;
+      end
+      den = dft[0] + dft[1];
+      bench_pes = (den > 0.0) ? (dft[0] - dft[1]) / den : 0.0;
+      pes_err = real'(model.pes) / 32768.0 - bench_pes;
+      if (pes_err < 0.0) pes_err = -pes_err;
+      if (pes_err > PES_TOL) ok = 1'b0;
+      if (!ok) begin
+        fail($sformatf(
+             "%s: pes %0d bursts %0d %0d %0d %0d, bench DFT %0.1f %0.1f %0.1f %0.1f",
+             name,
+             model.pes,
+             model.burst[0],
+             model.burst[1],
+             model.burst[2],
+             model.burst[3],
+             AMPLITUDE_SCALE * dft[0],
+             AMPLITUDE_SCALE * dft[1],
+             AMPLITUDE_SCALE * dft[2],
+             AMPLITUDE_SCALE * dft[3]
+             ));
+      end
+      if (pes_err > worst_pes) worst_pes = pes_err;
+      if (burst_err > worst_burst) worst_burst = burst_err;
+      if (model.pes == 32767 || model.pes == -32767) saturated++;
+      if (exp.kind != EP_MUTE) begin
+        sum_sq_pes_true += (real'(model.pes) / 32768.0 - 2.0 * exp.x) ** 2;
+        offset_results++;
+      end
+    end
   endfunction
 
+  // The result at the ports against the model, exactly
   function automatic void check_result(input expect_t exp, input int word_seen);
     servo_result_t r;
+    model_t model;
     r = result;
+    model = exp.model;
     results_checked++;
     if (!exp.expect_result) begin
       fail($sformatf("%s: unexpected o_valid at word %0d", exp.kind.name(), word_seen));
       return;
     end
-    if (word_seen != exp.valid_word[0] && word_seen != exp.valid_word[1]) begin
+    if (word_seen != model.valid_word) begin
       fail($sformatf(
-           "%s: o_valid at word %0d, expected %0d or %0d",
-           exp.kind.name(),
-           word_seen,
-           exp.valid_word[0],
-           exp.valid_word[1]
-           ));
+           "%s: o_valid at word %0d, expected %0d", exp.kind.name(), word_seen, model.valid_word));
     end
-    if (r.am_missed != exp.am_missed) begin
-      fail($sformatf("%s: am_missed %0b, expected %0b", exp.kind.name(), r.am_missed, exp.am_missed
+    if (r.am_missed != model.missed) begin
+      fail($sformatf("%s: am_missed %0b, expected %0b", exp.kind.name(), r.am_missed, model.missed
            ));
       return;
     end
-    if (exp.am_missed) begin
+    if (model.missed) begin
       if (r.track != 0 || r.wedge != 0 || r.burst != '0 || r.pes != 0) begin
         fail($sformatf("%s: missed mark with nonzero fields", exp.kind.name()));
       end
       return;
     end
-    if (r.track != exp.track[15:0] || r.wedge != {8'd0, exp.wedge[7:0]}) begin
+    if (r.track != model.track[15:0] || r.wedge != {8'd0, model.wedge[7:0]}) begin
       fail($sformatf(
            "%s: track %0d wedge %0d, expected %0d %0d",
            exp.kind.name(),
            r.track,
            r.wedge,
-           exp.track,
-           exp.wedge
+           model.track,
+           model.wedge
            ));
     end
-
-    // Bursts and position error against the bench's DFT. Near a sample tie
-    // the chosen sample may fall on either side, so either window is accepted.
-    begin
-      real pes, best_pes_err, best_burst_err;
-      bit window_ok;
-      int best;
-      pes = real'($signed(r.pes)) / 32768.0;
-      window_ok = 1'b0;
-      best = 0;
-      best_pes_err = 2.0;
-      best_burst_err = 0.0;
-      for (int c = 0; c < 2; c++) begin
-        real den, bench_pes, pes_err, burst_err;
-        bit ok;
-        ok = 1'b1;
-        burst_err = 0.0;
-        for (int b = 0; b < 4; b++) begin
-          real want, err;
-          want = AMPLITUDE_SCALE * exp.dft[c][b];
-          err  = real'(r.burst[b]) - want;
-          if (err < 0.0) err = -err;
-          if (err > BURST_TOL_REL * want + BURST_TOL_ABS) ok = 1'b0;
-          if (err > burst_err) burst_err = err;
-        end
-        den = exp.dft[c][0] + exp.dft[c][1];
-        bench_pes = (den > 0.0) ? (exp.dft[c][0] - exp.dft[c][1]) / den : 0.0;
-        pes_err = pes - bench_pes;
-        if (pes_err < 0.0) pes_err = -pes_err;
-        if (pes_err > PES_TOL) ok = 1'b0;
-        if ((ok && !window_ok) || (ok == window_ok && pes_err < best_pes_err)) begin
-          best = c;
-          best_pes_err = pes_err;
-          best_burst_err = burst_err;
-        end
-        if (ok) window_ok = 1'b1;
-      end
-      if (!window_ok) begin
+    for (int b = 0; b < 4; b++) begin
+      if (r.burst[b] != model.burst[b][15:0]) begin
         fail($sformatf(
-             "%s: pes %0.5f bursts %0d %0d %0d %0d, bench %0.1f %0.1f %0.1f %0.1f",
-             exp.kind.name(),
-             pes,
-             r.burst[0],
-             r.burst[1],
-             r.burst[2],
-             r.burst[3],
-             AMPLITUDE_SCALE * exp.dft[best][0],
-             AMPLITUDE_SCALE * exp.dft[best][1],
-             AMPLITUDE_SCALE * exp.dft[best][2],
-             AMPLITUDE_SCALE * exp.dft[best][3]
-             ));
-      end
-      if (best_pes_err > worst_pes) worst_pes = best_pes_err;
-      if (best_burst_err > worst_burst) worst_burst = best_burst_err;
-      if (exp.kind != EP_MUTE) begin
-        sum_sq_pes_true += (pes - 2.0 * exp.x) ** 2;
-        offset_results++;
+             "%s: burst %0d is %0d, expected %0d", exp.kind.name(), b, r.burst[b], model.burst[b]));
       end
     end
-
-    // Position error: the exact quotient of the reported bursts
-    begin
-      longint a, b, num, den, q;
-      int want_pes;
-      a   = longint'(r.burst[0]);
-      b   = longint'(r.burst[1]);
-      num = (a >= b) ? a - b : b - a;
-      den = a + b;
-      q   = (den == 0) ? 0 : (num * 32768) / den;
-      if (q > 32767) q = 32767;
-      want_pes = (a >= b) ? int'(q) : -int'(q);
-      if (q == 32767) saturated++;
-      if (int'($signed(r.pes)) != want_pes) begin
-        fail($sformatf(
-             "%s: pes %0d, quotient of the bursts %0d",
-             exp.kind.name(),
-             int'($signed(
-                 r.pes
-             )),
-             want_pes
-             ));
-      end
+    if (int'($signed(r.pes)) != model.pes) begin
+      fail($sformatf("%s: pes %0d, expected %0d", exp.kind.name(), int'($signed(r.pes)), model.pes
+           ));
     end
-
   endfunction
 
   // ===========================================================================
@@ -385,6 +551,9 @@ module tb_flw_servo;
 
     exp.kind = kind;
     exp.am_tol = (kind == EP_MARK_TOL) ? 1 + random_below(3) : random_below(4);
+    // The last mark bits are decided up to 0.74 samples off their centres at
+    // the largest drift, so these wedges run at the reset threshold
+    if (kind == EP_DRIFT) exp.am_tol = 2;
     cfg = {29'd0, exp.am_tol[2:0]};
     exp.track = random_below(65536);
     exp.wedge = random_below(256);
@@ -392,8 +561,17 @@ module tb_flw_servo;
     if (random_below(8) == 0) exp.x = (random_below(2) != 0) ? 0.5 : -0.5;
     sigma = (kind == EP_MARK_BAD || kind == EP_NO_WEDGE) ? 0.5 : NOISE_MAX * uniform();
     if (kind == EP_MUTE) sigma = 0.0;
+    if (kind == EP_DRIFT) sigma = NOISE_MAX;
 
-    // Preamble position, kept off ties where the bench predicts the timing
+    // Frequency offset, half of the time at the full 0.2%. The mark threshold
+    // episodes are read without one, because the bench's written-bit search
+    // maps stream bits to written bits by the preamble position alone.
+    exp.offset = OFFSET_MAX * (2.0 * uniform() - 1.0);
+    if (random_below(2) == 0) exp.offset = (random_below(2) != 0) ? OFFSET_MAX : -OFFSET_MAX;
+    if (kind == EP_MARK_BAD || kind == EP_MARK_TOL || kind == EP_NO_WEDGE) exp.offset = 0.0;
+
+    // Preamble position, kept off sample ties in the mark threshold episodes,
+    // where the written-bit search needs the stream bit of every written bit
     forever begin
       real frac;
       ts   = 32.0 * uniform();
@@ -408,11 +586,26 @@ module tb_flw_servo;
     if (kind == EP_RESET_EDGE && gap_words < 8) gap_words = 8;
     rise_word = int'(gap_words);
 
+    // Largest drift: at the middle of the preamble words the bit centres lie
+    // just inside the parity boundary, on the side the offset moves them to
+    if (kind == EP_DRIFT) begin
+      real window_time, first_centre, centre, target;
+      int k;
+      exp.offset = (random_below(2) != 0) ? OFFSET_MAX : -OFFSET_MAX;
+      target = (exp.offset > 0.0) ? 0.52 + 0.06 * uniform() : 0.42 + 0.06 * uniform();
+      ts = 1.0 + 30.0 * uniform();
+      first_centre = 8.0 * real'(gap_words) + ts - 2.0 * 64.0 + 1.0;
+      window_time = (8.0 * real'(gap_words) + 72.0) * (1.0 + exp.offset);
+      k = int'($floor((window_time - first_centre) / 2.0));
+      centre = (first_centre + 2.0 * real'(k)) / (1.0 + exp.offset);
+      ts += (target - (centre - $floor(centre))) * (1.0 + exp.offset);
+    end
+
     // Written bits: data before the wedge, the wedge, data after it
-    gains[0]  = 0.5 + exp.x;
-    gains[1]  = 0.5 - exp.x;
-    gains[2]  = 0.5 + ((exp.x < 0.0) ? exp.x + 0.5 : exp.x - 0.5);
-    gains[3]  = 0.5 - ((exp.x < 0.0) ? exp.x + 0.5 : exp.x - 0.5);
+    gains[0] = 0.5 + exp.x;
+    gains[1] = 0.5 - exp.x;
+    gains[2] = 0.5 + ((exp.x < 0.0) ? exp.x + 0.5 : exp.x - 0.5);
+    gains[3] = 0.5 - ((exp.x < 0.0) ? exp.x + 0.5 : exp.x - 0.5);
     // Silent bursts give exact zeros: both (0 / 0), or one (saturated quotient)
     if (kind == EP_MUTE) begin
       if (mute_count % 3 != 2) gains[0] = 0.0;
@@ -445,7 +638,7 @@ module tb_flw_servo;
         for (int i = 15; i >= 0; i--) push_bit(mark[i], 1.0);
         gray = exp.track[15:0] ^ (exp.track[15:0] >> 1);
         push_manchester(32'(gray), 16);
-        push_manchester(exp.wedge, 8);
+        push_manchester(exp.wedge ^ (exp.wedge >> 1), 8);
         for (int k = 0; k < 8; k++) push_bit(1'b0, 1.0);
         for (int b = 0; b < 4; b++) begin
           for (int k = 0; k < BURST_TONE; k++) push_bit(k % 4 >= 2, gains[b]);
@@ -476,46 +669,28 @@ module tb_flw_servo;
     exp.expect_result = 1'b1;
     exp.am_missed = 1'b0;
     case (kind)
-      EP_MARK_BAD, EP_NO_WEDGE: begin
-        exp.am_missed = 1'b1;
-        exp.valid_word[0] = SEARCH_LAST_WORD + LATENCY_MISS;
-        exp.valid_word[1] = exp.valid_word[0];
-      end
+      EP_MARK_BAD, EP_NO_WEDGE: exp.am_missed = 1'b1;
       EP_GATE_DROP: begin
         drop_word = 1 + int'(random_below(17));
         gate_words = drop_word;
         exp.am_missed = 1'b1;
-        exp.valid_word[0] = drop_word + LATENCY_MISS;
-        exp.valid_word[1] = exp.valid_word[0];
       end
       EP_RESET_MID: begin
         exp.expect_result = 1'b0;
         reset_word = 5 + int'(random_below(70));
         reset_len = 1 + int'(random_below(4));
       end
-      default: begin
-        // Last mark sample is the nearest sample to the centre of mark bit 79
-        int m_low, m_high;
-        m_low = int'($floor(ts + 1.0 + 2.0 * MARK_END_BIT - TIE_MARGIN + 0.5));
-        m_high = int'($floor(ts + 1.0 + 2.0 * MARK_END_BIT + TIE_MARGIN + 0.5));
-        exp.valid_word[0] = (m_low + 121 + 240) / 8 + LATENCY_BURST;
-        exp.valid_word[1] = (m_high + 121 + 240) / 8 + LATENCY_BURST;
-      end
+      default: ;
     endcase
     total_words = gap_words + gate_words + tail_words;
     if (drop_word >= 0) total_words = gap_words + 60;
 
-    render(origin, sigma, 8 * total_words);
-
-    // Bench DFT over the middle 24 bits of each burst
-    for (int b = 0; b < 4; b++) begin
-      real start_time;
-      start_time = origin + 2.0 * real'(64 + BURST_A_BIT + BURST_STRIDE * b + 4);
-      for (int c = 0; c < 2; c++) begin
-        real shift;
-        shift = (c == 0) ? -TIE_MARGIN : TIE_MARGIN;
-        exp.dft[c][b] = bench_dft(round_half_up(start_time + shift), 8 * rise_word);
-      end
+    render(origin, exp.offset, sigma, 8 * total_words);
+    exp.model = model_wedge(8 * rise_word, exp.am_tol, int'(gate_words));
+    if (exp.expect_result) begin
+      real mark_time;
+      mark_time = origin + 2.0 * real'(PREAMBLE_LEN + MARK_END_BIT) + 1.0;
+      check_model(exp, mark_time / (1.0 + exp.offset) - real'(8 * rise_word), rise_word);
     end
 
     // Drive and watch
@@ -571,6 +746,7 @@ module tb_flw_servo;
     servo_gate = 1'b0;
 
     kinds = {
+      EP_DRIFT,
       EP_RESET_EDGE,
       EP_MUTE,
       EP_NO_WEDGE,
@@ -595,6 +771,7 @@ module tb_flw_servo;
           4: kind = EP_RESET_MID;
           5: kind = EP_RESET_EDGE;
           6: kind = EP_MUTE;
+          7, 8, 9: kind = EP_DRIFT;
           default: kind = EP_NORMAL;
         endcase
       end
@@ -605,6 +782,9 @@ module tb_flw_servo;
         "servo: %0d episodes, %0d results checked, worst |pes error| %0.5f, worst burst error %0.1f LSB, rms(pes - 2x) %0.4f, %0d saturated",
         episodes, results_checked, worst_pes, worst_burst,
         $sqrt(sum_sq_pes_true / ((offset_results > 0) ? real'(offset_results) : 1.0)), saturated);
+    $display("servo: %0d wedges read off frequency, %0d with a pair phase step", offset_wedges,
+             stepped_wedges);
+    if (stepped_wedges == 0) fail("no wedge needed a pair phase step");
     if (failures != 0) $fatal(1, "servo_unit: %0d failures", failures);
     $display("PASS servo_unit");
     $finish;
