@@ -92,6 +92,7 @@ package flw_tb_plant_pkg;
       real y = (offset < 0.0) ? offset + 0.5 : offset - 0.5;
       real amplitudes[4] = '{0.5 + offset, 0.5 - offset, 0.5 + y, 0.5 - y};
       logic [15:0] gray = track ^ (track >> 1);
+      logic [7:0] wedge_gray = wedge ^ (wedge >> 1);
       bit servo[$];
       longint length;
       real burst_start;
@@ -107,8 +108,8 @@ package flw_tb_plant_pkg;
         servo.push_back(!gray[i]);
       end
       for (int i = 7; i >= 0; i--) begin
-        servo.push_back(wedge[i]);
-        servo.push_back(!wedge[i]);
+        servo.push_back(wedge_gray[i]);
+        servo.push_back(!wedge_gray[i]);
       end
       for (int i = 0; i < 8; i++) servo.push_back(1'b0);
 
