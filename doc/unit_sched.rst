@@ -151,6 +151,9 @@ formatter. A younger finished sector waits.
 5. Forced release
 =================
 
+5.1 Sample arrays
+-----------------
+
 The release candidate is the oldest sector that owns a sample array and is not
 in ``CAPTURE``. The pressure condition holds when no sample array is free and
 ``i_filling`` is high. Under pressure the rows ``i_fill_rows`` act on the
@@ -181,12 +184,94 @@ status. The unit bench finds the state of every released sector from the
 starts and acknowledgements of the engine stand-ins and checks its outcome
 against the table (``make test-sched_forced test-sched_release_wait``).
 
-The candidate and the two row conditions are registered, so they act one cycle after the fill changes.
+The candidate, the pressure condition and the two row conditions are registered,
+so they act one cycle after the fill changes.
 While a release is due the candidate is kept out of the detector and decoder
 picks, so it is never started in the cycle of its release, and the release
 is taken from the entry's registers rather than from the other updates of the
 cycle. A candidate whose pass or round is acknowledged in a cycle is released
 in the next cycle, so a stop never comes with its own acknowledgement.
+
+5.2 LLR arrays
+--------------
+
+Apart from releases, LLR arrays are freed in queue order, because a sector
+keeps its LLR array until its packet has been sent. A sector whose last pass has ended gives up
+its sample array but keeps its LLR array through its last round, and sectors
+that finish behind it keep theirs while they wait. The candidate can then be
+a sector that waits for an LLR array for its first pass, and the rule of
+section 5.1 would release it before that pass while the sector that holds
+the arrays back runs on.
+
+To avoid this, the oldest entry of the queue is released instead when all of
+the following hold:
+
+* the pressure condition holds and the rows ``i_fill_rows`` are below
+  ``i_last_pass_row``;
+* the candidate is in ``WAIT_DET`` and owns no LLR array, and no LLR array is
+  free;
+* the oldest entry is in ``WAIT_LDPC`` or ``LDPC``, owns no sample array and
+  has not been released.
+
+The oldest entry is released once, as the table of section 5.1 gives for its
+state, and ``o_forced`` is given. It has no sample array to free. In
+``WAIT_LDPC`` it gets one round of exactly one iteration, and in ``LDPC`` its
+round is stopped, so in both cases it is delivered with the decisions of its
+last round and ``forced`` set. Its LLR array is freed when its packet has been
+sent, and the candidate takes it for its first pass. The pressure and row
+conditions are the registered ones of section 5.1, and the rule reads the
+flops of both entries. A release of the candidate that is due in the same
+cycle is taken first. While the rule is due the oldest entry is kept out of
+the decoder pick, and an entry whose round is acknowledged in that cycle is
+not released, because it is then finished.
+
+The rule acts from the first row of the capture because the candidate must
+start its pass before the last-pass row. The stopped round ends at its next
+layer boundary, or the single round runs one iteration of 432 cycles, and the
+packet takes 1,054 beats, so the LLR array is free about 1,100 to 1,600
+cycles after the release (30 to 44 rows at 2.8 Gb/s, against the reset
+last-pass row of 58). Past the last-pass row the candidate starts no pass, so
+a release of the oldest entry would no longer save it.
+
+The case below shows the failure without the rule. The sectors are read back
+to back at 2.8 Gb/s (data fields of 5,266 cycles, 5,305 cycles apart) with
+the limits ``passes`` 1, ``round_iters`` 60 and ``total_iters`` 60, the reset
+rows and an output stream that is always ready. Sector 0 does not converge,
+and every later sector converges in 3 iterations of its first round. Cycles
+count from the start of the data field of sector 0, with a pass of 2,420 and
+an iteration of 432 cycles.
+
+====== ====================================================================
+Cycle  Event
+====== ====================================================================
+5,294  data field of sector 0 ends, its only pass starts
+7,714  pass ends, sample array freed, round of up to 60 iterations starts
+13,019 sector 1 ends its pass and waits for the decoder with its LLR array
+18,324 sector 2 does the same, so no LLR array is free
+21,209 data field of sector 3 ends, it waits for an LLR array
+26,553 sector 5 is captured into the last free sample array (pressure)
+28,674 last-pass row 58 of that capture, sector 3 has had no pass
+31,673 release row 140, sector 3 released before its first pass
+33,634 round of sector 0 ends at 60 iterations
+====== ====================================================================
+
+Without the rule sector 3, and sector 4 during the capture of sector 6, are
+delivered as failed status-only packets, and sector 0 fails after 60
+iterations. With the rule sector 0 is released in its round at 26,554 and
+delivered as failed with ``forced``, sector 3 starts its pass at about
+27,640 (row 30), and sectors 1 to 6 are delivered with their data.
+
+Section 4.1 keeps the decoder on the oldest sector, so the sectors behind a
+hard sector also wait for the decoder. A candidate that waits for the decoder
+with its sample array is still released under section 5.1 with one
+iteration, and this rule does not change that.
+
+The unit bench attributes a release before the last-pass row to this rule,
+checks that it took the oldest undelivered sector in ``WAIT_LDPC`` or
+``LDPC`` after its last pass, and checks the outcome against the table of
+section 5.1. ``make test-sched_llr_release`` runs one pass per sector with
+long rounds on every sixth sector, which never converges, and requires at
+least five such releases and no other sector released before its first pass.
 
 6. Status
 =========
@@ -222,6 +307,9 @@ and as an immediate assertion of the same expression for the formal proof.
 * A start is given only to an idle unit, and an acknowledgement only comes
   from a busy one.
 * The queue count equals the distance between its pointers.
+* A release for an LLR array (section 5.2) takes only the oldest entry, in
+  ``WAIT_LDPC`` or ``LDPC`` with no sample array, and only while the
+  candidate waits for an LLR array before the last-pass row.
 
 ``make formal-sched`` proves these properties, with the handshake and release
 assertions of the unit and the delivery, handover and release properties

@@ -30,6 +30,9 @@ module tb_flw_sched;
   int last_pass_row = 90;
   int release_row = 120;
   int min_wait_releases = 0;
+  int hard_every = 0;
+  int min_llr_releases = 0;
+  int max_easy_starved = -1;
   string test_name = "sched";
 
   // ===========================================================================
@@ -195,6 +198,8 @@ module tb_flw_sched;
   int status_only_forced = 0;
   int one_iteration_releases = 0;
   int stopped_pass_releases = 0;
+  int llr_releases = 0;
+  int easy_starved = 0;
   int generated = 0;
   int det_stops = 0;
   int ldpc_stops = 0;
@@ -235,6 +240,7 @@ module tb_flw_sched;
 
   engine_record_t history[$];
   longint forced_cycles[$];
+  longint llr_release_cycle[int];
 
   function automatic void record(int tag, engine_event_e kind, int value, longint at = cycle);
     engine_record_t entry;
@@ -255,7 +261,7 @@ module tb_flw_sched;
 
   // Release rules of the scheduler section, checked on a forced delivery. An
   // event of the release cycle itself came too late to change the state.
-  function automatic void check_release(fmt_cmd_t cmd, longint released);
+  function automatic void check_release(fmt_cmd_t cmd, longint released, bit llr_rule);
     int     tag = int'(cmd.tag);
     phase_e phase = PHASE_WAIT_DET;
     bit     had_round = 1'b0;
@@ -289,6 +295,16 @@ module tb_flw_sched;
       end
     end
     if (det_after != 0) fail($sformatf("tag %0d started a pass after its release", tag));
+    if (llr_rule) begin
+      int passes = det_starts.exists(tag) ? det_starts[tag] : 0;
+      if (!(phase inside {PHASE_WAIT_LDPC, PHASE_LDPC})
+          || (passes < ((passes_limit == 0) ? 1 : passes_limit))) begin
+        fail($sformatf(
+             "tag %0d released for an LLR array in phase %0d after %0d passes", tag, phase, passes
+             ));
+      end
+      llr_releases++;
+    end
     unique case (phase)
       PHASE_WAIT_LDPC: begin
         if ((ldpc_after != 1) || (limit_after != 1) || (iterations_after != 1)) begin
@@ -337,9 +353,18 @@ module tb_flw_sched;
         fail($sformatf("queue full %0b, bench count %0d", queue_full, bench_count));
       end
       if (lost) lost_count <= lost_count + 1;
+      // A release before the last-pass row is one for an LLR array, and it
+      // takes the oldest sector, which has not been delivered yet
       if (forced) begin
         forced_count <= forced_count + 1;
-        forced_cycles.push_back(cycle);
+        if ((int'(fill_rows) <= last_pass_row) && (expected.size() != 0)) begin
+          if (llr_release_cycle.exists(expected[0].tag)) begin
+            fail($sformatf("tag %0d released twice", expected[0].tag));
+          end
+          llr_release_cycle[expected[0].tag] = cycle;
+        end else begin
+          forced_cycles.push_back(cycle);
+        end
       end
     end
   end
@@ -412,6 +437,7 @@ module tb_flw_sched;
             last_sz.delete(next_tag);
             last_changed.delete(next_tag);
             purge_history(next_tag);
+            llr_release_cycle.delete(next_tag);
             expected.push_back(entry);
             sy_outcome <= entry.outcome;
           end
@@ -686,7 +712,7 @@ module tb_flw_sched;
             end
             if (ld_first == rounds.exists(tag)) fail("first_round flag wrong");
             record(tag, EV_LDPC_START, ld_limit, ld_start_cycle);
-            ld_converge <= ($urandom_range(99) < converge_pct);
+            ld_converge <= !is_hard(tag) && ($urandom_range(99) < converge_pct);
             ld_iters <= 1;
             ld_count <= iter_cycles;
             ld_state <= LD_RUN;
@@ -823,6 +849,11 @@ module tb_flw_sched;
     end
   end
 
+  // Tags that never converge, so that their rounds run to the limits
+  function automatic bit is_hard(int tag);
+    return (hard_every > 0) && ((tag % hard_every) == 0);
+  endfunction
+
   function automatic int saturate(int value, int limit);
     return (value > limit) ? limit : value;
   endfunction
@@ -865,11 +896,15 @@ module tb_flw_sched;
         passes = det_starts.exists(tag) ? det_starts[tag] : 0;
         iters  = iter_sum.exists(tag) ? iter_sum[tag] : 0;
         if (status.forced) begin
-          if (forced_cycles.size() == 0) begin
+          if (llr_release_cycle.exists(tag)) begin
+            check_release(cmd, llr_release_cycle[tag], 1'b1);
+            llr_release_cycle.delete(tag);
+          end else if (forced_cycles.size() == 0) begin
             fail($sformatf("tag %0d delivered forced with no release", tag));
           end else begin
-            check_release(cmd, forced_cycles.pop_front());
+            check_release(cmd, forced_cycles.pop_front(), 1'b0);
           end
+          if ((passes == 0) && !is_hard(tag)) easy_starved++;
         end
         if (!cmd.has_data) begin
           if (!status.forced || (status.result != RESULT_NO_DATA) || status.syndrome_zero
@@ -926,6 +961,9 @@ module tb_flw_sched;
     void'($value$plusargs("LAST_PASS_ROW=%d", last_pass_row));
     void'($value$plusargs("RELEASE_ROW=%d", release_row));
     void'($value$plusargs("MIN_WAIT_RELEASES=%d", min_wait_releases));
+    void'($value$plusargs("HARD_EVERY=%d", hard_every));
+    void'($value$plusargs("MIN_LLR_RELEASES=%d", min_llr_releases));
+    void'($value$plusargs("MAX_EASY_STARVED=%d", max_easy_starved));
     void'($value$plusargs("TEST=%s", test_name));
     pred_snap = '0;
     for (int p = 0; p < PATTERNS; p++) begin
@@ -950,6 +988,7 @@ module tb_flw_sched;
       last_changed.delete();
       history.delete();
       forced_cycles.delete();
+      llr_release_cycle.delete();
       generated = 0;
       rst_n = 1'b1;
     end
@@ -968,7 +1007,24 @@ module tb_flw_sched;
     $display("%s: %0d detector stops, %0d decoder stops", test_name, det_stops, ldpc_stops);
     $display("%s: %0d released waiting for the decoder, %0d released in a pass", test_name,
              one_iteration_releases, stopped_pass_releases);
-    if (forced_cycles.size() != 0) fail("release with no forced delivery");
+    $display("%s: %0d released for an LLR array, %0d easy sectors forced before a pass", test_name,
+             llr_releases, easy_starved);
+    if ((forced_cycles.size() != 0) || (llr_release_cycle.size() != 0))
+      fail("release with no forced delivery");
+    if (llr_releases < min_llr_releases) begin
+      fail($sformatf(
+           "%0d sectors released for an LLR array, at least %0d wanted",
+           llr_releases,
+           min_llr_releases
+           ));
+    end
+    if ((max_easy_starved >= 0) && (easy_starved > max_easy_starved)) begin
+      fail($sformatf(
+           "%0d easy sectors forced before their first pass, at most %0d allowed",
+           easy_starved,
+           max_easy_starved
+           ));
+    end
     if (one_iteration_releases < min_wait_releases) begin
       fail($sformatf(
            "%0d sectors released waiting for the decoder, at least %0d wanted",

@@ -2,7 +2,7 @@
 # dv/sched/tests.mk : scheduler and buffer benches
 # =============================================================================
 
-TESTS += sched_random sched_stall sched_forced sched_reset sched_release_wait
+TESTS += sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release
 
 SCHED_BENCH_F := dv/sched/tb_flw_sched.f
 
@@ -37,6 +37,18 @@ sched_release_wait_ARGS  := +TEST=sched_release_wait +SECTORS=150 +PASSES=3 +ROU
                             +MIN_WAIT_RELEASES=5
 sched_release_wait_SEEDS := 1 2 3
 
+# One pass per sector and long rounds on every sixth sector, which never
+# converges, so that the two sectors behind it keep their LLR arrays and the
+# third waits for one. The hard sector must give way, not the easy one.
+sched_llr_release_TOP   := tb_flw_sched
+sched_llr_release_F     := $(SCHED_BENCH_F)
+sched_llr_release_C     :=
+sched_llr_release_ARGS  := +TEST=sched_llr_release +SECTORS=150 +PASSES=1 +ROUND=60 +TOTAL=60 \
+                           +ITER_CYCLES=50 +DET_MIN=80 +DET_MAX=120 +FMT_MIN=20 +FMT_MAX=60 \
+                           +CONVERGE=100 +ROW_GAP=3 +LAST_PASS_ROW=80 +RELEASE_ROW=140 \
+                           +HARD_EVERY=6 +MIN_LLR_RELEASES=5 +MAX_EASY_STARVED=0
+sched_llr_release_SEEDS := 1 2 3
+
 # Reset in mid-traffic, with an announcement in the first cycle after it
 sched_reset_TOP   := tb_flw_sched
 sched_reset_F     := $(SCHED_BENCH_F)
@@ -45,5 +57,5 @@ sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
 sched_reset_SEEDS := 1 2 3
 
 # One build serves every test of this bench
-$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait,$(eval $(t)_BIN := sched_random))
+$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release,$(eval $(t)_BIN := sched_random))
 

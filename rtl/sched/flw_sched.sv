@@ -130,6 +130,7 @@ module flw_sched
   ptr_t candidate_r;
   logic last_pass_hit_r;
   logic release_hit_r;
+  logic pressure_r;
 
   logic queue_full;
   logic sample_free_any;
@@ -157,12 +158,27 @@ module flw_sched
   logic [PTR_W:0] ldpc_pick;
   logic [PTR_W:0] candidate_pick;
   logic release_due;
+  logic llr_starved;
+  logic head_in_last_round;
+  logic llr_release_due;
 
   // A release is due on the registered candidate. It is taken from the flops
   // of the entry, so that it does not wait for the other updates of the cycle,
   // and the candidate is kept out of both picks while it is due.
   assign release_due = release_hit_r && candidate_valid_r && ctrl_r[candidate_r].has_sample
                      && !ctrl_r[candidate_r].forced;
+
+  // The candidate waits for its first pass and every LLR array is taken. The
+  // oldest sector, still decoding without a sample array, then gives way
+  // before the last-pass row, so that its packet can free an LLR array in time.
+  assign llr_starved = candidate_valid_r && (ctrl_r[candidate_r].state == ENTRY_WAIT_DET)
+                     && ctrl_r[candidate_r].has_sample && !ctrl_r[candidate_r].has_llr
+                     && !llr_free_any;
+  assign head_in_last_round = ((ctrl_r[head_r].state == ENTRY_WAIT_LDPC)
+                               || (ctrl_r[head_r].state == ENTRY_LDPC))
+                            && !ctrl_r[head_r].has_sample && !ctrl_r[head_r].forced;
+  assign llr_release_due = pressure_r && !last_pass_hit_r && llr_starved && head_in_last_round
+                         && !release_due;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -171,7 +187,8 @@ module flw_sched
                    && !(candidate_valid_r && (candidate_r == PTR_W'(i))
                         && (last_pass_hit_r || release_hit_r));
       ldpc_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_LDPC)
-                    && !(release_due && (candidate_r == PTR_W'(i)));
+                    && !(release_due && (candidate_r == PTR_W'(i)))
+                    && !(llr_release_due && (head_r == PTR_W'(i)));
       holds_sample[i] = ctrl_r[i].has_sample && (ctrl_r[i].state != ENTRY_CAPTURE);
     end
     det_pick       = oldest(det_ready, head_r);
@@ -222,6 +239,8 @@ module flw_sched
   logic [SLOT_W:0] llr_alloc;
   logic [ITER_W:0] iteration_sum;
   ptr_t index;
+  ptr_t release_index;
+  logic release_now;
 
   always_comb begin
     ctrl_nxt         = ctrl_r;
@@ -253,6 +272,8 @@ module flw_sched
     llr_alloc        = first_free_llr(llr_owner_r);
     iteration_sum    = '0;
     index            = '0;
+    release_index    = release_due ? candidate_r : head_r;
+    release_now      = 1'b0;
 
     // Announcement
     if (i_announce) begin
@@ -449,13 +470,14 @@ module flw_sched
       head_nxt        = head_r + 1'b1;
     end
 
-    // Forced release. No other update of this cycle touches the candidate,
-    // except an acknowledgement of its own pass or round, after which it is
-    // taken in the next cycle, so that a stop never meets its own done.
-    index = candidate_r;
-    if (release_due && (ctrl_r[index].state != ENTRY_CAPTURE)
-        && !(det_busy_r && i_det_done && (det_entry_r == index))
-        && !(ldpc_busy_r && i_ldpc_done && (ldpc_entry_r == index))) begin
+    // Forced release. No other update of this cycle touches the released
+    // entry, except an acknowledgement of its own pass or round, after which
+    // it is taken in the next cycle, so that a stop never meets its own done.
+    index = release_index;
+    release_now = (release_due || llr_release_due) && (ctrl_r[index].state != ENTRY_CAPTURE)
+                && !(det_busy_r && i_det_done && (det_entry_r == index))
+                && !(ldpc_busy_r && i_ldpc_done && (ldpc_entry_r == index));
+    if (release_now) begin
       forced_nxt                 = 1'b1;
       ctrl_nxt[index].forced     = 1'b1;
       ctrl_nxt[index].last_round = 1'b1;
@@ -479,12 +501,16 @@ module flw_sched
         ENTRY_WAIT_LDPC: begin
           ctrl_nxt[index].has_sample    = 1'b0;
           ctrl_nxt[index].one_iteration = 1'b1;
-          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+          if (ctrl_r[index].has_sample) begin
+            sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+          end
         end
         ENTRY_LDPC: begin
-          ctrl_nxt[index].has_sample                  = 1'b0;
-          ldpc_stop_nxt                               = 1'b1;
-          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+          ctrl_nxt[index].has_sample = 1'b0;
+          ldpc_stop_nxt              = 1'b1;
+          if (ctrl_r[index].has_sample) begin
+            sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+          end
         end
         default: begin
         end
@@ -536,6 +562,7 @@ module flw_sched
       candidate_r       <= '0;
       last_pass_hit_r   <= 1'b0;
       release_hit_r     <= 1'b0;
+      pressure_r        <= 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         sample_owner_r[s] <= SAMPLE_FREE;
         llr_owner_r[s]    <= LLR_FREE;
@@ -566,6 +593,7 @@ module flw_sched
       candidate_r       <= candidate_pick[PTR_W-1:0];
       last_pass_hit_r   <= !sample_free_any && i_filling && (i_fill_rows >= i_last_pass_row);
       release_hit_r     <= !sample_free_any && i_filling && (i_fill_rows >= i_release_row);
+      pressure_r        <= !sample_free_any && i_filling;
     end
   end
 
@@ -759,6 +787,36 @@ module flw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !det_start_nxt || ctrl_r[det_pick[PTR_W-1:0]].has_llr || llr_alloc[SLOT_W]);
 
+  // The LLR rule releases only the oldest sector, in or waiting for its last
+  // round, and only while the candidate waits for an LLR array
+  a_llr_release_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(release_now && !release_due)
+      || ((release_index == head_r) && !ctrl_r[head_r].has_sample && llr_starved
+          && !last_pass_hit_r && ((ctrl_r[head_r].state == ENTRY_WAIT_LDPC)
+                                  || (ctrl_r[head_r].state == ENTRY_LDPC))));
+
+  // A due release is taken. The head stays in place, because it is not
+  // finished, so the flag is checked on the same entry one cycle later.
+  logic llr_release_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      llr_release_owed_r <= 1'b0;
+    end else begin
+      llr_release_owed_r <= llr_release_due
+                          && !(ldpc_busy_r && i_ldpc_done && (ldpc_entry_r == head_r));
+    end
+  end
+
+  a_llr_release_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !llr_release_owed_r || ctrl_r[head_r].forced);
+
+  a_llr_release_not_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(release_now && !release_due) || !(ldpc_start_nxt && (ldpc_entry_nxt == head_r)));
+
 `ifdef FORMAL
   // Same rules in the single-expression form of the formal tools
   f_owner_unique :
@@ -775,6 +833,9 @@ module flw_sched
   assert property (@(posedge i_clk) !i_rst_n || rule_deliver_head);
   f_starts_idle :
   assert property (@(posedge i_clk) !i_rst_n || rule_starts_idle);
+  f_llr_release_target :
+  assert property (@(posedge i_clk) !i_rst_n || !(release_now && !release_due)
+                   || ((release_index == head_r) && !ctrl_r[head_r].has_sample && llr_starved));
 `endif
 
 endmodule
