@@ -464,7 +464,8 @@ The status word is 64 bits, given below from bit 0.
      - no sample array was free at the start of the data field
    * - 18
      - ``forced``
-     - finished by force to free its sample array
+     - finished by force to free its sample array, or its LLR array for a
+       newer sector (see Forced release)
    * - 19
      - ``cycle_slip``
      - postamble found one bit early or late, or not found
@@ -581,6 +582,16 @@ further detector pass. Both conditions act one cycle after the row count
 reaches them. A sector is
 released at most once, and the release frees its sample array so that the
 next sector finds one.
+
+The oldest sector in the queue is released by force instead, from the first
+row of that capture until the last-pass row, when all three LLR arrays are
+held and the sector that the release would take is waiting for an LLR array
+for its first pass, while the oldest sector has ended its last detector pass
+and is waiting for or in its last decoder round. It is the first sector whose
+packet can free an LLR array, so a hard sector that runs to its limits gives
+way to the easier sector behind it. It is delivered as the table below gives
+for a sector waiting for the decoder or in a decoder round, and the waiting
+sector then takes the LLR array of its packet.
 
 A released sector that is delivered with data carries the decisions of its
 last decoder round, as listed below, and its status has ``forced`` set. It is reported clean or
@@ -729,6 +740,11 @@ The outcome of each error and special case is given below.
        round and delivered with ``forced``, ``IRQ.FORCED``; a sector forced
        before its first decoder round is a failed status-only packet (see
        Forced release)
+   * - Sample array needed while the sector that would be released waits
+       for an LLR array for its first pass
+     - oldest sector in the queue, in its last decoder round, finished by
+       force with the decisions of that round and delivered with ``forced``,
+       ``IRQ.FORCED`` (see Forced release)
    * - Bank switch requested mid-sector
      - the sector keeps the old sets, and the next sector announced takes the
        new ones (see Parameter banks)

@@ -232,6 +232,17 @@ down.
        forced nor failed, and every other sector that is not forced must be
        clean or corrected. A forced one-beat packet must have result failed
        and ``syndrome_zero`` clear.
+   * - ``top_llr_release``
+     - 8 back-to-back sectors at zone 7 with the limits ``passes`` 1,
+       ``round_iters`` 60 and ``total_iters`` 60 and a sink with 20% stall
+       cycles. Sector 0 is read at 4 dB, where it does not converge, and the
+       others at the operating SNR. Sectors 1 and 2 wait for the decoder with
+       their LLR arrays, and sector 3 waits for an LLR array when sector 5 is
+       captured into the last free sample array. As the Forced release
+       section describes it, sector 0 must be released in its round and
+       delivered failed with its payload, ``forced``, one pass and fewer than
+       60 iterations, and sectors 1 to 7 must be clean or corrected and not
+       forced. No sector may be overrun, lost or without sync.
    * - ``top_stall``
      - The sink holds ``TREADY`` low while 11 back-to-back sectors are
        announced at zone 7, then takes beats 60% of the time. Two more
@@ -457,6 +468,9 @@ bench does not yet collect them in a coverage database.
      - ``top_forced``
    * - Forced release after decoder rounds, with passes equal to rounds
      - ``top_forced_finish``
+   * - Oldest sector released in its last round for a sector waiting for an
+       LLR array
+     - ``top_llr_release``
    * - Adaptation frozen over a TA flag, its guard and the hold tail
      - ``top_adapt_ta``
    * - Bank switch of the equalizer and target with adaptation on

@@ -683,6 +683,63 @@ task automatic test_forced();
   end
 endtask
 
+// One hard sector whose single pass is followed by a long decoder round, then
+// easy sectors back to back. The two sectors after it wait for the decoder
+// with their LLR arrays, so the third waits for an LLR array until the hard
+// sector is released by force.
+task automatic test_llr_release();
+  int           count = plusarg_int("sectors", 8);
+  real          snr = plusarg_real("snr", OPERATING_SNR_DB);
+  real          hard_snr = plusarg_real("hard_snr", 4.0);
+  logic [31:0]  limits = {9'h0, 7'd60, 2'h0, 6'd60, 4'h0, 4'd1};
+  logic [31:0]  value;
+  int           order[$];
+  load_counts_t counts;
+
+  load_new_track(LOAD_LEAD_BITS + longint'(count + 2) * (SECTOR_BITS + LOAD_GAP_BITS));
+  load_begin(7, snr, (uniform() - 0.5) * 0.004);
+  set_zone(7, PRECOMP_RESET);
+  apb.write(REG_LIMIT_SHADOW, limits);
+  apb.write(REG_BANK_SWITCH, 32'h8);
+  apb.read(REG_BANK_SWITCH, value);
+  check_register(REG_LIMIT_ACTIVE, limits, "LIMIT_ACTIVE with the read gate low");
+  sink.ready_percent = 80;
+  for (int i = 0; i < count; i++) begin
+    void'(place_sector('{}, (i == 0) ? hard_snr : snr, LOAD_GAP_BITS));
+    order.push_back(i);
+  end
+  open_statistics();
+  load_read();
+  wait_load_packets(count);
+  check_load_packets(order, "llr release", counts);
+  report_counts("llr release", counts);
+  check_statistics("llr release", counts, 0);
+
+  // The hard sector may slip at its SNR, and the easy ones must be good
+  if (counts.overrun + counts.lost_before + counts.no_sync != 0)
+    fail("llr release: sectors overrun, lost or without sync");
+  foreach (sink.packets[i]) begin
+    status_t word = status_t'(sink.packets[i].status);
+    bit      good = (word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED);
+
+    if (i >= count) break;
+    if (i == 0) begin
+      // Released in its round, which ends at a layer boundary with its decisions
+      if (!word.forced || word.result != RESULT_FAILED || sink.packets[i].data.size() == 1
+          || word.passes != 1 || word.iterations >= 60) begin
+        fail($sformatf("llr release: hard sector result %0d forced %0d passes %0d iterations %0d beats %0d",
+                       word.result, word.forced, word.passes, word.iterations,
+                       sink.packets[i].data.size()));
+      end
+    end else if (word.forced || !good) begin
+      fail($sformatf("llr release: easy sector %0d result %0d forced %0d passes %0d", i,
+                     word.result, word.forced, word.passes));
+    end
+  end
+  apb.write(REG_LIMIT_SHADOW, LIMIT_RESET);
+  apb.write(REG_BANK_SWITCH, 32'h8);
+endtask
+
 // Rounds that a sector with `iterations` used has had: every round before
 // the last runs to its limit, because a round ends early only at zero
 // syndrome, which finishes the sector
@@ -881,6 +938,7 @@ task automatic run_load_test(string name, inout bit found);
     "top_load":   test_load();
     "top_forced": test_forced();
     "top_forced_finish": test_forced_finish();
+    "top_llr_release": test_llr_release();
     "top_stall":  test_stall();
     "top_sweep":  test_sweep();
     default:      found = 1'b0;

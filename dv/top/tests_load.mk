@@ -2,7 +2,7 @@
 # dv/top/tests_load.mk : top-level servo and load tests
 # =============================================================================
 
-LOAD_TESTS := top_servo top_load top_forced top_forced_finish top_stall top_sweep
+LOAD_TESTS := top_servo top_load top_forced top_forced_finish top_llr_release top_stall top_sweep
 
 TESTS += $(LOAD_TESTS)
 
@@ -22,6 +22,8 @@ top_forced_ARGS := +test=top_forced +hard_snr=4
 # The hard sectors must run to their limits and need their arrays after
 # decoder rounds. At 5 dB they now decode, so they are read at 4 dB
 top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=4 +hard=5
+# A hard sector at its limits ahead of easy sectors at the operating SNR
+top_llr_release_ARGS := +test=top_llr_release
 top_stall_ARGS  := +test=top_stall
 top_sweep_ARGS  := +test=top_sweep +sectors=3
 
@@ -29,6 +31,7 @@ top_servo_SEEDS  := 1 2
 top_load_SEEDS   := 1
 top_forced_SEEDS := 1
 top_forced_finish_SEEDS := 1 2
+top_llr_release_SEEDS := 1 2
 top_stall_SEEDS  := 1
 top_sweep_SEEDS  := 1
 
