@@ -693,8 +693,15 @@ static void run_load(const options_t *opt, tally_t *tally)
     pressure = free_samples == 0 && filling >= 0;
     if (pressure && candidate >= 0) {
       entry_t *e = &queue[candidate];
+      entry_t *oldest = &queue[head];
       int row = (int)((t - queue[filling].fill_start) * ROWS / capture);
-      if (row >= RELEASE_ROW && !e->released) {
+      /* A candidate that waits for an LLR array for its first pass makes the
+       * oldest sector, in its last round, give way before the last-pass row */
+      int llr_release = row < LAST_PASS_ROW && e->state == ST_WAIT_DET && e->llr_slot < 0
+                        && free_llr == 0 && !oldest->released && oldest->sample_slot < 0
+                        && (oldest->state == ST_WAIT_LDPC || oldest->state == ST_LDPC);
+      if (llr_release) e = oldest;
+      if ((row >= RELEASE_ROW || llr_release) && !e->released) {
         e->released = 1;
         if (e->state == ST_WAIT_DET) {
           sample_owner[e->sample_slot] = -1;
@@ -706,12 +713,12 @@ static void run_load(const options_t *opt, tally_t *tally)
         } else if (e->state == ST_DET) {
           det_done = t + 1;
         } else if (e->state == ST_WAIT_LDPC) {
-          sample_owner[e->sample_slot] = -1;
+          if (e->sample_slot >= 0) sample_owner[e->sample_slot] = -1;
           e->sample_slot = -1;
           e->one_iteration = 1;
         } else if (e->state == ST_LDPC) {
           /* Rerun the round with the stop at this cycle */
-          sample_owner[e->sample_slot] = -1;
+          if (e->sample_slot >= 0) sample_owner[e->sample_slot] = -1;
           e->sample_slot = -1;
           memcpy(e->data.llr, round_input, sizeof(round_input));
           flw_ldpc_round(limit_of_round, opt->alpha, (int)(t - e->round_start), e->data.llr, &result);
