@@ -8,11 +8,14 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS    ?= 4
 
 # Each proof is NAME := sby file and task; make formal-NAME runs one
-FORMAL_PROOFS := fifo buf fmt sched sched_cover
+FORMAL_PROOFS := fifo buf fmt fmt_cover sched sched_cover
 
 fifo_SBY           := dv/common/fv_flw_fifo.sby
 buf_SBY            := dv/buf/fv_flw_buf.sby
 fmt_SBY            := dv/fmt/fv_flw_fmt.sby
+fmt_TASK           := prove
+fmt_cover_SBY      := dv/fmt/fv_flw_fmt.sby
+fmt_cover_TASK     := cover
 sched_SBY          := dv/sched/fv_flw_sched.sby
 sched_TASK         := prove
 sched_cover_SBY    := dv/sched/fv_flw_sched.sby

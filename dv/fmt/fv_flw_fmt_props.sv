@@ -121,6 +121,12 @@ module fv_flw_fmt_props
     rule_first_beat = wait_r <= WAIT_W'(FIRST_BEAT_BOUND);
   end
 
+  // Reached in the cover task of the proof
+  c_status_only :
+  cover property (@(posedge i_clk) i_rst_n && o_done && !has_data_r);
+  c_data_beat :
+  cover property (@(posedge i_clk) i_rst_n && beat && has_data_r && (beats_r == BEAT_W'(1)));
+
 `ifndef FORMAL
   a_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_tvalid |-> open_r && !last_seen_r);
