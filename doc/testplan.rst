@@ -504,7 +504,7 @@ after each delivery.
 900 s (``FORMAL_TIMEOUT``). A proof that fails, ends undecided, times out or
 does not run fails the target. ``make formal-NAME`` runs one of them. The
 times below were measured by ``make formal`` on the shared machine under a
-load of about 25, where the whole target took 6 min 4 s, so an idle machine
+load of about 25, where the whole target took 6 min 38 s, so an idle machine
 takes less.
 
 .. list-table:: Proofs of make formal
@@ -521,7 +521,7 @@ takes less.
        follow the number of words held.
      - Depth 4, width 8
      - Proved, unbounded (ABC pdr)
-     - 13
+     - 19
    * - ``buf``
      - Every access at a sample or LLR array is the request of the unit that
        owned the slot in the request cycle, with its row, quarters, kind and
@@ -530,17 +530,23 @@ takes less.
        case 11.
      - Three slots, RAM read data free
      - Proved, unbounded (k-induction, depth 3)
-     - 61
+     - 58
    * - ``fmt``
      - Beats come only inside a sector and carry its tag. Only the last beat
-       has ``TLAST`` and a status, the 1,054th beat of a data sector and as the
+       has ``TLAST`` and a status, the 1,054th beat of a data sector and the
        only beat of a status-only sector, whose result is ``NO_DATA``, or
        ``FAILED`` when forced. One done and one status follow the last beat.
        LLR rows are read once each, in order, below row 132. The first beat
        comes within 8 cycles while the sink is ready.
      - Full sector (the formatter has no length parameter)
-     - Bounded, 20 cycles
-     - 125
+     - Proved, unbounded (k-induction, depth 10)
+     - 36
+   * - ``fmt_cover``
+     - A status-only sector done (step 5) and the second beat of a data
+       sector (step 11).
+     - Full sector
+     - All reached
+     - 9
    * - ``sched``
      - The ownership, count, delivery-at-head and handshake rules of the
        scheduler's own assertions. Every accepted sector is delivered once,
@@ -553,30 +559,31 @@ takes less.
        answers within 4.
      - Queue of four entries, three slots
      - Proved, unbounded (k-induction, depth 10)
-     - 363
+     - 379
    * - ``sched_cover``
      - The cover points of the scheduler environment: a delivery finished by
        force (step 12), a tracked delivery with data (step 12) and one after a
        lost sector (step 17), and a release wait of two cycles (step 10).
      - Queue of four entries, three slots
      - All reached
-     - 299
+     - 311
 
-The formatter's data sector takes more than 1,054 cycles, so within 20
-cycles the proof reaches its first beats but not its last beat or its done.
-Those are checked in the status-only sector and, for data sectors, by the
-same assertions in ``fmt_unit``.
-
-The scheduler's induction proof is closed by invariants of its environment,
-asserted with the properties and so proved with them: every queue entry
-between the head and the tail is live and every other entry is empty, the
-entries ahead of the capture pointer are captured and the others are not,
-each entry state has its own owners, flags and counts, each busy engine has
-exactly one entry in its state, the tags and sequence numbers run in
-announcement order, and the tracked sector sits where its counts place it.
-Without them, induction fails at once on unreachable states. In the
+The buffer's induction closes at depth 3 as it stands. The induction proofs
+of the formatter and the scheduler are closed by invariants that their
+environments assert with the properties, and so prove with them. In the formatter they tie the beat, row and word
+counts of the unit to those of the properties, so that a data sector of
+1,054 beats is covered without being run to its end. In the scheduler they
+state that every queue entry between the head and the tail is live and
+every other entry is empty, that the entries ahead of the capture pointer
+are captured and the others are not, that each entry state has its own
+owners, flags and counts, that each busy engine has exactly one entry in
+its state, that tags and sequence numbers run in announcement order, and
+that the tracked sector sits where its counts place it. Without them,
+induction fails at once on unreachable states. In the scheduler's
 environment a stopped engine is made to answer within four cycles rather
-than assumed to.
+than assumed to. A planted fault in each of the formatter (the last beat
+one word early) and the scheduler (a forced release that keeps its sample
+array) made its proof fail.
 
 Netlist runs
 ============
