@@ -186,17 +186,17 @@ entered with phase 0, and every later pair with the phase of the pair before
 it.
 
 A pair entered with phase ``h`` takes the samples ``a = x[n + h]``,
-``e = x[n + h + 1]`` and ``b = x[n + h + 2]``, where ``x[k]`` is sample ``k``
+``c = x[n + h + 1]`` and ``b = x[n + h + 2]``, where ``x[k]`` is sample ``k``
 of the wedge, and forms ``D = a - b``. The two bits of a pair always differ, so
-``e`` lies on the transition between them. Its zero crossing is more than half a
-sample after ``e`` when ``e`` and ``e + b`` have the sign of ``D``, and more
-than half a sample before ``e`` when ``e`` and ``a + e`` have the opposite sign.
+``c`` lies on the transition between them. Its zero crossing is more than half a
+sample after ``c`` when ``c`` and ``c + b`` have the sign of ``D``, and more
+than half a sample before ``c`` when ``c`` and ``a + c`` have the opposite sign.
 The phase of the pair is
 
-* ``h + 1`` when ``D``, ``e`` and ``e + b`` are all nonzero, ``e`` and
-  ``e + b`` have the sign of ``D``, and ``h < 1``,
-* ``h - 1`` when ``D``, ``e`` and ``a + e`` are all nonzero, ``e`` and
-  ``a + e`` have the sign opposite to ``D``, and ``h > -1``,
+* ``h + 1`` when ``D``, ``c`` and ``c + b`` are all nonzero, ``c`` and
+  ``c + b`` have the sign of ``D``, and ``h < 1``,
+* ``h - 1`` when ``D``, ``c`` and ``a + c`` are all nonzero, ``c`` and
+  ``a + c`` have the sign opposite to ``D``, and ``h > -1``,
 * ``h`` otherwise.
 
 With ``k`` the phase of the pair, Manchester bit ``i`` is 1 when
@@ -204,8 +204,8 @@ With ``k`` the phase of the pair, Manchester bit ``i`` is 1 when
 
 The phase keeps the samples of every pair within about half a sample of the bit
 centres while those stay within 1.5 samples of ``n``. At 0.2% the preamble
-choice and the drift of section 6 together reach 0.95 samples, and the phase
-needs at most one step in a wedge.
+choice and the drift of section 6 together reach 0.95 samples, so one step
+follows the drift of a whole wedge.
 
 8.2 Numbers
 -----------

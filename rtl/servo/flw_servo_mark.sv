@@ -48,10 +48,10 @@ module flw_servo_mark
   endfunction
 
   // Next phase of a pair for each phase it can be entered with. At phase h the
-  // pair is read as a = x[n - 1 + h], e = x[n + h] and b = x[n + 1 + h], where
-  // e sits on the mid-pair transition. The zero crossing lies more than half a
-  // sample after e when e and e + b have the sign of a - b, and more than half
-  // a sample before it when e and a + e have the opposite sign.
+  // pair is read as a = x[n - 1 + h], c = x[n + h] and b = x[n + 1 + h], where
+  // c sits on the mid-pair transition. The zero crossing lies more than half a
+  // sample after c when c and c + b have the sign of a - b, and more than half
+  // a sample before it when c and a + c have the opposite sign.
   function automatic phase_map_t pair_step(input pair_window_t window);
     for (int h = 0; h < PAIR_PHASES; h++) begin
       diff_t difference;
