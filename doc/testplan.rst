@@ -585,12 +585,22 @@ than assumed to. A planted fault in each of the formatter (the last beat
 one word early) and the scheduler (a forced release that keeps its sample
 array) made its proof fail.
 
+The proofs leave out the following. The buffer proof follows requests to
+the arrays but not read data back to the ports. The formatter proof checks
+framing and status fields, not the descrambled data or the CRC value. The
+FIFO is proved at depth 4 and width 8 only. The scheduler's release for an
+LLR array was not reached by the cover task within 19 cycles and 9 minutes,
+so it has no cover point there; the scheduler bench exercises it.
+
 Netlist runs
 ============
 
-The block netlist of ``make synth-flw_top`` (1,405,928 cells) runs in the
-four-state simulator with the ASAP7 cell models, without timing, as listed
-below, and the time includes the build. Neither run is part of CI.
+The block netlist of ``make synth-flw_top`` (1,397,687 cells, whose timing
+estimate missed the clock by 33 ps) runs in the four-state simulator with
+the ASAP7 cell models, without timing, as listed below. The times include
+the build of the simulation. Neither run is part of CI, and the unit
+netlists were not simulated, because the top-level test finished on the
+block netlist.
 
 .. list-table:: Netlist runs
    :header-rows: 1
@@ -601,13 +611,13 @@ below, and the time includes the build. Neither run is part of CI.
      - Result
    * - ``make gls``
      - ``top_readback``, seed 1, on the block netlist
-     - Passed, 583 s
+     - Passed, 339 s
    * - ``make xsim-netlist``
      - From unknown state, reset held four cycles, then 200 idle cycles
      - Fails in reset: ``o_vga_code`` and ``o_ctle_code`` are unknown in the
        first cycle after the first reset edge, on the RTL as well, and hold
        their reset values from the second. Every control output is known in
-       the 200 cycles after reset. 18 s.
+       the 200 cycles after reset. 27 s.
 
 Not yet covered
 ===============
