@@ -138,8 +138,7 @@ xsim:
 
 # The unit benches whose properties are proved in make formal. Their file
 # lists bind the properties in, so Poppy checks them as concurrent SVA.
-XSIM_PROPS_TESTS ?= common_fifo fmt_unit sched_random sched_stall sched_forced sched_reset \
-                    sched_release_wait
+XSIM_PROPS_TESTS ?= common_fifo fmt_unit $(filter sched_%,$(TESTS))
 
 .PHONY: xsim-props
 xsim-props:
