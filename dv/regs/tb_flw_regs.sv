@@ -274,6 +274,53 @@ module tb_flw_regs;
     expect_reg(12'h054, 32'h00FF_FF0F);
     check(cfg.ctle == 4'hF && cfg.release_row == 8'hFF, "zone 2 control selected");
 
+    // Every configuration word, zone word and shadow keeps what is written
+    // and reaches its unit, then takes its reset value back
+    begin
+      logic [11:0] words[6] = '{12'h024, 12'h028, 12'h02C, 12'h030, 12'h038, 12'h300};
+      logic [31:0] resets[6] = '{
+          32'h1279_1580,
+          32'h0000_1228,
+          32'h0000_0042,
+          32'h0001_0808,
+          32'h0032_1030,
+          32'h0000_0002
+      };
+      logic [31:0] value;
+      logic [31:0] seen[6];
+      foreach (words[i]) begin
+        value = $urandom;
+        write_reg(words[i], value);
+        expect_reg(words[i], value);
+        seen = '{cfg.fe_cfg, cfg.itr_cfg, cfg.eq_cfg, cfg.det_cfg, cfg.ta_cfg, cfg.servo_cfg};
+        check(seen[i] == value, $sformatf("word %03h reaches its unit", words[i]));
+        write_reg(words[i], resets[i]);
+        expect_reg(words[i], resets[i]);
+      end
+      for (int z = 0; z < ZONES; z++) begin
+        value = $urandom;
+        write_reg(12'(12'h040 + 8 * z), value);
+        expect_reg(12'(12'h040 + 8 * z), value & 32'h00FF_FFFF);
+        write_reg(12'h008, 32'(z));
+        expect_reg(12'h008, 32'(z));
+        check(cfg.freq == value[23:0], $sformatf("zone %0d frequency reaches the units", z));
+        write_reg(12'(12'h040 + 8 * z), zone_freq_reset(z));
+        value = $urandom;
+        write_reg(12'(12'h080 + 4 * z), value);
+        expect_reg(12'(12'h080 + 4 * z), value & 32'h0000_FFFF);
+        check(cfg.precomp == value[15:0], $sformatf("zone %0d table reaches the writer", z));
+        write_reg(12'(12'h080 + 4 * z), 32'h0000_0220);
+      end
+      write_reg(12'h008, 32'h0000_0002);
+      for (int p = 0; p < PATTERNS; p++) begin
+        value = $urandom;
+        write_reg(12'(12'h140 + 4 * p), value);
+        expect_reg(12'(12'h140 + 4 * p), value);
+        expect_reg(12'(12'h180 + 4 * p), 32'h0040_0000);
+        write_reg(12'(12'h140 + 4 * p), 32'h0040_0000);
+      end
+    end
+
     // Bank switch: shadows wait for a sector boundary
     write_reg(12'h120, 32'h0000_2233);
     write_reg(12'h1C0, 32'h0011_0504);
