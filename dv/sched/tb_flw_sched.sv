@@ -199,6 +199,7 @@ module tb_flw_sched;
   int one_iteration_releases = 0;
   int stopped_pass_releases = 0;
   int llr_releases = 0;
+  int saturated_passes = 0;
   int easy_starved = 0;
   int generated = 0;
   int det_stops = 0;
@@ -934,7 +935,9 @@ module tb_flw_sched;
             fail($sformatf("tag %0d capture flags not carried", tag));
           if (status.result != RESULT_FAILED) fail("result of a data sector not left failed");
         end
-        if (passes > passes_limit) fail($sformatf("tag %0d got %0d passes", tag, passes));
+        if (passes > ((passes_limit == 0) ? 1 : passes_limit))
+          fail($sformatf("tag %0d got %0d passes", tag, passes));
+        if (passes > 7) saturated_passes++;
       end
     endcase
   endfunction
@@ -1009,6 +1012,7 @@ module tb_flw_sched;
              one_iteration_releases, stopped_pass_releases);
     $display("%s: %0d released for an LLR array, %0d easy sectors forced before a pass", test_name,
              llr_releases, easy_starved);
+    $display("%s: %0d sectors with more than 7 passes", test_name, saturated_passes);
     if ((forced_cycles.size() != 0) || (llr_release_cycle.size() != 0))
       fail("release with no forced delivery");
     if (llr_releases < min_llr_releases) begin

@@ -2,7 +2,8 @@
 # dv/sched/tests.mk : scheduler and buffer benches
 # =============================================================================
 
-TESTS += sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release
+TESTS += sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release \
+         sched_limits sched_passes
 
 SCHED_BENCH_F := dv/sched/tb_flw_sched.f
 
@@ -49,6 +50,22 @@ sched_llr_release_ARGS  := +TEST=sched_llr_release +SECTORS=150 +PASSES=1 +ROUND
                            +HARD_EVERY=6 +MIN_LLR_RELEASES=5 +MAX_EASY_STARVED=0
 sched_llr_release_SEEDS := 1 2 3
 
+# Limits of zero, which act as one pass and one iteration
+sched_limits_TOP   := tb_flw_sched
+sched_limits_F     := $(SCHED_BENCH_F)
+sched_limits_C     :=
+sched_limits_ARGS  := +TEST=sched_limits +SECTORS=100 +PASSES=0 +ROUND=0 +TOTAL=0
+sched_limits_SEEDS := 1 2
+
+# Nine passes of one iteration each, so that the status saturates the pass
+# count at seven
+sched_passes_TOP   := tb_flw_sched
+sched_passes_F     := $(SCHED_BENCH_F)
+sched_passes_C     :=
+sched_passes_ARGS  := +TEST=sched_passes +SECTORS=60 +PASSES=9 +ROUND=1 +TOTAL=100 +CONVERGE=0 \
+                      +DET_MIN=20 +DET_MAX=40 +ITER_CYCLES=5 +ROW_GAP=6
+sched_passes_SEEDS := 1 2
+
 # Reset in mid-traffic, with an announcement in the first cycle after it
 sched_reset_TOP   := tb_flw_sched
 sched_reset_F     := $(SCHED_BENCH_F)
@@ -57,5 +74,5 @@ sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
 sched_reset_SEEDS := 1 2 3
 
 # One build serves every test of this bench
-$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release,$(eval $(t)_BIN := sched_random))
+$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release sched_limits sched_passes,$(eval $(t)_BIN := sched_random))
 
