@@ -33,6 +33,7 @@ module tb_flw_sched;
   int hard_every = 0;
   int min_llr_releases = 0;
   int max_easy_starved = -1;
+  int min_saturated = 0;
   string test_name = "sched";
 
   // ===========================================================================
@@ -967,6 +968,7 @@ module tb_flw_sched;
     void'($value$plusargs("HARD_EVERY=%d", hard_every));
     void'($value$plusargs("MIN_LLR_RELEASES=%d", min_llr_releases));
     void'($value$plusargs("MAX_EASY_STARVED=%d", max_easy_starved));
+    void'($value$plusargs("MIN_SATURATED=%d", min_saturated));
     void'($value$plusargs("TEST=%s", test_name));
     pred_snap = '0;
     for (int p = 0; p < PATTERNS; p++) begin
@@ -1013,6 +1015,13 @@ module tb_flw_sched;
     $display("%s: %0d released for an LLR array, %0d easy sectors forced before a pass", test_name,
              llr_releases, easy_starved);
     $display("%s: %0d sectors with more than 7 passes", test_name, saturated_passes);
+    if (saturated_passes < min_saturated) begin
+      fail($sformatf(
+           "%0d sectors with more than 7 passes, at least %0d wanted",
+           saturated_passes,
+           min_saturated
+           ));
+    end
     if ((forced_cycles.size() != 0) || (llr_release_cycle.size() != 0))
       fail("release with no forced delivery");
     if (llr_releases < min_llr_releases) begin

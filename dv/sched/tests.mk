@@ -63,7 +63,7 @@ sched_passes_TOP   := tb_flw_sched
 sched_passes_F     := $(SCHED_BENCH_F)
 sched_passes_C     :=
 sched_passes_ARGS  := +TEST=sched_passes +SECTORS=60 +PASSES=9 +ROUND=1 +TOTAL=100 +CONVERGE=0 \
-                      +DET_MIN=20 +DET_MAX=40 +ITER_CYCLES=5 +ROW_GAP=6
+                      +DET_MIN=20 +DET_MAX=40 +ITER_CYCLES=5 +ROW_GAP=6 +MIN_SATURATED=10
 sched_passes_SEEDS := 1 2
 
 # Reset in mid-traffic, with an announcement in the first cycle after it
