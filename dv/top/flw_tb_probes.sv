@@ -10,6 +10,8 @@ package flw_tb_probe_pkg;
   longint fe_vga_steps_in_ta;
   longint fe_vga_steps_in_hold;
   longint fe_hold_mode_cycles;
+  longint fe_ta_first_time;  // first and last edge that saw the flag, -1 before
+  longint fe_ta_last_time;
 
   // Timing recovery
   longint itr_hold_cycles;
@@ -50,6 +52,8 @@ package flw_tb_probe_pkg;
     fe_vga_steps_in_ta   = 0;
     fe_vga_steps_in_hold = 0;
     fe_hold_mode_cycles  = 0;
+    fe_ta_first_time     = -1;
+    fe_ta_last_time      = -1;
     itr_hold_cycles      = 0;
     itr_error_rises      = 0;
     itr_clears_held      = 0;
@@ -90,7 +94,11 @@ module flw_tb_fe_probe
     if (i_rst_n && mode_r === MODE_HOLD && o_vga_code !== vga_r) begin
       flw_tb_probe_pkg::fe_vga_steps_in_hold++;
     end
-    if (i_rst_n && o_ta === 1'b1) flw_tb_probe_pkg::fe_ta_cycles++;
+    if (i_rst_n && o_ta === 1'b1) begin
+      flw_tb_probe_pkg::fe_ta_cycles++;
+      if (flw_tb_probe_pkg::fe_ta_first_time < 0) flw_tb_probe_pkg::fe_ta_first_time = $time;
+      flw_tb_probe_pkg::fe_ta_last_time = $time;
+    end
     if (i_rst_n && o_ta === 1'b1 && ta_r !== 1'b1) flw_tb_probe_pkg::fe_ta_rises++;
     if (i_rst_n && i_mode === MODE_HOLD) flw_tb_probe_pkg::fe_hold_mode_cycles++;
     ta_r   <= i_rst_n ? o_ta : 1'b0;

@@ -79,31 +79,42 @@ endtask
 
 localparam int NO_CUT = -1_000_000;
 
+// Servo gate over the wedge in the gap after a fragment, from 1 to 12 servo
+// bits before the servo preamble to past burst D
+task automatic gate_wedge_after(flw_tb_sector sector, int index);
+  longint wedge = wedge_position(sector, index);
+  int     found = -1;
+  real    servo_bit = real'(writer.rate_x7) / 28.0;
+  real    preamble = real'(wedge) + servo_bit * real'(SERVO_LEAD_BITS);
+
+  foreach (media.wedge_start[i]) if (media.wedge_start[i] == wedge) found = i;
+  if (found < 0) begin
+    fail($sformatf("tag %0d: no wedge at %0d", sector.tag, wedge));
+    return;
+  end
+  wait_head(preamble - servo_bit * (1.0 + 11.0 * uniform()));
+  tb.servo_gate <= 1'b1;
+  wait_head(real'(wedge + media.wedge_length[found]) + 4.0);
+  tb.servo_gate <= 1'b0;
+endtask
+
 // Reads every fragment of a sector with the servo gate over its wedges. A
-// cut drops the gate at that data bit, negative inside the header.
+// cut drops the gate at that data bit of the sector, negative inside the
+// header, in the fragment that holds the bit or in the last one.
 task automatic read_sector(flw_tb_sector sector, logic [LBA_W-1:0] lba, int cut = NO_CUT);
   for (int index = 0; index < sector.fragment_len.size(); index++) begin
     longint first = fragment_start(sector, index);
+    int     data_first = sector.fragment_data_first(index);
+    int     header = (index == 0) ? HEADER_BITS : RESYNC_FIELD_BITS;
+    bit     last = index + 1 == sector.fragment_len.size();
+    bit     cut_here = cut != NO_CUT
+                       && (last || cut < data_first + sector.fragment_data_count(index));
     real    stop = real'(first + sector.fragment_bits_count(index)) + 24.0;
 
-    if (cut != NO_CUT) stop = real'(sector.track_start) + real'(HEADER_BITS) + real'(cut);
+    if (cut_here) stop = real'(first + header + cut - data_first);
     read_window(sector.tag, lba, index != 0, sector.fragment_len[index], real'(first), stop);
-    if (index + 1 < sector.fragment_len.size()) begin
-      longint wedge = wedge_position(sector, index);
-      int     found = -1;
-      foreach (media.wedge_start[i]) if (media.wedge_start[i] == wedge) found = i;
-      if (found < 0) begin
-        fail($sformatf("tag %0d: no wedge at %0d", sector.tag, wedge));
-      end else begin
-        // Gate from 1 to 12 servo bits before the servo preamble to past burst D
-        real servo_bit = real'(writer.rate_x7) / 28.0;
-        real preamble = real'(wedge) + servo_bit * real'(SERVO_LEAD_BITS);
-        wait_head(preamble - servo_bit * (1.0 + 11.0 * uniform()));
-        tb.servo_gate <= 1'b1;
-        wait_head(real'(wedge + media.wedge_length[found]) + 4.0);
-        tb.servo_gate <= 1'b0;
-      end
-    end
+    if (cut_here) break;
+    if (!last) gate_wedge_after(sector, index);
   end
 endtask
 
@@ -187,6 +198,28 @@ function automatic int first_mark(bits_t bits, int last_end, output int found_en
   end
   found_end = -1;
   return 0;
+endfunction
+
+// Data that cannot be mistaken for a mark near the start of the search once
+// both marks are overwritten by the tone, so that the sector without marks
+// has exactly one outcome
+function automatic void draw_without_marks(flw_tb_sector sector, int search_end);
+  bits_t tone;
+  bits_t bits;
+  int    found_end;
+
+  push_tone(tone, SM_BITS);
+  do begin
+    foreach (sector.payload[i]) sector.payload[i] = 8'($urandom);
+    sector.encode();
+    bits = sector.expected_bits(0);
+    foreach (tone[i]) begin
+      bits[PREAMBLE_BITS+i] = tone[i];
+      bits[PREAMBLE_BITS+SM_BITS+GAP_BITS+i] = tone[i];
+    end
+  end while (first_mark(
+      bits, search_end, found_end, 0
+  ) != 0);
 endfunction
 
 // =============================================================================
@@ -366,23 +399,7 @@ task automatic test_case_sync();
 
   push_tone(tone, SM_BITS);
 
-  // Data that cannot be mistaken for a mark near the start of the search,
-  // so that the sector without marks has exactly one outcome
-  begin
-    bits_t bits;
-    int    found_end;
-    do begin
-      foreach (neither.payload[i]) neither.payload[i] = 8'($urandom);
-      neither.encode();
-      bits = neither.expected_bits(0);
-      foreach (tone[i]) begin
-        bits[sm1_at+i] = tone[i];
-        bits[sm2_at+i] = tone[i];
-      end
-    end while (first_mark(
-        bits, SEARCH_END, found_end, 0
-    ) != 0);
-  end
+  draw_without_marks(neither, SEARCH_END);
 
   foreach (sectors[i]) begin
     void'(queue_packet(sectors[i]));
@@ -445,15 +462,15 @@ task automatic test_case_sync();
   check_irq_cause(IRQ_NO_SYNC, "NO_SYNC");
 endtask
 
-// Thermal-asperity pop mid-sector, and a one-bit slip
-task automatic test_case_ta();
+// Thermal-asperity pop mid-sector of either sign, and a one-bit slip
+task automatic test_case_ta(real sign = 1.0);
   flw_tb_sector sectors[$];
   flw_tb_sector popped;
   flw_tb_sector slipped;
   status_t      word;
   int           pop_bit = 18_000 + $urandom_range(4000) - 2000;
   real          decay = 300.0 + real'($urandom_range(300));
-  real          amplitude = 4.0 + uniform();
+  real          amplitude = sign * (4.0 + uniform());
   int           slip_bit = $urandom_range(30_000, 6000);
   longint       ta_rises;
   longint       ta_cycles;
@@ -1257,6 +1274,7 @@ task automatic run_cases_test(string name, inout bit found);
   case (name)
     "top_case_sync":   test_case_sync();
     "top_case_ta":     test_case_ta();
+    "top_case_ta_negative": test_case_ta(-1.0);
     "top_case_split":  test_case_split();
     "top_case_gate":   test_case_gate();
     "top_case_bank":   test_case_bank();
