@@ -51,6 +51,7 @@ typedef struct {
   logic [15:0] track;
   logic [7:0]  number;
   real         offset;
+  bit          mark_erased;  // address mark overwritten by the preamble tone
 } load_wedge_t;
 
 typedef enum int {
@@ -99,6 +100,7 @@ int           load_servo_count;  // wedge count that SERVO_STATUS must show
 int           load_release_after = -1;  // sector after which the output stall ends
 int           load_release_percent = 70;
 bit           load_restart = 1'b1;  // new random phase for every sector
+load_wedge_t  load_wedge_plan[$];  // numbers and head offsets of the next wedges placed
 
 // ===========================================================================
 // Track
@@ -133,14 +135,33 @@ function automatic int plusarg_int(string name, int default_value);
   return value;
 endfunction
 
+// Overwrites a wedge's address mark with the continued preamble tone
+function automatic void erase_servo_mark(longint start, real servo_bit);
+  int first = SERVO_LEAD_BITS + 64;
+  for (longint k = start + longint'($ceil(servo_bit * real'(first)));
+       real'(k) < real'(start) + servo_bit * real'(first + 16); k++) begin
+    int index = int'($floor(real'(k - start) / servo_bit));
+    media.magnetization[k] = PREAMBLE_PATTERN[3-(index-SERVO_LEAD_BITS)%4] ? 8'sd1 : -8'sd1;
+    media.shift[k] = real'(start) + servo_bit * real'(index) - real'(k);
+  end
+endfunction
+
 function automatic void place_wedge(longint start);
   load_wedge_t wedge;
   wedge.start  = start;
   wedge.track  = 16'($urandom);
   wedge.number = 8'($urandom);
   wedge.offset = uniform() - 0.5;
+  if (load_wedge_plan.size() != 0) begin
+    load_wedge_t planned = load_wedge_plan.pop_front();
+    wedge.track       = planned.track;
+    wedge.number      = planned.number;
+    wedge.offset      = planned.offset;
+    wedge.mark_erased = planned.mark_erased;
+  end
   media.add_wedge(start, zone_bits_per_cycle(load_zone), wedge.track, wedge.number, wedge.offset);
   wedge.length = media.wedge_length[$];
+  if (wedge.mark_erased) erase_servo_mark(start, zone_bits_per_cycle(load_zone) / 4.0);
   load_wedges.push_back(wedge);
 endfunction
 
@@ -306,6 +327,22 @@ task automatic check_servo(load_wedge_t wedge, longint next_start);
   for (int b = 0; b < 4; b++) apb.read(FLW_SERVO_BURST + 12'(4 * b), burst[b]);
   apb.write(REG_IRQ_STATUS, 32'(1) << FLW_IRQ_SERVO);
   load_servo_count++;
+
+  // A mark that is not found gives am_missed and no other result
+  if (wedge.mark_erased) begin
+    $display("servo: zone %0d %s with its mark erased: status %08h", load_zone, name,
+             status_value);
+    if (!status_value[1] || status_value[31:16] != 16'(load_servo_count)) begin
+      fail($sformatf("%s: SERVO_STATUS %08h, expected am_missed and wedge count %0d", name,
+                     status_value, load_servo_count));
+    end
+    if (track != 0 || number != 0 || pes != 0 || burst[0] != 0 || burst[1] != 0 || burst[2] != 0
+        || burst[3] != 0) begin
+      fail($sformatf("%s: results beside am_missed: track %08h wedge %08h PES %08h bursts %0d %0d %0d %0d",
+                     name, track, number, pes, burst[0], burst[1], burst[2], burst[3]));
+    end
+    return;
+  end
 
   $display("servo: zone %0d %s track %04h wedge %02h offset %0.4f pes %0.4f bursts %0d %0d %0d %0d",
            load_zone, name, track[15:0], number[7:0], x, signed_fraction(pes), burst[0][15:0],

@@ -35,6 +35,15 @@ top_llr_release_SEEDS := 1 2
 top_stall_SEEDS  := 1
 top_sweep_SEEDS  := 1
 
+# Servo results at the extremes, one run for each sign of the frequency offset
+SERVO_EXTREME_TESTS := top_servo_plus top_servo_minus
+TESTS += $(SERVO_EXTREME_TESTS)
+$(foreach t,$(SERVO_EXTREME_TESTS),$(eval $(t)_BIN := top_bench))
+top_servo_plus_ARGS   := +test=top_servo_extremes +offset=0.002
+top_servo_minus_ARGS  := +test=top_servo_extremes +offset=-0.002
+top_servo_plus_SEEDS  := 1
+top_servo_minus_SEEDS := 1
+
 top_load_long_ARGS   := +test=top_load +sectors=200 +watchdog=4000000
 top_sweep_long_ARGS  := +test=top_sweep +sectors=50 +watchdog=6000000
 top_load_long_SEEDS  := 1
