@@ -64,7 +64,11 @@ that it is not yet written.
      - One packet per sector, tag and ``TLAST`` checked, late beats discarded
        to ``TLAST``, a gate high at reset release ignored until it falls.
      - ``wr_unit`` (underrun, short, long, wrong tag, reset mid-packet, each
-       followed by good sectors)
+       followed by good sectors); ``top_case_reset_ports`` (a write gate held
+       across the end of a reset writes nothing, and the beat offered in
+       reset starts the next announced sector's packet); ``top_case_restart``
+       (a sector restarted with ``i_frag_cont`` low ends the split sector in
+       progress with ``GATE_DROP``)
    * - 5
      - Convergence seen at the end of layer 11 while layer 0 of the next
        iteration had already written new edge signs, so the output pass mixed
@@ -87,7 +91,14 @@ that it is not yet written.
        ``fe_directed`` (pops of either sign: one flag, lane mean removed,
        loops and VGA code held, flag down only below the release level);
        ``top_adapt_ta`` (no coefficient written from a decision under the
-       hold or its 64-edge tail, through the plant with adaptation on)
+       hold or its 64-edge tail, through the plant with adaptation on);
+       ``top_case_ta_negative`` (the pop of ``top_case_ta`` with negative
+       sign); ``top_case_ta_preamble`` (a pop ahead of a preamble, with no
+       gain loaded and the VGA code unchanged until the flag ends, and a pop
+       inside a preamble, each with one flag and a span from data bit 0);
+       ``top_case_slip`` (postamble one bit early after a deleted bit,
+       inverted, one bit late with the data intact, and cut by the gate,
+       each flagged ``cycle_slip``)
    * - 7
      - Feedback acquisition cannot lock within an 18-cycle preamble at the top
        zone.

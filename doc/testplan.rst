@@ -110,7 +110,7 @@ later beats.
        with ``GATE_DROP`` while the sector goes on to ``OK``.
    * - ``top_readback``
      - Five sectors written in a random zone and read back through the media
-       at 24 dB SNR, PW50/T of 1.0, random phase, a frequency offset within
+       at 17.8 dB SNR, PW50/T of 1.0, random phase, a frequency offset within
        +-0.2% and a sink with 30% stall cycles. Every sector must be delivered
        once and in order, each good sector with the written payload. The last
        sector is read with a wrong LBA and must be failed with
@@ -118,6 +118,8 @@ later beats.
        sector the test prints, for each eighth of the payload, the shift of
        up to 12 bits at which the decisions (the payload with the scrambler
        key put back) best match the written codeword, which shows a slip.
+   * - ``top_readback_operating``
+     - As ``top_readback`` at the operating SNR of the plant section.
    * - ``top_frontend_rows``
      - Two sectors written and read back in zone 0 and two in zone 7, at
        random phase and a frequency offset of 0.2% (opposite signs in the two
@@ -131,9 +133,6 @@ later beats.
        same edge, and the sync flags and erasure of each delivered status must
        equal the model's outcome. The sectors are not split, so the 32-bit
        acquisition span of a continuation is not compared here.
-
-``top_readback`` needs the integrated read path and is listed as a known
-failure until it is in place.
 
 Load and servo tests
 ====================
@@ -205,6 +204,16 @@ down.
        must give 2y within 0.06, and A + B must match C + D within 0.06.
        Every sector must be clean or corrected, with ``split`` set exactly
        for the split ones.
+   * - ``top_servo_plus``, ``top_servo_minus``
+     - The layout of ``top_servo`` at zones 0 and 7, with the frequency offset
+       at +0.2% in the first run and -0.2% in the second. The wedges are
+       placed with head offsets of -0.5 (track ``0000``, wedge ``00``), 0.5
+       (``FFFF``, ``FF``) and 0 (``8000``, ``80``), within 0.01 of 0.5 and
+       of -0.5 (``7FFF``, ``7F`` and ``5555``, ``AA``), and one between
+       sectors has its address mark overwritten by the preamble tone. Each
+       wedge is checked as in ``top_servo``, and the one without a mark must
+       give ``IRQ.SERVO``, ``SERVO_STATUS`` with ``am_missed`` and the wedge
+       count, and zero track, wedge, bursts and position error.
    * - ``top_load``
      - 20 back-to-back sectors at zone 7 and the operating SNR, a random
        offset within +-0.2% and a sink with 20% stall cycles. No sector may
@@ -385,6 +394,96 @@ delivered clean or corrected carries the written payload.
        ``overrun``, ``IRQ.OVERRUN``). With the reset release row, the fourth
        of six sectors is released by force while the sixth is captured
        (failed status-only, ``forced``, ``CNT_FORCED``, ``IRQ.FORCED``).
+   * - ``top_case_lms``
+     - Six sectors in a random zone on a plant at PW50/T of 0.9 or 1.15,
+       read once with fixed taps and once with ``CTRL.LMS_EN`` set after the
+       reset taps are reloaded by a bank switch. From the fourth sector on,
+       ``LAST_MSE`` with adaptation must lie below the mean of the fixed
+       taps, the taps must have moved, a bank switch must load the reset
+       taps over the adapted ones, and every sector must decode.
+   * - ``top_case_ta_negative``
+     - As ``top_case_ta`` with a pop of amplitude -4 to -5.
+   * - ``top_case_ta_preamble``
+     - ``CTRL.TA_EN`` set, five sectors in a random zone. A pop of amplitude
+       4 to 5 starts 80 to 112 bits ahead of the second sector's preamble, and
+       one of 2 to 2.5 and the opposite sign at preamble bit 80 to 110 of the
+       fourth, both decaying over 300 to 600 bits. Over
+       each popped sector's gate the flag rises once, the VGA code does not
+       move under it and timing recovery holds as long as it lasts. The first
+       flag must be up by the eighth edge after the gate rise, so that gain
+       acquisition loads no gain, and the VGA code must keep its value from
+       the gate rise until the flag and its guard end. A popped sector
+       delivered with data has ``ta`` and an erasure span from data bit 0,
+       and no flag other than ``sm1_missed``, ``cycle_slip``, ``itr_error``
+       and ``forced``, which a failed acquisition can give. A popped sector
+       delivered as a status-only packet has ``no_sync``. The other sectors are
+       clean or corrected with no flag, and ``IRQ.TA`` is raised, masked and
+       cleared.
+   * - ``top_case_restart``
+     - A random zone. A split sector's first fragment of 34,400 to 36,480
+       data bits, which takes its whole write packet, is written and read,
+       and at the place of its continuation the write and read gates rise
+       with ``i_frag_cont`` low for a new sector. On the write bus the split
+       sector ends with ``GATE_DROP`` at that rise and not before, and the new
+       sector is ``OK`` with its bits. On the read side the split sector is a
+       status-only packet with ``truncated`` as its only flag and result no
+       data, and the new sector and the one after it decode with no flag.
+       ``CNT_NO_DATA`` is one, ``CNT_FAILED`` zero, and ``IRQ_STATUS`` has
+       ``DONE`` and ``WRITE`` but none of ``FAILED``, ``NO_SYNC``,
+       ``OVERRUN``, ``LOST`` and ``FORCED``.
+   * - ``top_case_slip``
+     - Six sectors in a random zone: one bit deleted at data bit 6,000 to
+       30,000 of the second, so that the postamble comes one bit early, the
+       postamble of the third inverted, one bit inserted between the data
+       field and the postamble of the fourth, and the gate of the fifth
+       dropped 8 to 10 bits into its postamble. Each of the four has
+       ``cycle_slip`` as its only flag (``forced`` may join it on the
+       second). The second is failed, and the other three keep their data
+       intact and must decode with their payload. The first and the last are
+       clean or corrected with no flag.
+   * - ``top_case_status``
+     - ``CTRL.TA_EN`` set, a random zone: a plain sector, SM1 overwritten by
+       the tone, both marks overwritten, a pop mid-sector, a split sector, a
+       split sector with a pop in its first fragment whose gate falls in its
+       second, a read with a wrong LBA and a plain sector. Every status word
+       must carry exactly the flags of its case (``sm1_missed``, ``no_sync``,
+       ``ta``, ``split``, and ``truncated`` with ``split`` and ``ta`` for the
+       cut sector), each span must cover its pop, the wrong LBA must be
+       failed with ``syndrome_zero`` and without ``crc_ok``, ``CNT_NO_DATA``
+       is two and ``CNT_FAILED`` one, and ``IRQ_STATUS`` has ``DONE``,
+       ``FAILED``, ``NO_SYNC`` and ``TA`` but none of ``OVERRUN``, ``LOST``,
+       ``FORCED`` and ``ITR``.
+   * - ``top_case_reset_ports``
+     - A random zone other than 0, its CTLE code set to 7. A reset at data
+       bit 2,000 to 20,000 of the third sector, with two sectors read before
+       it and a sector on the write bus, lasts 20 to 120 edges. Through it
+       an APB access to ``ID`` stays in its access phase, the host offers
+       the first beat of the next packet, the sink is ready, and the read,
+       write and servo gates are high. From the second reset edge the VGA
+       code must be ``VGA_INIT`` and the CTLE code zone 0's reset value. The
+       access must complete one cycle after edge E with ``ID``. The gates
+       stay high 50 to 300 edges after edge E, the servo gate over a wedge,
+       and none of them may give a packet, a write transfer, a write status
+       or a servo result (``SERVO_STATUS`` and ``IRQ_STATUS`` zero, queue
+       depth zero). The next sector announced on the write side must take
+       the beat offered in reset as its first and be ``OK``. A second reset
+       in the fourth sector's data field ends so that the APB setup phase and
+       a waiting write beat are sampled at edge E, and the servo gate, 1 to
+       12 servo bits before a wedge's preamble, and the write gate rise at
+       the next edge. The access must complete one cycle later, the wedge
+       must give its track and wedge numbers and position error, and the
+       sector must be ``OK``. Only packets completed before each reset are
+       delivered, and the fifth sector and both sectors written after the
+       resets read back with no flag.
+
+The tests from ``top_case_ta_preamble`` on check the whole status word of
+every packet they expect: the flags of their case and no other, clean or
+corrected exactly when a data packet has ``crc_ok`` and ``syndrome_zero``,
+``changed`` zero when clean, and no erasure span without ``ta``. A
+status-only packet must be one beat with ``TDATA`` zero and result no data,
+or failed when forced, and a packet with result no data must have
+``crc_ok``, ``syndrome_zero``, ``iterations``, ``passes`` and ``changed``
+zero.
 
 Adaptation tests
 ================
@@ -484,6 +583,30 @@ bench does not yet collect them in a coverage database.
      - ``top_stall``
    * - Zones 0 and 7 at +0.2% and -0.2% offset
      - ``top_sweep``
+   * - Servo wedges at head offsets of -0.5, 0 and 0.5, the largest and
+       smallest numbers and a missed address mark, at zones 0 and 7 and at
+       each offset sign
+     - ``top_servo_plus``, ``top_servo_minus``
+   * - Thermal-asperity pop of negative sign mid-sector
+     - ``top_case_ta_negative``
+   * - Pop ahead of a preamble with the flag up at gain acquisition, and a
+       pop inside a preamble during timing acquisition
+     - ``top_case_ta_preamble``
+   * - New sector announced while a split sector waits for its
+       continuation, on the write and the read side
+     - ``top_case_restart``
+   * - Postamble one bit early, one bit late with the data intact,
+       missing, and cut by the gate
+     - ``top_case_slip``
+   * - Whole status word of SM1 missed, both marks missed, a pop, a split
+       sector, a truncated split sector with a pop, and a wrong LBA
+     - ``top_case_status``
+   * - Every port offered a transfer through a reset, the three gates and an
+       APB access phase held across its end
+     - ``top_case_reset_ports``
+   * - APB setup phase and write beat at the edge that ends a reset, servo
+       and write gates rising at the next edge, during a read
+     - ``top_case_reset_ports``
 
 Formal proofs
 =============
@@ -628,8 +751,7 @@ at -1%, which fires there in only some of the sectors. No stimulus at the
 ports makes the interpolator count differ from the phase advance in a correct
 design. ``top_forced_finish`` checks from the status words that no detector
 pass is running when a sector is finished by force.
-A gate rise with ``i_frag_cont`` low while a sector is in progress is not
-tested. A discarded packet long enough that the announced sector runs dry
+A discarded packet long enough that the announced sector runs dry
 before its own packet arrives is not tested either, because the interface
 section leaves open whether that sector's packet is then discarded or
 written into it.
