@@ -459,9 +459,8 @@ delivered clean or corrected carries the written payload.
        it and a sector on the write bus, lasts 20 to 120 edges. Through it
        an APB access to ``ID`` stays in its access phase, the host offers
        the first beat of the next packet, the sink is ready, and the read,
-       write and servo gates are high. From the second reset edge the VGA
-       code must be ``VGA_INIT`` and the CTLE code zone 0's reset value. The
-       access must complete one cycle after edge E with ``ID``. The gates
+       write and servo gates are high. The access must complete one cycle
+       after edge E with ``ID``. The gates
        stay high 50 to 300 edges after edge E, the servo gate over a wedge,
        and none of them may give a packet, a write transfer, a write status
        or a servo result (``SERVO_STATUS`` and ``IRQ_STATUS`` zero, queue
@@ -472,8 +471,10 @@ delivered clean or corrected carries the written payload.
        12 servo bits before a wedge's preamble, and the write gate rise at
        the next edge. The access must complete one cycle later, the wedge
        must give its track and wedge numbers and position error, and the
-       sector must be ``OK``. Only packets completed before each reset are
-       delivered, and the fifth sector and both sectors written after the
+       sector must be ``OK``. In both resets the VGA code must be
+       ``VGA_INIT`` and the CTLE code zone 0's reset value from the cycle
+       after the first reset edge. Only packets completed before each reset
+       are delivered, and the fifth sector and both sectors written after the
        resets read back with no flag.
 
 The tests from ``top_case_ta_preamble`` on check the whole status word of

@@ -446,6 +446,7 @@ task automatic test_case_status();
   int               length = 8 * $urandom_range(2500, 500);
   real              decay = 300.0 + real'($urandom_range(300));
   status_t          word;
+  logic      [31:0] value;
   int               sm1_at = PREAMBLE_BITS;
   int               sm2_at = PREAMBLE_BITS + SM_BITS + GAP_BITS;
 
@@ -488,7 +489,17 @@ task automatic test_case_status();
   start_track_read(sectors[0], media.read_offset);
   foreach (sectors[i]) read_sector(sectors[i], read_lba[i], (sectors[i] == cut_split) ? cut : NO_CUT);
   media.reading = 1'b0;
+
+  // The read path shows busy until the last queued packet has been accepted
+  apb.read(REG_STATUS, value);
+  if (sink.packets.size() < sectors.size() && !value[1]) begin
+    fail($sformatf("STATUS %08h: read path idle with %0d of %0d packets delivered", value,
+                   sink.packets.size(), sectors.size()));
+  end
   wait_delivered(sectors.size());
+  wait_cycles(4);
+  apb.read(REG_STATUS, value);
+  if (value[1] || value[7:4] != 0) fail($sformatf("STATUS %08h after the last packet", value));
   check_delivery_order();
 
   check_plain(sectors[0], "plain sector");
@@ -532,27 +543,37 @@ endtask
 // Ports in reset
 // =============================================================================
 
-// Checks the analog codes at every edge of a reset after its first, and
-// returns at the falling edge before the given number of reset edges is reached
-task automatic hold_reset(int edges);
-  for (int e = 1; e < edges; e++) begin
+// Checks the analog codes at every edge of a reset after its first, from
+// the cycle after the first edge on, and reports the first miss of each reset
+bit reset_code_watch;
+
+task automatic watch_reset_codes();
+  bit low_before = 1'b0;
+  int edge_count = 0;
+  bit reported = 1'b0;
+
+  reset_code_watch = 1'b1;
+  while (reset_code_watch) begin
     @(posedge clk);
-    if (tb.vga_code !== VGA_INIT_RESET || tb.ctle_code !== CTLE_RESET) begin
-      fail($sformatf("reset edge %0d: VGA code %02h and CTLE code %0h, expected %02h and %0h", e,
-                     tb.vga_code, tb.ctle_code, VGA_INIT_RESET, CTLE_RESET));
+    edge_count = tb.rst_n ? 0 : edge_count + 1;
+    if (tb.rst_n) reported = 1'b0;
+    if (low_before && !tb.rst_n && !reported
+        && (tb.vga_code !== VGA_INIT_RESET || tb.ctle_code !== CTLE_RESET)) begin
+      fail($sformatf("reset edge %0d: VGA code %02h and CTLE code %0h, expected %02h and %0h",
+                     edge_count, tb.vga_code, tb.ctle_code, VGA_INIT_RESET, CTLE_RESET));
+      reported = 1'b1;
     end
+    low_before = !tb.rst_n;
   end
-  @(negedge clk);
 endtask
 
 // Keeps the packets delivered before a reset in the expected order
-task automatic trim_announced(output int delivered);
+function automatic int keep_delivered();
   logic [TAG_W-1:0] kept[$];
-  wait_cycles(2);
-  delivered = sink.packets.size();
-  for (int i = 0; i < delivered; i++) kept.push_back(announced[i]);
+  for (int i = 0; i < sink.packets.size(); i++) kept.push_back(announced[i]);
   announced = kept;
-endtask
+  return sink.packets.size();
+endfunction
 
 // Two resets in mid-read. Through the first, every port is offered a
 // transfer: an APB access phase, a write beat, a read sink that is ready, and
@@ -582,6 +603,9 @@ task automatic test_case_reset_ports();
   real           preamble;
 
   case_setup(zone, 24.0, (uniform() - 0.5) * 0.002);
+  fork
+    watch_reset_codes();
+  join_none
   apb.read(REG_ZONE_CTRL + 12'(8 * zone), zone_ctrl);
   apb.write(REG_ZONE_CTRL + 12'(8 * zone), {zone_ctrl[31:4], 4'h7});
   wait_cycles(2);
@@ -639,10 +663,11 @@ task automatic test_case_reset_ports();
     tb.wr_tlast  <= 1'b0;
   end
   void'(queue_packet(first_after));
-  trim_announced(delivered);
+  repeat (reset_edges - 1) @(posedge clk);
+  delivered = keep_delivered();
   $display("first reset at data bit %0d of tag %0d for %0d edges, %0d packets delivered",
            reset_bit, sectors[2].tag, reset_edges, delivered);
-  hold_reset(reset_edges - 2);
+  @(negedge clk);
   tb.rst_n <= 1'b1;
 
   // The access phase in progress completes one cycle after edge E
@@ -705,8 +730,8 @@ task automatic test_case_reset_ports();
   wait_read_position(real'(wedge.start) - 1200.0);
   tb.rst_n     <= 1'b0;
   tb.read_gate <= 1'b0;
-  @(posedge clk);
-  trim_announced(kept);
+  repeat (3) @(posedge clk);
+  kept = keep_delivered();
   void'(queue_packet(second_after));
   second_after.encode();
   expect_status(second_after.tag, WST_OK);
@@ -763,6 +788,7 @@ task automatic test_case_reset_ports();
   check_delivery_order();
   for (int i = 0; i < delivered; i++) check_plain(sectors[i], "sector delivered before reset");
   foreach (readback[i]) check_plain(readback[i], "sector read after the resets");
+  reset_code_watch = 1'b0;
 endtask
 
 // =============================================================================
