@@ -406,8 +406,8 @@ delivered clean or corrected carries the written payload.
    * - ``top_case_ta_preamble``
      - ``CTRL.TA_EN`` set, five sectors in a random zone. A pop of amplitude
        4 to 5 starts 80 to 112 bits ahead of the second sector's preamble, and
-       one of 2 to 2.5 and the opposite sign at preamble bit 80 to 110 of the
-       fourth, both decaying over 300 to 600 bits. Over
+       one of the opposite sign at preamble bit 80 to 110 of the fourth, both
+       decaying over 300 to 600 bits. Over
        each popped sector's gate the flag rises once, the VGA code does not
        move under it and timing recovery holds as long as it lasts. The first
        flag must be up by the eighth edge after the gate rise, so that gain
@@ -416,7 +416,8 @@ delivered clean or corrected carries the written payload.
        delivered with data has ``ta`` and an erasure span from data bit 0,
        and no flag other than ``sm1_missed``, ``cycle_slip``, ``itr_error``
        and ``forced``, which a failed acquisition can give. A popped sector
-       delivered as a status-only packet has ``no_sync``. The other sectors are
+       delivered as a status-only packet has ``no_sync`` or ``truncated``
+       (a false mark found late), but not both. The other sectors are
        clean or corrected with no flag, and ``IRQ.TA`` is raised, masked and
        cleared.
    * - ``top_case_restart``
@@ -476,9 +477,19 @@ delivered clean or corrected carries the written payload.
        after the first reset edge. Only packets completed before each reset
        are delivered, and the fifth sector and both sectors written after the
        resets read back with no flag.
+   * - ``top_case_zone``
+     - Four sectors, the first read in a random zone A with no error. Then
+       ``CTRL.ZONE`` is written to another zone B 2 to 12 cycles before the
+       read gate of the second sector rises, which is read at zone B's rate.
+       ``STATUS.ITR_ERROR`` and ``IRQ.ITR`` must be set, the sector must not
+       be good with a wrong payload, ``IRQ.ITR`` is raised, masked and
+       cleared, and ``STAT_CLEAR`` must clear ``STATUS``. Zone A is written
+       back 200 cycles before the third sector's gate, and the third and
+       fourth sectors must decode with no flag and no error.
 
 The tests from ``top_case_ta_preamble`` on check the whole status word of
-every packet they expect: the flags of their case and no other, clean or
+every packet they expect (``top_case_zone`` only that of its sectors read
+without a zone change): the flags of their case and no other, clean or
 corrected exactly when a data packet has ``crc_ok`` and ``syndrome_zero``,
 ``changed`` zero when clean, and no erasure span without ``ta``. A
 status-only packet must be one beat with ``TDATA`` zero and result no data,
@@ -584,6 +595,9 @@ bench does not yet collect them in a coverage database.
      - ``top_stall``
    * - Zones 0 and 7 at +0.2% and -0.2% offset
      - ``top_sweep``
+   * - Zone change less than 22 cycles ahead of a read gate, raising
+       ``IRQ.ITR``
+     - ``top_case_zone``
    * - Servo wedges at head offsets of -0.5, 0 and 0.5, the largest and
        smallest numbers and a missed address mark, at zones 0 and 7 and at
        each offset sign
@@ -747,8 +761,9 @@ Not yet covered
 ===============
 
 The following part of the end-to-end plan has no test yet: the report of
-SRAM bits. ``IRQ.ITR`` is raised only by the range error of ``top_case_range``
-at -1%, which fires there in only some of the sectors. No stimulus at the
+SRAM bits. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
+-1%, which fires there in only some of the sectors, and by the zone change
+of ``top_case_zone``. No stimulus at the
 ports makes the interpolator count differ from the phase advance in a correct
 design. ``top_forced_finish`` checks from the status words that no detector
 pass is running when a sector is finished by force.

@@ -166,9 +166,9 @@ task automatic watch_ports();
 endtask
 
 // A pop 80 to 112 bits ahead of a preamble, so that the flag is up when gain
-// acquisition starts, and a weaker one at preamble bit 80 to 110, after the
-// gain load and inside timing acquisition. Both decay over the marks and the
-// start of the data field, and they have opposite signs.
+// acquisition starts, and one at preamble bit 80 to 110, after the gain load
+// and inside timing acquisition. Both decay over the marks and the start of
+// the data field, and they have opposite signs.
 task automatic test_case_ta_preamble();
   flw_tb_sector sectors[$];
   int           popped[2] = '{1, 3};
@@ -187,7 +187,7 @@ task automatic test_case_ta_preamble();
   pop_bit[0] = -$urandom_range(112, 80);
   pop_bit[1] = $urandom_range(110, 80);
   for (int p = 0; p < 2; p++) begin
-    amplitude[p] = ((p == 0) ? sign * (4.0 + uniform()) : -sign * (2.0 + 0.5 * uniform()));
+    amplitude[p] = ((p == 0) ? sign : -sign) * (4.0 + uniform());
     decay[p] = 300.0 + real'($urandom_range(300));
     media.add_ta(real'(sectors[popped[p]].track_start + pop_bit[p]), amplitude[p], decay[p]);
     $display("pop at preamble bit %0d of tag %0d, amplitude %0.2f, decay %0.0f bits", pop_bit[p],
@@ -267,9 +267,15 @@ task automatic test_case_ta_preamble();
       fail($sformatf("popped tag %0d not delivered", sectors[i].tag));
       continue;
     end
+    // Without data: no mark found, or a false mark found too late for the
+    // data field to end before the gate
     if (packet.data.size() == 1) begin
-      word = check_word(sectors[i].tag, "pop over the preamble", FLAG_NO_SYNC,
-                        FLAG_ALL & ~FLAG_TA);
+      word = check_word(sectors[i].tag, "pop over the preamble", '0,
+                        FLAG_OVERRUN | FLAG_FORCED | FLAG_SPLIT | FLAG_LOST_BEFORE);
+      if (word.no_sync == word.truncated || (word.truncated && word.cycle_slip)) begin
+        fail($sformatf("popped tag %0d: status-only without exactly one of no_sync and truncated",
+                       sectors[i].tag));
+      end
       continue;
     end
     // Acquisition under a pop may fail, which the flags then show, and a
@@ -799,6 +805,7 @@ endtask
 task automatic read_one(flw_tb_sector sector, output logic [31:0] status_value,
                         output logic [31:0] irq);
   wait_head(real'(sector.track_start) - 400.0);
+  $display("tag %0d: VGA code %02h ahead of the gate", sector.tag, tb.vga_code);
   read_sector(sector, sector.lba);
   wait_delivered(announced.size());
   apb.read(REG_STATUS, status_value);
@@ -820,7 +827,7 @@ task automatic test_case_zone();
   status_t      word;
 
   case_setup(zone_a, 24.0, (uniform() - 0.5) * 0.002);
-  for (int i = 0; i < 3; i++) sectors.push_back(new_sector());
+  for (int i = 0; i < 4; i++) sectors.push_back(new_sector());
   foreach (sectors[i]) begin
     void'(queue_packet(sectors[i]));
     write_sector(sectors[i]);
@@ -861,21 +868,24 @@ task automatic test_case_zone();
   apb.write(REG_STAT_CLEAR, 32'h1);
   check_register(REG_STATUS, 32'h0, "STATUS after STAT_CLEAR");
 
-  // Zone A written long before the gate: no error
+  // Zone A written long before the gate: no error in the next two sectors
   apb.write(REG_CTRL, 32'(zone_a));
   current_zone = zone_a;
   wait_cycles(200);
   start_track_read(sectors[2], media.read_offset);
-  read_one(sectors[2], status_value, irq);
-  if (status_value[0] || irq[IRQ_ITR]) begin
-    fail($sformatf("zone changed long before the gate: STATUS %08h IRQ_STATUS %08h",
-                   status_value, irq));
+  for (int i = 2; i < 4; i++) begin
+    read_one(sectors[i], status_value, irq);
+    if (status_value[0] || irq[IRQ_ITR]) begin
+      fail($sformatf("zone changed long before the gate: STATUS %08h IRQ_STATUS %08h",
+                     status_value, irq));
+    end
   end
   media.reading = 1'b0;
   port_watch = 1'b0;
   check_delivery_order();
   check_plain(sectors[0], "sector read before the zone change");
   check_plain(sectors[2], "sector read long after a zone change");
+  check_plain(sectors[3], "second sector read long after a zone change");
 endtask
 
 // =============================================================================
