@@ -801,9 +801,12 @@ endtask
 // Zone change ahead of a read gate
 // =============================================================================
 
-// Reads one sector and returns STATUS and IRQ_STATUS after its packet
-task automatic read_one(flw_tb_sector sector, output logic [31:0] status_value,
+// Reads one sector and returns STATUS and IRQ_STATUS after its packet. The
+// head starts ahead of the sector unless it has been placed already, because
+// it runs on past the next sector while the packet is decoded.
+task automatic read_one(flw_tb_sector sector, bit placed, output logic [31:0] status_value,
                         output logic [31:0] irq);
+  if (!placed) start_track_read(sector, media.read_offset);
   wait_head(real'(sector.track_start) - 400.0);
   $display("tag %0d: VGA code %02h ahead of the gate", sector.tag, tb.vga_code);
   read_sector(sector, sector.lba);
@@ -839,8 +842,7 @@ task automatic test_case_zone();
   // No change: no error
   apb.write(REG_STAT_CLEAR, 32'h1);
   apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ITR);
-  start_track_read(sectors[0], media.read_offset);
-  read_one(sectors[0], status_value, irq);
+  read_one(sectors[0], 1'b0, status_value, irq);
   if (status_value[0] || irq[IRQ_ITR]) begin
     fail($sformatf("zone %0d unchanged: STATUS %08h IRQ_STATUS %08h", zone_a, status_value, irq));
   end
@@ -852,7 +854,7 @@ task automatic test_case_zone();
             - real'(lead + 3) * zone_bits_per_cycle(zone_b) * (1.0 + media.read_offset));
   apb.write(REG_CTRL, 32'(zone_b));
   access_time = $time;
-  read_one(sectors[1], status_value, irq);
+  read_one(sectors[1], 1'b1, status_value, irq);
   rise_time = gate_rise_times[$];
   $display("zone %0d to %0d written %0d cycles before the gate rise: STATUS %08h IRQ_STATUS %08h",
            zone_a, zone_b, (rise_time - access_time) / CLOCK_PERIOD, status_value, irq);
@@ -872,9 +874,8 @@ task automatic test_case_zone();
   apb.write(REG_CTRL, 32'(zone_a));
   current_zone = zone_a;
   wait_cycles(200);
-  start_track_read(sectors[2], media.read_offset);
   for (int i = 2; i < 4; i++) begin
-    read_one(sectors[i], status_value, irq);
+    read_one(sectors[i], 1'b0, status_value, irq);
     if (status_value[0] || irq[IRQ_ITR]) begin
       fail($sformatf("zone changed long before the gate: STATUS %08h IRQ_STATUS %08h",
                      status_value, irq));
