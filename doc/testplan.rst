@@ -52,9 +52,9 @@ The checks below run in every test.
        no expected strobe is missing at the end. An ``OK`` strobe follows the
        last transfer of its sector.
    * - Reset
-     - From the first edge of a reset the outputs hold the values of the
-       Reset section, and no port completes a transfer at an edge that
-       samples ``i_rst_n`` low.
+     - From the cycle after the first edge of a reset the stream, APB and
+       interrupt outputs hold the values of the Reset section, and no port
+       completes a transfer at an edge that samples ``i_rst_n`` low.
    * - Read stream
      - ``TVALID`` is not taken back, ``TDATA`` and ``TUSER`` hold while a beat
        waits, the tag is the same on every beat and the status is zero before
@@ -407,9 +407,9 @@ delivered clean or corrected carries the written payload.
      - ``CTRL.TA_EN`` set, five sectors in a random zone. A pop of amplitude
        4 to 5 starts 80 to 112 bits ahead of the second sector's preamble, and
        one of the opposite sign at preamble bit 80 to 110 of the fourth, both
-       decaying over 300 to 600 bits. Over
-       each popped sector's gate the flag rises once, the VGA code does not
-       move under it and timing recovery holds as long as it lasts. The first
+       decaying over 300 to 600 bits. Over each popped sector's gate the flag
+       rises once, the VGA code does not move under it and timing recovery
+       holds as long as it lasts. The first
        flag must be up by the eighth edge after the gate rise, so that gain
        acquisition loads no gain, and the VGA code must keep its value from
        the gate rise until the flag and its guard end. A popped sector
@@ -461,8 +461,8 @@ delivered clean or corrected carries the written payload.
        an APB access to ``ID`` stays in its access phase, the host offers
        the first beat of the next packet, the sink is ready, and the read,
        write and servo gates are high. The access must complete one cycle
-       after edge E with ``ID``. The gates
-       stay high 50 to 300 edges after edge E, the servo gate over a wedge,
+       after edge E with ``ID``. The gates stay high 50 to 300 edges after
+       edge E, the servo gate over a wedge,
        and none of them may give a packet, a write transfer, a write status
        or a servo result (``SERVO_STATUS`` and ``IRQ_STATUS`` zero, queue
        depth zero). The next sector announced on the write side must take
@@ -763,11 +763,19 @@ Not yet covered
 The following part of the end-to-end plan has no test yet: the report of
 SRAM bits. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
 -1%, which fires there in only some of the sectors, and by the zone change
-of ``top_case_zone``. No stimulus at the
-ports makes the interpolator count differ from the phase advance in a correct
-design. ``top_forced_finish`` checks from the status words that no detector
-pass is running when a sector is finished by force.
-A discarded packet long enough that the announced sector runs dry
-before its own packet arrives is not tested either, because the interface
-section leaves open whether that sector's packet is then discarded or
-written into it.
+of ``top_case_zone``. No stimulus at the ports makes the interpolator count
+differ from the phase advance in a correct design. ``top_forced_finish``
+checks from the status words that no detector pass is running when a sector
+is finished by force.
+
+A discarded packet long enough that the announced sector runs dry before its
+own packet arrives is not tested, because the interface section leaves open
+whether that sector's packet is then discarded or written into it. The
+packets with ``overrun``, ``forced`` and ``lost_before`` are checked for the
+flag of their case (``top_case_pressure``, ``top_stall``) but not, as in
+``top_case_status``, for the absence of every other flag. The values of
+``o_vga_code`` and ``o_ctle_code`` in reset are checked only by
+``top_case_reset_ports``, not among the checks of every test. The pops of
+``top_case_ta_preamble`` clip the ADC, so the popped sectors mostly fail, and
+no test shows whether a flagged pop over a preamble that leaves the marks
+readable still lets its sector decode.
