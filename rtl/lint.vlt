@@ -18,6 +18,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/buf/flw_buf.sv" -match "*i_det_sample_re
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync.sv" -match "*i_zone_freq*"
 // Reserved bits of SYNC_CFG
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync_capture.sv" -match "*i_cfg*"
+// The window store reads only the read and load fields of the schedule
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_store.sv" -match "*i_sched*"
 
 // Acquisition-done and forced strobes are observed by the unit benches only
 lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv"

@@ -10,5 +10,6 @@ rtl/det/flw_det_const.sv
 rtl/det/flw_det_bm.sv
 rtl/det/flw_det_acs.sv
 rtl/det/flw_det_llr.sv
+rtl/det/flw_det_store.sv
 rtl/det/flw_det_engine.sv
 rtl/det/flw_det.sv
