@@ -209,8 +209,11 @@ LAYPNR     ?= laypnr
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/config.mk
 
-# Units that are laid out whole; the others are past 40,000 cells
-PNR_UNITS ?= flw_fe flw_servo flw_fmt flw_sync flw_regs flw_sched flw_eq flw_wr flw_itr
+# Units laid out whole, and the modules of the decoder and the detector,
+# which are far past 40,000 cells and are laid out module by module
+PNR_UNITS ?= flw_fe flw_servo flw_fmt flw_sync flw_regs flw_sched flw_eq flw_wr flw_itr flw_buf \
+             flw_det_bm flw_det_acs flw_det_llr flw_det_store flw_det_const \
+             flw_ldpc_shifter flw_ldpc_rebuild flw_ldpc_sum flw_ldpc_cnu flw_ldpc_syndrome flw_ldpc_ctrl
 
 # Shell text that lays out $$top from its netlist in $(SYNTH_DIR) under
 # $(PNR_DIR) and prints one line of cells, macros, unrouted nets, router DRC
