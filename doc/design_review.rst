@@ -260,3 +260,100 @@ below are faults of the section's timing at the seam between windows.
      - ``det_unit``, which compares every field, the last two bits of every
        segment included, with a model written from the arithmetic section
        (seeds 1 to 3)
+
+Release for an LLR array
+========================
+
+The scheduler later gained a second forced release, which takes the oldest
+sector in its last decoder round when the release candidate waits for an LLR
+array for its first pass. Its sections (scheduler, sections 3 to 5, and the
+sequencing, forced release and error table of the interface) were read
+against the requirements alone, without the RTL or the tests, and the rule
+was worked through the section's own case and the variants below. The return
+time of the LLR array was recomputed from the decoder and formatter timing.
+No fault was found where the oldest sector's round is acknowledged in the
+cycle of its release, where a stopped pass frees an LLR array, or with a full
+queue, a reset, a servo wedge, two hard sectors in a row with equal limits,
+or limits of 0. A read gate that falls, or an output stream that stalls,
+after such a release can leave the release without use, because the array
+then comes back too late or is not needed. The rule cannot foresee either,
+so these are not listed as faults. The cases below are faults.
+
+.. list-table:: Release cases
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - The budget for the return of the LLR array left out the decoder's
+       output pass (about 160 cycles after the last layer) and the
+       formatter's start (an unstalled packet is acknowledged 1,062 cycles
+       after its start). The array is free 1,230 to 1,650 cycles after the
+       release, 34 to 45 rows at 2.8 Gb/s, not 1,100 to 1,600 cycles (30 to
+       44 rows). In the section's own case sector 3 starts its pass at about
+       27,790 (row 34), not 27,640 (row 30).
+     - Low (specification)
+     - The figures are corrected (scheduler, section 5.2). They stay below
+       the reset last-pass row of 58.
+     - Not yet measured. ``sched_llr_release`` counts the releases but does
+       not check the row at which the candidate's pass starts
+   * - 19
+     - The rule stays due until the last-pass row, whatever time is left for
+       the array to come back. In the section's own case (2.8 Gb/s back to
+       back, ``passes`` 1, ``round_iters`` 60, ``total_iters`` 60), take a
+       last-pass row of 30 and a release row of 140, and let sector 0
+       converge in iteration 50. Sector 0 is stopped at 26,554 and its array
+       is free at about row 34, past row 30, so sector 3 starts no pass, the
+       array goes to sector 4, and sector 3 is released at row 140 as a
+       failed status-only packet. Without the rule sector 0 is corrected at
+       about 29,000 and sector 3 fails in the same way. The reset last-pass
+       row with a release row of 20 gives the same result, with sector 3
+       released at row 20. The rule turns a correctable sector into a failed
+       one and saves none.
+     - Medium
+     - Open. The rule could be due only while the rows are at least the
+       return time below both the last-pass row and the release row, or the
+       register section could bound the two rows.
+     - Not yet written: ``sched_llr_release`` with a last-pass row of 30 and
+       with a release row of 20, requiring that the candidate of every such
+       release starts its pass
+   * - 20
+     - The rule takes an oldest sector in ``WAIT_LDPC`` whose single round
+       cannot start, because the decoder runs a younger sector's last round.
+       Sector 0 takes limits of 2 passes, 10 round and 20 total iterations,
+       a bank switch gives the later sectors 1 pass and 60 iterations,
+       sector 1 never converges, and the others converge in 3 iterations
+       (2.8 Gb/s back to back, reset rows, cycles as in the section's case).
+       Sector 0 has its first round from 7,714 to 12,034, sector 1's only
+       pass ends at 13,019 and its round of up to 60 iterations starts, and
+       sector 0's second pass ends at 15,439, freeing its sample array.
+       Sector 2's pass takes the third LLR array, and sector 3 waits for one
+       from 21,209. At 26,554 (capture of sector 5) sector 0 is released in
+       ``WAIT_LDPC``, but its one iteration waits until sector 1's round ends
+       at 38,939, so sector 3 is still released at row 140 (31,673). Sector 0,
+       which would have converged in its second round, fails with
+       ``forced``, and sector 1 keeps the decoder. If the decoder goes idle
+       in the release cycle, the pick that skips sector 0 can start a younger
+       waiting sector's full round ahead of its single iteration.
+     - Medium
+     - Open. The rule could take the oldest sector only in ``LDPC``, or in
+       ``WAIT_LDPC`` only with the decoder idle, or release the sector that
+       holds the decoder in its last round.
+     - Not yet written: ``sched_llr_release`` with a limit bank switch
+       between sectors of 2 passes and of 1 pass
+   * - 21
+     - With a release row of 0 both releases fall due in the first cycle of
+       the capture. The interface said that the oldest sector is released
+       instead of the candidate, and the scheduler section that the
+       candidate's release is taken first, so sectors 0 and 3 of the
+       section's case had two different outcomes.
+     - Low (specification)
+     - Both sections now say that only the candidate is released then, and
+       that a release of the oldest sector does not hold back the release at
+       the release row (interface, Forced release, and scheduler,
+       section 5.2).
+     - Not yet written: ``sched_llr_release`` with a release row of 0

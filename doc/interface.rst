@@ -591,7 +591,10 @@ and is waiting for or in its last decoder round. It is the first sector whose
 packet can free an LLR array, so a hard sector that runs to its limits gives
 way to the easier sector behind it. It is delivered as the table below gives
 for a sector waiting for the decoder or in a decoder round, and the waiting
-sector then takes the LLR array of its packet.
+sector then takes the LLR array of its packet. The release at the release
+row is not held back by this one, so it still takes the waiting sector while
+that sector holds its sample array. When both releases fall due in the same
+cycle, as with a release row of 0, only the waiting sector is released.
 
 A released sector that is delivered with data carries the decisions of its
 last decoder round, as listed below, and its status has ``forced`` set. It is reported clean or

@@ -220,18 +220,26 @@ round is stopped, so in both cases it is delivered with the decisions of its
 last round and ``forced`` set. Its LLR array is freed when its packet has been
 sent, and the candidate takes it for its first pass. The pressure and row
 conditions are the registered ones of section 5.1, and the rule reads the
-flops of both entries. A release of the candidate that is due in the same
-cycle is taken first. While the rule is due the oldest entry is kept out of
-the decoder pick, and an entry whose round is acknowledged in that cycle is
-not released, because it is then finished.
+flops of both entries. A release of the candidate under section 5.1 that is
+due in the same cycle is taken in its place, and the oldest entry is then not
+released in that capture, because the candidate has left ``WAIT_DET`` and its
+sample array is free. A release of the oldest entry does not hold back a
+later release of the candidate at the release row. While the rule is due the
+oldest entry is kept out of the decoder pick, and an entry whose round is
+acknowledged in that cycle is not released, because it is then finished.
 
 The rule acts from the first row of the capture because the candidate must
-start its pass before the last-pass row. The stopped round ends at its next
-layer boundary, or the single round runs one iteration of 432 cycles, and the
-packet takes 1,054 beats, so the LLR array is free about 1,100 to 1,600
-cycles after the release (30 to 44 rows at 2.8 Gb/s, against the reset
-last-pass row of 58). Past the last-pass row the candidate starts no pass, so
-a release of the oldest entry would no longer save it.
+start its pass before the last-pass row. A stopped round ends at its next
+layer boundary, at most about 40 cycles after the stop, and a single round
+runs one iteration of 421 cycles. Either is followed by the decoder's output
+pass, which gives ``i_ldpc_done`` about 160 cycles after the last layer
+(decoder, section 3.3), and the formatter acknowledges an unstalled packet
+1,062 cycles after its start (read formatter, section 3.2). With the owner
+changes in the cycles after the acknowledgements, the LLR array is free about
+1,230 to 1,650 cycles after the release. This is 34 to 45 rows at
+2.8 Gb/s, against the reset last-pass row of 58, and 19 to 26 rows at
+1.6 Gb/s. Past the last-pass row the candidate starts no pass, so a release
+of the oldest entry would no longer save it.
 
 The case below shows the failure without the rule. The sectors are read back
 to back at 2.8 Gb/s (data fields of 5,266 cycles, 5,305 cycles apart) with
@@ -259,7 +267,7 @@ Without the rule sector 3, and sector 4 during the capture of sector 6, are
 delivered as failed status-only packets, and sector 0 fails after 60
 iterations. With the rule sector 0 is released in its round at 26,554 and
 delivered as failed with ``forced``, sector 3 starts its pass at about
-27,640 (row 30), and sectors 1 to 6 are delivered with their data.
+27,790 (row 34), and sectors 1 to 6 are delivered with their data.
 
 Section 4.1 keeps the decoder on the oldest sector, so the sectors behind a
 hard sector also wait for the decoder. A candidate that waits for the decoder
