@@ -25,7 +25,7 @@ endif
 -include model/model.mk
 include tools/tools.mk
 
-.PHONY: all lint test summary sram mutants clean FORCE
+.PHONY: all lint test summary sram coverage mutants clean FORCE
 .DEFAULT_GOAL := all
 .SECONDEXPANSION:
 
@@ -53,8 +53,12 @@ TEST_BUILD   := $(BUILD)/test
 TEST_TIMEOUT ?= 1800
 KNOWN_FILE   := dv/known_failures.txt
 
+# Every bench is built with line coverage (a point per block and per arm of
+# each if, case and conditional operator) of rtl/ and with the cover
+# properties, so that the runs of make test also give make coverage its data
 VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal \
-                   --x-assign unique --x-initial unique -O2
+                   --x-assign unique --x-initial unique -O2 \
+                   --coverage-line --coverage-user dv/coverage.vlt
 
 # C++ optimization of a bench. Its logic gets NAME_OPT, or -O1 because a
 # unit bench takes longer to build than to run and every mutant rebuilds one.
@@ -111,7 +115,8 @@ $(TEST_BUILD)/bin/%/build.stamp: FORCE
 	@touch $@
 
 # Run one seed. The result file holds the test, the seed and one of pass,
-# fail, build-error, timeout or no-seeds.
+# fail, build-error, timeout or no-seeds. A run that ends at $finish leaves
+# its coverage counts beside the log; one that stops on $fatal leaves none.
 $(TEST_BUILD)/%.result: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call res_name,$$*))/build.stamp FORCE
 	@mkdir -p $(@D)
 	@name=$(patsubst %/,%,$(dir $*)); seed=$(patsubst seed%,%,$(notdir $*)); \
@@ -121,8 +126,9 @@ $(TEST_BUILD)/%.result: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call res_name,$$*))
 	elif [ -e $$bin/build.failed ]; then \
 	  verdict=build-error; \
 	else \
-	  start=$$(date +%s); \
+	  start=$$(date +%s); rm -f $(@D)/seed$$seed.dat; \
 	  timeout $(TEST_TIMEOUT) $$bin/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +verilator+coverage+file+$(@D)/seed$$seed.dat \
 	    $($(patsubst %/,%,$(dir $*))_ARGS) > $$log 2>&1; rc=$$?; \
 	  elapsed=" in $$(( $$(date +%s) - start )) s"; \
 	  if [ $$rc -eq 124 ]; then verdict=timeout; \
@@ -171,6 +177,21 @@ seeds-%:
 
 test-%: $$(call test_results,$$*)
 	$(call summarize,$(call test_results,$*))
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+# Line and branch coverage of rtl/ over every registered seed, and every
+# cover property hit, from the counts that the runs of make test leave
+COVERAGE_DIR        := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_MIN        := 90
+
+coverage: $(ALL_RESULTS)
+	@mkdir -p $(COVERAGE_DIR)
+	@$(PYTHON) scripts/coverage.py --known "$(KNOWN_TESTS)" --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --minimum $(COVERAGE_MIN) --out $(COVERAGE_DIR) $(ALL_RESULTS)
 
 # =============================================================================
 # Lint
