@@ -1,0 +1,264 @@
+// =============================================================================
+// flw_tb_cover.svh : cover points of the test plan
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Port events
+// ---------------------------------------------------------------------------
+
+logic                            apb_done;
+logic                            apb_write_done;
+logic                            apb_read_done;
+logic                            wb_transfer;
+logic                            delivered;
+status_t                         delivered_status;
+
+assign apb_done         = tb.psel && tb.penable && tb.pready;
+assign apb_write_done   = apb_done && tb.pwrite;
+assign apb_read_done    = apb_done && !tb.pwrite;
+assign wb_transfer      = tb.wb_valid && tb.wb_ready;
+assign delivered        = tb.rd_tvalid && tb.rd_tready && tb.rd_tlast;
+assign delivered_status = status_t'(tb.rd_tuser[RD_TUSER_W-1:TAG_W]);
+
+// ---------------------------------------------------------------------------
+// Bench state seen by the cover points
+// ---------------------------------------------------------------------------
+
+logic              [31:0] cover_ctrl = '0;
+logic              [31:0] cover_irq_enable = '0;
+logic              [ 5:0] cover_round_iters = '0;
+logic                     cover_itr_pending = 1'b0;
+logic                     cover_itr_sticky = 1'b0;
+logic                     cover_itr_cleared = 1'b0;
+logic              [ 2:0] cover_last_code = WST_OK;
+int                       cover_table_sets = 0;
+logic                     cover_wb_since_table = 1'b1;
+logic                     cover_packet_open = 1'b0;
+logic                     cover_rst_previous = 1'b0;
+int                       cover_since_reset = 0;
+int                       cover_waiting = 0;
+logic                     cover_write_gate_previous = 1'b0;
+logic                     cover_write_cont = 1'b0;
+int                       cover_write_fragment = 0;
+int                       cover_write_transfers = 0;
+logic                     cover_read_gate_previous = 1'b0;
+int                       cover_read_fragment = 0;
+logic                     cover_servo_seen = 1'b0;
+logic                     cover_window_open = 1'b0;
+int                       cover_window_sectors = 0;
+ready_mode_e              cover_ready_mode = READY_ZONE;
+real                      cover_offset = 0.0;
+
+logic              [ 2:0] cover_zone;
+logic                     cover_max_offset;
+logic                     cover_good;
+logic                     cover_read_rise;
+logic                     cover_write_rise;
+int                       cover_rounds;
+
+assign cover_zone       = cover_ctrl[2:0];
+assign cover_max_offset = cover_offset >= 0.002 || cover_offset <= -0.002;
+assign cover_good       = delivered_status.result == RESULT_CLEAN
+                          || delivered_status.result == RESULT_CORRECTED;
+assign cover_read_rise  = tb.read_gate && !cover_read_gate_previous;
+assign cover_write_rise = tb.write_gate && !cover_write_gate_previous;
+assign cover_rounds     = (cover_round_iters == 0) ? 0
+                          : (int'(delivered_status.iterations) + int'(cover_round_iters) - 1)
+                            / int'(cover_round_iters);
+
+always @(posedge clk) begin
+  // Models are made at time zero
+  if (writer != null) cover_ready_mode <= writer.mode;
+  if (media != null) cover_offset <= media.read_offset;
+
+  // Registers as written and read at the APB port
+  if (apb_write_done && tb.paddr == REG_CTRL) cover_ctrl <= tb.pwdata;
+  if (apb_write_done && tb.paddr == REG_IRQ_ENABLE) cover_irq_enable <= tb.pwdata;
+  if (apb_read_done && tb.paddr == REG_LIMIT_ACTIVE) cover_round_iters <= tb.prdata[13:8];
+  if (apb_read_done && tb.paddr == REG_IRQ_STATUS && tb.prdata[IRQ_ITR]) cover_itr_pending <= 1'b1;
+  if (apb_write_done && tb.paddr == REG_IRQ_STATUS && tb.pwdata[IRQ_ITR]) begin
+    cover_itr_pending <= 1'b0;
+  end
+  if (apb_read_done && tb.paddr == REG_STATUS) begin
+    cover_itr_sticky  <= tb.prdata[0];
+    cover_itr_cleared <= 1'b0;
+  end
+  if (apb_write_done && tb.paddr == REG_STAT_CLEAR) cover_itr_cleared <= cover_itr_sticky;
+  if (apb_write_done && tb.paddr == FLW_STAT_CTRL) begin
+    cover_window_open    <= tb.pwdata[0];
+    cover_window_sectors <= 0;
+  end else if (delivered && cover_window_open) begin
+    cover_window_sectors <= cover_window_sectors + 1;
+  end
+
+  // Precompensation tables set with sectors written in between
+  if (apb_write_done && tb.paddr >= REG_ZONE_PRECOMP && tb.paddr < REG_ZONE_PRECOMP + 12'h20) begin
+    if (cover_wb_since_table) cover_table_sets <= cover_table_sets + 1;
+    cover_wb_since_table <= 1'b0;
+  end else if (wb_transfer) begin
+    cover_wb_since_table <= 1'b1;
+  end
+
+  // Write status and packet
+  if (tb.wst_valid) cover_last_code <= tb.wst_code;
+  if (tb.wr_tvalid && tb.wr_tready) cover_packet_open <= !tb.wr_tlast;
+  cover_waiting <= (tb.wr_tvalid && !tb.wr_tready && !tb.write_gate) ? cover_waiting + 1 : 0;
+
+  // Cycles since reset
+  cover_rst_previous <= tb.rst_n;
+  cover_since_reset  <= tb.rst_n ? cover_since_reset + 1 : 0;
+
+  // Write fragments
+  cover_write_gate_previous <= tb.write_gate;
+  if (cover_write_rise) begin
+    cover_write_cont      <= tb.frag_cont;
+    cover_write_fragment  <= tb.frag_cont ? cover_write_fragment + 1 : 0;
+    cover_write_transfers <= 0;
+  end else if (wb_transfer) begin
+    cover_write_transfers <= cover_write_transfers + 1;
+  end
+
+  // Read fragments and servo wedges between them
+  cover_read_gate_previous <= tb.read_gate;
+  if (cover_read_rise) begin
+    cover_read_fragment <= tb.frag_cont ? cover_read_fragment + 1 : 0;
+    cover_servo_seen    <= 1'b0;
+  end else if (tb.servo_gate) begin
+    cover_servo_seen <= 1'b1;
+  end
+end
+
+// ---------------------------------------------------------------------------
+// Write path
+// ---------------------------------------------------------------------------
+
+write_status_ok: cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_OK);
+write_status_underrun: cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_UNDERRUN);
+write_status_short: cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_SHORT);
+write_status_long: cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_LONG);
+write_status_discarded:
+cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_DISCARDED);
+write_status_gate_drop:
+cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_GATE_DROP);
+
+written_after_underrun:
+cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_OK
+                && cover_last_code == WST_UNDERRUN);
+written_after_short:
+cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_OK
+                && cover_last_code == WST_SHORT);
+written_after_long:
+cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_OK
+                && cover_last_code == WST_LONG);
+written_after_discarded:
+cover property (@(posedge clk) tb.wst_valid && tb.wst_code == WST_OK
+                && cover_last_code == WST_DISCARDED);
+
+precomp_table_set_three_times:
+cover property (@(posedge clk) wb_transfer && cover_table_sets >= 3 && cover_wb_since_table);
+
+writer_always_ready:
+cover property (@(posedge clk) wb_transfer && cover_ready_mode == READY_ALWAYS);
+writer_random_ready:
+cover property (@(posedge clk) wb_transfer && cover_ready_mode == READY_RANDOM);
+writer_regular_ready:
+cover property (@(posedge clk) wb_transfer && cover_ready_mode == READY_ZONE);
+
+second_fragment_written:
+cover property (@(posedge clk) wb_transfer && cover_write_cont && cover_write_fragment == 1);
+third_fragment_written:
+cover property (@(posedge clk) wb_transfer && cover_write_cont && cover_write_fragment == 2);
+continuation_ignored:
+cover property (@(posedge clk) !tb.write_gate && cover_write_gate_previous && cover_write_cont
+                && cover_write_transfers == 0);
+
+reset_mid_packet_gate_high:
+cover property (@(posedge clk) tb.rst_n && !cover_rst_previous && tb.write_gate
+                && cover_packet_open);
+beat_after_reset:
+cover property (@(posedge clk) tb.rst_n && cover_since_reset <= 1 && tb.wr_tvalid);
+apb_after_reset:
+cover property (@(posedge clk) tb.rst_n && cover_since_reset <= 1 && tb.psel);
+write_gate_after_reset:
+cover property (@(posedge clk) tb.rst_n && cover_since_reset <= 1 && tb.write_gate);
+
+data_waiting_before_gate: cover property (@(posedge clk) cover_waiting == 1000);
+
+// ---------------------------------------------------------------------------
+// Read path
+// ---------------------------------------------------------------------------
+
+read_wrong_lba:
+cover property (@(posedge clk) delivered && delivered_status.result == RESULT_FAILED
+                && delivered_status.syndrome_zero && !delivered_status.crc_ok);
+
+servo_between_sectors:
+cover property (@(posedge clk) cover_read_rise && !tb.frag_cont && cover_servo_seen);
+servo_in_two_fragments_zone_0:
+cover property (@(posedge clk) cover_read_rise && tb.frag_cont && cover_servo_seen
+                && cover_read_fragment == 0 && cover_zone == 3'd0 && cover_max_offset);
+servo_in_two_fragments_zone_7:
+cover property (@(posedge clk) cover_read_rise && tb.frag_cont && cover_servo_seen
+                && cover_read_fragment == 0 && cover_zone == 3'd7 && cover_max_offset);
+servo_in_three_fragments_zone_0:
+cover property (@(posedge clk) cover_read_rise && tb.frag_cont && cover_servo_seen
+                && cover_read_fragment == 1 && cover_zone == 3'd0 && cover_max_offset);
+servo_in_three_fragments_zone_7:
+cover property (@(posedge clk) cover_read_rise && tb.frag_cont && cover_servo_seen
+                && cover_read_fragment == 1 && cover_zone == 3'd7 && cover_max_offset);
+
+load_window_top_zone:
+cover property (@(posedge clk) delivered && cover_window_open && cover_zone == 3'd7
+                && cover_window_sectors == 19);
+
+forced_before_first_pass:
+cover property (@(posedge clk) delivered && delivered_status.forced
+                && delivered_status.passes == 0);
+forced_after_passes:
+cover property (@(posedge clk) delivered && delivered_status.forced
+                && delivered_status.passes != 0);
+forced_after_rounds:
+cover property (@(posedge clk) delivered && delivered_status.forced
+                && delivered_status.iterations != 0 && int'(delivered_status.passes) == cover_rounds);
+
+ta_with_adaptation:
+cover property (@(posedge clk) delivered && delivered_status.ta && cover_ctrl[8]);
+bank_switch_with_adaptation:
+cover property (@(posedge clk) apb_write_done && tb.paddr == REG_BANK_SWITCH
+                && tb.pwdata[1:0] == 2'b11 && cover_ctrl[8] && tb.read_gate);
+
+itr_error_in_status:
+cover property (@(posedge clk) delivered && delivered_status.itr_error);
+irq_itr_masked:
+cover property (@(posedge clk) cover_itr_pending && !cover_irq_enable[IRQ_ITR] && !tb.irq);
+irq_itr_raised:
+cover property (@(posedge clk) cover_itr_pending && cover_irq_enable[IRQ_ITR] && tb.irq);
+irq_itr_cleared:
+cover property (@(posedge clk) apb_write_done && tb.paddr == REG_IRQ_STATUS
+                && tb.pwdata[IRQ_ITR] && cover_itr_pending);
+itr_error_cleared:
+cover property (@(posedge clk) apb_read_done && tb.paddr == REG_STATUS && !tb.prdata[0]
+                && cover_itr_sticky && cover_itr_cleared);
+
+lost_before_flag:
+cover property (@(posedge clk) delivered && delivered_status.lost_before);
+lost_sectors_counted:
+cover property (@(posedge clk) apb_read_done && tb.paddr == REG_CNT_LOST && tb.prdata != 0);
+sequence_queue_full:
+cover property (@(posedge clk) apb_read_done && tb.paddr == REG_STATUS
+                && tb.prdata[7:4] == 4'd8);
+write_waiting_during_read:
+cover property (@(posedge clk) tb.wr_tvalid && !tb.wr_tready && tb.read_gate);
+
+good_zone_0_plus:
+cover property (@(posedge clk) delivered && cover_good && cover_zone == 3'd0
+                && cover_offset >= 0.002);
+good_zone_0_minus:
+cover property (@(posedge clk) delivered && cover_good && cover_zone == 3'd0
+                && cover_offset <= -0.002);
+good_zone_7_plus:
+cover property (@(posedge clk) delivered && cover_good && cover_zone == 3'd7
+                && cover_offset >= 0.002);
+good_zone_7_minus:
+cover property (@(posedge clk) delivered && cover_good && cover_zone == 3'd7
+                && cover_offset <= -0.002);
