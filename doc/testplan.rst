@@ -538,90 +538,165 @@ change exactly one coefficient.
        ``TARGET_ACTIVE`` read the loaded set after the boundary, the first
        sector decodes, and ``IRQ.BANK`` is raised, masked and cleared.
 
+Code coverage
+=============
+
+Every bench, unit and top-level, is built with the line coverage and the
+user coverage of Verilator, so the seeds of ``make test`` leave one count
+file each. ``make coverage`` merges them with ``verilator_coverage`` and
+folds every point onto its source line in ``rtl/``, so a point is hit when
+any instance in any bench hit it. Two figures are formed from the points:
+
+- Lines are the source lines that the block and if/else points span. A line
+  is hit when every point that spans it was hit.
+- Branches are the arms of every ``if`` (an ``if`` without ``else`` has an
+  else arm too), every case item and every conditional operator. Verilator
+  reports them as points of type line (``if``, ``elsif``, ``else``,
+  ``case``) or branch (``if``, ``else``, ``cond_then``, ``cond_else``).
+
+The requirement is 90% of each over ``rtl/``. Expression and toggle coverage
+are not collected. A seed that stops on ``$fatal`` writes no counts. The
+seeds of a test in the known failures that wrote none are listed and left
+out, and any other seed without counts fails the target, as do an
+unreadable record and a missed cover point. Exclusions are listed in
+``dv/coverage_exclusions.txt``, each with its reason, and an entry whose
+text is no longer on its line, or that matches no point, fails the target.
+The report is ``build/coverage/report.txt``, with the points never hit in
+``missed.txt`` and the annotated source beside it.
+
 Cover points
 ============
 
-Each point below is reached by the directed sequence of the named test. The
-bench does not yet collect them in a coverage database.
+Each point below is reached by the directed sequence of the named test and
+is written as one or more cover properties of the top-level bench
+(``dv/top/flw_tb_cover.svh``). They watch the ports, the APB accesses and
+the status words delivered, and read the writer's ready mode and the read
+clock offset from the plant models. ``make coverage`` reports every property
+hit or missed, and a missed property fails it, as does a missed cover
+property of the RTL. The cover properties of the proof harnesses that are
+bound into unit benches are listed without a verdict, because they serve the
+cover task of the proofs. The points with none yet in the last column have
+no cover property, so ``make coverage`` does not collect them.
 
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 50 50
+   :widths: 38 20 42
 
    * - Point
      - Test
+     - Cover properties
    * - Every write status code
      - ``top_wr_framing``
+     - ``write_status_ok``, ``write_status_underrun``,
+       ``write_status_short``, ``write_status_long``,
+       ``write_status_discarded``, ``write_status_gate_drop``
    * - Packet queued behind a short, long, underrun and discarded packet
      - ``top_wr_framing``
+     - ``written_after_short``, ``written_after_long``,
+       ``written_after_underrun``, ``written_after_discarded``
    * - Random zone and precompensation table, changed three times per run
      - ``top_wr_random``
+     - ``precomp_table_set_three_times``
    * - Writer always ready, random and regular
      - ``top_wr_backpressure``
+     - ``writer_always_ready``, ``writer_random_ready``,
+       ``writer_regular_ready``
    * - Two and three fragments, ignored continuation
      - ``top_wr_split``
+     - ``second_fragment_written``, ``third_fragment_written``,
+       ``continuation_ignored``
    * - Reset mid-packet with the gate high at release
      - ``top_wr_reset``
+     - ``reset_mid_packet_gate_high``
    * - AXI beat, APB access and write gate in the first cycle after reset
      - ``top_wr_reset``
+     - ``beat_after_reset``, ``apb_after_reset``, ``write_gate_after_reset``
    * - Write data waiting before the write gate
      - ``top_wr_early``
+     - ``data_waiting_before_gate``
    * - Read-back with a wrong LBA
      - ``top_readback``
-   * - Servo wedge between sectors and inside two- and three-fragment
-       sectors, at zones 0 and 7 and the largest offset
+     - ``read_wrong_lba``
+   * - Servo wedge between sectors and inside two- and three-fragment sectors,
+       at zones 0 and 7 and the largest offset
      - ``top_servo``
+     - ``servo_between_sectors``, ``servo_in_two_fragments_zone_0``,
+       ``servo_in_two_fragments_zone_7``,
+       ``servo_in_three_fragments_zone_0``,
+       ``servo_in_three_fragments_zone_7``
    * - Back-to-back sectors at 2.8 Gb/s with the occupancy window
      - ``top_load``
+     - ``load_window_top_zone``
    * - Forced release of sectors waiting for an LLR array
      - ``top_stall``
+     - ``forced_before_first_pass``
    * - Forced release under a burst of hard sectors
      - ``top_forced``
+     - ``forced_after_passes``
    * - Forced release after decoder rounds, with passes equal to rounds
      - ``top_forced_finish``
+     - ``forced_after_rounds``
    * - Oldest sector released in its last round for a sector waiting for an
        LLR array
      - ``top_llr_release``
+     - none yet
    * - Adaptation frozen over a TA flag, its guard and the hold tail
      - ``top_adapt_ta``
+     - ``ta_with_adaptation``
    * - Bank switch of the equalizer and target with adaptation on
      - ``top_adapt_bank``
-   * - Range error of the timing loop, ``IRQ.ITR`` raised, masked and
-       cleared, ``STATUS.ITR_ERROR`` cleared by ``STAT_CLEAR``
+     - ``bank_switch_with_adaptation``
+   * - Range error of the timing loop, ``IRQ.ITR`` raised, masked and cleared,
+       ``STATUS.ITR_ERROR`` cleared by ``STAT_CLEAR``
      - ``top_case_range``
+     - ``itr_error_in_status``, ``irq_itr_raised``, ``irq_itr_masked``,
+       ``irq_itr_cleared``, ``itr_error_cleared``
    * - Sequence queue full, lost sectors and ``lost_before``
      - ``top_stall``
+     - ``sequence_queue_full``, ``lost_sectors_counted``, ``lost_before_flag``
    * - Write packet waiting under backpressure during reads
      - ``top_stall``
+     - ``write_waiting_during_read``
    * - Zones 0 and 7 at +0.2% and -0.2% offset
      - ``top_sweep``
+     - ``good_zone_0_plus``, ``good_zone_0_minus``, ``good_zone_7_plus``,
+       ``good_zone_7_minus``
    * - Zone change less than 22 cycles ahead of a read gate, raising
        ``IRQ.ITR``
      - ``top_case_zone``
+     - none yet
    * - Servo wedges at head offsets of -0.5, 0 and 0.5, the largest and
        smallest numbers and a missed address mark, at zones 0 and 7 and at
        each offset sign
      - ``top_servo_plus``, ``top_servo_minus``
+     - none yet
    * - Thermal-asperity pop of negative sign mid-sector
      - ``top_case_ta_negative``
+     - none yet
    * - Pop ahead of a preamble with the flag up at gain acquisition, and a
        pop inside a preamble during timing acquisition
      - ``top_case_ta_preamble``
+     - none yet
    * - New sector announced while a split sector waits for its
        continuation, on the write and the read side
      - ``top_case_restart``
+     - none yet
    * - Postamble one bit early, one bit late with the data intact,
        missing, and cut by the gate
      - ``top_case_slip``
+     - none yet
    * - Whole status word of SM1 missed, both marks missed, a pop, a split
        sector, a truncated split sector with a pop, and a wrong LBA
      - ``top_case_status``
+     - none yet
    * - Every port offered a transfer through a reset, the three gates and an
        APB access phase held across its end
      - ``top_case_reset_ports``
+     - none yet
    * - APB setup phase and write beat at the edge that ends a reset, servo
        and write gates rising at the next edge, during a read
      - ``top_case_reset_ports``
+     - none yet
 
 Formal proofs
 =============
