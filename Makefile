@@ -55,10 +55,12 @@ KNOWN_FILE   := dv/known_failures.txt
 
 # Every bench is built with line coverage (a point per block and per arm of
 # each if, case and conditional operator) of rtl/ and with the cover
-# properties, so that the runs of make test also give make coverage its data
+# properties, so that the runs of make test also give make coverage its data.
+# The counters about double the run time of the RTL, and COVERAGE_FLAGS=
+# gives plain benches for runs that need no coverage.
+COVERAGE_FLAGS  ?= --coverage-line --coverage-user dv/coverage.vlt
 VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal \
-                   --x-assign unique --x-initial unique -O2 \
-                   --coverage-line --coverage-user dv/coverage.vlt
+                   --x-assign unique --x-initial unique -O2 $(COVERAGE_FLAGS)
 
 # C++ optimization of a bench. Its logic gets NAME_OPT, or -O1 because a
 # unit bench takes longer to build than to run and every mutant rebuilds one.
