@@ -555,14 +555,33 @@ any instance in any bench hit it. Two figures are formed from the points:
   ``case``) or branch (``if``, ``else``, ``cond_then``, ``cond_else``).
 
 The requirement is 90% of each over ``rtl/``. Expression and toggle coverage
-are not collected. A seed that stops on ``$fatal`` writes no counts. The
+are not collected, and the testbench files in ``dv/`` are built without line
+coverage (``dv/coverage.vlt``) but keep their cover properties. Verilator
+gives no points to functions declared in packages, so those are measured
+only through the modules that call them, and a function that runs only
+during elaboration (the CRC matrix functions of ``flw_crc64``) stays at zero
+and is counted as missed. A seed that stops on ``$fatal`` writes no counts. The
 seeds of a test in the known failures that wrote none are listed and left
 out, and any other seed without counts fails the target, as do an
 unreadable record and a missed cover point. Exclusions are listed in
 ``dv/coverage_exclusions.txt``, each with its reason, and an entry whose
 text is no longer on its line, or that matches no point, fails the target.
 The report is ``build/coverage/report.txt``, with the points never hit in
-``missed.txt`` and the annotated source beside it.
+``missed.txt`` and the annotated source beside it. The only exclusion is the
+behavioural models of the RAM macros.
+
+The coverage counters about double the run time of the RTL (``det_unit``
+seed 1 took 1.9 to 2.1 times as long as with a plain build, both run side by
+side), which costs less than building and running every bench twice.
+
+The 134 seeds registered before the reset-port, zone-change, restart, slip,
+status, LLR-release and further servo and TA tests gave 97.9% of the lines
+(3,903 of 3,988) and 97.5% of the branches (1,392 of 1,428) over ``rtl/``,
+and every cover property of the table and both of the decoder control were
+hit (``make coverage``). The tests added since have not been run with
+coverage. The lowest units are the front end (87.5% of its
+branches, with none of its saturation limits reached) and the interpolator
+of ``flw_itr`` (85.7%).
 
 Cover points
 ============
