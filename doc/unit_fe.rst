@@ -100,8 +100,9 @@ issued still arrive.
 Both accumulators are 20-bit signed (Q8.12 half LSBs) and clamp at their
 limits. A lane-sum register ``E`` takes the sum of the eight ``c`` values at
 every edge, and a second register takes the sum of their magnitudes, so both
-lag ``c`` by one edge. At every edge that is not frozen, the offset accumulator
-adds ``E`` as it is before that edge:
+lag ``c`` by one edge. At every edge that is not frozen and at which
+``o_valid`` is high, the offset accumulator adds ``E`` as it is before that
+edge:
 
 .. math::
 
@@ -134,7 +135,7 @@ not in the previous cycle (the entry edge). At the entry edge ``G`` is set to 0
 (unity digital gain), the amplitude sum, the pending count, the tracking
 accumulator and the VGA delay line are cleared. At each of the next
 ``W = 4 * 2^GAIN_WIN`` edges the magnitude register is added to a 16-bit
-amplitude sum ``A``. The logarithms are registered at the following edge, and
+amplitude sum ``A``, or zero where ``o_valid`` is low. The logarithms are registered at the following edge, and
 the gain exponent is loaded at the edge after that:
 
 .. math::
@@ -193,6 +194,9 @@ before it as
 
    \mathit{lp} \leftarrow \mathit{lp} + D - L, \qquad
    L = \left\lfloor \mathit{lp} / 2^{\mathtt{TA\_LP\_SHIFT}} \right\rfloor
+
+where ``D`` counts as zero at the first two edges after reset, because its
+``a`` values were not taken after reset.
 
 The flag rises when ``|L| >= 8 * TA_THRESHOLD`` and stays high while
 ``|L| >= floor(8 * TA_THRESHOLD / 2^TA_RELEASE)``. When the flag falls, a guard
@@ -253,4 +257,9 @@ Bits        Field         Reset   Description
 
 Reset clears the accumulators, both corrections, the TA state, the delay line
 and the pipeline valid, sets ``G`` to 0 and the VGA code to ``VGA_INIT``.
+The sample registers (``a``, ``c``, ``o_sample``, ``E``, the magnitude sum and
+``D``) are not reset, and ``o_sample`` is undefined while ``o_valid`` is low.
+The loops ignore those registers until they hold samples taken after reset
+(sections 4.2, 4.3 and 4.5), so that no accumulator depends on their values
+in reset.
 ``o_ctle_code`` is a register that follows ``i_ctle`` one cycle later.

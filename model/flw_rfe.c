@@ -563,7 +563,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   next->mag_sum = mag_sum;
 
   /* Offset and baseline */
-  if (!frozen) {
+  if (!frozen && (fe->valid_pipe & 4)) {
     next->off = (int32_t)clamp64(fe->off + floor_div((int64_t)fe->lane_sum * 4096, 1LL << off_shift),
                                  -(1 << 19), (1 << 19) - 1);
   }
@@ -582,7 +582,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     next->phase = 1;
     next->phase_ta = ta;
   } else if (fe->phase >= 1 && fe->phase <= window) {
-    next->amp = (fe->amp + fe->mag_sum) & 0xFFFF;
+    next->amp = (fe->amp + ((fe->valid_pipe & 4) ? fe->mag_sum : 0)) & 0xFFFF;
     next->phase = fe->phase + 1;
     next->phase_ta = fe->phase_ta || ta;
   } else if (fe->phase == window + 1) {
@@ -637,7 +637,8 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   } else {
     int64_t set_level = 8LL * field(cfg->ta_cfg, 0, 8);
     int64_t release_level = set_level >> field(cfg->ta_cfg, 16, 4);
-    next->lp = (int32_t)clamp64(fe->lp + fe->deviation - level, -(1 << 17), (1 << 17) - 1);
+    int64_t deviation = (fe->valid_pipe & 2) ? fe->deviation : 0;
+    next->lp = (int32_t)clamp64(fe->lp + deviation - level, -(1 << 17), (1 << 17) - 1);
     next->flag = llabs(level) >= (fe->flag ? release_level : set_level);
     if (fe->flag && !next->flag) {
       next->guard = 8 * field(cfg->ta_cfg, 8, 8);

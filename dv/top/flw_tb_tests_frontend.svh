@@ -201,7 +201,7 @@ function automatic void rfe_check_units();
   if (int'(dut.u_fe.o_valid) != flw_dpi_rfe_probe(PROBE_FE_VALID, 0)) begin
     rfe_unit_mismatch(0, $sformatf("fe o_valid %0d, model %0d", dut.u_fe.o_valid,
                                    flw_dpi_rfe_probe(PROBE_FE_VALID, 0)));
-  end else begin
+  end else if (dut.u_fe.o_valid) begin
     for (int i = 0; i < LANES; i++) begin
       if (int'($signed(dut.u_fe.o_sample[i])) != flw_dpi_rfe_probe(PROBE_FE_SAMPLE, i)) begin
         for (int k = 0; k < LANES; k++) begin

@@ -200,7 +200,11 @@ module flw_fe
       loop_correction_r <= sat_corr(int'(loop_sum));
       correction_r      <= sat_corr(int'(loop_sum) + int'(ta_term));
       if (!freeze) begin
-        offset_r <= loop_add(offset_r, ((LOOP_W + 9)'(lane_sum) <<< LOOP_FRAC) >>> i_cfg.off_shift);
+        // The sample registers are not reset, so their first sums are ignored
+        if (o_valid) begin
+          offset_r <=
+              loop_add(offset_r, ((LOOP_W + 9)'(lane_sum) <<< LOOP_FRAC) >>> i_cfg.off_shift);
+        end
         if (i_err_valid && tracking_mode) begin
           baseline_r <=
               loop_add(baseline_r, ((LOOP_W + 9)'(i_base_err) <<< LOOP_FRAC) >>> i_cfg.base_shift);
@@ -301,7 +305,7 @@ module flw_fe
         window_ta_r <= window_ta_r || ta_active;
       end
       if (measuring_r) begin
-        amplitude_r    <= amplitude_r + lane_magnitude;
+        amplitude_r    <= amplitude_r + (o_valid ? lane_magnitude : '0);
         window_count_r <= window_count_r + 1'b1;
         if (window_count_r == window_last) begin
           measuring_r <= 1'b0;
@@ -409,7 +413,10 @@ module flw_fe
       guard_r   <= '0;
     end else begin
       logic signed [LP_W+1:0] next;
-      next = (LP_W + 2)'(lowpass_r) + (LP_W + 2)'(deviation_r) - (LP_W + 2)'(lowpass_level);
+      next = (LP_W + 2)'(lowpass_r) - (LP_W + 2)'(lowpass_level);
+      if (valid_r[1]) begin
+        next = next + (LP_W + 2)'(deviation_r);
+      end
       if (next > (LP_W + 2)'(LP_MAX)) begin
         lowpass_r <= LP_MAX;
       end else if (next < (LP_W + 2)'(LP_MIN)) begin
