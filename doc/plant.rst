@@ -121,12 +121,16 @@ centres, where the reset equalizer was designed, and runs that equalizer,
 the detector and 50 decoder iterations in floating point.
 
 The table below gives the SNR of a sector failure rate of 1e-2 for each model,
-with the 95% interval of the crossing. The first and third lines were measured
-with ``make errate`` (points at 6.5, 7 and 8 dB) and the zone 0 line comes
-from the fixed-point runs of
-``make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="4.5 5 6 7"``, all at
-3,000 sectors a point and seed 1. The two fixed-point lines were measured with
-the reset share of the decoder extrinsic of 1/8. The last two lines use the C
+with the 95% interval of the crossing. The first line comes from the
+fixed-point runs of ``make errate ERRATE_FIXED_SNRS="5 5.5 6 6.5"`` with the
+timing detector offset of the timing-recovery section, the third from
+``make errate`` (points at 6.5, 7 and 8 dB) and the zone 0 line from the
+fixed-point runs of ``make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="4.5 5 6 7"``,
+all at 3,000 sectors a point and seed 1. The zone 0 line and the first line's
+earlier value, 7.13 dB (6.88 to 7.40 dB), were measured before the detector
+offset. The floating-point model does not run the front end, so the offset
+leaves its line unchanged. The two fixed-point lines were measured with the
+reset share of the decoder extrinsic of 1/8. The last two lines use the C
 model's bit-rate plant above, without the front end and the equalizer, and
 were measured with ``make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2``
 (400 sectors a point).
@@ -139,8 +143,8 @@ were measured with ``make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2``
      - SNR
      - 95% interval
    * - Fixed point through the front end, zone 7, back to back
-     - 7.13 dB
-     - 6.88 to 7.40 dB
+     - 5.53 dB
+     - 5.29 to 5.98 dB
    * - Fixed point through the front end, zone 0, back to back
      - 5.00 dB
      - 4.73 to 5.33 dB
@@ -155,14 +159,17 @@ were measured with ``make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2``
      - 5.34 dB
      - 5.31 to 5.40 dB
 
-The operating SNR is 0.5 dB above the first line, the top zone, rounded to
-7.6 dB, and the testbench names it ``OPERATING_SNR_DB``. The top-level
-read-back tests run there. The runner's sector trace (``--trace 1``) shows
-that in the zone 7 runs every failed sector was flagged ``cycle_slip`` and
-released by force, and at most two slipped sectors a point still decoded. In
-zone 0 every failed sector but one was flagged ``cycle_slip`` and none was
-released by force. The point is therefore still set by timing recovery and not
-by the detector and decoder.
+The operating SNR, 7.6 dB, was set 0.5 dB above the first line's earlier
+value, and the testbench names it ``OPERATING_SNR_DB``. It has not been moved
+down with the detector offset. The top-level read-back tests run there. Before
+the offset, the runner's sector trace (``--trace 1``) showed that in the zone 7
+runs every failed sector was flagged ``cycle_slip`` and released by force, and
+at most two slipped sectors a point still decoded. In zone 0 every failed
+sector but one was flagged ``cycle_slip`` and none was released by force.
+With the offset, a 1,000-sector run at 5.5 dB in zone 7 (seed 1) with the
+trace shows all 12 failed sectors flagged ``cycle_slip`` and released by
+force, and two more slipped sectors that still decoded. The point is
+therefore still set by timing recovery and not by the detector and decoder.
 
 Timing
 ------

@@ -221,7 +221,7 @@ The map is given below. Reset values are hexadecimal.
    * - 028
      - ``ITR_CFG``
      - RW
-     - 00001228
+     - 00C01228
      - timing-loop fields
    * - 02C
      - ``EQ_CFG``

@@ -22,7 +22,8 @@ tone between SM1 and SM2 refines the frequency and phase after SM1.
 After acquisition a Mueller-Muller detector on the equalized samples and the
 tentative decisions of flw_eq drives a proportional-integral loop. Its gains
 are scaled by the zone's samples per bit, so the loop's bandwidth and damping
-in bits are the same in every zone. In a hold the accumulator runs free at the
+in bits are the same in every zone. A constant added to the detector output
+sets where on the bit the loop locks. In a hold the accumulator runs free at the
 last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
@@ -301,10 +302,11 @@ detector output
 
 .. math::
 
-   Z = \sum_{k=0}^{7} \left(y_k a_{k-1} - y_{k-1} a_k\right)
+   Z = \mathtt{DETECTOR\_OFFSET} + \sum_{k=0}^{7} \left(y_k a_{k-1} - y_{k-1} a_k\right)
 
 is formed, where index -1 is lane 7 of the previous valid word (zero after
-reset). ``Z`` is negative when the outputs are late. It is a timing error in
+reset) and ``DETECTOR_OFFSET`` is a signed field of ``ITR_CFG``. ``Z`` is
+negative when the outputs are late. It is a timing error in
 bits, while the accumulator works in samples, so it is scaled by
 ``b = i_freq[23:16]``, the zone's samples per bit in Q2.6.
 
@@ -336,6 +338,20 @@ bits at 2.0 samples per bit and 133 bits at 1.143. The reset gains
 that delay. A ``KP_SHIFT`` of 7, or a ``KI_SHIFT`` of 16 with 8, makes the loop
 unstable there at 5.9 dB.
 
+On the reset equalizer and target the detector's S-curve is lopsided. With
+an offset of 0 it locks about 0.34 bit after the start of the bit cell in the
+top zone at 5.9 dB. Its mean output peaks at about +98 for outputs 0.2 bit
+early and at about -230 for outputs 0.33 bit late, and it crosses zero again
+(the unstable point) only 0.39 bit before the lock point. Early outputs also
+meet more slicer errors, 16% at 0.33 bit early against 4% at 0.33 bit late.
+The reset ``DETECTOR_OFFSET`` of 48 moves the lock point to about 0.39 bit
+after the cell start, and to about 0.40 bit in zone 0. The peaks become about +146 and
+-182, the unstable point lies 0.47 bit before the lock point, and the slicer
+error rate at the lock point falls from 0.8% to 0.6%. These figures are
+measured with the loop held open by ``make model-rfe-scurve``. A channel with a
+symmetric pulse, such as the unit testbench's, locks at the bit centre with
+an offset of 0.
+
 The proportional path can hold a frequency error only up to the largest
 detector output times its gain. With the earlier gains (``KP_SHIFT`` 10,
 ``KI_SHIFT`` 20) that was about 0.02% for outputs that drift early and 0.05%
@@ -345,21 +361,25 @@ to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at
 mean output over a slipping cycle is negative, ``w`` then ran away to its
 clamp. About half the sectors at 5.9 dB failed that way (section
 8.2). The stronger gains and the refinement on window 3 remove most of these
-slips. A frequency error below about -0.1% after the refinement still runs
-away at the top zone.
+slips. Without the detector offset, a frequency error below about -0.1% after
+the refinement still ran away at the top zone, because early outputs met the
+weak side of the S-curve. With it the remaining slips come from either sign of
+the frequency error, and most end a bit or a few bits away instead of running
+to the clamp.
 
 7. Registers
 ============
 
-The ``ITR_CFG`` fields are listed below. The reset value is ``0x00001228``.
+The ``ITR_CFG`` fields are listed below. The reset value is ``0x00C01228``.
 
-=========== ============ ======= ==================================================
-Bits        Field        Reset   Description
-=========== ============ ======= ==================================================
-4:0         KP_SHIFT     8       proportional gain shift, gain in bits
-9:5         KI_SHIFT     17      integral gain shift, gain in bits
-17:10       ACQ_SKIP     4       outputs skipped before window 1
-=========== ============ ======= ==================================================
+=========== =============== ======= ==================================================
+Bits        Field           Reset   Description
+=========== =============== ======= ==================================================
+4:0         KP_SHIFT        8       proportional gain shift, gain in bits
+9:5         KI_SHIFT        17      integral gain shift, gain in bits
+17:10       ACQ_SKIP        4       outputs skipped before window 1
+25:18       DETECTOR_OFFSET 48      added to the detector output, signed
+=========== =============== ======= ==================================================
 
 8. Measured performance
 =======================
@@ -377,7 +397,9 @@ continuation case first acquires and tracks a fragment with 2,400 data bits,
 holds over a 600-bit wedge, and then acquires on a 64-bit resync field that
 was written with a phase of its own and is followed by the resync mark and the
 data field. The timing error is taken from the accumulator positions of every
-output. The table gives, over seeds 1 to 4 with the reset gains, the preamble
+output. The bench's channel is symmetric, so it runs with a
+``DETECTOR_OFFSET`` of 0 and the other fields at their reset values.
+The table gives, over seeds 1 to 4 with the reset gains, the preamble
 or resync field bit at which the load takes effect, the RMS error over bits
 112 to 143 of the same field (the end of the preamble and SM1, or early data),
 and the RMS error over the data field. The test fails if the load lands at bit
@@ -408,12 +430,17 @@ analog front end (section 6 of the plant models, transition jitter 0.02 and
 NLTS 0.05 bit), random phase, the gate up to 4 bits before each preamble and
 every register at its reset value. It places every interpolator output on the
 track, so a slip is counted where the bit under an output moves against the
-written bits, apart from the sync unit's postamble check. The residual timing
+written bits, apart from the sync unit's postamble check. The bit under an
+output is the one whose lock point, 0.39 bit after the cell start with the
+reset ``DETECTOR_OFFSET`` and 0.33 bit with an offset of 0, lies nearest. The residual timing
 error is taken about each sector's mean over its data field, in sectors
 without a slip. Each row below is 200 sectors (tracks 1 to 40).
 The rows for the earlier design (gains of 10 and 20, no window 3) were
 measured with the same plant and method before the change, with the residual
 error then taken about a fixed lock point, so it is left out.
+
+The designs in the table below are the earlier one, the present gains and
+window 3 with a detector offset of 0, and the same with the reset offset of 48.
 
 ======= ======= ========= =========== ============= ============ ===========
 Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
@@ -423,10 +450,14 @@ Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
 0       -0.2 %  earlier   97          0             0.087 %      n/a
 7       +0.2 %  earlier   110         0             0.090 %      n/a
 7       -0.2 %  earlier   107         0             0.088 %      n/a
-0       +0.2 %  now       0           0             0.045 %      0.032 bit
-0       -0.2 %  now       0           0             0.045 %      0.032 bit
-7       +0.2 %  now       9           0             0.054 %      0.045 bit
-7       -0.2 %  now       7           0             0.052 %      0.045 bit
+0       +0.2 %  offset 0  0           0             0.045 %      0.032 bit
+0       -0.2 %  offset 0  0           0             0.045 %      0.032 bit
+7       +0.2 %  offset 0  9           0             0.054 %      0.045 bit
+7       -0.2 %  offset 0  7           0             0.052 %      0.045 bit
+0       +0.2 %  offset 48 0           0             0.046 %      0.033 bit
+0       -0.2 %  offset 48 0           0             0.045 %      0.033 bit
+7       +0.2 %  offset 48 1           0             0.055 %      0.046 bit
+7       -0.2 %  offset 48 3           0             0.051 %      0.045 bit
 ======= ======= ========= =========== ============= ============ ===========
 
 With the earlier design 408 of the 414 slips began in the first 2,000 data
@@ -434,10 +465,15 @@ bits, after the loop had failed to pull in the frequency error of the
 two-window estimate, and most ran on to hundreds of bits. No sector lost its
 data start. Every ``cycle_slip`` flag was a real slip, and 7 of the 414
 slipped sectors slipped back before the postamble and were not flagged.
-Now the frequency error is the one after the refinement on window 3. The
-remaining slips at the top zone all begin in the first 2,000 data bits, in
-sectors whose refined frequency error lies below about -0.1%, where the
-loop's hold range on early outputs ends, and all are flagged.
+In the later rows the frequency error is the one after the refinement on
+window 3. With an offset of 0 the 16 slips at the top zone all began in the
+first 2,000 data bits and were all flagged. Fifteen of them were in sectors
+whose refined frequency error lay below about -0.1%, where the loop's hold
+range on early outputs ends, and these ran on by 350 to 470 bits by the
+postamble.
+With the offset of 48 the four slips at the top zone also begin in the first
+2,000 data bits, at refined frequency errors from -0.11% to +0.13%, end 1 to 4
+bits away, and are all flagged.
 
 8.3 Interpolator
 ----------------

@@ -351,7 +351,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memset(cfg, 0, sizeof(*cfg));
   cfg->fe_cfg = 0x12791580u;
   cfg->ta_cfg = 0x00321030u;
-  cfg->itr_cfg = 0x00001228u;
+  cfg->itr_cfg = 0x00C01228u;
   cfg->sync_cfg = 0x00000302u;
   cfg->ctrl = 0;
   cfg->zone_freq = 8388608u;
@@ -676,6 +676,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   int kp_shift = field(cfg->itr_cfg, 0, 5);
   int ki_shift = field(cfg->itr_cfg, 5, 5);
   int skip = field(cfg->itr_cfg, 10, 8);
+  int detector_offset = (int8_t)field(cfg->itr_cfg, 18, 8);
   const itr_in_t *now, *before, *older;
   itr_in_t *in = &next->hist[t & (HIST - 1)];
   int64_t q[FLW_LANES + 1];
@@ -855,7 +856,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     }
     next->prev_y = prev_y;
     next->prev_a = prev_a;
-    next->prod_sum = sum;
+    next->prod_sum = sum + detector_offset;
   }
   next->prod_valid = eq->word_valid;
   next->z_valid = itr->prod_valid;

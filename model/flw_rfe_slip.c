@@ -8,17 +8,14 @@
 
 /* The model source is included to read the accumulator and capture state */
 #include "flw_rfe.c"
+#include "flw_rfe_track.h"
 
 #define SECTOR_BITS   37072
 #define HEADER_BITS   192
 #define PITCH         38000
 #define SECTORS       5
 #define TRACK_BITS    (2000 + SECTORS * PITCH + 2000)
-#define EQ_LAG        8        /* stream index of an output minus its placement index */
-#define FE_LAG        20       /* edges from the ADC word to the interpolator's base word */
-#define LOCK_POINT    0.33     /* tracking lock point after the cell start, in bits */
-#define OUTPUT_RING   (1 << 20)
-#define EDGE_RING     (1 << 16)
+#define LOCK_POINT    0.39     /* tracking lock point after the cell start, in bits */
 #define EARLY_BITS    2000
 
 typedef struct {
@@ -38,19 +35,6 @@ typedef struct {
   double jitter_square;
   long jitter_count;
 } tally_t;
-
-static double output_at[OUTPUT_RING];
-static double word_at[EDGE_RING];
-
-static void push_tone(uint8_t *bits, int *count, int length)
-{
-  for (int i = 0; i < length; i++) bits[(*count)++] = (uint8_t)(i % 4 >= 2);
-}
-
-static void push_mark(uint8_t *bits, int *count, unsigned mark)
-{
-  for (int i = 15; i >= 0; i--) bits[(*count)++] = (uint8_t)((mark >> i) & 1);
-}
 
 static long bit_of(long index)
 {
@@ -91,14 +75,9 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
     exit(2);
   }
   for (int s = 0; s < SECTORS; s++) {
-    int count = 0;
+    int count;
     start[s] = 2000 + (long)s * PITCH;
-    push_tone(bits, &count, 128);
-    push_mark(bits, &count, MARK_SM1);
-    push_tone(bits, &count, 32);
-    push_mark(bits, &count, MARK_SM2);
-    for (int i = 0; i < FLW_N_BITS; i++) bits[count++] = (uint8_t)(flw_media_uniform(media) < 0.5);
-    push_mark(bits, &count, MARK_POST);
+    count = push_sector(media, bits);
     flw_media_write(media, start[s], bits, count, 0x0220);
   }
 
@@ -111,8 +90,6 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
 
   while (drain < 4000) {
     int adc[FLW_LANES];
-    const itr_t *itr = &rfe->itr;
-    int64_t t = rfe->edge;
     flw_rfe_event_t event;
 
     /* Gate within 4 bits before each preamble, down 24 bits after the sector */
@@ -126,24 +103,8 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
     }
     if (sector >= SECTORS && !gate) drain++;
 
-    word_at[t & (EDGE_RING - 1)] = flw_media_position(media);
+    place_outputs(rfe, media, &placed);
     flw_media_adc(media, flw_rfe_vga(rfe), flw_rfe_ctle(rfe), adc);
-
-    /* Track position of every output placed at this edge */
-    if (t >= SAMPLE_DELAY + 2) {
-      const itr_in_t *now = &itr->hist[(t - SAMPLE_DELAY) & (HIST - 1)];
-      const itr_in_t *before = &itr->hist[(t - SAMPLE_DELAY - 1) & (HIST - 1)];
-      const itr_in_t *older = &itr->hist[(t - SAMPLE_DELAY - 2) & (HIST - 1)];
-      if (now->valid && before->valid && older->valid) {
-        for (int k = 0; k < FLW_LANES; k++) {
-          int64_t q = itr->p + itr->table[k];
-          if (q >= (8LL << 22)) break;
-          output_at[(placed + EQ_LAG) & (OUTPUT_RING - 1)] =
-              word_at[(t - FE_LAG) & (EDGE_RING - 1)] + q / 4194304.0 * flw_media_step(media);
-          placed++;
-        }
-      }
-    }
 
     flw_rfe_edge(rfe, adc, gate, 1 + sector, 0, 0, 0);
 

@@ -28,8 +28,8 @@ ERRATE_KDEC_SNR      ?= 2.7
 ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
-.PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip errate errate-bitrate \
-        errate-kdec
+.PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
+        errate errate-bitrate errate-kdec
 
 # ============================================================================
 # Builds
@@ -59,7 +59,7 @@ $(MODEL_BUILD)/rfe_test: model/flw_rfe_test.c $(RFE_DEPS)
 	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -o $@ model/flw_rfe_test.c $(RFE_SRC) -lm
 
 # The slip count includes the front-end model's source to read its state
-$(MODEL_BUILD)/rfe_slip: model/flw_rfe_slip.c $(RFE_DEPS) $(MODEL_DEPS)
+$(MODEL_BUILD)/rfe_slip: model/flw_rfe_slip.c model/flw_rfe_track.h $(RFE_DEPS) $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -Imodel -o $@ model/flw_rfe_slip.c \
 	  $(MODEL_SRC) model/flw_eq_lms.c -lm
@@ -94,6 +94,19 @@ RFE_SLIP_TRACKS ?= 40
 model-rfe-slip: $(MODEL_BUILD)/rfe_slip
 	for zone in 0 7; do for offset in 0.002 -0.002; do \
 	  $(MODEL_BUILD)/rfe_slip $$zone $$offset $(RFE_SLIP_SNR) $(RFE_SLIP_TRACKS) 1 || exit 1; \
+	done; done
+
+# Detector S-curve with the loop held open, outside CI
+RFE_SCURVE_SECTORS ?= 8
+
+$(MODEL_BUILD)/rfe_scurve: model/flw_rfe_scurve.c model/flw_rfe_track.h $(RFE_DEPS) $(MODEL_DEPS)
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -Imodel -o $@ model/flw_rfe_scurve.c \
+	  $(MODEL_SRC) model/flw_eq_lms.c -lm
+
+model-rfe-scurve: $(MODEL_BUILD)/rfe_scurve
+	for zone in 0 7; do for offset in 0 48; do \
+	  $(MODEL_BUILD)/rfe_scurve $$zone $(RFE_SLIP_SNR) $$offset $(RFE_SCURVE_SECTORS) || exit 1; \
 	done; done
 
 model-float-check: $(MODEL_BUILD)/libflw_float.so

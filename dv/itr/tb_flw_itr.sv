@@ -31,7 +31,14 @@ module tb_flw_itr;
   localparam int LOCK_BIT = PREAMBLE_BITS - SM_BITS;  // load must land before SM1 is read
   localparam int RESYNC_LOCK_BIT = 80;  // end of a continuation's resync field and mark
 
-  localparam itr_cfg_t CFG = '{acq_skip: 8'd4, ki_shift: 5'd17, kp_shift: 5'd8};
+  // The bench's channel is symmetric, so its detector locks at the bit centre
+  // without the offset that the reset value sets for the equalized target
+  localparam itr_cfg_t CFG = '{
+      detector_offset: 8'sd0,
+      acq_skip: 8'd4,
+      ki_shift: 5'd17,
+      kp_shift: 5'd8
+  };
 
   logic clk = 1'b0;
   logic rst_n;

@@ -437,8 +437,9 @@ module flw_itr
   logic signed [Z_W-1:0] z_sum;
   logic signed [Z_W-1:0] z_r;
 
+  // The offset moves the lock point along the detector's S-curve
   always_comb begin
-    z_sum = '0;
+    z_sum = Z_W'(i_cfg.detector_offset);
     for (int k = 0; k < LANES; k++) begin
       z_sum = z_sum + Z_W'(term_r[k]);
     end

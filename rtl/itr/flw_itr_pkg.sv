@@ -69,8 +69,9 @@ package flw_itr_pkg;
     WIN_3    = 2'd3
   } acq_window_e;
 
-  // ITR_CFG bits 17:0
+  // ITR_CFG bits 25:0
   typedef struct packed {
+    logic signed [7:0] detector_offset;
     logic [7:0] acq_skip;
     logic [4:0] ki_shift;
     logic [4:0] kp_shift;
