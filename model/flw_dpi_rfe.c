@@ -92,6 +92,12 @@ int flw_dpi_rfe_edge(long long adc, int read_gate, int tag, long long lba, int c
   return flw_rfe_vga(model) | (flw_rfe_ctle(model) << 8) | (flw_rfe_mode(model) << 12);
 }
 
+/* The next edge clears the sticky timing error */
+void flw_dpi_rfe_clear_error(void)
+{
+  if (model != NULL) flw_rfe_clear_error(model);
+}
+
 /* Unit output after the last edge, numbered as flw_rfe_probe */
 int flw_dpi_rfe_probe(int which, int lane)
 {

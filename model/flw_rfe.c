@@ -255,6 +255,7 @@ typedef struct {
 struct flw_rfe {
   flw_rfe_cfg_t cfg;
   int64_t edge;
+  int error_clear;
   fe_t fe;
   itr_t itr;
   eq_t eq;
@@ -418,6 +419,11 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
 flw_rfe_cfg_t *flw_rfe_cfg(flw_rfe_t *rfe)
 {
   return &rfe->cfg;
+}
+
+void flw_rfe_clear_error(flw_rfe_t *rfe)
+{
+  rfe->error_clear = 1;
 }
 
 static void push_row(flw_rfe_t *rfe, int64_t edge, int row, const int8_t *samples)
@@ -703,6 +709,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   dmode = now->mode;
   dhold = now->hold;
   dentry = dmode == FLW_MODE_GAIN_ACQ && before->mode != FLW_MODE_GAIN_ACQ;
+
+  /* A clear gives way to an error raised at the same edge */
+  if (rfe->error_clear) next->error = 0;
 
   /* Phase accumulator */
   for (int k = 0; k <= FLW_LANES; k++) q[k] = itr->p + itr->table[k];
@@ -1190,5 +1199,6 @@ void flw_rfe_edge(flw_rfe_t *rfe, const int adc[FLW_LANES], int read_gate, int t
   rfe->itr = itr;
   rfe->eq = eq;
   rfe->sync = sync;
+  rfe->error_clear = 0;
   rfe->edge++;
 }

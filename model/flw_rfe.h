@@ -85,6 +85,9 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg);
 /* Settings that change outside reset take effect at the next edge */
 flw_rfe_cfg_t *flw_rfe_cfg(flw_rfe_t *rfe);
 
+/* The next edge clears the sticky timing error, as i_error_clear of flw_itr */
+void flw_rfe_clear_error(flw_rfe_t *rfe);
+
 /* One clock edge with the ADC word and gate inputs sampled at it */
 void flw_rfe_edge(flw_rfe_t *rfe, const int adc[FLW_LANES], int read_gate, int tag,
                   uint64_t lba, int cont, int len);

@@ -24,6 +24,7 @@ import "DPI-C" function int flw_dpi_rfe_row(
   output longint when
 );
 import "DPI-C" function int flw_dpi_rfe_row_sample(input int index);
+import "DPI-C" function void flw_dpi_rfe_clear_error();
 import "DPI-C" function int flw_dpi_rfe_probe(
   input int which,
   input int lane
@@ -98,7 +99,6 @@ int               rfe_row_errors;
 int               rfe_row_late;
 int               rfe_reports;
 int               rfe_first_vga_edge = -1;
-bit               rfe_error_cleared;
 int               rfe_unit_errors[PROBE_UNITS];
 longint           rfe_unit_first[PROBE_UNITS];
 string            rfe_unit_name[PROBE_UNITS] = '{
@@ -132,6 +132,13 @@ function automatic void rfe_report(string message);
   else error_count++;
 endfunction
 
+// A STAT_CLEAR write clears the sticky timing error at the edge that ends its
+// access phase
+function automatic bit rfe_error_clear();
+  return tb.psel && tb.penable && tb.pwrite && tb.pready && tb.paddr == RFE_REG_STAT_CLEAR
+      && tb.pwdata[0] && tb.pstrb[0];
+endfunction
+
 // APB writes of the settings the front end reads, effective from the next edge
 function automatic void rfe_snoop_apb();
   logic [31:0] data = tb.pwdata;
@@ -148,7 +155,6 @@ function automatic void rfe_snoop_apb();
     REG_ITR_CFG:  flw_dpi_rfe_set(RFE_ITR_CFG, int'(data));
     REG_SYNC_CFG: flw_dpi_rfe_set(RFE_SYNC_CFG, int'(data));
     REG_TA_CFG:   flw_dpi_rfe_set(RFE_TA_CFG, int'(data));
-    RFE_REG_STAT_CLEAR: rfe_error_cleared = 1'b1;
     default: begin
       if (tb.paddr >= REG_ZONE_FREQ && tb.paddr < REG_ZONE_FREQ + 12'(8 * ZONES)) begin
         int z = int'(tb.paddr - REG_ZONE_FREQ) / 8;
@@ -264,11 +270,8 @@ function automatic void rfe_check_units();
                                    flw_dpi_rfe_probe(PROBE_FE_HOLD, 0)));
   end
 
-  // The model has no error clear, so the sticky error is compared only until
-  // the first STAT_CLEAR write
   if (int'(dut.u_itr.o_acq_done) != flw_dpi_rfe_probe(PROBE_ITR_ACQ_DONE, 0)
-      || (!rfe_error_cleared
-          && int'(dut.u_itr.o_error) != flw_dpi_rfe_probe(PROBE_ITR_ERROR, 0))) begin
+      || int'(dut.u_itr.o_error) != flw_dpi_rfe_probe(PROBE_ITR_ERROR, 0)) begin
     rfe_unit_mismatch(5, $sformatf("itr o_acq_done %0d o_error %0d, model %0d %0d",
                                    dut.u_itr.o_acq_done, dut.u_itr.o_error,
                                    flw_dpi_rfe_probe(PROBE_ITR_ACQ_DONE, 0),
@@ -354,6 +357,7 @@ function automatic void rfe_edge(sample_req_t request);
   rfe_check_units();
   if (request.en && request.we) rfe_check_row(request);
 
+  if (rfe_error_clear()) flw_dpi_rfe_clear_error();
   outputs = flw_dpi_rfe_edge(longint'(tb.adc_data), int'(tb.read_gate), int'(tb.frag_tag),
                              longint'(tb.frag_lba), int'(tb.frag_cont), int'(tb.frag_len));
   rfe_vga  = outputs & 8'hFF;
