@@ -134,6 +134,17 @@ later beats.
        same edge, and the sync flags and erasure of each delivered status must
        equal the model's outcome. The sectors are not split, so the 32-bit
        acquisition span of a continuation is not compared here.
+   * - ``top_frontend_ta``, ``top_frontend_split``, ``top_frontend_reset``,
+       ``top_frontend_range``
+     - ``top_case_ta``, ``top_case_split``, ``top_case_reset`` and
+       ``top_case_range`` with the edge-by-edge comparison of
+       ``top_frontend_rows`` (``+rfe_compare``), which covers a thermal
+       asperity with its hold and the next gain acquisition, continuations
+       with their short acquisition windows, a reset in mid-read with the read
+       from the first cycle after it, and range errors cleared by
+       ``STAT_CLEAR`` before each sector. The
+       outcome and the rows the model would still write are not compared, and
+       the tests' own checks must pass as well.
 
 Load and servo tests
 ====================
