@@ -405,7 +405,9 @@ delivered clean or corrected carries the written payload.
        the last row, the seventh sector finds no sample array (status-only,
        ``overrun``, ``IRQ.OVERRUN``). With the reset release row, the fourth
        of six sectors is released by force while the sixth is captured
-       (failed status-only, ``forced``, ``CNT_FORCED``, ``IRQ.FORCED``).
+       (failed status-only, ``forced``, ``CNT_FORCED``, ``IRQ.FORCED``). Both
+       status words must carry no other flag and meet the rules of the whole
+       status word given below the table.
    * - ``top_case_lms``
      - Six sectors in a random zone on a plant at PW50/T of 0.9 or 1.15,
        read once with fixed taps and once with ``CTRL.LMS_EN`` set after the
@@ -876,12 +878,18 @@ is finished by force.
 
 A discarded packet long enough that the announced sector runs dry before its
 own packet arrives is not tested, because the interface section leaves open
-whether that sector's packet is then discarded or written into it. The
-packets with ``overrun``, ``forced`` and ``lost_before`` are checked for the
-flag of their case (``top_case_pressure``, ``top_stall``) but not, as in
-``top_case_status``, for the absence of every other flag. The values of
+whether that sector's packet is then discarded or written into it.
+``top_stall`` checks its forced and ``lost_before`` packets for the flag of
+their case only, while ``top_case_pressure`` checks the whole status word of
+its overrun and forced packets. The values of
 ``o_vga_code`` and ``o_ctle_code`` in reset are checked only by
 ``top_case_reset_ports``, not among the checks of every test. The pops of
 ``top_case_ta_preamble`` clip the ADC, so the popped sectors mostly fail, and
 no test shows whether a flagged pop over a preamble that leaves the marks
-readable still lets its sector decode.
+readable still lets its sector decode. The plant reads an erased stretch of
+track as a constant level, which the offset loop follows while the gate is
+low, so a sector read after a long erased stretch can miss SM1 (the sector
+after the 30,000-bit gap of ``top_stall`` does). ``top_case_reset_ports``
+starts the head again ahead of the sectors written after its resets, and
+the whole status word of ``top_stall``'s sector with ``lost_before`` is not
+checked for that reason.

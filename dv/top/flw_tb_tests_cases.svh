@@ -41,6 +41,19 @@ localparam logic [31:0] CTRL_TA_EN = 32'h0000_0200;
 localparam logic [31:0] LIMIT_RESET = 32'h001E_0A03;
 localparam logic [31:0] EQ_RESET[4] = '{32'h0000_0000, 32'hF302_0000, 32'h0000_0E52, 32'h0000_0000};
 
+// Flags of the status word, bits 14 to 23, as one vector
+localparam logic [9:0] FLAG_SM1_MISSED = 10'h001;
+localparam logic [9:0] FLAG_NO_SYNC = 10'h002;
+localparam logic [9:0] FLAG_TRUNCATED = 10'h004;
+localparam logic [9:0] FLAG_OVERRUN = 10'h008;
+localparam logic [9:0] FLAG_FORCED = 10'h010;
+localparam logic [9:0] FLAG_CYCLE_SLIP = 10'h020;
+localparam logic [9:0] FLAG_TA = 10'h040;
+localparam logic [9:0] FLAG_ITR_ERROR = 10'h080;
+localparam logic [9:0] FLAG_SPLIT = 10'h100;
+localparam logic [9:0] FLAG_LOST_BEFORE = 10'h200;
+localparam logic [9:0] FLAG_ALL = 10'h3FF;
+
 // Sectors announced by the read gate, in order
 logic [TAG_W-1:0] announced[$];
 
@@ -1171,6 +1184,7 @@ task automatic test_case_pressure();
   for (int i = 0; i < 6; i++) void'(expect_good(sectors[i], "sector before the overrun"));
   word = expect_status_only(sectors[6].tag, "sector with no free array");
   if (!word.overrun) fail("sector with no free array lacks overrun");
+  void'(check_word(sectors[6].tag, "sector with no free array", FLAG_OVERRUN));
   check_irq_cause(IRQ_OVERRUN, "OVERRUN");
 
   // Reset release row: the fourth sector is released while the sixth fills
@@ -1203,6 +1217,7 @@ task automatic test_case_pressure();
   end
   for (int i = 4; i < 6; i++) void'(expect_good(sectors[i], "sector after the forced one"));
   check_register(REG_CNT_FORCED, 32'd1, "CNT_FORCED");
+  void'(check_word(sectors[3].tag, "sector released by force", FLAG_FORCED));
   check_irq_cause(IRQ_FORCED, "FORCED");
 endtask
 

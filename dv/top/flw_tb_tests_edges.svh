@@ -2,19 +2,6 @@
 // flw_tb_tests_edges.svh : top-level tests of resets, restarts and slips
 // =============================================================================
 
-// Flags of the status word, bits 14 to 23, as one vector
-localparam logic [9:0] FLAG_SM1_MISSED = 10'h001;
-localparam logic [9:0] FLAG_NO_SYNC = 10'h002;
-localparam logic [9:0] FLAG_TRUNCATED = 10'h004;
-localparam logic [9:0] FLAG_OVERRUN = 10'h008;
-localparam logic [9:0] FLAG_FORCED = 10'h010;
-localparam logic [9:0] FLAG_CYCLE_SLIP = 10'h020;
-localparam logic [9:0] FLAG_TA = 10'h040;
-localparam logic [9:0] FLAG_ITR_ERROR = 10'h080;
-localparam logic [9:0] FLAG_SPLIT = 10'h100;
-localparam logic [9:0] FLAG_LOST_BEFORE = 10'h200;
-localparam logic [9:0] FLAG_ALL = 10'h3FF;
-
 // Output values in reset
 localparam logic [VGA_W-1:0] VGA_INIT_RESET = 8'h80;
 localparam logic [CTLE_W-1:0] CTLE_RESET = 4'h6;
