@@ -17,7 +17,6 @@ module flw_itr_cordic
   localparam int unsigned ITERATIONS = 9;
   localparam int unsigned PER_CYCLE = 3;
   localparam int unsigned ROUNDS = ITERATIONS / PER_CYCLE;
-  localparam int unsigned ROUND_W = $clog2(ROUNDS);
   localparam logic signed [ANGLE_W-1:0] ANGLE[ITERATIONS] = '{
       14'sd2048,
       14'sd1209,
@@ -35,7 +34,7 @@ module flw_itr_cordic
   vector_t x_r;
   vector_t y_r;
   logic signed [ANGLE_W-1:0] z_r;
-  logic [ROUND_W-1:0] round_r;
+  logic [ROUNDS-1:0] round_r;
   logic busy_r;
 
   // ---------------------------------------------------------------------------
@@ -76,26 +75,21 @@ module flw_itr_cordic
     for (int i = 0; i < PER_CYCLE; i++) begin
       vector_t x_shifted;
       vector_t y_shifted;
+      vector_t mask;
       logic signed [ANGLE_W-1:0] angle;
 
-      // Each rotation picks one of three fixed shifts, not a barrel shift
-      unique case (round_r)
-        ROUND_W'(0): begin
-          x_shifted = x_nxt >>> i;
-          y_shifted = y_nxt >>> i;
-          angle     = ANGLE[i];
-        end
-        ROUND_W'(1): begin
-          x_shifted = x_nxt >>> (PER_CYCLE + i);
-          y_shifted = y_nxt >>> (PER_CYCLE + i);
-          angle     = ANGLE[PER_CYCLE+i];
-        end
-        default: begin
-          x_shifted = x_nxt >>> (2 * PER_CYCLE + i);
-          y_shifted = y_nxt >>> (2 * PER_CYCLE + i);
-          angle     = ANGLE[2*PER_CYCLE+i];
-        end
-      endcase
+      // The round is kept one-hot, so each shift select is a plain AND-OR
+      // of fixed shifts and no decode sits ahead of the adders. The mask is
+      // signed to keep the shifts arithmetic.
+      x_shifted = '0;
+      y_shifted = '0;
+      angle     = '0;
+      for (int r = 0; r < ROUNDS; r++) begin
+        mask = vector_t'({CORDIC_W{round_r[r]}});
+        x_shifted |= mask & (x_nxt >>> (r * PER_CYCLE + i));
+        y_shifted |= mask & (y_nxt >>> (r * PER_CYCLE + i));
+        angle |= ANGLE_W'(mask) & ANGLE[r*PER_CYCLE+i];
+      end
 
       if (y_nxt >= 0) begin
         x_nxt = x_nxt + y_shifted;
@@ -140,10 +134,10 @@ module flw_itr_cordic
       o_done <= 1'b0;
       if (i_start) begin
         busy_r  <= 1'b1;
-        round_r <= '0;
+        round_r <= ROUNDS'(1);
       end else if (busy_r) begin
-        round_r <= round_r + 1'b1;
-        if (round_r == ROUND_W'(ROUNDS - 1)) begin
+        round_r <= round_r << 1;
+        if (round_r[ROUNDS-1]) begin
           busy_r <= 1'b0;
           o_done <= 1'b1;
         end
@@ -168,8 +162,8 @@ module flw_itr_cordic
   a_no_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
 
-  a_round_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> round_r < ROUND_W'(ROUNDS));
+  a_round_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> $onehot(round_r));
 
   a_done_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(ROUNDS+1) o_done);
