@@ -232,7 +232,7 @@ The ``FE_CFG`` fields are listed below. The reset value of the register is
 =========== ============ ======= ==================================================
 Bits        Field        Reset   Description
 =========== ============ ======= ==================================================
-7:0         VGA_INIT     0x80    VGA code after reset
+7:0         VGA_INIT     0x80    VGA code after reset (section 6)
 15:8        AMP_TARGET   0x15    target mean ``|s|`` of the preamble, FE LSBs
 17:16       GAIN_WIN     1       measurement window of ``4 * 2^GAIN_WIN`` cycles
 21:18       OFF_SHIFT    14      offset loop gain shift
@@ -256,10 +256,18 @@ Bits        Field         Reset   Description
 ========
 
 Reset clears the accumulators, both corrections, the TA state, the delay line
-and the pipeline valid, sets ``G`` to 0 and the VGA code to ``VGA_INIT``.
+and the pipeline valid, and sets ``G`` to 0.
 The sample registers (``a``, ``c``, ``o_sample``, ``E``, the magnitude sum and
 ``D``) are not reset, and ``o_sample`` is undefined while ``o_valid`` is low.
 The loops ignore those registers until they hold samples taken after reset
 (sections 4.2, 4.3 and 4.5), so that no accumulator depends on their values
 in reset.
-``o_ctle_code`` is a register that follows ``i_ctle`` one cycle later.
+``o_ctle_code`` is a register that follows ``i_ctle`` one cycle later outside
+reset.
+
+In reset the VGA code takes the reset value of ``VGA_INIT`` (0x80) and
+``o_ctle_code`` the reset value of zone 0's CTLE field (6). Both are constants
+of the unit, not the register bank's outputs, because the bank takes its own
+reset values at the same edge and would pass on old values in the first reset
+cycle. A value written to ``VGA_INIT`` therefore has no effect, since any
+reset returns the field to 0x80.

@@ -89,6 +89,7 @@ static const uint16_t MARK_POST = 0x9075;
 #define RESYNC_SPAN 32
 #define RESYNC_LEN 16
 #define FREQ_RESET 8388608  /* ZONE_FREQ of zone 0 after reset */
+#define VGA_RESET 0x80  /* VGA_INIT after reset, whatever was written */
 #define RECIP_STEPS 21
 #define ACQ_GAP 144  /* bits from window 1 to window 3 on the gap tone */
 #define ACQ_GAP_LEN 20
@@ -392,7 +393,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   rfe->rows = rows;
   rfe->cfg = *cfg;
 
-  rfe->fe.vga = field(cfg->fe_cfg, 0, 8);
+  rfe->fe.vga = VGA_RESET;
   rfe->fe.g = flw_rfe_gain(0);
 
   rfe->itr.w = cfg->zone_freq;

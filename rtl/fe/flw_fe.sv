@@ -5,6 +5,8 @@
 module flw_fe
   import flw_pkg::*;
   import flw_fe_pkg::*;
+  import flw_regs_pkg::FE_CFG_RESET;
+  import flw_regs_pkg::ZONE_CTRL_RESET;
 (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -31,6 +33,12 @@ module flw_fe
   localparam logic signed [LOOP_W-1:0] LOOP_MIN = {1'b1, {(LOOP_W - 1) {1'b0}}};
   localparam logic signed [LP_W-1:0] LP_MAX = {1'b0, {(LP_W - 1) {1'b1}}};
   localparam logic signed [LP_W-1:0] LP_MIN = {1'b1, {(LP_W - 1) {1'b0}}};
+
+  // The register bank takes its reset values at the same edge, so its outputs
+  // cannot be copied in the first reset cycle.
+  localparam fe_cfg_t FE_CFG_DEFAULT = fe_cfg_t'(FE_CFG_RESET);
+  localparam logic [VGA_W-1:0] VGA_RESET = VGA_W'(FE_CFG_DEFAULT.vga_init);
+  localparam logic [CTLE_W-1:0] CTLE_RESET = ZONE_CTRL_RESET[CTLE_W-1:0];
 
   typedef logic signed [CORR_W-1:0] corr_t;
 
@@ -357,7 +365,7 @@ module flw_fe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vga_r   <= i_cfg.vga_init;
+      vga_r   <= VGA_RESET;
       track_r <= '0;
     end else if (entry) begin
       track_r <= '0;
@@ -382,9 +390,16 @@ module flw_fe
 
   assign o_vga_code = vga_r;
 
-  // Copied every cycle, so reset needs no branch of its own
+  // VGA_INIT only matters in reset, where it always holds its reset value
+  logic unused_vga_init;
+  assign unused_vga_init = ^i_cfg.vga_init;
+
   always_ff @(posedge i_clk) begin
-    o_ctle_code <= i_ctle;
+    if (!i_rst_n) begin
+      o_ctle_code <= CTLE_RESET;
+    end else begin
+      o_ctle_code <= i_ctle;
+    end
   end
 
   // ---------------------------------------------------------------------------
