@@ -79,9 +79,8 @@ module tb_flw_fe;
     end else begin
       if (reset_age < 4) reset_age <= reset_age + 1;
       if (reset_age >= 3) begin
-        check(out_mode == mode_history[2] && out_hold == hold_history[2],
-              $sformatf("mode %s hold %0d leave out of step with the samples", out_mode.name(),
-                        out_hold));
+        check(out_mode == mode_history[2] && out_hold == hold_history[2], $sformatf(
+              "mode %s hold %0d leave out of step with the samples", out_mode.name(), out_hold));
       end
     end
     mode_history <= '{mode, mode_history[0], mode_history[1]};
@@ -91,12 +90,72 @@ module tb_flw_fe;
   // Preamble targets and levels whose exponents cover fractions 0 to 31 in the
   // top octave, where a one-step error in the exponent table moves the sample
   localparam int SWEEP_TARGET[32] = '{
-      127, 123, 127, 123, 127, 127, 123, 127, 121, 127, 127, 119, 117, 123, 121, 119,
-      127, 123, 127, 95, 119, 121, 123, 127, 121, 111, 107, 123, 117, 121, 121, 123
+      127,
+      123,
+      127,
+      123,
+      127,
+      127,
+      123,
+      127,
+      121,
+      127,
+      127,
+      119,
+      117,
+      123,
+      121,
+      119,
+      127,
+      123,
+      127,
+      95,
+      119,
+      121,
+      123,
+      127,
+      121,
+      111,
+      107,
+      123,
+      117,
+      121,
+      121,
+      123
   };
   localparam int SWEEP_LEVEL[32] = '{
-      31, 30, 30, 29, 29, 28, 27, 27, 25, 26, 25, 23, 22, 23, 22, 21,
-      22, 21, 21, 31, 19, 19, 19, 19, 18, 16, 30, 17, 31, 16, 31, 31
+      31,
+      30,
+      30,
+      29,
+      29,
+      28,
+      27,
+      27,
+      25,
+      26,
+      25,
+      23,
+      22,
+      23,
+      22,
+      21,
+      22,
+      21,
+      21,
+      31,
+      19,
+      19,
+      19,
+      19,
+      18,
+      16,
+      30,
+      17,
+      31,
+      16,
+      31,
+      31
   };
 
   function automatic int lane(input int k);
@@ -387,13 +446,13 @@ module tb_flw_fe;
     mode = MODE_GAIN_ACQ;
     repeat (8 + 5) @(negedge clk);
     check(ta, "TA guard over the preamble");
-    check(dut.exponent_r == '0, $sformatf("gain exponent %0d loaded under the TA flag",
-                                          int'(dut.exponent_r)));
+    check(dut.exponent_r == '0, $sformatf(
+          "gain exponent %0d loaded under the TA flag", int'(dut.exponent_r)));
     repeat (8 * POP_GUARD + 40) @(negedge clk);
     check(!ta, "TA guard ended");
-    check(int'(vga) == vga_before, $sformatf("VGA code moved by %0d after a preamble under the TA",
-                                             int'(vga) - vga_before));
-    mode  = MODE_IDLE;
+    check(int'(vga) == vga_before, $sformatf(
+          "VGA code moved by %0d after a preamble under the TA", int'(vga) - vga_before));
+    mode = MODE_IDLE;
     ta_en = 1'b0;
 
     cfg.off_shift = 4'd10;
@@ -414,7 +473,7 @@ module tb_flw_fe;
       int target;
       int level;
       target = SWEEP_TARGET[f];
-      level  = SWEEP_LEVEL[f];
+      level = SWEEP_LEVEL[f];
       cfg.amp_target = 8'(target);
       reset_block();
       for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? level : -level);
@@ -422,15 +481,103 @@ module tb_flw_fe;
       repeat (4) @(negedge clk);
       mode = MODE_GAIN_ACQ;
       expected_exponent = log_code(target) - log_code(16 * level * 8) + 32 * 6;
-      check((expected_exponent & 31) == f, $sformatf("sweep case %0d has fraction %0d", f,
-                                                    expected_exponent & 31));
+      check((expected_exponent & 31) == f, $sformatf(
+            "sweep case %0d has fraction %0d", f, expected_exponent & 31));
       gain = linear_gain(expected_exponent);
       repeat (8 + 5) @(negedge clk);
       magnitude = (2 * level * gain + 32) >>> 6;
       check(lane(0) == magnitude, $sformatf(
-            "sweep %0d: acquired sample %0d, expected %0d (exponent %0d)", f, lane(0), magnitude,
-            expected_exponent));
+            "sweep %0d: acquired sample %0d, expected %0d (exponent %0d)",
+            f,
+            lane(
+                0
+            ),
+            magnitude,
+            expected_exponent
+            ));
     end
+
+    // Loops driven into their limits by a full-scale baseline error
+    reset_block();
+    ta_en = 1'b0;
+    err_valid = 1'b0;
+    cfg.off_shift = 4'd8;
+    cfg.base_shift = 4'd0;
+    mode = MODE_DATA;
+    set_all(31);
+    repeat (400) @(negedge clk);
+    check(int'(dut.offset_r >>> LOOP_FRAC) >= 60, $sformatf(
+          "offset %0d on a DC of 31", int'(dut.offset_r >>> LOOP_FRAC)));
+    err_valid = 1'b1;
+    base_err  = 14'sd8191;
+    repeat (3) @(negedge clk);
+    check(dut.baseline_r == dut.LOOP_MAX, "baseline held at its upper limit");
+    check(dut.correction_r == 8'sd127, "correction held at its upper limit");
+    set_all(-32);
+    repeat (400) @(negedge clk);
+    check(dut.offset_r == dut.LOOP_MIN, "offset held at its lower limit");
+    base_err = -14'sd8192;
+    repeat (3) @(negedge clk);
+    check(dut.baseline_r == dut.LOOP_MIN, "baseline held at its lower limit");
+    check(dut.correction_r == -8'sd128, "correction held at its lower limit");
+    set_all(31);
+    repeat (400) @(negedge clk);
+    check(dut.offset_r == dut.LOOP_MAX, "offset held at its upper limit");
+    err_valid = 1'b0;
+    base_err  = '0;
+
+    // TA low-pass at both limits. The baseline jumps to the far end of its
+    // range before the offset can follow, and the hold keeps the loop
+    // correction there.
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      reset_block();
+      mode = MODE_DATA;
+      set_all((sign > 0) ? -32 : 31);
+      repeat (400) @(negedge clk);
+      err_valid = 1'b1;
+      base_err  = (sign > 0) ? -14'sd8192 : 14'sd8191;
+      repeat (2) @(negedge clk);
+      mode      = MODE_HOLD;
+      err_valid = 1'b0;
+      base_err  = '0;
+      @(negedge clk);
+      check(dut.loop_correction_r == ((sign > 0) ? -8'sd128 : 8'sd127), $sformatf(
+            "loop correction %0d short of its limit", int'(dut.loop_correction_r)));
+      ta_cfg = '{lp_shift: 3'd7, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
+      ta_en  = 1'b1;
+      set_all((sign > 0) ? 31 : -32);
+      repeat (1200) @(negedge clk);
+      check(dut.lowpass_r == ((sign > 0) ? dut.LP_MAX : dut.LP_MIN), $sformatf(
+            "TA low-pass %0d short of its limit", int'(dut.lowpass_r)));
+      ta_en = 1'b0;
+    end
+    ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
+
+    // VGA tracking stops at both ends of the code
+    reset_block();
+    cfg.off_shift  = 4'd10;
+    cfg.base_shift = 4'd6;
+    set_all(0);
+    mode = MODE_DATA;
+    err_valid = 1'b1;
+    gain_err = -14'sd8192;
+    repeat (300) @(negedge clk);
+    check(vga == 8'hff, $sformatf("VGA code %0h held at its top", vga));
+    gain_err = 14'sd8191;
+    repeat (300) @(negedge clk);
+    check(vga == 8'h00, $sformatf("VGA code %0h held at its bottom", vga));
+    gain_err  = '0;
+    err_valid = 1'b0;
+
+    // A gain loss handed back with the VGA code already at zero
+    for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? 31 : -31);
+    cfg.amp_target = 8'd8;
+    mode = MODE_IDLE;
+    repeat (4) @(negedge clk);
+    mode = MODE_GAIN_ACQ;
+    repeat (8 + 5 + 128 + DELAY) @(negedge clk);
+    check(vga == 8'h00, $sformatf("VGA code %0h left zero on a handback", vga));
+    mode = MODE_IDLE;
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS fe_directed");
