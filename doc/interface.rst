@@ -583,11 +583,15 @@ reaches them. A sector is
 released at most once, and the release frees its sample array so that the
 next sector finds one.
 
-The oldest sector in the queue is released by force instead, from the first
-row of that capture until the last-pass row, when all three LLR arrays are
-held and the sector that the release would take is waiting for an LLR array
-for its first pass, while the oldest sector has ended its last detector pass
-and is waiting for or in its last decoder round. It is the first sector whose
+The oldest sector in the queue is released by force instead, while the rows
+written leave at least the return time of its LLR array (scheduler, section
+5.2) below both the last-pass row and the release row, when all three LLR
+arrays are held and the sector that the release would take is waiting for an
+LLR array for its first pass, while the oldest sector has ended its last
+detector pass and is in its last decoder round, or waits for that round while
+the decoder is idle. With fewer rows left, or with the decoder busy on a
+younger sector, the release could not save the waiting sector, so it is not
+made. The oldest sector is the first sector whose
 packet can free an LLR array, so a hard sector that runs to its limits gives
 way to the easier sector behind it. It is delivered as the table below gives
 for a sector waiting for the decoder or in a decoder round, and the waiting

@@ -206,12 +206,12 @@ the arrays back runs on.
 To avoid this, the oldest entry of the queue is released instead when all of
 the following hold:
 
-* the pressure condition holds and the rows ``i_fill_rows`` are below
-  ``i_last_pass_row``;
+* the pressure condition holds, and the rows ``i_fill_rows`` are at least
+  the return rows below both ``i_last_pass_row`` and ``i_release_row``;
 * the candidate is in ``WAIT_DET`` and owns no LLR array, and no LLR array is
   free;
-* the oldest entry is in ``WAIT_LDPC`` or ``LDPC``, owns no sample array and
-  has not been released.
+* the oldest entry is in ``LDPC``, or in ``WAIT_LDPC`` while the decoder is
+  idle, owns no sample array and has not been released.
 
 The oldest entry is released once, as the table of section 5.1 gives for its
 state, and ``o_forced`` is given. It has no sample array to free. In
@@ -219,17 +219,20 @@ state, and ``o_forced`` is given. It has no sample array to free. In
 round is stopped, so in both cases it is delivered with the decisions of its
 last round and ``forced`` set. Its LLR array is freed when its packet has been
 sent, and the candidate takes it for its first pass. The pressure and row
-conditions are the registered ones of section 5.1, and the rule reads the
+conditions are registered as in section 5.1, and the rule reads the
 flops of both entries. A release of the candidate under section 5.1 that is
 due in the same cycle is taken in its place, and the oldest entry is then not
 released in that capture, because the candidate has left ``WAIT_DET`` and its
 sample array is free. A release of the oldest entry does not hold back a
-later release of the candidate at the release row. While the rule is due the
-oldest entry is kept out of the decoder pick, and an entry whose round is
-acknowledged in that cycle is not released, because it is then finished.
+later release of the candidate at the release row. While the rule is due no
+decoder round is started, so the single iteration of an oldest entry released
+in ``WAIT_LDPC`` is the next round, and an entry whose round is acknowledged
+in that cycle is not released, because it is then finished. An oldest entry
+that waits while the decoder runs the round of a younger sector is not taken,
+because its single iteration could not start before that round ends.
 
-The rule acts from the first row of the capture because the candidate must
-start its pass before the last-pass row. A stopped round ends at its next
+The candidate must start its pass before the last-pass row, and before the
+release row, which otherwise releases it anyway. A stopped round ends at its next
 layer boundary, at most about 40 cycles after the stop, and a single round
 runs one iteration of 421 cycles. Either is followed by the decoder's output
 pass, which gives ``i_ldpc_done`` about 160 cycles after the last layer
@@ -238,8 +241,13 @@ pass, which gives ``i_ldpc_done`` about 160 cycles after the last layer
 changes in the cycles after the acknowledgements, the LLR array is free about
 1,230 to 1,650 cycles after the release. This is 34 to 45 rows at
 2.8 Gb/s, against the reset last-pass row of 58, and 19 to 26 rows at
-1.6 Gb/s. Past the last-pass row the candidate starts no pass, so a release
-of the oldest entry would no longer save it.
+1.6 Gb/s. The return rows are a constant of 47, the 45.1 rows of 1,650 cycles
+at 2.8 Gb/s and one row more for a release taken late in its row. A release
+with fewer rows left could not save the candidate and would only turn the
+oldest sector into a forced one. The constant serves every zone, so in
+slower zones the rule ends up to about 20 rows earlier than their return
+time needs. With the reset rows (58 and 140) the rule can act in rows 0 to
+11 of the capture, and with a last-pass or release row below 47 it never acts.
 
 The case below shows the failure without the rule. The sectors are read back
 to back at 2.8 Gb/s (data fields of 5,266 cycles, 5,305 cycles apart) with
@@ -267,19 +275,35 @@ Without the rule sector 3, and sector 4 during the capture of sector 6, are
 delivered as failed status-only packets, and sector 0 fails after 60
 iterations. With the rule sector 0 is released in its round at 26,554 and
 delivered as failed with ``forced``, sector 3 starts its pass at about
-27,790 (row 34), and sectors 1 to 6 are delivered with their data.
+27,790 (row 34), and sectors 1 to 6 are delivered with their data. With a
+last-pass row of 30 sector 0's array would come back too late for sector 3,
+so the rule is not due, and sector 0 keeps its round.
 
 Section 4.1 keeps the decoder on the oldest sector, so the sectors behind a
 hard sector also wait for the decoder. A candidate that waits for the decoder
 with its sample array is still released under section 5.1 with one
 iteration, and this rule does not change that.
 
-The unit bench attributes a release before the last-pass row to this rule,
+The unit bench attributes a release before the release row to this rule,
 checks that it took the oldest undelivered sector in ``WAIT_LDPC`` or
-``LDPC`` after its last pass, and checks the outcome against the table of
-section 5.1. ``make test-sched_llr_release`` runs one pass per sector with
-long rounds on every sixth sector, which never converges, and requires at
-least five such releases and no other sector released before its first pass.
+``LDPC`` after its last pass, at most two rows past the end of the window,
+that a sector released in ``WAIT_LDPC`` starts its round within four cycles,
+and checks the outcome against the table of section 5.1. The tests below
+run one pass per sector with long rounds on a sector in six, which never
+converges.
+
+=================================== =================================================================
+Test                                Setting and requirement
+=================================== =================================================================
+``sched_llr_release``               last-pass row 80, release row 140, at least five such releases,
+                                    and no other sector released before its first pass
+``sched_llr_release_row0``          release row 0, so both releases fall due together, and no
+                                    release for an LLR array
+``sched_llr_release_late``          last-pass row 30, and no release for an LLR array
+``sched_llr_release_bank``          every sixth sector takes 2 passes, 10 round and 20 total
+                                    iterations and converges in its second round at the earliest,
+                                    and the one-pass sector behind it never converges
+=================================== =================================================================
 
 6. Status
 =========
@@ -317,7 +341,9 @@ and as an immediate assertion of the same expression for the formal proof.
 * The queue count equals the distance between its pointers.
 * A release for an LLR array (section 5.2) takes only the oldest entry, in
   ``WAIT_LDPC`` or ``LDPC`` with no sample array, and only while the
-  candidate waits for an LLR array before the last-pass row.
+  candidate waits for an LLR array and the return rows fit below both rows.
+  In ``WAIT_LDPC`` it finds the decoder idle, and no round starts in its
+  cycle.
 
 ``make formal-sched`` proves these properties, with the handshake and release
 assertions of the unit and the delivery, handover and release properties

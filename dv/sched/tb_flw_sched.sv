@@ -5,6 +5,7 @@
 module tb_flw_sched;
 
   import flw_pkg::*;
+  import flw_sched_pkg::LLR_RETURN_ROWS;
 
   // ===========================================================================
   // Settings
@@ -31,8 +32,14 @@ module tb_flw_sched;
   int release_row = 120;
   int min_wait_releases = 0;
   int hard_every = 0;
+  int hard_phase = 0;
+  int bank_every = 0;
+  int bank_passes = 2;
+  int bank_round = 10;
+  int bank_total = 20;
   int min_llr_releases = 0;
   int max_easy_starved = -1;
+  int max_llr_releases = -1;
   int min_saturated = 0;
   string test_name = "sched";
 
@@ -271,6 +278,7 @@ module tb_flw_sched;
     int     ldpc_after = 0;
     int     limit_after = 0;
     int     iterations_after = 0;
+    longint ldpc_after_cycle = 0;
     foreach (history[i]) begin
       if (history[i].tag != tag) continue;
       if (history[i].cycle < released) begin
@@ -289,6 +297,7 @@ module tb_flw_sched;
           EV_LDPC_START: begin
             ldpc_after++;
             limit_after = history[i].value;
+            ldpc_after_cycle = history[i].cycle;
           end
           EV_LDPC_DONE: iterations_after = history[i].value;
           default: begin
@@ -299,10 +308,17 @@ module tb_flw_sched;
     if (det_after != 0) fail($sformatf("tag %0d started a pass after its release", tag));
     if (llr_rule) begin
       int passes = det_starts.exists(tag) ? det_starts[tag] : 0;
-      if (!(phase inside {PHASE_WAIT_LDPC, PHASE_LDPC})
-          || (passes < ((passes_limit == 0) ? 1 : passes_limit))) begin
+      if (!(phase inside {PHASE_WAIT_LDPC, PHASE_LDPC}) || (passes < pass_limit_of(tag))) begin
         fail($sformatf(
              "tag %0d released for an LLR array in phase %0d after %0d passes", tag, phase, passes
+             ));
+      end
+      // Its single iteration starts at once, not behind a younger round
+      if ((phase == PHASE_WAIT_LDPC) && (ldpc_after_cycle > released + 4)) begin
+        fail($sformatf(
+             "tag %0d released for an LLR array waited %0d cycles for the decoder",
+             tag,
+             ldpc_after_cycle - released
              ));
       end
       llr_releases++;
@@ -355,13 +371,19 @@ module tb_flw_sched;
         fail($sformatf("queue full %0b, bench count %0d", queue_full, bench_count));
       end
       if (lost) lost_count <= lost_count + 1;
-      // A release before the last-pass row is one for an LLR array, and it
-      // takes the oldest sector, which has not been delivered yet
+      // A release before the release row is one for an LLR array, and it
+      // takes the oldest sector, which has not been delivered yet. It comes
+      // one or two rows after its registered window, which ends the return
+      // time below both rows.
       if (forced) begin
         forced_count <= forced_count + 1;
-        if ((int'(fill_rows) <= last_pass_row) && (expected.size() != 0)) begin
+        if ((int'(fill_rows) < release_row) && (expected.size() != 0)) begin
           if (llr_release_cycle.exists(expected[0].tag)) begin
             fail($sformatf("tag %0d released twice", expected[0].tag));
+          end
+          if (int'(fill_rows) > llr_row_bound() + 2) begin
+            fail($sformatf(
+                 "tag %0d released for an LLR array at row %0d", expected[0].tag, fill_rows));
           end
           llr_release_cycle[expected[0].tag] = cycle;
         end else begin
@@ -417,11 +439,14 @@ module tb_flw_sched;
           end
         end
         SY_ANNOUNCE: begin
-          announce     <= 1'b1;
-          announce_tag <= TAG_W'(next_tag);
-          announce_lba <= LBA_W'(next_tag * 8);
-          sy_tag       <= next_tag;
-          sy_lost      <= queue_full;
+          announce               <= 1'b1;
+          announce_tag           <= TAG_W'(next_tag);
+          announce_lba           <= LBA_W'(next_tag * 8);
+          limit_snap.passes      <= 4'(passes_of(next_tag));
+          limit_snap.round_iters <= 6'(round_of(next_tag));
+          limit_snap.total_iters <= 7'(total_of(next_tag));
+          sy_tag                 <= next_tag;
+          sy_lost                <= queue_full;
           if (queue_full) begin
             lost_pending = 1'b1;
           end else begin
@@ -707,14 +732,24 @@ module tb_flw_sched;
               fail($sformatf("ldpc read no channel LLRs (tag %0d)", tag));
             end
             used = iter_sum.exists(tag) ? iter_sum[tag] : 0;
-            expect_limit = (total_limit - used < round_limit) ? total_limit - used : round_limit;
+            expect_limit = (total_of(tag) - used < round_of(tag)) ? total_of(tag) - used :
+                round_of(tag);
             if (expect_limit < 1) expect_limit = 1;
             if ((ld_limit != expect_limit) && (ld_limit != 1)) begin
               fail($sformatf("tag %0d round limit %0d, expected %0d", tag, ld_limit, expect_limit));
             end
             if (ld_first == rounds.exists(tag)) fail("first_round flag wrong");
             record(tag, EV_LDPC_START, ld_limit, ld_start_cycle);
-            ld_converge <= !is_hard(tag) && ($urandom_range(99) < converge_pct);
+            // A sector of the second bank converges in its second round at the earliest
+            ld_converge <= !is_hard(
+                tag
+            ) && !(in_bank(
+                tag
+            ) && !rounds.exists(
+                tag
+            )) && ($urandom_range(
+                99
+            ) < converge_pct);
             ld_iters <= 1;
             ld_count <= iter_cycles;
             ld_state <= LD_RUN;
@@ -853,7 +888,33 @@ module tb_flw_sched;
 
   // Tags that never converge, so that their rounds run to the limits
   function automatic bit is_hard(int tag);
-    return (hard_every > 0) && ((tag % hard_every) == 0);
+    return (hard_every > 0) && ((tag % hard_every) == hard_phase);
+  endfunction
+
+  // Limits of each tag, from the second bank on every bank_every-th tag
+  function automatic bit in_bank(int tag);
+    return (bank_every > 0) && ((tag % bank_every) == 0);
+  endfunction
+
+  function automatic int passes_of(int tag);
+    return in_bank(tag) ? bank_passes : passes_limit;
+  endfunction
+
+  function automatic int round_of(int tag);
+    return in_bank(tag) ? bank_round : round_limit;
+  endfunction
+
+  function automatic int total_of(int tag);
+    return in_bank(tag) ? bank_total : total_limit;
+  endfunction
+
+  function automatic int pass_limit_of(int tag);
+    return (passes_of(tag) == 0) ? 1 : passes_of(tag);
+  endfunction
+
+  // Last row at which the release for an LLR array can be due
+  function automatic int llr_row_bound();
+    return ((last_pass_row < release_row) ? last_pass_row : release_row) - LLR_RETURN_ROWS;
   endfunction
 
   function automatic int saturate(int value, int limit);
@@ -925,7 +986,11 @@ module tb_flw_sched;
             fail($sformatf("tag %0d syndrome_zero wrong", tag));
           if (int'(status.changed) != saturate(last_changed[tag], 255))
             fail($sformatf("tag %0d changed wrong", tag));
-          if (!status.forced && !last_sz[tag] && (passes < passes_limit) && (iters < total_limit))
+          if (!status.forced && !last_sz[tag] && (passes < passes_of(
+                  tag
+              )) && (iters < total_of(
+                  tag
+              )))
             fail($sformatf("tag %0d finished early", tag));
           if ((status.cycle_slip != entry.last_event.cycle_slip)
               || (status.ta != entry.last_event.ta)
@@ -936,8 +1001,7 @@ module tb_flw_sched;
             fail($sformatf("tag %0d capture flags not carried", tag));
           if (status.result != RESULT_FAILED) fail("result of a data sector not left failed");
         end
-        if (passes > ((passes_limit == 0) ? 1 : passes_limit))
-          fail($sformatf("tag %0d got %0d passes", tag, passes));
+        if (passes > pass_limit_of(tag)) fail($sformatf("tag %0d got %0d passes", tag, passes));
         if (passes > 7) saturated_passes++;
       end
     endcase
@@ -968,15 +1032,18 @@ module tb_flw_sched;
     void'($value$plusargs("HARD_EVERY=%d", hard_every));
     void'($value$plusargs("MIN_LLR_RELEASES=%d", min_llr_releases));
     void'($value$plusargs("MAX_EASY_STARVED=%d", max_easy_starved));
+    void'($value$plusargs("MAX_LLR_RELEASES=%d", max_llr_releases));
+    void'($value$plusargs("HARD_PHASE=%d", hard_phase));
+    void'($value$plusargs("BANK_EVERY=%d", bank_every));
+    void'($value$plusargs("BANK_PASSES=%d", bank_passes));
+    void'($value$plusargs("BANK_ROUND=%d", bank_round));
+    void'($value$plusargs("BANK_TOTAL=%d", bank_total));
     void'($value$plusargs("MIN_SATURATED=%d", min_saturated));
     void'($value$plusargs("TEST=%s", test_name));
     pred_snap = '0;
     for (int p = 0; p < PATTERNS; p++) begin
       pred_snap.pattern[p] = 32'($urandom);
     end
-    limit_snap.passes = 4'(passes_limit);
-    limit_snap.round_iters = 6'(round_limit);
-    limit_snap.total_iters = 7'(total_limit);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1029,6 +1096,13 @@ module tb_flw_sched;
            "%0d sectors released for an LLR array, at least %0d wanted",
            llr_releases,
            min_llr_releases
+           ));
+    end
+    if ((max_llr_releases >= 0) && (llr_releases > max_llr_releases)) begin
+      fail($sformatf(
+           "%0d sectors released for an LLR array, at most %0d allowed",
+           llr_releases,
+           max_llr_releases
            ));
     end
     if ((max_easy_starved >= 0) && (easy_starved > max_easy_starved)) begin

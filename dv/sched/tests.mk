@@ -3,7 +3,8 @@
 # =============================================================================
 
 TESTS += sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release \
-         sched_limits sched_passes
+         sched_llr_release_row0 sched_llr_release_late sched_llr_release_bank sched_limits \
+         sched_passes
 
 SCHED_BENCH_F := dv/sched/tb_flw_sched.f
 
@@ -41,14 +42,44 @@ sched_release_wait_SEEDS := 1 2 3
 # One pass per sector and long rounds on every sixth sector, which never
 # converges, so that the two sectors behind it keep their LLR arrays and the
 # third waits for one. The hard sector must give way, not the easy one.
+SCHED_LLR_ARGS := +SECTORS=150 +PASSES=1 +ROUND=60 +TOTAL=60 +ITER_CYCLES=50 +DET_MIN=80 \
+                  +DET_MAX=120 +FMT_MIN=20 +FMT_MAX=60 +CONVERGE=100 +ROW_GAP=3 +HARD_EVERY=6
+
 sched_llr_release_TOP   := tb_flw_sched
 sched_llr_release_F     := $(SCHED_BENCH_F)
 sched_llr_release_C     :=
-sched_llr_release_ARGS  := +TEST=sched_llr_release +SECTORS=150 +PASSES=1 +ROUND=60 +TOTAL=60 \
-                           +ITER_CYCLES=50 +DET_MIN=80 +DET_MAX=120 +FMT_MIN=20 +FMT_MAX=60 \
-                           +CONVERGE=100 +ROW_GAP=3 +LAST_PASS_ROW=80 +RELEASE_ROW=140 \
-                           +HARD_EVERY=6 +MIN_LLR_RELEASES=5 +MAX_EASY_STARVED=0
+sched_llr_release_ARGS  := +TEST=sched_llr_release $(SCHED_LLR_ARGS) +LAST_PASS_ROW=80 \
+                           +RELEASE_ROW=140 +MIN_LLR_RELEASES=5 +MAX_EASY_STARVED=0
 sched_llr_release_SEEDS := 1 2 3
+
+# A release row of 0, so that the release of the candidate falls due with the
+# first row and takes the place of the other
+sched_llr_release_row0_TOP   := tb_flw_sched
+sched_llr_release_row0_F     := $(SCHED_BENCH_F)
+sched_llr_release_row0_C     :=
+sched_llr_release_row0_ARGS  := +TEST=sched_llr_release_row0 $(SCHED_LLR_ARGS) +LAST_PASS_ROW=80 \
+                                +RELEASE_ROW=0 +MAX_LLR_RELEASES=0
+sched_llr_release_row0_SEEDS := 1 2
+
+# A last-pass row of 30, below the return time of an LLR array, so that the
+# hard sector is never released for one
+sched_llr_release_late_TOP   := tb_flw_sched
+sched_llr_release_late_F     := $(SCHED_BENCH_F)
+sched_llr_release_late_C     :=
+sched_llr_release_late_ARGS  := +TEST=sched_llr_release_late $(SCHED_LLR_ARGS) +LAST_PASS_ROW=30 \
+                                +RELEASE_ROW=140 +MAX_LLR_RELEASES=0
+sched_llr_release_late_SEEDS := 1 2
+
+# Every sixth sector takes a bank of 2 passes, 10 round and 20 total
+# iterations, and the one-pass sector behind it never converges, so that the
+# oldest sector can wait for the decoder behind a younger round
+sched_llr_release_bank_TOP   := tb_flw_sched
+sched_llr_release_bank_F     := $(SCHED_BENCH_F)
+sched_llr_release_bank_C     :=
+sched_llr_release_bank_ARGS  := +TEST=sched_llr_release_bank $(SCHED_LLR_ARGS) +HARD_PHASE=1 \
+                                +BANK_EVERY=6 +BANK_PASSES=2 +BANK_ROUND=10 +BANK_TOTAL=20 \
+                                +LAST_PASS_ROW=80 +RELEASE_ROW=140
+sched_llr_release_bank_SEEDS := 1 2 3
 
 # Limits of zero, which act as one pass and one iteration
 sched_limits_TOP   := tb_flw_sched
@@ -74,5 +105,7 @@ sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
 sched_reset_SEEDS := 1 2 3
 
 # One build serves every test of this bench
-$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release sched_limits sched_passes,$(eval $(t)_BIN := sched_random))
+$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release \
+  sched_llr_release_row0 sched_llr_release_late sched_llr_release_bank sched_limits sched_passes,$(eval \
+  $(t)_BIN := sched_random))
 

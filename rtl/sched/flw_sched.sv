@@ -130,13 +130,21 @@ module flw_sched
   ptr_t candidate_r;
   logic last_pass_hit_r;
   logic release_hit_r;
+  logic llr_window_r;
   logic pressure_r;
 
+  logic [ROW_W:0] fill_return_row;
+  logic llr_window;
   logic queue_full;
   logic sample_free_any;
   logic llr_free_any;
 
   assign queue_full = (count_r == COUNT_W'(QUEUE_DEPTH));
+
+  // The return time of a released LLR array fits below both rows
+  assign fill_return_row = {1'b0, i_fill_rows} + (ROW_W + 1)'(LLR_RETURN_ROWS);
+  assign llr_window = (fill_return_row <= {1'b0, i_last_pass_row})
+                    && (fill_return_row <= {1'b0, i_release_row});
 
   always_comb begin
     sample_free_any = 1'b0;
@@ -170,14 +178,16 @@ module flw_sched
 
   // The candidate waits for its first pass and every LLR array is taken. The
   // oldest sector, still decoding without a sample array, then gives way
-  // before the last-pass row, so that its packet can free an LLR array in time.
+  // while the return time of its LLR array fits below both rows. A head that
+  // waits for the decoder is taken only while the decoder is idle, because a
+  // younger sector's round would hold back its single iteration.
   assign llr_starved = candidate_valid_r && (ctrl_r[candidate_r].state == ENTRY_WAIT_DET)
                      && ctrl_r[candidate_r].has_sample && !ctrl_r[candidate_r].has_llr
                      && !llr_free_any;
-  assign head_in_last_round = ((ctrl_r[head_r].state == ENTRY_WAIT_LDPC)
-                               || (ctrl_r[head_r].state == ENTRY_LDPC))
+  assign head_in_last_round = ((ctrl_r[head_r].state == ENTRY_LDPC)
+                               || ((ctrl_r[head_r].state == ENTRY_WAIT_LDPC) && !ldpc_busy_r))
                             && !ctrl_r[head_r].has_sample && !ctrl_r[head_r].forced;
-  assign llr_release_due = pressure_r && !last_pass_hit_r && llr_starved && head_in_last_round
+  assign llr_release_due = pressure_r && llr_window_r && llr_starved && head_in_last_round
                          && !release_due;
 
   always_comb begin
@@ -186,9 +196,8 @@ module flw_sched
                    && (ctrl_r[i].has_llr || llr_free_any)
                    && !(candidate_valid_r && (candidate_r == PTR_W'(i))
                         && (last_pass_hit_r || release_hit_r));
-      ldpc_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_LDPC)
-                    && !(release_due && (candidate_r == PTR_W'(i)))
-                    && !(llr_release_due && (head_r == PTR_W'(i)));
+      ldpc_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_LDPC) && !llr_release_due
+                    && !(release_due && (candidate_r == PTR_W'(i)));
       holds_sample[i] = ctrl_r[i].has_sample && (ctrl_r[i].state != ENTRY_CAPTURE);
     end
     det_pick       = oldest(det_ready, head_r);
@@ -562,6 +571,7 @@ module flw_sched
       candidate_r       <= '0;
       last_pass_hit_r   <= 1'b0;
       release_hit_r     <= 1'b0;
+      llr_window_r      <= 1'b0;
       pressure_r        <= 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         sample_owner_r[s] <= SAMPLE_FREE;
@@ -593,6 +603,7 @@ module flw_sched
       candidate_r       <= candidate_pick[PTR_W-1:0];
       last_pass_hit_r   <= !sample_free_any && i_filling && (i_fill_rows >= i_last_pass_row);
       release_hit_r     <= !sample_free_any && i_filling && (i_fill_rows >= i_release_row);
+      llr_window_r      <= llr_window;
       pressure_r        <= !sample_free_any && i_filling;
     end
   end
@@ -793,8 +804,16 @@ module flw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(release_now && !release_due)
       || ((release_index == head_r) && !ctrl_r[head_r].has_sample && llr_starved
-          && !last_pass_hit_r && ((ctrl_r[head_r].state == ENTRY_WAIT_LDPC)
-                                  || (ctrl_r[head_r].state == ENTRY_LDPC))));
+          && !last_pass_hit_r && llr_window_r
+          && ((ctrl_r[head_r].state == ENTRY_WAIT_LDPC)
+              || (ctrl_r[head_r].state == ENTRY_LDPC))));
+
+  // A head released while it waits for the decoder finds it idle, and no
+  // other round starts ahead of its single iteration
+  a_llr_release_decoder_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(release_now && !release_due)
+      || (((ctrl_r[head_r].state == ENTRY_LDPC) || !ldpc_busy_r) && !ldpc_start_nxt));
 
   // A due release is taken. The head stays in place, because it is not
   // finished, so the flag is checked on the same entry one cycle later.

@@ -10,6 +10,10 @@ package flw_sched_pkg;
   localparam int unsigned ITER_W = 7;
   localparam int unsigned SEQ_W = 4;
 
+  // Rows filled at 2.8 Gb/s while a released LLR array comes back (45.1),
+  // with one more for a release taken late in its row
+  localparam int unsigned LLR_RETURN_ROWS = 47;
+
   typedef enum logic [3:0] {
     ENTRY_EMPTY     = 4'd0,
     ENTRY_ANNOUNCED = 4'd1,
