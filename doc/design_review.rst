@@ -315,12 +315,15 @@ so these are not listed as faults. The cases below are faults.
        released at row 20. The rule turns a correctable sector into a failed
        one and saves none.
      - Medium
-     - Open. The rule could be due only while the rows are at least the
-       return time below both the last-pass row and the release row, or the
-       register section could bound the two rows.
-     - Not yet written: ``sched_llr_release`` with a last-pass row of 30 and
-       with a release row of 20, requiring that the candidate of every such
-       release starts its pass
+     - Fixed. The rule is due only while the rows are at least 47 below
+       both the last-pass row and the release row, the return time at
+       2.8 Gb/s with one row for a release taken late in its row (scheduler,
+       section 5.2). In slower zones the rule ends up to about 20 rows earlier
+       than needed. With a last-pass row of 30, or a release row of 20, it is
+       never due.
+     - ``sched_llr_release_late`` (last-pass row 30, no such release allowed)
+       and the row check of every such release in the unit bench, which fails
+       on the rule before the fix. A release row of 20 is not run
    * - 20
      - The rule takes an oldest sector in ``WAIT_LDPC`` whose single round
        cannot start, because the decoder runs a younger sector's last round.
@@ -340,11 +343,17 @@ so these are not listed as faults. The cases below are faults.
        in the release cycle, the pick that skips sector 0 can start a younger
        waiting sector's full round ahead of its single iteration.
      - Medium
-     - Open. The rule could take the oldest sector only in ``LDPC``, or in
-       ``WAIT_LDPC`` only with the decoder idle, or release the sector that
-       holds the decoder in its last round.
-     - Not yet written: ``sched_llr_release`` with a limit bank switch
-       between sectors of 2 passes and of 1 pass
+     - Fixed. The rule takes the oldest sector in ``LDPC``, or in
+       ``WAIT_LDPC`` only while the decoder is idle, and starts no decoder
+       round in the cycle of the release, so its single iteration is the next
+       round (scheduler, section 5.2). Worked through, the case above no
+       longer releases sector 0, and sector 3 is still released at row 140, as without the
+       rule. The assertion ``a_llr_release_decoder_idle`` of flw_sched holds
+       the rule.
+     - ``sched_llr_release_bank`` (every sixth sector 2 passes, 10 and 20
+       iterations, the next one never converging), which requires the round
+       of an oldest sector released in ``WAIT_LDPC`` to start within four
+       cycles. It fails on all three seeds before the fix
    * - 21
      - With a release row of 0 both releases fall due in the first cycle of
        the capture. The interface said that the oldest sector is released
@@ -355,5 +364,10 @@ so these are not listed as faults. The cases below are faults.
      - Both sections now say that only the candidate is released then, and
        that a release of the oldest sector does not hold back the release at
        the release row (interface, Forced release, and scheduler,
-       section 5.2).
-     - Not yet written: ``sched_llr_release`` with a release row of 0
+       section 5.2). flw_sched does so: the rule is not due while the
+       candidate's release is, and the oldest sector it takes holds no sample
+       array, so it is never the candidate whose release at the release row
+       it could mark as taken.
+     - ``sched_llr_release_row0`` (release row 0, no release for an LLR array
+       allowed). That the release at the release row still comes after one
+       for an LLR array was read from the RTL, and no test checks it
