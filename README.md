@@ -183,6 +183,7 @@ weakness, with its reason. The failing tests are listed in
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
 - The `VGA_INIT` field of `FE_CFG` has no effect of its own: the VGA code takes its reset constant 0x80 in reset, because the register bank takes its reset values at the same edge, and the field's own reset value is the same 0x80.
+- `top_case_lms` fails on seeds 1 and 2: with adaptation on, `LAST_MSE` rises above that of the fixed taps and two sectors are lost without sync. It passed before the detector offset of the timing loop and the front end's reset changes, which moved the lock point that adaptation also acts on, and it has not been bisected between those changes. Until it is settled, `LMS_EN` should stay off.
 - `top_stall` fails on seed 1: sector 11, read after the stalled-sink phase and a gap at 24 dB, slips and is delivered failed with `cycle_slip`. It passed before the detector offset of the timing loop and the front end's reset changes, and the run after them first showed the slip; it has not been bisected between those changes.
 - `top_case_zone` fails on seed 1: after a sector whose gate rose 12 cycles after a zone change fails with a slip (as the interface section allows), the next sector, read 300 cycles after the zone is changed back, gets `no_sync` at 24 dB. The front-end C model does the same at every edge, so some loop state left by the failed sector spoils the next acquisition; it has not been traced.
 - Place and route: the whole block and more than half of the decoder (its flop-built layer-state banks and message routing) have not been laid out, and the synthesis tool reads the port delays' register reference only as the clock itself.
