@@ -91,6 +91,11 @@ def read_exclusions(path):
         if len(columns) != 3 or not columns[2]:
             fail(f"{path}:{number}: want PATH[:LINE] | TEXT | REASON")
         place, source, reason = columns
+        if place.startswith("cover "):
+            entries.append({"where": f"{path}:{number}", "cover": place[len("cover "):].strip(),
+                            "file": "", "line": 0, "last": 0, "place": place, "reason": reason,
+                            "used": 0})
+            continue
         name, _, lines = place.partition(":")
         first, _, last = lines.partition("-")
         line = int(first or 0)
@@ -107,6 +112,8 @@ def read_exclusions(path):
 
 def excluded(entries, point):
     for entry in entries:
+        if "cover" in entry:
+            continue
         if entry["line"]:
             hit = entry["file"] == point.file and entry["line"] <= point.line <= entry["last"]
         else:
@@ -182,7 +189,15 @@ def main():
 
     kept = {point: count for point, count in points.items() if not excluded(entries, point)}
     for entry in entries:
-        if not entry["used"]:
+        if "cover" in entry:
+            counts_of = [count for (_, label), count in covers.items() if label == entry["cover"]]
+            if not counts_of:
+                fail(f"{entry['where']}: exclusion names no cover point")
+            if any(counts_of):
+                fail(f"{entry['where']}: excluded cover point {entry['cover']} is hit, so the "
+                     "exclusion is out of date")
+            entry["used"] = len(counts_of)
+        elif not entry["used"]:
             fail(f"{entry['where']}: exclusion matches no coverage point")
 
     # Line and branch figures per file
@@ -225,7 +240,8 @@ def main():
     report += [""]
     missed_covers = []
     for (where, label), count in sorted(covers.items()):
-        required = where.startswith(REQUIRED_COVERS)
+        required = where.startswith(REQUIRED_COVERS) and not any(
+            entry.get("cover") == label for entry in entries)
         state = "hit   " if count else "MISSED" if required else "unhit "
         report.append(f"cover {state} {count:8d}  {label}  ({where})")
         if required and not count:

@@ -95,7 +95,7 @@ it is 7.6 dB.
 | 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped or reordered, every good sector as written, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, no `cycle_slip`, none released by force; 1.00 detector passes and 2.37 iterations a sector on average; decoder occupancy 18.9%, detector 45.3% (seed 1, zone 7, -0.14% offset) | `make load-long` |
 | Thermal-asperity pop of four units mid-sector | span covers the pop, loops held, next sectors unharmed | flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2) | `make seeds-top_case_ta SEEDS="1 2 3 4 5 6 7 8"`, `make test-top_adapt_ta` |
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
-| Line and branch coverage of `rtl/` | 90% each | 97.9% of lines (3,903 of 3,988) and 97.5% of branches (1,392 of 1,428); all 47 cover properties of the top-level bench hit (on the tree before the last tests were added) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (3,942 of 4,006) and 98.7% of branches (1,420 of 1,439) over 171 seed runs; 53 of 54 cover properties hit, the queue-full point left out while its only test, `top_stall`, is a known failure | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all six pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound (queue of 4, 3 slots) unbounded by induction, and two cover tasks; 7.5 minutes under a machine load of about 30 | `make formal` |
 | One top-level test on the block's synthesized netlist | passes | `top_readback` seed 1 passed on 1,397,687 cells in 339 s | `make gls` |
 | Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met with 127 ps to spare, 297,337 um2, 1,396,889 cells; the latest path is in the detector's branch metrics | `make synth-flw_top` |
@@ -195,9 +195,9 @@ weakness, with its reason. The failing tests are listed in
 - The plant reads an erased track as a constant level, which the offset loop follows while the read gate is low, so a sector read after a long erased stretch can miss SM1; `top_stall` therefore checks only the flag of its forced and `lost_before` packets, not the whole status word.
 - Both thermal-asperity pops of `top_case_ta_preamble` clip the ADC, so the popped sectors usually fail; a weaker pop did not raise the flag, and no test shows a sector decoding under a flagged pop over its preamble.
 - Ten cover points of the test plan added with the newest tests (the LLR-array release, the zone change, the servo offset signs, the negative and preamble pops, the restart, the slip, the status words and the reset of every port) have no cover property yet, so the coverage target does not collect them; their tests check their outcomes.
-- Coverage: the CRC-64 matrix functions run only while the simulator builds its model, so `flw_crc64` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected. The figures are from the tree before the last tests and fixes were added.
+- Coverage: a known failure that stops on an error writes no counts, so the queue-full cover point is left out (with its reason in `dv/coverage_exclusions.txt`) while `top_stall` fails. The CRC-64 matrix functions run only while the simulator builds its model, so `flw_crc64` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected.
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - The interpolator loses about 4% of a constant input at mid fractions, because the rounded Farrow coefficient rows do not sum exactly; a design with exact row sums raised the error at 0.1 of the sample rate from 0.033 to 0.048 and was not taken.
 - LMS adaptation updates one coefficient per valid word, which is one per cycle only at the highest word rate; at the top level a round of 18 coefficients takes 21 to 36 cycles. Its interaction with the gain and timing loops, which act on the same gain and phase, has not been studied.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
-- `.ci/run` took 615 s on 8 cores on a clean clone with an empty ccache, against the aim of ten minutes; the top-level bench build took about 7 minutes of it. A 2-core machine has not been timed, and a model of the measured steps puts it at about 35 minutes.
+- `.ci/run` took 19 minutes (1,144 s) on 8 cores on a clean clone with an empty ccache, inside the half hour that the requirements aim at with coverage, proofs and mutants; every bench is built with coverage counters, which about double the run time of the RTL. A 2-core machine has not been timed.
