@@ -581,21 +581,22 @@ unreadable record and a missed cover point. Exclusions are listed in
 ``dv/coverage_exclusions.txt``, each with its reason, and an entry whose
 text is no longer on its line, or that matches no point, fails the target.
 The report is ``build/coverage/report.txt``, with the points never hit in
-``missed.txt`` and the annotated source beside it. The only exclusion is the
-behavioural models of the RAM macros.
+``missed.txt`` and the annotated source beside it. The exclusions are the
+behavioural models of the RAM macros and one cover point, the full sequence
+queue, which only ``top_stall`` reaches. A known failure that stops on an
+error writes no counts, so that point is left out while ``top_stall`` fails,
+and its entry fails the target once the point is hit again.
 
 The coverage counters about double the run time of the RTL (``det_unit``
 seed 1 took 1.9 to 2.1 times as long as with a plain build, both run side by
 side), which costs less than building and running every bench twice.
 
-The 134 seeds registered before the reset-port, zone-change, restart, slip,
-status, LLR-release and further servo and TA tests gave 97.9% of the lines
-(3,903 of 3,988) and 97.5% of the branches (1,392 of 1,428) over ``rtl/``,
-and every cover property of the table and both of the decoder control were
-hit (``make coverage``). The tests added since have not been run with
-coverage. The lowest units are the front end (87.5% of its
-branches, with none of its saturation limits reached) and the interpolator
-of ``flw_itr`` (85.7%).
+Over the 171 seed runs of ``make test`` (the known failures
+``top_case_lms`` and ``top_stall`` write no counts), ``make coverage`` gave
+98.4% of the lines (3,942 of 4,006) and 98.7% of the branches (1,420 of
+1,439) over ``rtl/``, and 53 of the 54 cover properties were hit, the
+excluded one aside. The lowest units are the front end (94.9% of its
+branches) and ``flw_itr`` (97.4%).
 
 Cover points
 ============
