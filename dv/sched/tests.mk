@@ -2,38 +2,29 @@
 # dv/sched/tests.mk : scheduler and buffer benches
 # =============================================================================
 
-TESTS += sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release \
-         sched_llr_release_row0 sched_llr_release_late sched_llr_release_bank sched_limits \
-         sched_passes
+SCHED_TESTS := sched_random sched_stall sched_forced sched_reset sched_release_wait \
+               sched_llr_release sched_llr_release_row0 sched_llr_release_late \
+               sched_llr_release_bank sched_limits sched_passes
+TESTS       += $(SCHED_TESTS)
 
-SCHED_BENCH_F := dv/sched/tb_flw_sched.f
+# One build serves every test of this bench
+$(foreach t,$(SCHED_TESTS),$(eval $(t)_TOP := tb_flw_sched)$(eval \
+  $(t)_F := dv/sched/tb_flw_sched.f)$(eval $(t)_C :=)$(eval $(t)_BIN := sched_random))
 
-sched_random_TOP   := tb_flw_sched
-sched_random_F     := $(SCHED_BENCH_F)
-sched_random_C     :=
 sched_random_ARGS  := +TEST=sched_random +SECTORS=300
 sched_random_SEEDS := 1 2 3
 
 # Output stream stalled across more than eight announced sectors
-sched_stall_TOP   := tb_flw_sched
-sched_stall_F     := $(SCHED_BENCH_F)
-sched_stall_C     :=
 sched_stall_ARGS  := +TEST=sched_stall +SECTORS=60 +STALL_AT=3000 +STALL_LEN=20000
 sched_stall_SEEDS := 1 2 3
 
 # Slow engines, so that the release rows finish sectors by force
-sched_forced_TOP   := tb_flw_sched
-sched_forced_F     := $(SCHED_BENCH_F)
-sched_forced_C     :=
 sched_forced_ARGS  := +TEST=sched_forced +SECTORS=150 +DET_MIN=300 +DET_MAX=600 \
                       +ITER_CYCLES=40 +CONVERGE=20
 sched_forced_SEEDS := 1 2 3
 
 # A slow decoder and a pass limit that frees older sample arrays, so that the
 # release finds sectors waiting for the decoder
-sched_release_wait_TOP   := tb_flw_sched
-sched_release_wait_F     := $(SCHED_BENCH_F)
-sched_release_wait_C     :=
 sched_release_wait_ARGS  := +TEST=sched_release_wait +SECTORS=150 +PASSES=3 +ROUND=8 +TOTAL=16 \
                             +ITER_CYCLES=50 +DET_MIN=40 +DET_MAX=80 +CONVERGE=20 \
                             +MIN_WAIT_RELEASES=5
@@ -45,27 +36,18 @@ sched_release_wait_SEEDS := 1 2 3
 SCHED_LLR_ARGS := +SECTORS=150 +PASSES=1 +ROUND=60 +TOTAL=60 +ITER_CYCLES=50 +DET_MIN=80 \
                   +DET_MAX=120 +FMT_MIN=20 +FMT_MAX=60 +CONVERGE=100 +ROW_GAP=3 +HARD_EVERY=6
 
-sched_llr_release_TOP   := tb_flw_sched
-sched_llr_release_F     := $(SCHED_BENCH_F)
-sched_llr_release_C     :=
 sched_llr_release_ARGS  := +TEST=sched_llr_release $(SCHED_LLR_ARGS) +LAST_PASS_ROW=80 \
                            +RELEASE_ROW=140 +MIN_LLR_RELEASES=5 +MAX_EASY_STARVED=0
 sched_llr_release_SEEDS := 1 2 3
 
 # A release row of 0, so that the release of the candidate falls due with the
 # first row and takes the place of the other
-sched_llr_release_row0_TOP   := tb_flw_sched
-sched_llr_release_row0_F     := $(SCHED_BENCH_F)
-sched_llr_release_row0_C     :=
 sched_llr_release_row0_ARGS  := +TEST=sched_llr_release_row0 $(SCHED_LLR_ARGS) +LAST_PASS_ROW=80 \
                                 +RELEASE_ROW=0 +MAX_LLR_RELEASES=0
 sched_llr_release_row0_SEEDS := 1 2
 
 # A last-pass row of 30, below the return time of an LLR array, so that the
 # hard sector is never released for one
-sched_llr_release_late_TOP   := tb_flw_sched
-sched_llr_release_late_F     := $(SCHED_BENCH_F)
-sched_llr_release_late_C     :=
 sched_llr_release_late_ARGS  := +TEST=sched_llr_release_late $(SCHED_LLR_ARGS) +LAST_PASS_ROW=30 \
                                 +RELEASE_ROW=140 +MAX_LLR_RELEASES=0
 sched_llr_release_late_SEEDS := 1 2
@@ -73,39 +55,21 @@ sched_llr_release_late_SEEDS := 1 2
 # Every sixth sector takes a bank of 2 passes, 10 round and 20 total
 # iterations, and the one-pass sector behind it never converges, so that the
 # oldest sector can wait for the decoder behind a younger round
-sched_llr_release_bank_TOP   := tb_flw_sched
-sched_llr_release_bank_F     := $(SCHED_BENCH_F)
-sched_llr_release_bank_C     :=
 sched_llr_release_bank_ARGS  := +TEST=sched_llr_release_bank $(SCHED_LLR_ARGS) +HARD_PHASE=1 \
                                 +BANK_EVERY=6 +BANK_PASSES=2 +BANK_ROUND=10 +BANK_TOTAL=20 \
                                 +LAST_PASS_ROW=80 +RELEASE_ROW=140
 sched_llr_release_bank_SEEDS := 1 2 3
 
 # Limits of zero, which act as one pass and one iteration
-sched_limits_TOP   := tb_flw_sched
-sched_limits_F     := $(SCHED_BENCH_F)
-sched_limits_C     :=
 sched_limits_ARGS  := +TEST=sched_limits +SECTORS=100 +PASSES=0 +ROUND=0 +TOTAL=0
 sched_limits_SEEDS := 1 2
 
 # Nine passes of one iteration each, so that the status saturates the pass
 # count at seven
-sched_passes_TOP   := tb_flw_sched
-sched_passes_F     := $(SCHED_BENCH_F)
-sched_passes_C     :=
 sched_passes_ARGS  := +TEST=sched_passes +SECTORS=60 +PASSES=9 +ROUND=1 +TOTAL=100 +CONVERGE=0 \
                       +DET_MIN=20 +DET_MAX=40 +ITER_CYCLES=5 +ROW_GAP=6 +MIN_SATURATED=10
 sched_passes_SEEDS := 1 2
 
 # Reset in mid-traffic, with an announcement in the first cycle after it
-sched_reset_TOP   := tb_flw_sched
-sched_reset_F     := $(SCHED_BENCH_F)
-sched_reset_C     :=
 sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
 sched_reset_SEEDS := 1 2 3
-
-# One build serves every test of this bench
-$(foreach t,sched_random sched_stall sched_forced sched_reset sched_release_wait sched_llr_release \
-  sched_llr_release_row0 sched_llr_release_late sched_llr_release_bank sched_limits sched_passes,$(eval \
-  $(t)_BIN := sched_random))
-
