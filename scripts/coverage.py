@@ -17,8 +17,9 @@ cond_then, cond_else). An if without an else still has an else arm.
 
 The report fails when a seed outside the known failures left no counts, a
 record or an exclusion cannot be read, an exclusion names no point or its
-text is not on its line, a cover property of rtl/ or dv/top/ was never hit,
-or the line or the branch figure over rtl/ is under the minimum.
+text is not on its line, a cover property of rtl/ or dv/top/ was never hit
+(unless an exclusion names it, which then fails once it is hit), or the line
+or the branch figure over rtl/ is under the minimum.
 """
 
 import argparse
