@@ -192,7 +192,7 @@ COVERAGE_MIN        := 90
 
 coverage: $(ALL_RESULTS)
 	@mkdir -p $(COVERAGE_DIR)
-	@$(PYTHON) scripts/coverage.py --known "$(KNOWN_TESTS)" --exclusions $(COVERAGE_EXCLUSIONS) \
+	@$(PYTHON) scripts/coverage_report.py --known "$(KNOWN_TESTS)" --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --minimum $(COVERAGE_MIN) --out $(COVERAGE_DIR) $(ALL_RESULTS)
 
 # =============================================================================

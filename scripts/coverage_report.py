@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : line, branch and cover-point report of the test runs
+# coverage_report.py : line, branch and cover-point report of test runs
 # =============================================================================
 """Merge the coverage counts of every test seed and report them over rtl/.
 
-  coverage.py --known TESTS --exclusions FILE --minimum PERCENT --out DIR RESULT ...
+  coverage_report.py --known TESTS --exclusions FILE --minimum PERCENT --out DIR RESULT ...
 
 Each RESULT is a result file of make test; its counts are the .dat file of
 the same name. The counts are merged with verilator_coverage, then folded
