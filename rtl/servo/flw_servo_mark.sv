@@ -37,7 +37,13 @@ module flw_servo_mark
   typedef sample_t [PAIR_SAMPLES-1:0] pair_window_t;
   typedef sample_t [PAIR_SPAN-1:0] pair_span_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef pair_phase_e [PAIR_PHASES-1:0] phase_map_t;
+  // The maps cover every code of the phase, the unused one included, so that
+  // no read of them depends on the invariant that keeps that code out of
+  // phase_r. The unused code steps to the nominal phase and reads a zero.
+  localparam int unsigned PAIR_CODES = 2 ** $bits(pair_phase_e);
+
+  typedef pair_phase_e [PAIR_CODES-1:0] phase_map_t;
+  typedef logic [PAIR_CODES-1:0] phase_bits_t;
 
   function automatic logic agrees(input diff_t value, input diff_t reference);
     agrees = (value != '0) && (value[DIFF_W-1] == reference[DIFF_W-1]);
@@ -53,6 +59,7 @@ module flw_servo_mark
   // sample after c when c and c + b have the sign of a - b, and more than half
   // a sample before it when c and a + c have the opposite sign.
   function automatic phase_map_t pair_step(input pair_window_t window);
+    pair_step = {PAIR_CODES{PAIR_NOMINAL}};
     for (int h = 0; h < PAIR_PHASES; h++) begin
       diff_t difference;
       diff_t lag_sum;
@@ -73,7 +80,8 @@ module flw_servo_mark
   endfunction
 
   // Manchester decision at each phase: x[n - 1 + h] > x[n + 1 + h]
-  function automatic logic [PAIR_PHASES-1:0] pair_bits(input pair_window_t window);
+  function automatic phase_bits_t pair_bits(input pair_window_t window);
+    pair_bits = '0;
     for (int h = 0; h < PAIR_PHASES; h++) begin
       pair_bits[h] = $signed(window[h]) > $signed(window[h+2]);
     end
@@ -326,10 +334,10 @@ module flw_servo_mark
   assign first_window  = pair_span_r[PAIR_SAMPLES-1:0];
   assign second_window = pair_span_r[PAIR_SPAN-1:BITS_PER_WORD];
 
-  phase_map_t first_step;
-  phase_map_t second_step;
-  logic [PAIR_PHASES-1:0] first_bits;
-  logic [PAIR_PHASES-1:0] second_bits;
+  phase_map_t  first_step;
+  phase_map_t  second_step;
+  phase_bits_t first_bits;
+  phase_bits_t second_bits;
 
   assign first_step  = pair_step(first_window);
   assign second_step = pair_step(second_window);
