@@ -7,6 +7,11 @@ SLANG     ?= slang
 PYTHON    ?= python3
 BUILD     := build
 
+# Scripts run without their own folder on the module path, so that a script
+# named like a module that NumPy, SciPy, galois or numba imports cannot take
+# its place (Python 3.11 and later)
+export PYTHONSAFEPATH := 1
+
 TESTS :=
 
 # Verilator's C++ goes through ccache where it is installed, so that the
