@@ -179,8 +179,14 @@ summary:
 	$(call summarize,$(wildcard $(ALL_RESULTS)))
 
 # Seeds of one test, for the mutant runner
-seeds-%:
+seed-list-%:
 	@echo $(or $($*_SEEDS),none)
+
+# Other seeds of one test, as in make seeds-top_readback SEEDS="8 9"
+seed_results = $(foreach s,$(or $(SEEDS),$($(1)_SEEDS),none),$(TEST_BUILD)/$(1)/seed$(s).result)
+
+seeds-%: $$(call seed_results,$$*)
+	$(call summarize,$(call seed_results,$*))
 
 test-%: $$(call test_results,$$*)
 	$(call summarize,$(call test_results,$*))

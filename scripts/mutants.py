@@ -197,7 +197,7 @@ def run_one(row):
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     make = ["make", "-s", "-C", str(dest), "BUILD=build"]
-    seeds = subprocess.run(make + [f"seeds-{row['test']}"], capture_output=True, text=True,
+    seeds = subprocess.run(make + [f"seed-list-{row['test']}"], capture_output=True, text=True,
                            env=env).stdout.split()
     if not seeds or seeds == ["none"]:
         return "no result"
