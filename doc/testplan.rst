@@ -747,12 +747,14 @@ Where a property follows one item through a queue, the proof chooses the item
 freely, so every position is covered, and the benches follow the next item
 after each delivery.
 
-``make formal`` runs the proofs below, four at a time, each under a limit of
-900 s (``FORMAL_TIMEOUT``). A proof that fails, ends undecided, times out or
-does not run fails the target. ``make formal-NAME`` runs one of them. The
-times below were measured by ``make formal`` on the shared machine under a
-load of about 25, where the whole target took 6 min 38 s, so an idle machine
-takes less.
+``make formal`` runs the proofs below, as many at a time as make's job slots
+allow. Each process of a proof gets 900 s of CPU time (``FORMAL_TIMEOUT``),
+so that a busy machine does not cut a proof short, and a whole proof gets
+3,600 s of wall-clock time (``FORMAL_WALL``). A proof that fails, ends
+undecided, runs out of either limit or does not run fails the target.
+``make formal-NAME`` runs one of them. The times below were measured by
+``make formal`` on the shared machine under a load of about 25, where the
+whole target took 6 min 38 s, so an idle machine takes less.
 
 .. list-table:: Proofs of make formal
    :header-rows: 1
