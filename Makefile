@@ -80,23 +80,36 @@ COLD_PROC_LINES := 5000
 
 KNOWN_TESTS := $(shell sed -e 's/\#.*//' $(KNOWN_FILE) 2>/dev/null)
 
-# Tests started first, longest first by their CPU time in make test: those
-# of the top bench, whose build is the longest, then the benches whose
-# mutants take longest to rebuild. The others follow in registration order.
+# Tests that name the same bench in NAME_BIN share one build, which is made
+# under bin/ with the NAME_TOP, NAME_F and NAME_C of that bench name.
+bin_of   = $(or $($(1)_BIN),$(1))
+uniq     = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+
+# Tests in order of their CPU time in make test, longest first: those of the
+# top bench, then the unit benches whose mutants take longest. The others
+# follow in registration order.
 LONG_TESTS := top_case_pressure top_case_lms top_load top_sweep top_readback \
               top_readback_operating top_case_gate top_stall top_case_sync top_servo \
               top_case_ta top_case_reset top_wr_random top_wr_framing top_forced \
               top_case_stats top_frontend_rows top_case_split top_case_offset \
               top_case_bank det_unit ldpc_decode
-TEST_ORDER := $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+by_length = $(filter $(1),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(1))
+
+# Make starts a job as soon as the walk through its goals reaches it, and a
+# job whose inputs are not ready waits for the next walk, which begins only
+# after every later goal has been started. So the builds of the LONG_TESTS
+# benches go first, and the runs of the top bench, whose build takes longest,
+# come after every unit run, so that they are not passed over in a walk
+# that goes on to the mutants.
+TOP_TESTS    := $(foreach t,$(TESTS),$(if $(filter top_bench,$(call bin_of,$(t))),$(t)))
+TEST_ORDER   := $(call by_length,$(filter-out $(TOP_TESTS),$(TESTS))) $(call by_length,$(TOP_TESTS))
+FIRST_BUILDS := $(foreach b,$(call uniq,$(foreach t,$(filter $(TESTS),$(LONG_TESTS)),$(call bin_of,$(t)))), \
+                  $(TEST_BUILD)/bin/$(b)/build.stamp)
 
 # A test without seeds gets one result, seed none, which fails
 test_results = $(foreach s,$(or $($(1)_SEEDS),none),$(TEST_BUILD)/$(1)/seed$(s).result)
 ALL_RESULTS  := $(foreach t,$(TEST_ORDER),$(call test_results,$(t)))
 
-# Tests that name the same bench in NAME_BIN share one build, which is made
-# under bin/ with the NAME_TOP, NAME_F and NAME_C of that bench name.
-bin_of   = $(or $($(1)_BIN),$(1))
 res_name = $(patsubst %/,%,$(dir $(1)))
 
 # Build one bench. A failed build is recorded, so that each of its runs fails.
@@ -163,7 +176,7 @@ define summarize
 	    exit (fail > 0 || runs == 0) }'
 endef
 
-test: code-check model-tables-check model-test sram $(ALL_RESULTS)
+test: $(FIRST_BUILDS) code-check model-tables-check model-test sram $(ALL_RESULTS)
 	$(call summarize,$(ALL_RESULTS))
 
 # SRAM bits of every RAM wrapper instance against the requirement's limit
@@ -237,8 +250,10 @@ lint:
 
 # Each row is one job under make's job server. It runs after the unmutated
 # build of its bench, whose objects ccache then serves for the files that the
-# mutation leaves unchanged. MUTANT_ROWS pairs each id with its test, those
-# of LONG_TESTS first.
+# mutation leaves unchanged. Under make test mutants a row also waits for the
+# runs of its test and for FIRST_BUILDS, so that the rows take no cores from
+# the test runs and the top bench's compile. MUTANT_ROWS pairs each id with
+# its test, those of LONG_TESTS first.
 MUTANT_DIR  := $(BUILD)/mutants
 MUTANT_ALL  := $(shell awk -F'\t' '!/^\#/ && NF > 6 { print $$1 ":" $$7 }' dv/mutants.tsv)
 MUTANT_ROWS := $(foreach t,$(LONG_TESTS),$(filter %:$(t),$(MUTANT_ALL))) \
@@ -246,7 +261,8 @@ MUTANT_ROWS := $(foreach t,$(LONG_TESTS),$(filter %:$(t),$(MUTANT_ALL))) \
 mutant_test  = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_ROWS)))
 
 $(MUTANT_DIR)/%.verdict: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call mutant_test,$$*))/build.stamp FORCE \
-                         | $(PYTHON_ENV)
+                         | $(PYTHON_ENV) $$(if $$(filter test,$$(MAKECMDGOALS)),$$(FIRST_BUILDS) \
+                             $$(call test_results,$$(call mutant_test,$$*)))
 	@mkdir -p $(@D)
 	@$(PYTHON) scripts/mutants.py one $* $@
 
