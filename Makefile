@@ -30,7 +30,7 @@ endif
 -include model/model.mk
 include tools/tools.mk
 
-.PHONY: all lint test summary sram coverage mutants clean FORCE
+.PHONY: all lint test summary sram coverage coverage-seeds mutants clean FORCE
 .DEFAULT_GOAL := all
 .SECONDEXPANSION:
 
@@ -218,6 +218,11 @@ coverage: $(ALL_RESULTS)
 	@mkdir -p $(COVERAGE_DIR)
 	@$(PYTHON) scripts/coverage_report.py --known "$(KNOWN_TESTS)" --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --minimum $(COVERAGE_MIN) --out $(COVERAGE_DIR) $(ALL_RESULTS)
+
+# Seeds of the last make test whose every coverage point another run hits,
+# from the counts the runs left
+coverage-seeds:
+	@$(PYTHON) scripts/coverage_report.py --seeds $(wildcard $(ALL_RESULTS:.result=.dat))
 
 # =============================================================================
 # Lint

@@ -5,6 +5,7 @@
 """Merge the coverage counts of every test seed and report them over rtl/.
 
   coverage_report.py --known TESTS --exclusions FILE --minimum PERCENT --out DIR RESULT ...
+  coverage_report.py --seeds COUNTS ...
 
 Each RESULT is a result file of make test; its counts are the .dat file of
 the same name. The counts are merged with verilator_coverage, then folded
@@ -20,6 +21,10 @@ record or an exclusion cannot be read, an exclusion names no point or its
 text is not on its line, a cover property of rtl/ or dv/top/ was never hit
 (unless an exclusion names it, which then fails once it is hit), or the line
 or the branch figure over rtl/ is under the minimum.
+
+With --seeds it lists instead the seeds that hit no point of their own: a
+seed after the first of its test is taken out, last seeds first, while
+every point it hits is hit by a run that stays.
 """
 
 import argparse
@@ -129,7 +134,33 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def seeds(paths):
+    """Seeds whose points the other runs all hit, from counts TEST/seedN.dat."""
+    hits = {}
+    for path in paths:
+        points = set()
+        for attributes, count in read_counts(path):
+            name = relative(attributes.get("f", ""))
+            if count and (name.startswith(SCOPE) or attributes.get("t") in ("user", "covergroup")):
+                points.add((name, attributes.get("l"), attributes.get("n"), attributes.get("o")))
+        hits[(path.parent.name, path.stem)] = points
+    users = collections.Counter(point for points in hits.values() for point in points)
+    first = {}
+    for test, seed in sorted(hits, key=lambda run: int(run[1][len("seed"):])):
+        first.setdefault(test, seed)
+    spare = []
+    for run in sorted(hits, key=lambda run: -int(run[1][len("seed"):])):
+        if run[1] != first[run[0]] and all(users[point] > 1 for point in hits[run]):
+            spare.append(f"{run[0]}/{run[1][len('seed'):]}")
+            users.subtract(hits[run])
+    print(f"{len(hits)} runs, {len(users)} points hit; {len(spare)} seeds hit no point of their own:")
+    print("\n".join(f"  {run}" for run in sorted(spare)))
+
+
 def main():
+    if sys.argv[1:2] == ["--seeds"]:
+        seeds([Path(name) for name in sys.argv[2:]])
+        return
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", default="")
     parser.add_argument("--exclusions", type=Path, required=True)
