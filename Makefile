@@ -56,6 +56,7 @@ code-gen code-check model-tables model-tables-check model-float-check errate err
 
 TEST_BUILD   := $(BUILD)/test
 TEST_TIMEOUT ?= 1800
+TEST_WALL    ?= 5400
 KNOWN_FILE   := dv/known_failures.txt
 
 # Every bench is built with line coverage (a point per block and per arm of
@@ -137,6 +138,8 @@ $(TEST_BUILD)/bin/%/build.stamp: FORCE
 # Run one seed. The result file holds the test, the seed and one of pass,
 # fail, build-error, timeout or no-seeds. A run that ends at $finish leaves
 # its coverage counts beside the log; one that stops on $fatal leaves none.
+# A run gets TEST_TIMEOUT seconds of CPU time, so that a busy machine does
+# not time it out, and TEST_WALL seconds of wall-clock time against a hang.
 $(TEST_BUILD)/%.result: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call res_name,$$*))/build.stamp FORCE
 	@mkdir -p $(@D)
 	@name=$(patsubst %/,%,$(dir $*)); seed=$(patsubst seed%,%,$(notdir $*)); \
@@ -147,11 +150,11 @@ $(TEST_BUILD)/%.result: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call res_name,$$*))
 	  verdict=build-error; \
 	else \
 	  start=$$(date +%s); rm -f $(@D)/seed$$seed.dat; \
-	  timeout $(TEST_TIMEOUT) $$bin/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +verilator+coverage+file+$(@D)/seed$$seed.dat \
-	    $($(patsubst %/,%,$(dir $*))_ARGS) > $$log 2>&1; rc=$$?; \
+	  ( ulimit -St $(TEST_TIMEOUT) && exec timeout $(TEST_WALL) $$bin/sim +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed +verilator+coverage+file+$(@D)/seed$$seed.dat \
+	    $($(patsubst %/,%,$(dir $*))_ARGS) ) > $$log 2>&1; rc=$$?; \
 	  elapsed=" in $$(( $$(date +%s) - start )) s"; \
-	  if [ $$rc -eq 124 ]; then verdict=timeout; \
+	  if [ $$rc -eq 124 ] || [ $$rc -eq 152 ]; then verdict=timeout; \
 	  elif [ $$rc -eq 0 ] && grep -Eq '^PASS( .*)?$$' $$log \
 	    && ! grep -Eq '%Error|%Fatal|ERROR|Assertion failed' $$log; then verdict=pass; \
 	  else verdict=fail; fi; \

@@ -22,6 +22,7 @@ import argparse
 import os
 import random
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -37,6 +38,7 @@ HEADER = (
 )
 MAX_WAIVED = 2
 TIMEOUT_S = int(os.environ.get("MUTANT_TIMEOUT", "1800"))
+WALL_S = 3 * TIMEOUT_S
 PROOF_TIMEOUT_S = 300
 EQUIVALENT = "equivalent:"
 
@@ -202,13 +204,17 @@ def run_one(row):
     if not seeds or seeds == ["none"]:
         return "no result"
 
-    # Seeds run in order and the first one that fails kills the mutant
+    # Seeds run in order and the first one that fails kills the mutant. Each
+    # process of a seed's build and run gets TIMEOUT_S seconds of CPU time,
+    # so that a busy machine does not time it out, and the seed WALL_S
+    # seconds of wall-clock time against a hang.
     with (dest / "mutant.log").open("w") as log:
         for seed in seeds:
             result = dest / "build" / "test" / row["test"] / f"seed{seed}.result"
             try:
                 subprocess.run(make + [str(result.relative_to(dest))], stdout=log,
-                               stderr=subprocess.STDOUT, env=env, timeout=TIMEOUT_S)
+                               stderr=subprocess.STDOUT, env=env, timeout=WALL_S,
+                               preexec_fn=lambda: cpu_limit(TIMEOUT_S))
             except subprocess.TimeoutExpired:
                 return "timeout"
             fields = result.read_text().split() if result.exists() else []
@@ -220,8 +226,16 @@ def run_one(row):
     return "survived"
 
 
+def cpu_limit(seconds):
+    """CPU time of this process and its children, each on its own."""
+    hard = resource.getrlimit(resource.RLIMIT_CPU)[1]
+    soft = seconds if hard == resource.RLIM_INFINITY else min(seconds, hard)
+    resource.setrlimit(resource.RLIMIT_CPU, (soft, hard))
+
+
 def prove(row, dest):
-    """Equivalence proof of the mutated copy against the unmutated file."""
+    """Equivalence proof of the mutated copy against the unmutated file, with
+    PROOF_TIMEOUT_S seconds of CPU time for each of its processes."""
     proof = dest / "dv" / "mutants" / f"{row['id']}.eqy"
     if not proof.exists():
         return "no proof"
@@ -229,7 +243,8 @@ def prove(row, dest):
         try:
             done = subprocess.run(["eqy", "-f", "-d", "build/eqy", str(proof.relative_to(dest))],
                                   cwd=dest, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=PROOF_TIMEOUT_S)
+                                  timeout=3 * PROOF_TIMEOUT_S,
+                                  preexec_fn=lambda: cpu_limit(PROOF_TIMEOUT_S))
         except subprocess.TimeoutExpired:
             return "timeout"
         except OSError:
