@@ -93,7 +93,8 @@ LONG_TESTS := top_case_pressure top_case_lms top_load top_sweep top_readback \
               top_readback_operating top_case_gate top_stall top_case_sync top_servo \
               top_case_ta top_case_reset top_wr_random top_wr_framing top_forced \
               top_case_stats top_frontend_rows top_case_split top_case_offset \
-              top_case_bank det_unit ldpc_decode
+              top_case_bank top_case_status top_case_reset_ports top_case_slip top_case_zone \
+              det_unit ldpc_decode
 by_length = $(filter $(1),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(1))
 
 # Make starts a job as soon as the walk through its goals reaches it, and a
