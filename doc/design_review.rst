@@ -367,7 +367,10 @@ so these are not listed as faults. The cases below are faults.
        section 5.2). flw_sched does so: the rule is not due while the
        candidate's release is, and the oldest sector it takes holds no sample
        array, so it is never the candidate whose release at the release row
-       it could mark as taken.
+       it could mark as taken. Since the release of the oldest sector
+       needs the rows written to lie at least the return time below the
+       release row, the two releases can no longer meet at all, and the
+       interface says so.
      - ``sched_llr_release_row0`` (release row 0, no release for an LLR array
        allowed). That the release at the release row still comes after one
        for an LLR array was read from the RTL, and no test checks it

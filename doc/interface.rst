@@ -597,8 +597,10 @@ way to the easier sector behind it. It is delivered as the table below gives
 for a sector waiting for the decoder or in a decoder round, and the waiting
 sector then takes the LLR array of its packet. The release at the release
 row is not held back by this one, so it still takes the waiting sector while
-that sector holds its sample array. When both releases fall due in the same
-cycle, as with a release row of 0, only the waiting sector is released.
+that sector holds its sample array. The two releases never fall due in the
+same cycle, because the rows written lie at or past the release row when the
+waiting sector is released and at least the return time below it when the
+oldest sector is.
 
 A released sector that is delivered with data carries the decisions of its
 last decoder round, as listed below, and its status has ``forced`` set. It is reported clean or

@@ -17,8 +17,9 @@ cycle, the rules below decide.
 
 * A status bit set by hardware in the cycle in which software clears it stays
   set.
-* A counter cleared in the cycle of an event restarts at zero, and that event is
-  not counted. The cycle of each event is given under Statistics.
+* A counter cleared in the cycle of an event restarts at zero. Statistics gives
+  the cycle of each event and whether an event that meets the clear is counted
+  after it.
 * A shadow register written in the cycle in which its bank is copied to the
   active set is copied with its old value, and the new value waits for the next
   switch.
@@ -71,8 +72,8 @@ The counters (``CNT_*``, ``DET_BUSY``, ``LDPC_BUSY``, ``ITER_TOTAL`` and
 clears them, ``LAST_MSE``, ``LAST_ITERS`` and ``STATUS.ITR_ERROR`` at once, so
 that a read set up in the cycle after the access phase of the write already
 returns zero. The sector counters, ``LAST_ITERS`` and ``ITER_TOTAL`` include a
-delivered packet from the third cycle after the edge at which its last beat is
-accepted. ``CNT_LOST`` includes a lost sector from the third cycle after its
+delivered packet in a read set up in the third cycle after the edge at which its
+last beat is accepted, or later. ``CNT_LOST`` includes a lost sector from the third cycle after its
 announcement, which is the cycle after the gate is first seen high.
 
 The event of a delivered packet is the edge at which its last beat is

@@ -297,8 +297,8 @@ Test                                Setting and requirement
 =================================== =================================================================
 ``sched_llr_release``               last-pass row 80, release row 140, at least five such releases,
                                     and no other sector released before its first pass
-``sched_llr_release_row0``          release row 0, so both releases fall due together, and no
-                                    release for an LLR array
+``sched_llr_release_row0``          release row 0, at which no release for an LLR array can
+                                    fall due, and none is made
 ``sched_llr_release_late``          last-pass row 30, and no release for an LLR array
 ``sched_llr_release_bank``          every sixth sector takes 2 passes, 10 round and 20 total
                                     iterations and converges in its second round at the earliest,
