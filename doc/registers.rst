@@ -181,8 +181,8 @@ The map is given below. Reset values are hexadecimal.
      - ``CTRL``
      - RW
      - 00000000
-     - 2:0 ``ZONE``, 8 ``LMS_EN`` (equalizer and target adaptation),
-       9 ``TA_EN``
+     - 2:0 ``ZONE``, 8 ``LMS_EN`` (equalizer and target adaptation, with
+       the timing detector offset held at 0), 9 ``TA_EN``
    * - 00C
      - ``BANK_SWITCH``
      - RW1S

@@ -381,6 +381,10 @@ Bits        Field           Reset   Description
 25:18       DETECTOR_OFFSET 48      added to the detector output, signed
 =========== =============== ======= ==================================================
 
+While ``CTRL.LMS_EN`` is set, flw_top passes a ``DETECTOR_OFFSET`` of 0 to the
+unit, because an adapting equalizer takes away the phase reference that the
+offset moves (Equalizer, section 9).
+
 8. Measured performance
 =======================
 

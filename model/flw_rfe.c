@@ -683,7 +683,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   int kp_shift = field(cfg->itr_cfg, 0, 5);
   int ki_shift = field(cfg->itr_cfg, 5, 5);
   int skip = field(cfg->itr_cfg, 10, 8);
-  int detector_offset = (int8_t)field(cfg->itr_cfg, 18, 8);
+  int detector_offset = (cfg->ctrl & (1u << 8)) ? 0 : (int8_t)field(cfg->itr_cfg, 18, 8);
   const itr_in_t *now, *before, *older;
   itr_in_t *in = &next->hist[t & (HIST - 1)];
   int64_t q[FLW_LANES + 1];

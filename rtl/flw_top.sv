@@ -194,6 +194,18 @@ module flw_top
   // Read front end
   // ===========================================================================
 
+  // The detector offset is set for fixed taps. An adapting equalizer follows
+  // any lock point and nulls the detector's mean, so the offset is dropped
+  // while LMS_EN is set, or it would walk the loop and the taps without end.
+  flw_itr_pkg::itr_cfg_t itr_cfg;
+
+  always_comb begin
+    itr_cfg = flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg[$bits(flw_itr_pkg::itr_cfg_t)-1:0]);
+    if (cfg.lms_en) begin
+      itr_cfg.detector_offset = '0;
+    end
+  end
+
   read_mode_e                                             mode;
   logic                                                   hold;
   logic             [                LANES-1:0][FE_W-1:0] fe_sample;
@@ -239,7 +251,7 @@ module flw_top
       .i_freq       (cfg.freq),
       .i_mode       (fe_mode),
       .i_hold       (fe_hold),
-      .i_cfg        (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg[$bits(flw_itr_pkg::itr_cfg_t)-1:0])),
+      .i_cfg        (itr_cfg),
       .i_feedback   (feedback),
       .i_error_clear(stat_clear),
       .o_word       (itr_word),
