@@ -29,7 +29,7 @@ ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
-        errate errate-bitrate errate-kdec
+        errate errate-bitrate errate-kdec model-eq-loops
 
 # ============================================================================
 # Builds
@@ -108,6 +108,23 @@ model-rfe-scurve: $(MODEL_BUILD)/rfe_scurve
 	for zone in 0 7; do for offset in 0 48; do \
 	  $(MODEL_BUILD)/rfe_scurve $$zone $(RFE_SLIP_SNR) $$offset $(RFE_SCURVE_SECTORS) || exit 1; \
 	done; done
+
+# Equalizer adaptation against the front-end loops, outside CI. With
+# EQ_LOOPS_KEEP=1 the detector offset stays in the loop while adapting.
+EQ_LOOPS_SECTORS ?= 6
+EQ_LOOPS_SEED    ?= 1
+EQ_LOOPS_KEEP    ?= 0
+
+$(MODEL_BUILD)/eq_loops: model/flw_eq_loops.c model/flw_rfe_track.h $(RFE_DEPS) $(MODEL_DEPS)
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -Imodel -o $@ model/flw_eq_loops.c \
+	  $(MODEL_SRC) model/flw_eq_lms.c -lm
+
+model-eq-loops: $(MODEL_BUILD)/eq_loops
+	status=0; for pw50 in 0.9 1.15; do for zone in 0 7; do for offset in 0.001 -0.001; do \
+	  $(MODEL_BUILD)/eq_loops $$zone $$offset $$pw50 $(EQ_LOOPS_SECTORS) $(EQ_LOOPS_SEED) \
+	    $(EQ_LOOPS_KEEP) || status=1; \
+	done; done; done; exit $$status
 
 model-float-check: $(MODEL_BUILD)/libflw_float.so
 	$(PYTHON) model/py/flw_float_check.py --lib $<
