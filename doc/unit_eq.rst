@@ -16,9 +16,11 @@ The taps and the two free target taps adapt together by LMS while
 ``CTRL.LMS_EN`` is set and a data field is read. One of the 18 coefficients is
 updated per valid word, in a fixed round-robin order, through one shared 8 x 8
 gradient multiplier. The first target tap stays at one, so the joint solution
-cannot collapse to zero. Every coefficient is held in an accumulator with
-eight bits below its register LSB, and the filter and slicer use its upper
-eight bits.
+cannot collapse to zero. The cursor tap keeps its loaded value and its two
+neighbours move together, so that the taps leave the gain to the gain loop and
+the phase to the timing loop (section 9). Every coefficient is held in an
+accumulator with eight bits below its register LSB, and the filter and slicer
+use its upper eight bits.
 
 The capture side of flw_sync marks which samples belong to the data field.
 From these marks the unit sums the squared error of exactly the 36,864 data
@@ -167,10 +169,15 @@ where ``x[n - r]`` is the 8-bit input sample (lane ``7 - r`` of word w for
    \lfloor (p + 2^{s-1}) / 2^{s} \rfloor & s > 0 \end{cases}
 
 and the update sets the accumulator of ``r`` to
-``clamp(A - Δ, -32768, 32767)``. The sign convention makes both kinds of
-coefficient descend the squared error: a tap moves against ``e x``, and a
-target tap moves with ``e a`` because the target enters the error with a
-negative sign. The step fields are read when the increment is formed, seven
+``clamp(A - Δ, -32768, 32767)``, with two exceptions at the cursor ``c = 8``
+(``CURSOR``). The update of ``r = c`` is never applied, so ``H_c`` changes
+only by a load. The update of ``r = c - 1`` or ``r = c + 1`` is applied to both
+``H_{c-1}`` and ``H_{c+1}``, each clamped on its own, so their difference
+keeps its loaded value unless one of them clamps. The reset taps have their
+largest tap at ``c``, and a loaded set should too. The sign convention makes
+both kinds of coefficient descend the squared error: a tap moves against
+``e x``, and a target tap moves with ``e a`` because the target enters the
+error with a negative sign. The step fields are read when the increment is formed, seven
 edges after the word is sampled, so they must be changed only while no data
 field is being read.
 
@@ -297,8 +304,59 @@ Bits   Field           Reset   Description
 7:4    ``TARGET_STEP`` 4       step of the target updates, a right shift
 ====== =============== ======= ===================================================
 
-9. Convergence
-==============
+9. Interaction with the loops
+=============================
+
+The adapted coefficients share two degrees of freedom with the loops around
+the equalizer. A common scale of the taps trades against the gain loop, and a
+shift of the taps along the delay line, with the matching change of the
+target, trades against the sampling phase of the timing loop. Once the
+coefficients have adapted, the error is uncorrelated with the samples and the
+decisions at any sampling phase that the taps can reach. The mean of the
+timing detector then stays near zero wherever the loop stands, and the
+detector alone no longer sets the phase.
+
+A nonzero detector offset (Timing recovery, section 6) therefore drives the
+loop at a steady rate while the equalizer adapts, and the taps follow it along
+the delay line until they run out of span. For this reason flw_top passes a
+detector offset of 0 to flw_itr while ``CTRL.LMS_EN`` is set. The offset
+applies again once adaptation is switched off, and the loop then locks to the
+adapted taps with it.
+
+Without the offset nothing pushes the loop, but the phase and the gain can
+still wander, because neither loop sees them. The cursor rule of section 6.2
+fixes the scale of the taps and keeps the two taps next to the cursor from
+shifting the response by a fraction of a bit. It does not hold the outer taps
+or the target, so a slow wander of the phase remains.
+
+The table below gives ``LAST_MSE`` of the front-end model read through the
+adaptation model at 24 dB, from the reset taps and target with the reset
+steps, with fixed taps and with adaptation. The fixed value is the mean over
+six sectors and the adapted one is the worst of the fourth to sixth sectors.
+Each row is the worse of the offsets +0.1% and -0.1% (seed 1). It was measured
+by ``make model-eq-loops``, and ``EQ_LOOPS_KEEP=1`` keeps the detector offset
+in the loop while adapting.
+
+======= ==== ========== ========= ===================== =========================
+PW50/T  Zone Fixed taps Adapted   Adapted, offset kept  Sectors lost, offset kept
+======= ==== ========== ========= ===================== =========================
+0.9     0    1,493,247  207,169   969,566               1 of 6 at each offset
+0.9     7    2,203,235  666,147   1,725,954             1 of 6 at +0.1%
+1.15    0    463,714    238,198   824,817               none
+1.15    7    1,003,157  495,375   1,436,810             1 of 6 at +0.1%
+======= ==== ========== ========= ===================== =========================
+
+With the offset kept the phase walked 0.28 to 0.35 bit away from its
+fixed-tap value over the six sectors of every run and the VGA code rose by up
+to 27. With the offset removed the phase stayed within 0.09 bit and the VGA
+code within 2 codes. Over 40 sectors a run (``make model-eq-loops
+EQ_LOOPS_SECTORS=40``, seeds 1 and 2) the last sector's phase lay up to 0.22
+bit from the fixed-tap value and its VGA code up to 9 codes above it. One
+sector of those 640 slipped (PW50/T 0.9, zone 7, +0.1%, seed 2), after the
+phase had stood about 0.2 bit off for the 17 sectors before it.
+
+10. Convergence
+===============
 
 A read with adaptation must bring the squared error below that of the fixed
 reset taps when the plant differs from the design point. On the plant at

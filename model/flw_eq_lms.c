@@ -48,7 +48,14 @@ void flw_eq_lms_word(flw_eq_lms_t *lms, const int x[FLW_LANES], int control,
       lms->acc[FLW_LMS_G2] = 256 * load[FLW_LMS_G2] + 128;
     }
   } else if (oldest->valid && oldest->enabled) {
-    lms->acc[oldest->index] = clamp(lms->acc[oldest->index] - oldest->delta, -32768, 32767);
+    int index = oldest->index;
+    int mirror = 2 * FLW_LMS_CURSOR - index;
+
+    /* The cursor holds, and its neighbours move together */
+    if (index != FLW_LMS_CURSOR)
+      lms->acc[index] = clamp(lms->acc[index] - oldest->delta, -32768, 32767);
+    if (index == FLW_LMS_CURSOR - 1 || index == FLW_LMS_CURSOR + 1)
+      lms->acc[mirror] = clamp(lms->acc[mirror] - oldest->delta, -32768, 32767);
   }
 
   /* Filter and slicer with the coefficients of this state */

@@ -17,6 +17,7 @@ extern "C" {
 #define FLW_LMS_G1     16
 #define FLW_LMS_G2     17
 #define FLW_LMS_DELAY  12  /* words from a gradient to its update */
+#define FLW_LMS_CURSOR 8   /* tap held at its loaded value */
 
 typedef struct {
   int valid;

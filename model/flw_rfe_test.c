@@ -138,9 +138,12 @@ static void test_lms(void)
     }
     memcpy(before, lms.acc, sizeof(before));
     flw_eq_lms_word(&lms, x, control, zero_load, &out);
-    /* only coefficient (w - 12) mod 18 may have moved */
+    /* only coefficient (w - 12) mod 18 may have moved, with the other
+     * neighbour of the cursor when it is one, and never the cursor */
     for (int i = 0; i < FLW_LMS_COEFFS; i++) {
-      if (lms.acc[i] != before[i] && (w < 12 || i != (w - 12) % FLW_LMS_COEFFS)) ok = 0;
+      int r = (int)((w - 12) % FLW_LMS_COEFFS);
+      int paired = abs(r - FLW_LMS_CURSOR) == 1 && i == 2 * FLW_LMS_CURSOR - r;
+      if (lms.acc[i] != before[i] && (w < 12 || (i != r && !paired) || i == FLW_LMS_CURSOR)) ok = 0;
     }
   }
   check("adaptation updates one coefficient, 12 words late", ok);

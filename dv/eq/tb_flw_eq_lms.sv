@@ -364,6 +364,21 @@ module tb_flw_eq_lms;
       $display("%0d of %0d words differ from the model", mismatches, rec.size());
     end
 
+    // Cursor held, its neighbours moved together, between tap loads
+    for (int w = 1; w < rec.size(); w++) begin
+      int spread_before;
+      int spread_after;
+      if (rec[w].control[1]) continue;
+      spread_before = rec[w-1].acc[CURSOR+1] - rec[w-1].acc[CURSOR-1];
+      spread_after  = rec[w].acc[CURSOR+1] - rec[w].acc[CURSOR-1];
+      if ((rec[w].acc[CURSOR] != rec[w-1].acc[CURSOR]) || (spread_after != spread_before)) begin
+        errors++;
+        $display("word %0d: cursor %0d to %0d, neighbour spread %0d to %0d", w,
+                 rec[w-1].acc[CURSOR], rec[w].acc[CURSOR], spread_before, spread_after);
+        break;
+      end
+    end
+
     // LAST_MSE of each data field from the model's samples
     for (int f = 0; f < field_starts.size(); f++) begin
       longint sum;

@@ -121,6 +121,8 @@ module flw_tb_eq_probe
         change.taps   = o_taps;
         change.target = o_target;
         change.moved  = moved_coefficients(o_taps, o_target);
+        change.paired = (o_taps.tap[flw_eq_pkg::CURSOR-1] !== taps_r.tap[flw_eq_pkg::CURSOR-1])
+                     && (o_taps.tap[flw_eq_pkg::CURSOR+1] !== taps_r.tap[flw_eq_pkg::CURSOR+1]);
         flw_tb_probe_pkg::eq_changes.push_back(change);
       end
       taps_r = o_taps;

@@ -36,6 +36,7 @@ package flw_tb_probe_pkg;
     flw_pkg::eq_set_t taps;
     flw_pkg::target_t target;
     int               moved;  // coefficients that differ from the set before
+    bit               paired;  // both neighbours of the cursor tap among them
   } eq_change_t;
 
   typedef struct {

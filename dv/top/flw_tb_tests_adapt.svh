@@ -50,11 +50,13 @@ function automatic int changes_between(longint from_time, longint to_time);
 endfunction
 
 // Every write of an update moves exactly one coefficient, because word w
-// updates only coefficient w mod 18; a load may move any number
+// updates only coefficient w mod 18, or the two neighbours of the cursor tap,
+// which take each other's updates; a load may move any number
 function automatic void check_single_moves(longint load_stamp, string name);
   foreach (flw_tb_probe_pkg::eq_changes[c]) begin
     flw_tb_probe_pkg::eq_change_t change = flw_tb_probe_pkg::eq_changes[c];
-    if (change.stamp != load_stamp && change.moved != 1) begin
+    if (change.stamp != load_stamp && change.moved != 1 && !(change.moved == 2 && change.paired))
+    begin
       fail($sformatf("%s: %0d coefficients written at edge %0d", name, change.moved,
                      written_edge(change)));
     end

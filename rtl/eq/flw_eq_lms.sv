@@ -232,11 +232,25 @@ module flw_eq_lms
   // Coefficient accumulators
   // ===========================================================================
 
-  acc_t     acc_r   [COEFFS];
-  pending_t commit;
-  logic     apply;
-  acc_t     current;
-  acc_t     updated;
+  function automatic acc_t step_down(input acc_t value, input product_t delta);
+    logic signed [ACC_W:0] difference;
+    difference = (ACC_W + 1)'(value) - (ACC_W + 1)'(delta);
+    if (difference > (ACC_W + 1)'(ACC_MAX)) begin
+      return ACC_MAX;
+    end else if (difference < (ACC_W + 1)'(ACC_MIN)) begin
+      return ACC_MIN;
+    end
+    return acc_t'(difference);
+  endfunction
+
+  acc_t       acc_r          [COEFFS];
+  pending_t   commit;
+  logic       apply;
+  acc_t       current;
+  acc_t       updated;
+  logic       paired;
+  coeff_idx_t mirror_index;
+  acc_t       mirror_updated;
 
   assign commit = pending_r[commit_ptr];
   assign apply  = i_sample && commit.enable && (drop_r == '0);
@@ -251,17 +265,18 @@ module flw_eq_lms
     end
   end
 
-  always_comb begin
-    logic signed [ACC_W:0] difference;
-    difference = (ACC_W + 1)'(current) - (ACC_W + 1)'(commit.increment);
-    if (difference > (ACC_W + 1)'(ACC_MAX)) begin
-      updated = ACC_MAX;
-    end else if (difference < (ACC_W + 1)'(ACC_MIN)) begin
-      updated = ACC_MIN;
-    end else begin
-      updated = acc_t'(difference);
-    end
-  end
+  assign updated = step_down(current, commit.increment);
+
+  // The cursor tap holds and its two neighbours take each other's updates,
+  // so that the taps cannot trade gain with the gain loop or phase with the
+  // timing loop
+  assign paired = (commit_index == coeff_idx_t'(CURSOR - 1))
+               || (commit_index == coeff_idx_t'(CURSOR + 1));
+  assign mirror_index = coeff_idx_t'(2 * CURSOR) - commit_index;
+  assign mirror_updated = step_down(
+      (commit_index == coeff_idx_t'(CURSOR - 1)) ? acc_r[CURSOR+1] : acc_r[CURSOR-1],
+      commit.increment
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,8 +286,11 @@ module flw_eq_lms
       acc_r[FIR_TAPS]   <= load_value(TARGET_RESET.g1);
       acc_r[FIR_TAPS+1] <= load_value(TARGET_RESET.g2);
     end else begin
-      if (apply && !load) begin
+      if (apply && !load && (commit_index != coeff_idx_t'(CURSOR))) begin
         acc_r[commit_index] <= updated;
+      end
+      if (apply && !load && paired) begin
+        acc_r[mirror_index] <= mirror_updated;
       end
       if (i_load_taps) begin
         for (int i = 0; i < FIR_TAPS; i++) begin
@@ -303,6 +321,13 @@ module flw_eq_lms
 
   a_no_update_when_dropping :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop_r != '0) |-> !apply);
+
+  acc_t cursor_acc;
+
+  assign cursor_acc = acc_r[CURSOR];
+
+  a_cursor_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load_taps |=> $stable(cursor_acc));
 
   a_mark_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_mark_valid));

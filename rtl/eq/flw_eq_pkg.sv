@@ -28,6 +28,7 @@ package flw_eq_pkg;
   localparam int unsigned COEFFS = FIR_TAPS + 2;  // taps, then g1 and g2
   localparam int unsigned COEFF_IDX_W = $clog2(COEFFS);
   localparam int unsigned TAP_IDX_W = $clog2(FIR_TAPS);
+  localparam int unsigned CURSOR = 8;  // tap held at its loaded value
   localparam int unsigned ACC_FRAC_W = 8;
   localparam int unsigned ACC_W = TAP_W + ACC_FRAC_W;  // Q1.14 taps, Q2.13 target
   localparam int unsigned GRAD_W = 8;  // clamped error and operand
