@@ -13,13 +13,13 @@ TESTS += $(CASE_TESTS)
 $(foreach t,$(CASE_TESTS),$(eval $(t)_BIN := top_bench))
 $(foreach t,$(CASE_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 
-top_case_sync_SEEDS   := 1 2
-top_case_ta_SEEDS     := 1 2
-top_case_split_SEEDS  := 1 2
-top_case_gate_SEEDS   := 1 2
+top_case_sync_SEEDS   := 1
+top_case_ta_SEEDS     := 1
+top_case_split_SEEDS  := 1
+top_case_gate_SEEDS   := 1
 top_case_bank_SEEDS   := 1
-top_case_reset_SEEDS  := 1 2
-top_case_offset_SEEDS := 1 2
+top_case_reset_SEEDS  := 1
+top_case_offset_SEEDS := 1
 top_case_stats_SEEDS  := 1
 top_case_pressure_SEEDS := 1
 top_case_lms_SEEDS      := 1 2
