@@ -13,12 +13,15 @@ TESTS += $(CASE_TESTS)
 $(foreach t,$(CASE_TESTS),$(eval $(t)_BIN := top_bench))
 $(foreach t,$(CASE_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 
+# top_frontend_ta, top_frontend_split and top_frontend_reset run the
+# sequences of top_case_ta, top_case_split and top_case_reset on their first
+# seeds, so these take a seed of their own
 top_case_sync_SEEDS   := 1
-top_case_ta_SEEDS     := 1
-top_case_split_SEEDS  := 1
+top_case_ta_SEEDS     := 4
+top_case_split_SEEDS  := 3
 top_case_gate_SEEDS   := 1
 top_case_bank_SEEDS   := 1
-top_case_reset_SEEDS  := 1
+top_case_reset_SEEDS  := 3
 top_case_offset_SEEDS := 1
 top_case_stats_SEEDS  := 1
 top_case_pressure_SEEDS := 1
