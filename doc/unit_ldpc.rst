@@ -45,6 +45,11 @@ specification, section 4. The read enable and address of a check-state bank
 are registered one stage ahead, beside the control word of the read stage,
 because each drives a whole layer of registers.
 
+The two banks of a group, its message rebuild and the register in front of
+its shifter form one module (flw_ldpc_bank), with the number of check rows as
+its parameter ``ROWS`` (256 in the decoder, fewer for a layout at a reduced
+size). Rows are independent in all of them.
+
 =================== =========== ======= ======== =========================================
 Array               Instances   Depth   Width    Word
 =================== =========== ======= ======== =========================================

@@ -47,6 +47,7 @@ rtl/ldpc/flw_ldpc_cnu.sv
 rtl/ldpc/flw_ldpc_check.sv
 rtl/ldpc/flw_ldpc_ctrl.sv
 rtl/ldpc/flw_ldpc_rebuild.sv
+rtl/ldpc/flw_ldpc_bank.sv
 rtl/ldpc/flw_ldpc_shifter.sv
 rtl/ldpc/flw_ldpc_syndrome.sv
 rtl/regs/flw_regs.sv

@@ -8,6 +8,7 @@ rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/flw_ram_1r1w.sv
 rtl/ldpc/flw_ldpc_shifter.sv
 rtl/ldpc/flw_ldpc_rebuild.sv
+rtl/ldpc/flw_ldpc_bank.sv
 rtl/ldpc/flw_ldpc_sum.sv
 rtl/ldpc/flw_ldpc_cnu.sv
 rtl/ldpc/flw_ldpc_check.sv

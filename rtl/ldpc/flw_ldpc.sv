@@ -147,15 +147,13 @@ module flw_ldpc
   end
 
   // ===========================================================================
-  // Check-state and edge-sign banks
+  // Bank controls
   // ===========================================================================
 
   logic [GROUPS-1:0][GROUP_LAYERS-1:0] committed_r;
   logic [GROUPS-1:0] bank_re;
   logic [GROUPS-1:0] sign_we;
   logic [GROUPS-1:0] state_we;
-  layer_state_t [GROUPS-1:0] bank_state;
-  logic [GROUPS-1:0][Z-1:0] bank_sign;
   layer_state_t check_state;
   logic [Z-1:0] check_sign;
   logic [GROUPS-1:0] use_r;
@@ -178,7 +176,7 @@ module flw_ldpc
     end
   end
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_bank
+  for (genvar g = 0; g < GROUPS; g++) begin : g_enable
     // Enables are gated by reset because the pipeline holds random state until
     // the first reset edge
     assign bank_re[g] = i_rst_n && ctl_q[READ_STAGE].valid && slot_q[READ_STAGE][g].valid;
@@ -186,32 +184,6 @@ module flw_ldpc
                       && (int'(ctl_q[CHECK_STAGE].group) == g);
     assign state_we[g] = i_rst_n && ctl_q[COMMIT_STAGE].valid && !ctl_q[COMMIT_STAGE].out_pass
                        && ctl_q[COMMIT_STAGE].last && (int'(ctl_q[COMMIT_STAGE].group) == g);
-
-    flw_ram_1r1w #(
-        .DEPTH(GROUP_LAYERS),
-        .WIDTH(STATE_W)
-    ) u_state_bank (
-        .i_clk  (i_clk),
-        .i_re   (state_re_r[g]),
-        .i_raddr(state_raddr_r[g]),
-        .o_rdata(bank_state[g]),
-        .i_we   (state_we[g]),
-        .i_waddr(ctl_q[COMMIT_STAGE].word),
-        .i_wdata(check_state)
-    );
-
-    flw_ram_1r1w #(
-        .DEPTH(CODE_COLUMNS),
-        .WIDTH(Z)
-    ) u_sign_bank (
-        .i_clk  (i_clk),
-        .i_re   (bank_re[g]),
-        .i_raddr(ctl_q[READ_STAGE].column),
-        .o_rdata(bank_sign[g]),
-        .i_we   (sign_we[g]),
-        .i_waddr(ctl_q[CHECK_STAGE].column),
-        .i_wdata(check_sign)
-    );
   end
 
   // A layer not yet committed in this round contributes nothing
@@ -236,7 +208,7 @@ module flw_ldpc
   end
 
   // ===========================================================================
-  // Message rebuild
+  // Banks and message rebuild
   // ===========================================================================
 
   msg_row_t channel;
@@ -252,14 +224,26 @@ module flw_ldpc
   assign data_out_pass = ctl_q[DATA_STAGE].out_pass;
   assign data_group = ctl_q[DATA_STAGE].group;
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_rebuild
-    flw_ldpc_rebuild u_rebuild (
-        .i_state    (bank_state[g]),
-        .i_edge_sign(bank_sign[g]),
-        .i_pos      (slot_q[DATA_STAGE][g].pos),
-        .i_use      (use_r[g]),
-        .i_scale    (scale_r),
-        .o_msg      (rebuilt[g])
+  for (genvar g = 0; g < GROUPS; g++) begin : g_bank
+    flw_ldpc_bank u_bank (
+        .i_clk         (i_clk),
+        .i_state_re    (state_re_r[g]),
+        .i_state_raddr (state_raddr_r[g]),
+        .i_state_we    (state_we[g]),
+        .i_state_waddr (ctl_q[COMMIT_STAGE].word),
+        .i_state_wdata (check_state),
+        .i_sign_re     (bank_re[g]),
+        .i_sign_raddr  (ctl_q[READ_STAGE].column),
+        .i_sign_we     (sign_we[g]),
+        .i_sign_waddr  (ctl_q[CHECK_STAGE].column),
+        .i_sign_wdata  (check_sign),
+        .i_pos         (slot_q[DATA_STAGE][g].pos),
+        .i_use         (use_r[g]),
+        .i_scale       (scale_r),
+        .i_load_channel(!data_out_pass && (int'(data_group) == g)),
+        .i_channel     (channel),
+        .o_rebuilt     (rebuilt[g]),
+        .o_rotate      (rotate_in_r[g])
     );
   end
 
@@ -276,16 +260,8 @@ module flw_ldpc
     end
   end
 
-  // The own bank's rotator carries the channel row during the layers, and the
-  // unrotated own message waits beside it for the APP
+  // The unrotated own message waits beside the rotators for the APP
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      if (!data_out_pass && int'(data_group) == g) begin
-        rotate_in_r[g] <= channel;
-      end else begin
-        rotate_in_r[g] <= rebuilt[g];
-      end
-    end
     bypass_r     <= data_out_pass ? channel : data_rebuilt;
     bypass_sum_r <= bypass_r;
   end
@@ -426,18 +402,6 @@ module flw_ldpc
       ctl_q[1].valid && !ctl_q[1].out_pass |->
       slot_q[1][ctl_q[1].group].valid && slot_q[1][ctl_q[1].group].pos == ctl_q[1].pos
       && slot_q[1][ctl_q[1].group].word == ctl_q[1].word);
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_bank_assert
-    // The RAM returns old data on a same-address collision, which would be a
-    // missed update here
-    a_state_collision :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_we[g] && bank_re[g] |-> ctl_q[COMMIT_STAGE].word != slot_q[READ_STAGE][g].word);
-
-    a_sign_collision :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        sign_we[g] && bank_re[g] |-> ctl_q[CHECK_STAGE].column != ctl_q[READ_STAGE].column);
-  end
 
   a_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_busy);

@@ -23,7 +23,6 @@ package flw_ldpc_pkg;
   localparam int unsigned GROUP_LAYERS   = CODE_LAYERS / CODE_GROUPS;  // 4
   localparam int unsigned WORD_W         = $clog2(GROUP_LAYERS);
   localparam int unsigned ROW_STATE_W    = 2 * MAG_W + POS_W + 1;      // 15
-  localparam int unsigned STATE_W        = Z * ROW_STATE_W;            // 3,840
   localparam int unsigned ITER_W         = 6;
   localparam int unsigned CHANGED_W      = 16;
   localparam int unsigned CHUNK          = 16;                         // popcount chunk

@@ -5,13 +5,15 @@
 module flw_ldpc_rebuild
   import flw_pkg::*;
   import flw_ldpc_pkg::*;
-(
-    input  layer_state_t         i_state,
-    input  logic         [Z-1:0] i_edge_sign,
-    input  pos_t                 i_pos,
-    input  logic                 i_use,
-    input  scale_table_t         i_scale,
-    output msg_row_t             o_msg
+#(
+    parameter int unsigned ROWS = Z
+) (
+    input  row_state_t   [ROWS-1:0] i_state,
+    input  logic         [ROWS-1:0] i_edge_sign,
+    input  pos_t                    i_pos,
+    input  logic                    i_use,
+    input  scale_table_t            i_scale,
+    output msg_t         [ROWS-1:0] o_msg
 );
 
   // ===========================================================================
@@ -19,7 +21,7 @@ module flw_ldpc_rebuild
   // ===========================================================================
 
   always_comb begin
-    for (int i = 0; i < Z; i++) begin
+    for (int i = 0; i < ROWS; i++) begin
       mag_t raw;
       raw = (i_state[i].index == i_pos) ? i_state[i].min2 : i_state[i].min1;
       o_msg[i].sign = i_state[i].sign ^ i_edge_sign[i];
