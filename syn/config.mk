@@ -18,6 +18,13 @@ export ADDITIONAL_LIBS  = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The decoder's group bank has its edge-sign macros placed with their pin
+# edges facing across one channel, where a halo of 2 um left the router
+# with spacing faults on M4, so its macros keep wider channels
+ifeq ($(DESIGN_NAME),flw_ldpc_bank)
+export MACRO_PLACE_HALO = 10 10
+endif
+
 # Corners, slow first
 export CORNER       = WC
 export CORNERS      = WC BC
