@@ -2,9 +2,10 @@
 # synth.tcl : gatesyn run of one top, with timing report
 # =============================================================================
 # gatesyn tools/synth.tcl TOP FILE_LIST OUT_PREFIX
-# The libraries, cells left out, black boxes, simulation models left out,
-# constraints, thread count, margin and clock period come from SYNTH_LIBS,
-# SYNTH_DONT_USE, SYNTH_BLACKBOX, SYNTH_MODELS, SYNTH_SDC, SYNTH_THREADS,
+# The libraries, cells left out, black boxes, parameters of the top, modules
+# kept whole, simulation models left out, constraints, thread count, margin
+# and clock period come from SYNTH_LIBS, SYNTH_DONT_USE, SYNTH_BLACKBOX,
+# SYNTH_PARAMS, SYNTH_KEEP, SYNTH_MODELS, SYNTH_SDC, SYNTH_THREADS,
 # SYNTH_MARGIN and SYNTH_PERIOD in the environment.
 
 lassign $argv top list out
@@ -31,6 +32,14 @@ set_thread_count $env(SYNTH_THREADS)
 set options {}
 foreach box $env(SYNTH_BLACKBOX) {
   lappend options -blackbox $box
+}
+foreach param $env(SYNTH_PARAMS) {
+  lappend options -parameter $param
+}
+# Modules proved apart keep the ports of their text, and no logic crosses
+# their borders
+if {$env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
 }
 read_rtl -top $top -boxes_by_parameters {*}$options {*}$files
 read_sdc $env(SYNTH_SDC)

@@ -32,6 +32,10 @@ SYNTH_SCRIPT   := tools/synth.tcl
 SYNTH_BLACKBOX ?=
 SYNTH_MODELS   ?= rtl/common/macros/*
 
+# Parameters of the top as NAME=VALUE, added to those that <top>_PARAMS sets
+# for a module laid out at a reduced size
+SYNTH_PARAMS ?=
+
 GATESYN_SYNTH_FLAGS = $(addprefix --lib ,$(SYNTH_LIBS)) \
                       $(foreach c,$(SYNTH_DONT_USE),--dont-use '$(c)') \
                       $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters \
@@ -57,14 +61,14 @@ define synth_one
   out=$(SYNTH_DIR)/$$top; \
   if [ ! -f "$$list" ]; then echo "synth: no file list for $$top"; failed="$$failed $$top"; \
   elif ! SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
-      SYNTH_MODELS="$(SYNTH_MODELS)" SYNTH_MARGIN=$(SYNTH_MARGIN) SYNTH_PERIOD=$(SYNTH_PERIOD) \
+      SYNTH_PARAMS="$$params" SYNTH_KEEP="$$keep" SYNTH_MODELS="$(SYNTH_MODELS)" SYNTH_MARGIN=$(SYNTH_MARGIN) SYNTH_PERIOD=$(SYNTH_PERIOD) \
       SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) \
       $(GATESYN) $(SYNTH_SCRIPT) $$top $$list $$out > $$out.log 2>&1; then \
     echo "synth: $$top failed, see $$out.log"; failed="$$failed $$top"; \
   else \
     result=$$(sed -n 's/.*\[FLOW-040\] //p' $$out.log); \
     cells=$$(echo "$$result" | sed -n 's/^\([0-9]*\) cells.*/\1/p'); \
-    area=$$(sed -n "s/^ *Chip area for module '\\\\$$top': *//p" $$out.log); \
+    area=$$(sed -n "s/^ *Chip area for \(top \)\{0,1\}module '\\\\$$top': *//p" $$out.log | tail -1); \
     slack=$$(echo "$$result" | sed -n -e 's/.* met with \([0-9.]*\) ps to spare.*/\1/p' \
       -e 's/.* missed by \([0-9.]*\) ps.*/-\1/p'); \
     if [ -z "$$cells" ] || [ -z "$$area" ] || [ -z "$$slack" ]; then \
@@ -91,9 +95,10 @@ synth-check: gatesyn-check
 # One run per unit and one for the block. The worst paths of each run are in
 # the report_estimate section of build/synth/TOP.log.
 synth: synth-check
-	@failed=; \
+	@failed=; params="$(SYNTH_PARAMS)"; \
 	for entry in $(SYNTH_UNITS:%=%:) $(SYNTH_F):$(SYNTH_TOP); do \
 	  list=$${entry%%:*}; top=$${entry#*:}; top=$${top:-$$(basename $$list .f)}; \
+	  keep=; $(foreach t,$(EQUIV_PARTS_TOPS),[ $$top = $(t) ] && keep="$($(t)_PARTS)";) \
 	  $(synth_one); \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
@@ -106,7 +111,7 @@ unit_list = $(or $(wildcard rtl/$(patsubst flw_%,%,$(1))/$(1).f), \
 # One unit by its top, as in make synth-flw_det, a module below a unit, as in
 # make synth-flw_det_bm, or the block as synth-flw_top
 synth-%: synth-check
-	@failed=; top=$*; \
+	@failed=; top=$*; params="$(SYNTH_PARAMS) $($*_PARAMS)"; keep="$($*_PARTS)"; \
 	if [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
 	else list=$(call unit_list,$*); fi; \
 	$(synth_one); \
@@ -213,7 +218,12 @@ PNR_CONFIG := syn/config.mk
 # which are far past 40,000 cells and are laid out module by module
 PNR_UNITS ?= flw_fe flw_servo flw_fmt flw_sync flw_regs flw_sched flw_eq flw_wr flw_itr flw_buf \
              flw_det_bm flw_det_acs flw_det_llr flw_det_store flw_det_const \
-             flw_ldpc_shifter flw_ldpc_rebuild flw_ldpc_sum flw_ldpc_cnu flw_ldpc_syndrome flw_ldpc_ctrl
+             flw_ldpc_shifter flw_ldpc_rebuild flw_ldpc_sum flw_ldpc_cnu flw_ldpc_syndrome flw_ldpc_ctrl \
+             flw_ldpc_bank
+
+# The decoder's group bank holds 82,637 cells with its 256 rows, so it is
+# laid out with half of them
+flw_ldpc_bank_PARAMS := ROWS=128
 
 # Shell text that lays out $$top from its netlist in $(SYNTH_DIR) under
 # $(PNR_DIR) and prints one line of cells, macros, unrouted nets, router DRC
@@ -294,6 +304,14 @@ EQUIV_DONT_CARE ?= flw_itr
 EQUIV_FLAGS ?=
 EQUIV_LIST  ?=
 
+# Tops whose routed netlist is proved through their modules, which synthesis
+# keeps whole for the layout: the routed netlist against the synthesized one
+# register by register, each module against its reference, and the top with
+# the modules as boxes. Each of these proofs is far smaller than that of the
+# whole routed unit, which ran out of its budget undecided.
+EQUIV_PARTS_TOPS := flw_servo
+flw_servo_PARTS  := flw_servo_mark flw_servo_cordic flw_servo_divider flw_servo_dft
+
 # With EQUIV_ROUTED=1 the netlist proved is the routed one of make pnr-<top>,
 # guided by the stages of the synthesis that the layout started from, in
 # place of a synthesis of its own
@@ -312,6 +330,7 @@ EQUIV_ROUTED ?=
 # exit 0 adds the top to $$failed.
 define equiv_one
   dir=$(EQUIV_DIR)/$$top; rm -rf $$dir; mkdir -p $$dir/in; start=$$(date +%s); \
+  gparams=; for param in $$params; do gparams="$$gparams -G $$param"; done; \
   case " $(EQUIV_DONT_CARE) " in *" $$top "*) golden_x=dont_care;; *) golden_x=free;; esac; \
   routed=$(PNR_DIR)/results/asap7/$$top/base; \
   if [ ! -f "$$list" ]; then echo "equiv: no file list for $$top"; failed="$$failed $$top"; \
@@ -320,11 +339,16 @@ define equiv_one
       && cp $$routed/6_final.v $$dir/in/net.v && cp -r $(SYNTH_DIR)/$$top.stages $$dir/in/st; }; then \
     echo "equiv: $$top has no routed netlist from the synthesis in $(SYNTH_DIR)"; \
     failed="$$failed $$top(routed)"; \
-  elif [ -z "$(EQUIV_ROUTED)" ] && ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) $(EQUIV_FLAGS) --stages $$dir/in/st \
+  elif [ -n "$(EQUIV_ROUTED)" ] && [ -n "$$parts" ]; then \
+    EQUIV_LIBS="$(SYNTH_LIBS)" EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) GOLDEN_X=$$golden_x \
+      EQUIV_REF_FLAGS="$(addprefix --lib ,$(SYNTH_LIBS)) $(EQUIV_FLAGS) $$gparams" \
+      bash tools/equiv_parts.sh $$top $$list $$dir/in/net.v $(SYNTH_DIR)/$$top.v $(SYNTH_DIR)/$$top.stages \
+      $$dir $$parts || failed="$$failed $$top(parts)"; \
+  elif [ -z "$(EQUIV_ROUTED)" ] && ! $(GATESYN) --top $$top $(GATESYN_SYNTH_FLAGS) $(EQUIV_FLAGS) $$gparams --stages $$dir/in/st \
       -o $$dir/in/net.v -f $$list > $$dir/synth.log 2>&1; then \
     echo "equiv: $$top synthesis failed, see $$dir/synth.log"; failed="$$failed $$top(synthesis)"; \
   elif ! $(GATESYN) ref --top $$top $(addprefix --lib ,$(SYNTH_LIBS)) \
-      $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters $(EQUIV_FLAGS) \
+      $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --boxes-by-parameters $(EQUIV_FLAGS) $$gparams \
       -o $$dir/in/ref.v --findings $$dir/in/ref.findings -f $$list > $$dir/ref.log 2>&1; then \
     echo "equiv: $$top reference failed, see $$dir/ref.log"; failed="$$failed $$top(reference)"; \
   elif grep -E '^(full_case|parallel_case|latch|stop) ' $$dir/in/ref.findings; then \
@@ -361,7 +385,7 @@ equiv-check: gatesyn-check
 
 # Every unit in turn. Only exit 0 passes: an undecided proof fails.
 equiv: equiv-check
-	@failed=; \
+	@failed=; params="$(SYNTH_PARAMS)"; parts=; \
 	for list in $(EQUIV_UNITS); do \
 	  top=$$(basename $$list .f); \
 	  $(equiv_one); \
@@ -374,13 +398,15 @@ equiv: equiv-check
 equiv-routed: EQUIV_ROUTED = 1
 equiv-routed: equiv-check
 	@failed=; \
-	$(foreach t,$(PNR_UNITS),top=$(t); list=$(call unit_list,$(t)); $(equiv_one);) \
+	$(foreach t,$(PNR_UNITS),top=$(t); list=$(call unit_list,$(t)); params="$(SYNTH_PARAMS) $($(t)_PARAMS)"; \
+	  parts="$($(t)_PARTS)"; \
+	  $(equiv_one);) \
 	if [ -n "$$failed" ]; then echo "equiv failed:$$failed"; exit 1; fi; \
 	echo "equiv: every routed unit proved"
 
 # One unit by its top, as in make equiv-flw_fe, or the block as equiv-flw_top
 equiv-%: equiv-check
-	@failed=; top=$*; \
+	@failed=; top=$*; params="$(SYNTH_PARAMS) $($*_PARAMS)"; parts="$($*_PARTS)"; \
 	if [ -n "$(EQUIV_LIST)" ]; then list=$(EQUIV_LIST); \
 	elif [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
 	else list=$(call unit_list,$*); fi; \
