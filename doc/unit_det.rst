@@ -31,6 +31,12 @@ the comparisons and its control has the whole cycle to arrive. The branch metric
 each recursion: input register, whitened error, pattern weight, and branch
 cost with the radix-4 sum.
 
+The acquisition only has to bring the backward metrics close to their
+steady state, so its branch costs are formed without noise prediction
+(section 2.2). Its error then depends on three bits of the branch and its
+weighted error on the pattern, and its unit forms 8 errors and 16 weighted
+errors per bit where the forward and backward units form 32 of each.
+
 1.1 Storage
 -----------
 
@@ -163,6 +169,12 @@ sqrt(2)) the cost is 16 times the Gaussian metric in nats. Samples before the
 first bit of a forward chain (section 2.4) are taken as zero. Every other
 recursion uses the stored samples of the two bits before its window.
 
+The acquisition cost follows the same steps with P1(p) = P2(p) = 0, so that
+F = 64 y(t) and the constant is 64 I(B[4:2]). The error is then
+w = sat((4 y(t) - I(B[4:2])) >> 1, -128, 127), and S(p) and W(p) are applied
+as above. With zero predictor taps the acquisition cost equals the branch
+cost.
+
 2.3 A-priori value
 ------------------
 
@@ -195,8 +207,8 @@ The windows of engine e are numbered w = 0 to 71, and window w covers bits
    boundary 4,608e - 64 and runs through the last window of the previous
    segment (the forward warm-up) into its own segment.
 #. Backward over window w: beta at the window's end boundary is the result of
-   a backward acquisition that starts at zero at the end boundary of window
-   w + 1 and runs over window w + 1. For engines 0 to 6 the acquisition after
+   a backward acquisition on the acquisition costs that starts at zero at the
+   end boundary of window w + 1 and runs over window w + 1. For engines 0 to 6 the acquisition after
    window 71 runs over the first window of the next segment. For engine 7
    beta at boundary 36,864 is zero.
 

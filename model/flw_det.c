@@ -55,9 +55,11 @@ static metric_t positive(metric_t value)
  * ========================================================================== */
 
 static metric_t channel_cost[FLW_N_BITS][BRANCHES];
+static metric_t acquisition_cost[FLW_N_BITS][BRANCHES];
 static metric_t apriori[FLW_N_BITS];
 static metric_t alpha[SEG_BITS + 1][STATES];
 static int branch_const[BRANCHES];
+static int plain_const[BRANCHES];
 
 static int erased(const flw_det_cfg_t *cfg, int bit)
 {
@@ -77,22 +79,27 @@ static void make_constants(const flw_det_cfg_t *cfg)
     int i1 = ideal(cfg, (b >> 3) & 1, (b >> 2) & 1, (b >> 1) & 1);
     int i0 = ideal(cfg, (b >> 2) & 1, (b >> 1) & 1, b & 1);
     branch_const[b] = 64 * i2 + cfg->p1[p] * i1 + cfg->p2[p] * i0;
+    plain_const[b] = 64 * i2;
   }
 }
 
-/* Channel cost of branch b from the sample of the bit and the two before */
-static metric_t branch_cost(const flw_det_cfg_t *cfg, int b, flw_sample_t y0, flw_sample_t y1,
-                            flw_sample_t y2)
+/* Channel cost of branch b from the sample of the bit and the two before.
+ * Without prediction the predictor taps are taken as zero. */
+static metric_t branch_cost(const flw_det_cfg_t *cfg, int predict, int b, flw_sample_t y0,
+                            flw_sample_t y1, flw_sample_t y2)
 {
   int p = b >> 1;
+  int p1 = predict ? cfg->p1[p] : 0;
+  int p2 = predict ? cfg->p2[p] : 0;
+  int constant = predict ? branch_const[b] : plain_const[b];
 #ifdef FLW_FLOAT
-  float whitened = 64.0f * y0 + (float)cfg->p1[p] * y1 + (float)cfg->p2[p] * y2;
-  float error = (4.0f * whitened - (float)branch_const[b]) / 128.0f;
+  float whitened = 64.0f * y0 + (float)p1 * y1 + (float)p2 * y2;
+  float error = (4.0f * whitened - (float)constant) / 128.0f;
   float weighted = (error < 0 ? -error : error) * (float)cfg->scale[p] / 64.0f;
   return weighted * weighted / 16.0f + (float)cfg->bias[p];
 #else
-  int whitened = 64 * y0 + cfg->p1[p] * y1 + cfg->p2[p] * y2;
-  int error = sat(asr(4 * whitened - branch_const[b], 7), -128, 127);
+  int whitened = 64 * y0 + p1 * y1 + p2 * y2;
+  int error = sat(asr(4 * whitened - constant, 7), -128, 127);
   int weighted = abs(error) * cfg->scale[p] >> 6;
   int cost;
   weighted = weighted > 127 ? 127 : weighted;
@@ -107,7 +114,8 @@ static void fill_costs(const flw_det_cfg_t *cfg, const flw_sample_t samples[FLW_
     flw_sample_t y1 = t >= 1 ? samples[t - 1] : 0;
     flw_sample_t y2 = t >= 2 ? samples[t - 2] : 0;
     for (int b = 0; b < BRANCHES; b++) {
-      channel_cost[t][b] = erased(cfg, t) ? 0 : branch_cost(cfg, b, samples[t], y1, y2);
+      channel_cost[t][b] = erased(cfg, t) ? 0 : branch_cost(cfg, 1, b, samples[t], y1, y2);
+      acquisition_cost[t][b] = erased(cfg, t) ? 0 : branch_cost(cfg, 0, b, samples[t], y1, y2);
     }
   }
 }
@@ -133,11 +141,12 @@ static void forward_step(int t, const metric_t channel[BRANCHES], const metric_t
   }
 }
 
-static void backward_step(int t, const metric_t in[STATES], metric_t out[STATES])
+static void backward_step(int t, const metric_t channel[BRANCHES], const metric_t in[STATES],
+                          metric_t out[STATES])
 {
   for (int s = 0; s < STATES; s++) {
-    metric_t zero = total_cost(t, s, channel_cost[t]) + in[s >> 1];
-    metric_t one = total_cost(t, 16 | s, channel_cost[t]) + in[8 | (s >> 1)];
+    metric_t zero = total_cost(t, s, channel) + in[s >> 1];
+    metric_t one = total_cost(t, 16 | s, channel) + in[8 | (s >> 1)];
     out[s] = metric_min(zero, one);
   }
 }
@@ -237,7 +246,7 @@ void flw_det_pass(const flw_det_cfg_t *cfg, const flw_sample_t samples[FLW_N_BIT
         for (int b = 0; b < BRANCHES; b++) {
           flw_sample_t y1 = t - 1 >= first ? samples[t - 1] : 0;
           flw_sample_t y2 = t - 2 >= first ? samples[t - 2] : 0;
-          channel[b] = erased(cfg, t) ? 0 : branch_cost(cfg, b, samples[t], y1, y2);
+          channel[b] = erased(cfg, t) ? 0 : branch_cost(cfg, 1, b, samples[t], y1, y2);
         }
         forward_step(t, channel, chain, next);
         memcpy(chain, next, sizeof(chain));
@@ -248,7 +257,8 @@ void flw_det_pass(const flw_det_cfg_t *cfg, const flw_sample_t samples[FLW_N_BIT
       forward_step(segment + t, channel_cost[segment + t], alpha[t], alpha[t + 1]);
     }
 
-    /* Backward per window, started by an acquisition over the next window */
+    /* Backward per window, started by an acquisition over the next window
+     * on branch costs without prediction */
     for (int w = 0; w < WINDOWS; w++) {
       int start = segment + WIN_BITS * w;
       int end = start + WIN_BITS;
@@ -257,7 +267,7 @@ void flw_det_pass(const flw_det_cfg_t *cfg, const flw_sample_t samples[FLW_N_BIT
       if (end < FLW_N_BITS) {
         for (int t = end + WIN_BITS - 1; t >= end; t--) {
           metric_t next[STATES];
-          backward_step(t, beta, next);
+          backward_step(t, acquisition_cost[t], beta, next);
           memcpy(beta, next, sizeof(beta));
         }
       }
@@ -271,7 +281,7 @@ void flw_det_pass(const flw_det_cfg_t *cfg, const flw_sample_t samples[FLW_N_BIT
           llr[t - 1] = output_field(cfg, t - 1, odd, extrinsic[t - 1]);
           llr[t - 2] = output_field(cfg, t - 2, even, extrinsic[t - 2]);
         }
-        backward_step(t - 1, beta, next);
+        backward_step(t - 1, channel_cost[t - 1], beta, next);
         memcpy(beta, next, sizeof(beta));
       }
     }

@@ -101,6 +101,7 @@ module tb_flw_det;
     bit later;
     int bconst[BRANCHES];
     int cost_tab[N_BITS][BRANCHES];
+    int acq_tab[N_BITS][BRANCHES];
     int alpha[N_BITS/2+1][STATES];
     logic [LLR_FIELD_W-1:0] expected[N_BITS];
 
@@ -124,16 +125,22 @@ module tb_flw_det;
       return 32 * nrz(x2) + g1 * nrz(x1) + g2 * nrz(x0);
     endfunction
 
-    // Cost of bit t on branch b = {b(t), s}; samples below lo read as zero
-    function int cost(int t, int b, int lo);
+    // Cost of bit t on branch b = {b(t), s}; samples below lo read as zero.
+    // The acquisition takes the predictor taps as zero.
+    function int cost(int t, int b, int lo, bit acq = 0);
       int pat, f, w, v, c, la;
       int y0, y1, y2;
       pat = b >> 1;
       y0  = (t < lo) ? 0 : y[t];
       y1  = (t - 1 < lo) ? 0 : y[t-1];
       y2  = (t - 2 < lo) ? 0 : y[t-2];
-      f   = 64 * y0 + p1[pat] * y1 + p2[pat] * y2;
-      w   = (4 * f - bconst[b]) >>> 7;
+      if (acq) begin
+        f = 64 * y0;
+        w = (4 * f - 64 * ideal((b >> 4) & 1, (b >> 3) & 1, (b >> 2) & 1)) >>> 7;
+      end else begin
+        f = 64 * y0 + p1[pat] * y1 + p2[pat] * y2;
+        w = (4 * f - bconst[b]) >>> 7;
+      end
       w   = imax(-128, imin(127, w));
       v   = imin((iabs(w) * scale[pat]) >> 6, 127);
       c   = imin(((v * v) >> 4) + bias[pat], 511);
@@ -143,12 +150,14 @@ module tb_flw_det;
       return c;
     endfunction
 
-    function metric_arr_t backward_step(int t, metric_arr_t beta);
+    function metric_arr_t backward_step(int t, metric_arr_t beta, bit acq = 0);
       metric_arr_t result;
       for (int s = 0; s < STATES; s++) begin
         result[s] = 1 << 30;
         for (int b = 0; b < 2; b++) begin
-          result[s] = imin(result[s], cost_tab[t][(b<<4)|s] + beta[(b<<3)|(s>>1)]);
+          int c;
+          c = acq ? acq_tab[t][(b<<4)|s] : cost_tab[t][(b<<4)|s];
+          result[s] = imin(result[s], c + beta[(b<<3)|(s>>1)]);
         end
       end
       return result;
@@ -192,7 +201,10 @@ module tb_flw_det;
             p2[pat] * ideal((b >> 2) & 1, (b >> 1) & 1, b & 1);
       end
       for (int t = 0; t < N_BITS; t++) begin
-        for (int b = 0; b < BRANCHES; b++) cost_tab[t][b] = cost(t, b, 0);
+        for (int b = 0; b < BRANCHES; b++) begin
+          cost_tab[t][b] = cost(t, b, 0);
+          acq_tab[t][b]  = cost(t, b, 0, 1);
+        end
       end
 
       // Forward chains, each from zero at its warm-up start
@@ -225,7 +237,7 @@ module tb_flw_det;
           top = e * SEG_BITS + (w + 1) * WIN_BITS;
           for (int s = 0; s < STATES; s++) beta[s] = 0;
           if (!(e == ENGINES - 1 && w == WINDOWS - 1)) begin
-            for (int t = top + WIN_BITS - 1; t >= top; t--) beta = backward_step(t, beta);
+            for (int t = top + WIN_BITS - 1; t >= top; t--) beta = backward_step(t, beta, 1);
           end
           for (int t = top; t > top - WIN_BITS; t -= 2) begin
             output_pair(t, beta);

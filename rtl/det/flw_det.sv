@@ -110,6 +110,7 @@ module flw_det
   logic [SPAN_W-1:0] erase_start_r;
   logic [SPAN_W-1:0] erase_end_r;
   bconst_t [BRANCHES-1:0] bconst;
+  ideal_t [TRIPLES-1:0] ideal;
   logic const_busy;
   logic start;
 
@@ -148,6 +149,7 @@ module flw_det
       .i_p1    (p1_r),
       .i_p2    (p2_r),
       .o_bconst(bconst),
+      .o_ideal (ideal),
       .o_busy  (const_busy)
   );
 
@@ -155,6 +157,7 @@ module flw_det
     param.later  = later_r;
     param.k_ap   = k_ap_r;
     param.bconst = bconst;
+    param.ideal  = ideal;
     param.p1     = p1_r;
     param.p2     = p2_r;
     param.scale  = scale_r;

@@ -5,7 +5,9 @@
 module flw_det_bm
   import flw_pkg::*;
   import flw_det_pkg::*;
-(
+#(
+    parameter bit PREDICT = 1'b1
+) (
     input  logic      i_clk,
     input  bm_param_t i_param,
     input  bm_in_t    i_in,
@@ -19,6 +21,14 @@ module flw_det_bm
   localparam int unsigned SCALED_W = MAG_W + NOISE_W - 1;
   localparam int unsigned SQUARE_W = 2 * WHITE_W + 1;
   localparam int unsigned CHANNEL_W = COST_W;
+  localparam int unsigned ACQ_SUM_W = IDEAL_W + 1;
+
+  // Without prediction the error depends on the three newest bits of the
+  // branch and the weighted error on its pattern
+  localparam int unsigned ERRORS = PREDICT ? BRANCHES : TRIPLES;
+  localparam int unsigned WHITES = PREDICT ? BRANCHES : PATTERNS;
+  localparam int unsigned PATTERN_SHIFT = PREDICT ? 1 : 0;
+  localparam int unsigned SHARE_SHIFT = PREDICT ? 0 : 1;
 
   // ===========================================================================
   // B0: input register
@@ -37,33 +47,53 @@ module flw_det_bm
   // B1: whitened error and a-priori value
   // ===========================================================================
 
-  logic signed [ERR_W-1:0] err_r[2][BRANCHES];
+  logic signed [ERR_W-1:0] err_r[2][ERRORS];
   logic signed [LA_W-1:0] la_r[2];
   logic [1:0] erased_b1_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 2; k++) begin
-      for (int p = 0; p < PATTERNS; p++) begin
-        logic signed [PROD_W-1:0] prod1;
-        logic signed [PROD_W-1:0] prod2;
-        logic signed [ SUM_W-1:0] filtered;
-        prod1 = $signed(i_param.p1[p]) * $signed(in_r.y[1+k]);
-        prod2 = $signed(i_param.p2[p]) * $signed(in_r.y[k]);
-        filtered = (SUM_W'(in_r.y[2+k]) <<< 8) + (SUM_W'(prod1) <<< 2) + (SUM_W'(prod2) <<< 2);
-        for (int j = 0; j < 2; j++) begin
-          logic signed [SUM_W-1:0] sum;
-          logic signed [SUM_W-8:0] shifted;
-          sum = filtered - SUM_W'($signed(i_param.bconst[2*p+j]));
-          shifted = (SUM_W - 7)'(sum >>> 7);
-          if (shifted > 127) begin
-            err_r[k][2*p+j] <= 8'sd127;
-          end else if (shifted < -128) begin
-            err_r[k][2*p+j] <= -8'sd128;
-          end else begin
-            err_r[k][2*p+j] <= ERR_W'(shifted);
+  function automatic logic signed [ERR_W-1:0] saturate(logic signed [SUM_W-8:0] value);
+    if (value > 127) begin
+      return 8'sd127;
+    end else if (value < -128) begin
+      return -8'sd128;
+    end else begin
+      return ERR_W'(value);
+    end
+  endfunction
+
+  if (PREDICT) begin : g_predict
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int p = 0; p < PATTERNS; p++) begin
+          logic signed [PROD_W-1:0] prod1;
+          logic signed [PROD_W-1:0] prod2;
+          logic signed [ SUM_W-1:0] filtered;
+          prod1 = $signed(i_param.p1[p]) * $signed(in_r.y[1+k]);
+          prod2 = $signed(i_param.p2[p]) * $signed(in_r.y[k]);
+          filtered = (SUM_W'(in_r.y[2+k]) <<< 8) + (SUM_W'(prod1) <<< 2) + (SUM_W'(prod2) <<< 2);
+          for (int j = 0; j < 2; j++) begin
+            logic signed [SUM_W-1:0] sum;
+            sum = filtered - SUM_W'($signed(i_param.bconst[2*p+j]));
+            err_r[k][2*p+j] <= saturate((SUM_W - 7)'(sum >>> 7));
           end
         end
       end
+    end
+  end else begin : g_plain
+    // (256 y - 64 I) >> 7 is taken as (4 y - I) >> 1
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int x = 0; x < TRIPLES; x++) begin
+          logic signed [ACQ_SUM_W-1:0] sum;
+          sum = (ACQ_SUM_W'(in_r.y[2+k]) <<< 2) - ACQ_SUM_W'(i_param.ideal[x]);
+          err_r[k][x] <= saturate((SUM_W - 7)'(sum >>> 1));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
       if (i_param.later) begin
         la_r[k] <= LA_W'($signed(in_r.e[k]) * $signed({1'b0, i_param.k_ap}));
       end else begin
@@ -77,7 +107,7 @@ module flw_det_bm
   // B2: pattern weight and a-priori cost of the four bit pairs
   // ===========================================================================
 
-  logic [WHITE_W-1:0] white_r[2][BRANCHES];
+  logic [WHITE_W-1:0] white_r[2][WHITES];
   logic [GAMMA_W-1:0] apriori_r[4];
   logic [1:0] erased_b2_r;
 
@@ -87,13 +117,15 @@ module flw_det_bm
     logic [LA_W-1:0] cost_one [2];
     logic [LA_W-1:0] cost_zero[2];
     for (int k = 0; k < 2; k++) begin
-      for (int b = 0; b < BRANCHES; b++) begin
+      for (int j = 0; j < WHITES; j++) begin
+        logic signed [ERR_W-1:0] err;
         logic [MAG_W-1:0] flipped;
         logic [SCALED_W-1:0] scaled;
-        flipped = MAG_W'(err_r[k][b]) ^ {MAG_W{err_r[k][b][ERR_W-1]}};
-        scaled  = (SCALED_W'(flipped) * SCALED_W'(i_param.scale[b>>1])
-                + (err_r[k][b][ERR_W-1] ? SCALED_W'(i_param.scale[b>>1]) : '0)) >> 6;
-        white_r[k][b] <= (scaled > 127) ? WHITE_W'(127) : WHITE_W'(scaled);
+        err = err_r[k][j>>SHARE_SHIFT];
+        flipped = MAG_W'(err) ^ {MAG_W{err[ERR_W-1]}};
+        scaled = (SCALED_W'(flipped) * SCALED_W'(i_param.scale[j>>PATTERN_SHIFT])
+               + (err[ERR_W-1] ? SCALED_W'(i_param.scale[j>>PATTERN_SHIFT]) : '0)) >> 6;
+        white_r[k][j] <= (scaled > 127) ? WHITE_W'(127) : WHITE_W'(scaled);
       end
       cost_one[k]  = la_r[k][LA_W-1] ? '0 : LA_W'(la_r[k]);
       cost_zero[k] = la_r[k][LA_W-1] ? LA_W'(-la_r[k]) : '0;
@@ -111,31 +143,50 @@ module flw_det_bm
 
   // (v * v >> 4) + W is formed as (v * v + 16 W) >> 4, so the bias joins
   // the squarer's partial products.
+  logic [CHANNEL_W-1:0] cost[2][WHITES];
   logic [CHANNEL_W-1:0] channel[2][BRANCHES];
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      for (int b = 0; b < BRANCHES; b++) begin
+      for (int j = 0; j < WHITES; j++) begin
         logic [SQUARE_W-1:0] square;
-        square = (SQUARE_W'(white_r[k][b]) * SQUARE_W'(white_r[k][b])
-               + (SQUARE_W'(i_param.bias[b>>1]) << 4)) >> 4;
+        square = (SQUARE_W'(white_r[k][j]) * SQUARE_W'(white_r[k][j])
+               + (SQUARE_W'(i_param.bias[j>>PATTERN_SHIFT]) << 4)) >> 4;
         if (erased_b2_r[k]) begin
-          channel[k][b] = '0;
+          cost[k][j] = '0;
         end else if (square > SQUARE_W'(COST_MAX)) begin
-          channel[k][b] = CHANNEL_W'(COST_MAX);
+          cost[k][j] = CHANNEL_W'(COST_MAX);
         end else begin
-          channel[k][b] = CHANNEL_W'(square);
+          cost[k][j] = CHANNEL_W'(square);
         end
+      end
+      for (int b = 0; b < BRANCHES; b++) begin
+        channel[k][b] = cost[k][b>>SHARE_SHIFT];
       end
     end
   end
 
-  // Branch of bit t is {b(t), s}; branch of bit t+1 is {b(t+1), b(t), s[3:1]}
+  // Branch of bit t is {b(t), s}; branch of bit t+1 is {b(t+1), b(t), s[3:1]}.
+  // Without prediction s[0] drops out, so state pairs share one metric.
+  localparam int unsigned GAMMA_STATES = STATES >> SHARE_SHIFT;
+
+  gamma_t gamma_r[GAMMA_STATES][4];
+
   always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GAMMA_STATES; g++) begin
+      for (int u = 0; u < 4; u++) begin
+        int s;
+        s = g << SHARE_SHIFT;
+        gamma_r[g][u] <= GAMMA_W'(channel[0][(u%2)*16+s]) + GAMMA_W'(channel[1][u*8+(s>>1)])
+                       + apriori_r[u];
+      end
+    end
+  end
+
+  always_comb begin
     for (int s = 0; s < STATES; s++) begin
       for (int u = 0; u < 4; u++) begin
-        o_gamma[s][u] <= GAMMA_W'(channel[0][(u%2)*16+s]) + GAMMA_W'(channel[1][u*8+(s>>1)])
-                       + apriori_r[u];
+        o_gamma[s][u] = gamma_r[s>>SHARE_SHIFT][u];
       end
     end
   end

@@ -13,6 +13,7 @@ module flw_det_const
     input  logic    [PATTERNS-1:0][PRED_W-1:0] i_p1,
     input  logic    [PATTERNS-1:0][PRED_W-1:0] i_p2,
     output bconst_t [BRANCHES-1:0]             o_bconst,
+    output ideal_t  [ TRIPLES-1:0]             o_ideal,
     output logic                               o_busy
 );
 
@@ -93,19 +94,20 @@ module flw_det_const
 
   always_ff @(posedge i_clk) begin
     if (valid_r) begin
+      bconst_t target_part;
+      target_part = signed_term(pattern_s1_r[3], bconst_t'(2048)) +
+          signed_term(pattern_s1_r[2], bconst_t'($signed(i_target.g1)) <<< 6) +
+          signed_term(pattern_s1_r[1], bconst_t'($signed(i_target.g2)) <<< 6);
       for (int b0 = 0; b0 < 2; b0++) begin
-        bconst_t target_part;
         bconst_t p1_part;
         bconst_t p2_part;
-        target_part = signed_term(pattern_s1_r[3], bconst_t'(2048)) +
-            signed_term(pattern_s1_r[2], bconst_t'($signed(i_target.g1)) <<< 6) +
-            signed_term(pattern_s1_r[1], bconst_t'($signed(i_target.g2)) <<< 6);
         p1_part = signed_term(pattern_s1_r[2], bconst_t'(p1_r) <<< 5) + signed_term(
             pattern_s1_r[1], bconst_t'(p1g1_r)) + signed_term(pattern_s1_r[0], bconst_t'(p1g2_r));
         p2_part = signed_term(pattern_s1_r[1], bconst_t'(p2_r) <<< 5) + signed_term(
             pattern_s1_r[0], bconst_t'(p2g1_r)) + signed_term(b0 != 0, bconst_t'(p2g2_r));
         o_bconst[2*pattern_s1_r+b0] <= target_part + p1_part + p2_part;
       end
+      o_ideal[pattern_s1_r>>1] <= ideal_t'(target_part >>> 6);
     end
   end
 

@@ -65,7 +65,9 @@ module flw_det_engine
       .o_gamma(fwd_gamma)
   );
 
-  flw_det_bm u_bm_acq (
+  flw_det_bm #(
+      .PREDICT(1'b0)
+  ) u_bm_acq (
       .i_clk  (i_clk),
       .i_param(i_param),
       .i_in   (acq_in),

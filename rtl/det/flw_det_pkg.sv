@@ -42,6 +42,8 @@ package flw_det_pkg;
   localparam int unsigned COST_MAX = 511;
   localparam int unsigned GAMMA_W = 11;  // radix-4 branch metric
   localparam int unsigned CONST_W = 18;  // branch constant, 1/2048 units
+  localparam int unsigned IDEAL_W = 10;  // ideal sample, 1/32 units
+  localparam int unsigned TRIPLES = 8;  // three-bit target inputs
   localparam int unsigned ERR_W = 8;  // whitened error, 1/16 units
   localparam int unsigned WHITE_W = 7;  // weighted error magnitude
   localparam int unsigned APRIORI_W = 4;  // decoder extrinsic
@@ -61,6 +63,7 @@ package flw_det_pkg;
   typedef logic [GAMMA_W-1:0] gamma_t;
   typedef gamma_t [STATES-1:0][3:0] gammas_t;  // [state][two new bits]
   typedef logic signed [CONST_W-1:0] bconst_t;
+  typedef logic signed [IDEAL_W-1:0] ideal_t;
   typedef logic signed [EQ_W-1:0] sample_t;
   typedef logic signed [APRIORI_W-1:0] apriori_t;
 
@@ -69,6 +72,7 @@ package flw_det_pkg;
     logic                             later;
     logic [KAP_W-1:0]                 k_ap;
     bconst_t [BRANCHES-1:0]           bconst;
+    ideal_t [TRIPLES-1:0]             ideal;
     logic [PATTERNS-1:0][PRED_W-1:0]  p1;
     logic [PATTERNS-1:0][PRED_W-1:0]  p2;
     logic [PATTERNS-1:0][NOISE_W-1:0] scale;
