@@ -350,9 +350,9 @@ With the offset kept the phase walked 0.28 to 0.35 bit away from its
 fixed-tap value over the six sectors of every run and the VGA code rose by up
 to 27. With the offset removed the phase stayed within 0.09 bit and the VGA
 code within 2 codes. Over 40 sectors a run (``make model-eq-loops
-EQ_LOOPS_SECTORS=40``, seeds 1 and 2) the last sector's phase lay up to 0.22
+EQ_LOOPS_SECTORS=40``, seeds 1 to 4) the last sector's phase lay up to 0.22
 bit from the fixed-tap value and its VGA code up to 9 codes above it. One
-sector of those 640 slipped (PW50/T 0.9, zone 7, +0.1%, seed 2), after the
+sector of those 1,280 slipped (PW50/T 0.9, zone 7, +0.1%, seed 2), after the
 phase had stood about 0.2 bit off for the 17 sectors before it.
 
 10. Convergence
