@@ -604,13 +604,14 @@ Cover points
 Each point below is reached by the directed sequence of the named test and
 is written as one or more cover properties of the top-level bench
 (``dv/top/flw_tb_cover.svh``). They watch the ports, the APB accesses and
-the status words delivered, and read the writer's ready mode and the read
-clock offset from the plant models. ``make coverage`` reports every property
+the status words delivered, and read the writer's ready mode, the read
+clock offset and the pops passed by the head from the plant models, the TA
+flag and read mode from the probe on ``flw_fe``, and the postamble case of
+each sector from ``top_case_slip``. ``make coverage`` reports every property
 hit or missed, and a missed property fails it, as does a missed cover
 property of the RTL. The cover properties of the proof harnesses that are
 bound into unit benches are listed without a verdict, because they serve the
-cover task of the proofs. The points with none yet in the last column have
-no cover property, so ``make coverage`` does not collect them.
+cover task of the proofs.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -673,7 +674,7 @@ no cover property, so ``make coverage`` does not collect them.
    * - Oldest sector released in its last round for a sector waiting for an
        LLR array
      - ``top_llr_release``
-     - none yet
+     - ``llr_release_in_last_round``
    * - Adaptation frozen over a TA flag, its guard and the hold tail
      - ``top_adapt_ta``
      - ``ta_with_adaptation``
@@ -698,39 +699,44 @@ no cover property, so ``make coverage`` does not collect them.
    * - Zone change less than 22 cycles ahead of a read gate, raising
        ``IRQ.ITR``
      - ``top_case_zone``
-     - none yet
+     - ``zone_change_before_gate_itr``
    * - Servo wedges at head offsets of -0.5, 0 and 0.5, the largest and
        smallest numbers and a missed address mark, at zones 0 and 7 and at
        each offset sign
      - ``top_servo_plus``, ``top_servo_minus``
-     - none yet
+     - ``servo_cases_zone_0_plus``, ``servo_cases_zone_0_minus``,
+       ``servo_cases_zone_7_plus``, ``servo_cases_zone_7_minus``
    * - Thermal-asperity pop of negative sign mid-sector
      - ``top_case_ta_negative``
-     - none yet
+     - ``ta_negative_mid_sector``
    * - Pop ahead of a preamble with the flag up at gain acquisition, and a
        pop inside a preamble during timing acquisition
      - ``top_case_ta_preamble``
-     - none yet
+     - ``ta_flag_at_gain_acquisition`` (none for the pop in timing
+       acquisition)
    * - New sector announced while a split sector waits for its
        continuation, on the write and the read side
      - ``top_case_restart``
-     - none yet
+     - ``write_restart_before_continuation``,
+       ``read_restart_before_continuation``
    * - Postamble one bit early, one bit late with the data intact,
        missing, and cut by the gate
      - ``top_case_slip``
-     - none yet
+     - ``postamble_early``, ``postamble_missing``, ``postamble_late``,
+       ``postamble_cut``
    * - Whole status word of SM1 missed, both marks missed, a pop, a split
        sector, a truncated split sector with a pop, and a wrong LBA
      - ``top_case_status``
-     - none yet
+     - ``status_sm1_missed``, ``status_no_sync``, ``status_ta``,
+       ``status_split``, ``status_truncated_split_ta``, ``read_wrong_lba``
    * - Every port offered a transfer through a reset, the three gates and an
        APB access phase held across its end
      - ``top_case_reset_ports``
-     - none yet
+     - ``reset_with_every_port_offered``
    * - APB setup phase and write beat at the edge that ends a reset, servo
        and write gates rising at the next edge, during a read
      - ``top_case_reset_ports``
-     - none yet
+     - ``reset_end_setup_then_gates``
 
 Formal proofs
 =============

@@ -44,13 +44,36 @@ int                       cover_write_transfers = 0;
 logic                     cover_read_gate_previous = 1'b0;
 int                       cover_read_fragment = 0;
 logic                     cover_servo_seen = 1'b0;
+logic                     cover_servo_gate_previous = 1'b0;
 logic                     cover_window_open = 1'b0;
 int                       cover_window_sectors = 0;
 ready_mode_e              cover_ready_mode = READY_ZONE;
 real                      cover_offset = 0.0;
+logic              [ 3:0] cover_pass_limit = '0;
+logic              [ 6:0] cover_total_iters = '0;
+int                       cover_beats = 0;
+int                       cover_since_zone_write = 1_000_000;
+logic                     cover_gate_after_zone_write = 1'b0;
+logic                     cover_write_awaits_cont = 1'b0;
+logic                     cover_read_awaits_cont = 1'b0;
+logic       [TAG_W-1:0]   cover_read_tag = '0;
+logic                     cover_ta = 1'b0;
+logic                     cover_ta_previous = 1'b0;
+read_mode_e               cover_mode = MODE_IDLE;
+logic                     cover_pop_negative_of[256] = '{default: 1'b0};
+int                       cover_reset_offered_edges = 0;
+logic              [ 3:0] cover_servo_cases = '0;
+logic              [ 3:0] cover_servo_point = '0;
+logic                     cover_servo_mark_found = 1'b0;
+logic                     cover_reset_end_setup = 1'b0;
 
 logic              [ 2:0] cover_zone;
 logic                     cover_max_offset;
+logic                     cover_ta_rise;
+logic       [TAG_W-1:0]   delivered_tag;
+logic                     delivered_data;
+logic                     all_ports_offered;
+logic                     servo_rise;
 logic                     cover_good;
 logic                     cover_read_rise;
 logic                     cover_write_rise;
@@ -62,6 +85,12 @@ assign cover_good       = delivered_status.result == RESULT_CLEAN
                           || delivered_status.result == RESULT_CORRECTED;
 assign cover_read_rise  = tb.read_gate && !cover_read_gate_previous;
 assign cover_write_rise = tb.write_gate && !cover_write_gate_previous;
+assign cover_ta_rise    = cover_ta && !cover_ta_previous;
+assign delivered_tag    = tb.rd_tuser[TAG_W-1:0];
+assign delivered_data   = cover_beats != 0;
+assign servo_rise       = tb.servo_gate && !cover_servo_gate_previous;
+assign all_ports_offered = tb.read_gate && tb.write_gate && tb.servo_gate && tb.psel
+                           && tb.penable && tb.wr_tvalid && tb.rd_tready;
 assign cover_rounds     = (cover_round_iters == 0) ? 0
                           : (int'(delivered_status.iterations) + int'(cover_round_iters) - 1)
                             / int'(cover_round_iters);
@@ -74,7 +103,11 @@ always @(posedge clk) begin
   // Registers as written and read at the APB port
   if (apb_write_done && tb.paddr == REG_CTRL) cover_ctrl <= tb.pwdata;
   if (apb_write_done && tb.paddr == REG_IRQ_ENABLE) cover_irq_enable <= tb.pwdata;
-  if (apb_read_done && tb.paddr == REG_LIMIT_ACTIVE) cover_round_iters <= tb.prdata[13:8];
+  if (apb_read_done && tb.paddr == REG_LIMIT_ACTIVE) begin
+    cover_pass_limit  <= tb.prdata[3:0];
+    cover_round_iters <= tb.prdata[13:8];
+    cover_total_iters <= tb.prdata[22:16];
+  end
   if (apb_read_done && tb.paddr == REG_IRQ_STATUS && tb.prdata[IRQ_ITR]) cover_itr_pending <= 1'b1;
   if (apb_write_done && tb.paddr == REG_IRQ_STATUS && tb.pwdata[IRQ_ITR]) begin
     cover_itr_pending <= 1'b0;
@@ -117,6 +150,65 @@ always @(posedge clk) begin
   end else if (wb_transfer) begin
     cover_write_transfers <= cover_write_transfers + 1;
   end
+
+  // Beats of the packet in flight
+  if (!tb.rst_n) cover_beats <= 0;
+  else if (tb.rd_tvalid && tb.rd_tready) cover_beats <= tb.rd_tlast ? 0 : cover_beats + 1;
+
+  // Zone written shortly before a read gate
+  if (apb_write_done && tb.paddr == REG_CTRL && tb.pwdata[2:0] != cover_ctrl[2:0]) begin
+    cover_since_zone_write <= 0;
+  end else if (cover_since_zone_write < 1_000_000) begin
+    cover_since_zone_write <= cover_since_zone_write + 1;
+  end
+  if (cover_read_rise) cover_gate_after_zone_write <= cover_since_zone_write < 22;
+
+  // Split sectors waiting for their continuation
+  if (cover_write_rise) cover_write_awaits_cont <= tb.frag_len != 0;
+  if (cover_read_rise) cover_read_awaits_cont <= tb.frag_len != 0;
+  if (!tb.rst_n) begin
+    cover_write_awaits_cont <= 1'b0;
+    cover_read_awaits_cont  <= 1'b0;
+  end
+
+  // Servo results of the extreme wedges at one zone and offset sign: the
+  // smallest, middle and largest track numbers and a missed mark
+  cover_servo_point <= {cover_zone, cover_offset < 0.0};
+  if (cover_servo_point != {cover_zone, cover_offset < 0.0}) begin
+    cover_servo_cases <= '0;
+  end else if (apb_read_done && tb.paddr == FLW_SERVO_TRACK && cover_servo_mark_found) begin
+    if (tb.prdata[15:0] == 16'h0000) cover_servo_cases[0] <= 1'b1;
+    if (tb.prdata[15:0] == 16'h8000) cover_servo_cases[1] <= 1'b1;
+    if (tb.prdata[15:0] == 16'hFFFF) cover_servo_cases[2] <= 1'b1;
+  end else if (apb_read_done && tb.paddr == REG_SERVO_STATUS && tb.prdata[1]) begin
+    cover_servo_cases[3] <= 1'b1;
+  end
+  if (apb_read_done && tb.paddr == REG_SERVO_STATUS) cover_servo_mark_found <= tb.prdata[1:0] == 2'b01;
+
+  // Sign of the last pop the head passed when the TA flag rises
+  if (cover_read_rise && !tb.frag_cont) cover_read_tag <= tb.frag_tag;
+  // The probe writes package variables, which no continuous assignment
+  // follows, so they are sampled here
+  cover_ta          <= flw_tb_probe_pkg::fe_ta_now;
+  cover_mode        <= flw_tb_probe_pkg::fe_mode_now;
+  cover_ta_previous <= cover_ta;
+  if (cover_ta_rise && media != null) begin : pop_sign
+    real passed;
+    passed = -1.0;
+    foreach (media.ta_position[i]) begin
+      if (media.ta_position[i] <= media.read_position && media.ta_position[i] > passed) begin
+        passed = media.ta_position[i];
+        cover_pop_negative_of[cover_read_tag] <= media.ta_amplitude[i] < 0.0;
+      end
+    end
+  end
+
+  // Every port offered a transfer through a reset, or a setup phase and a
+  // write beat at its end
+  cover_reset_offered_edges <= (!tb.rst_n && all_ports_offered) ? cover_reset_offered_edges + 1 : 0;
+  cover_reset_end_setup <= tb.rst_n && !cover_rst_previous && tb.psel && !tb.penable
+                           && tb.wr_tvalid;
+  cover_servo_gate_previous <= tb.servo_gate;
 
   // Read fragments and servo wedges between them
   cover_read_gate_previous <= tb.read_gate;
@@ -262,3 +354,79 @@ cover property (@(posedge clk) delivered && cover_good && cover_zone == 3'd7
 good_zone_7_minus:
 cover property (@(posedge clk) delivered && cover_good && cover_zone == 3'd7
                 && cover_offset <= -0.002);
+
+// ---------------------------------------------------------------------------
+// Special cases of the newer tests
+// ---------------------------------------------------------------------------
+
+// Oldest sector released in its only round, short of the round limit, with
+// its payload
+llr_release_in_last_round:
+cover property (@(posedge clk) delivered && delivered_data && delivered_status.forced
+                && delivered_status.result == RESULT_FAILED && delivered_status.passes == 1
+                && cover_pass_limit == 1 && 7'(cover_round_iters) == cover_total_iters
+                && delivered_status.iterations != 0
+                && 6'(delivered_status.iterations) < cover_round_iters);
+
+zone_change_before_gate_itr:
+cover property (@(posedge clk) apb_read_done && tb.paddr == REG_IRQ_STATUS
+                && tb.prdata[IRQ_ITR] && cover_gate_after_zone_write);
+
+servo_cases_zone_0_plus:
+cover property (@(posedge clk) cover_servo_cases == 4'hF && cover_zone == 3'd0
+                && cover_offset >= 0.002);
+servo_cases_zone_0_minus:
+cover property (@(posedge clk) cover_servo_cases == 4'hF && cover_zone == 3'd0
+                && cover_offset <= -0.002);
+servo_cases_zone_7_plus:
+cover property (@(posedge clk) cover_servo_cases == 4'hF && cover_zone == 3'd7
+                && cover_offset >= 0.002);
+servo_cases_zone_7_minus:
+cover property (@(posedge clk) cover_servo_cases == 4'hF && cover_zone == 3'd7
+                && cover_offset <= -0.002);
+
+ta_negative_mid_sector:
+cover property (@(posedge clk) delivered && cover_good && delivered_status.ta
+                && delivered_status.erase_start != 0 && cover_pop_negative_of[delivered_tag]);
+
+ta_flag_at_gain_acquisition:
+cover property (@(posedge clk) tb.read_gate && cover_ta && cover_mode == MODE_GAIN_ACQ);
+
+write_restart_before_continuation:
+cover property (@(posedge clk) cover_write_rise && !tb.frag_cont && cover_write_awaits_cont);
+read_restart_before_continuation:
+cover property (@(posedge clk) cover_read_rise && !tb.frag_cont && cover_read_awaits_cont);
+
+postamble_early:
+cover property (@(posedge clk) delivered && delivered_status.cycle_slip
+                && delivered_status.result == RESULT_FAILED
+                && postamble_case_of[delivered_tag] == POSTAMBLE_EARLY);
+postamble_missing:
+cover property (@(posedge clk) delivered && delivered_status.cycle_slip && cover_good
+                && postamble_case_of[delivered_tag] == POSTAMBLE_MISSING);
+postamble_late:
+cover property (@(posedge clk) delivered && delivered_status.cycle_slip && cover_good
+                && postamble_case_of[delivered_tag] == POSTAMBLE_LATE);
+postamble_cut:
+cover property (@(posedge clk) delivered && delivered_status.cycle_slip && cover_good
+                && postamble_case_of[delivered_tag] == POSTAMBLE_CUT);
+
+status_sm1_missed:
+cover property (@(posedge clk) delivered && cover_good && delivered_status.sm1_missed);
+status_no_sync:
+cover property (@(posedge clk) delivered && delivered_status.no_sync
+                && delivered_status.result == RESULT_NO_DATA);
+status_ta:
+cover property (@(posedge clk) delivered && cover_good && delivered_status.ta);
+status_split:
+cover property (@(posedge clk) delivered && cover_good && delivered_status.split);
+status_truncated_split_ta:
+cover property (@(posedge clk) delivered && delivered_status.truncated
+                && delivered_status.split && delivered_status.ta
+                && delivered_status.result == RESULT_NO_DATA);
+
+reset_with_every_port_offered:
+cover property (@(posedge clk) tb.rst_n && !cover_rst_previous && all_ports_offered
+                && cover_reset_offered_edges >= 16);
+reset_end_setup_then_gates:
+cover property (@(posedge clk) cover_reset_end_setup && cover_write_rise && servo_rise);

@@ -13,6 +13,10 @@ package flw_tb_probe_pkg;
   longint fe_ta_first_time;  // first and last edge that saw the flag, -1 before
   longint fe_ta_last_time;
 
+  // Flag and mode at the last edge, for the cover points
+  bit                  fe_ta_now;
+  flw_pkg::read_mode_e fe_mode_now;
+
   // Timing recovery
   longint itr_hold_cycles;
   longint itr_error_rises;
@@ -102,6 +106,8 @@ module flw_tb_fe_probe
     end
     if (i_rst_n && o_ta === 1'b1 && ta_r !== 1'b1) flw_tb_probe_pkg::fe_ta_rises++;
     if (i_rst_n && i_mode === MODE_HOLD) flw_tb_probe_pkg::fe_hold_mode_cycles++;
+    flw_tb_probe_pkg::fe_ta_now   = i_rst_n && o_ta === 1'b1;
+    flw_tb_probe_pkg::fe_mode_now = i_rst_n ? i_mode : MODE_IDLE;
     ta_r   <= i_rst_n ? o_ta : 1'b0;
     vga_r  <= o_vga_code;
     mode_r <= i_rst_n ? i_mode : MODE_IDLE;

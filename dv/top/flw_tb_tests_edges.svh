@@ -355,6 +355,17 @@ endtask
 // Postamble checks
 // =============================================================================
 
+// Postamble case of each tag, for the cover points
+typedef enum int {
+  POSTAMBLE_NONE,
+  POSTAMBLE_EARLY,
+  POSTAMBLE_MISSING,
+  POSTAMBLE_LATE,
+  POSTAMBLE_CUT
+} postamble_case_e;
+
+postamble_case_e postamble_case_of[256] = '{default: POSTAMBLE_NONE};
+
 // A bit deleted mid-field (postamble one bit early), the postamble inverted
 // (missing), a bit inserted between the data field and the postamble (one bit
 // late with the data intact), and a gate that falls 8 to 10 bits into the
@@ -385,6 +396,10 @@ task automatic test_case_slip();
     fail("the postamble one bit late is within the margin of the threshold");
   end
   $display("bit deleted at data bit %0d, gate cut at data bit %0d", delete_bit, cut);
+  postamble_case_of[sectors[1].tag] = POSTAMBLE_EARLY;
+  postamble_case_of[sectors[2].tag] = POSTAMBLE_MISSING;
+  postamble_case_of[sectors[3].tag] = POSTAMBLE_LATE;
+  postamble_case_of[sectors[4].tag] = POSTAMBLE_CUT;
 
   start_track_read(sectors[0], media.read_offset);
   foreach (sectors[i]) read_sector(sectors[i], sectors[i].lba, (i == 4) ? cut : NO_CUT);
