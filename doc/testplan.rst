@@ -108,6 +108,18 @@ later beats.
      - Sectors split into two and three fragments around servo wedges, and a
        continuation with another tag between two fragments, which is ignored
        with ``GATE_DROP`` while the sector goes on to ``OK``.
+   * - ``top_wr_causes``
+     - Causes that meet on one sector. An underrun at beat 700 of a packet
+       of 800 beats and of one of 1,074 beats must give ``UNDERRUN``, and a
+       gate that falls after 3,000 transfers must give ``GATE_DROP`` both
+       after a packet of 600 beats has been taken whole and after an
+       underrun at beat 700, with the fields written up to the fall. Two
+       sectors then run dry before any beat of their packets arrives
+       (``UNDERRUN``, zeros written). The packet of the later one, sent next,
+       must be taken to its ``TLAST`` with no gate and no status, and a
+       packet of 4 beats with the older one's tag must wait for the next
+       sector and be discarded against it (``DISCARDED``), which is then
+       ``OK``.
    * - ``top_readback``
      - Five sectors written in a random zone and read back through the media
        at 17.8 dB SNR, PW50/T of 1.0, random phase, a frequency offset within
@@ -491,6 +503,27 @@ delivered clean or corrected carries the written payload.
        after the first reset edge. Only packets completed before each reset
        are delivered, and the fifth sector and both sectors written after the
        resets read back with no flag.
+   * - ``top_case_resync``
+     - A random zone: a sector, a sector split after 800 to 32,000 data bits
+       whose resync mark is overwritten by the tone, and a sector. The data
+       are drawn so that no window of the continuation's first 480 bits is
+       within the resync threshold of the mark. The split sector must be a
+       status-only packet with result no data and ``truncated`` and
+       ``split`` as its only flags, and the others must decode with no flag.
+       ``CNT_NO_DATA`` is one, ``CNT_FAILED`` zero, and ``IRQ_STATUS`` has
+       ``DONE`` but none of ``FAILED``, ``NO_SYNC``, ``OVERRUN``, ``LOST``
+       and ``FORCED``.
+   * - ``top_case_meet``
+     - A read of an unlisted address must return zero with ``PSLVERR``, a
+       write to it must give ``PSLVERR``, and a write to ``ID`` none and no
+       effect. Read gates over no marks then give status-only packets with
+       ``no_sync``, each held at the port and accepted at a chosen edge A,
+       with an APB access phase ending at a chosen edge around it. After a
+       ``STAT_CLEAR`` ending at A - 1 or A
+       the packet must be counted, and after one ending at A + 1, A + 2 or
+       A + 3 it must not. A clear of ``IRQ.DONE`` ending at A + 1, or at A + 2
+       where the packet sets it, must leave it set, and one ending at A + 3
+       or A + 4 must clear it.
    * - ``top_case_zone``
      - Four sectors, the first read in a random zone A with no error. Then
        ``CTRL.ZONE`` is written to another zone B 2 to 12 cycles before the
@@ -874,11 +907,86 @@ block netlist.
        their reset values from the second. Every control output is known in
        the 200 cycles after reset. 27 s.
 
+Special cases and their tests
+=============================
+
+The table below lists each row of the interface specification's table of
+errors and special cases, and each rule there or in the register section
+that settles requests meeting on one resource, with the top-level tests that
+check its outcome. It was drawn up by reading the tests, and a rule with no
+test is listed under Not yet covered.
+
+.. list-table:: Special cases and the tests that check them
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case or rule
+     - Tests
+   * - SM1 corrupted or missed
+     - ``top_case_sync``, ``top_case_status``
+   * - Both marks missed
+     - ``top_case_sync``, ``top_case_status``, ``top_case_gate``
+   * - TA pop mid-sector
+     - ``top_case_ta``, ``top_case_ta_negative``, ``top_case_status``,
+       ``top_adapt_ta``, ``top_frontend_ta``
+   * - Servo wedge inside a sector
+     - ``top_case_split``, ``top_servo``, ``top_servo_plus``,
+       ``top_servo_minus``, ``top_case_status``
+   * - Read gate dropped with sectors in process
+     - ``top_case_gate``
+   * - Read gate dropped inside a data field, a new sector announced before
+       a continuation, and a continuation without its resync mark
+     - ``top_case_gate``, ``top_case_status``, ``top_case_restart``,
+       ``top_case_resync``
+   * - No sample array free at data start
+     - ``top_case_pressure``
+   * - Sample array needed while all three are busy
+     - ``top_forced``, ``top_forced_finish``, ``top_case_pressure``,
+       ``top_stall``
+   * - Sample array needed while the sector to release waits for an LLR
+       array
+     - ``top_llr_release``
+   * - Bank switch requested mid-sector
+     - ``top_case_bank``, ``top_adapt_bank``
+   * - Write input runs dry inside a sector
+     - ``top_wr_framing``, ``top_wr_causes``
+   * - Write packet short, long or with a wrong tag
+     - ``top_wr_framing``
+   * - Sequence queue full when a sector is announced
+     - ``top_stall``, ``top_case_stats``
+   * - Reset in mid-operation
+     - ``top_wr_reset``, ``top_case_reset``, ``top_case_reset_ports``,
+       ``top_frontend_reset``
+   * - Postamble one bit early or late, or missing
+     - ``top_case_slip``
+   * - Interpolator count differs from the phase advance (range error, zone
+       change ahead of the gate)
+     - ``top_case_range``, ``top_case_zone``, ``top_frontend_range``
+   * - Several write status causes on one sector
+     - ``top_wr_causes``
+   * - Packet of a sector that ran dry before its first beat, and only the
+       latest such tag kept
+     - ``top_wr_causes``
+   * - Write continuation with another tag or with no sector in progress
+     - ``top_wr_split``, ``top_wr_framing``
+   * - Gate high when reset ends, and ports used at edge E
+     - ``top_wr_reset``, ``top_case_reset``, ``top_case_reset_ports``
+   * - Status bit set by hardware in the cycle that software clears it
+     - ``top_case_meet``
+   * - Counters cleared around the event of a delivered packet
+     - ``top_case_meet``
+   * - Unlisted address and write to a read-only register
+     - ``top_case_meet``
+
 Not yet covered
 ===============
 
 The following part of the end-to-end plan has no test yet: the report of
-SRAM bits. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
+SRAM bits. No top-level test places a lost sector against a
+``STAT_CLEAR`` write, a shadow register write in the cycle in which its bank
+is copied, a sector announced in the very cycle of a bank boundary, or the
+first read that includes a delivered packet in the counters at an exact
+cycle. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
 -1%, which fires there in only some of the sectors, and by the zone change
 of ``top_case_zone``. No stimulus at the ports makes the interpolator count
 differ from the phase advance in a correct design. ``top_forced_finish``

@@ -3,7 +3,7 @@
 # =============================================================================
 
 TOP_TESTS := top_wr_random top_wr_framing top_wr_reset top_wr_backpressure \
-             top_wr_early top_wr_split top_readback top_readback_operating
+             top_wr_early top_wr_split top_wr_causes top_readback top_readback_operating
 
 TESTS += $(TOP_TESTS)
 
@@ -27,5 +27,6 @@ top_wr_reset_SEEDS        := 1 2
 top_wr_backpressure_SEEDS := 1
 top_wr_early_SEEDS        := 1
 top_wr_split_SEEDS        := 1 2
+top_wr_causes_SEEDS       := 1 2
 top_readback_SEEDS        := 1 2 3 4 5 6 7
 top_readback_operating_SEEDS := 1 2 3
