@@ -35,7 +35,8 @@ same average share, or a writer that is always ready.
 
 The first bit of a fragment is written to the track cell that the disk
 controller gives for the fragment, and later bits go to the following cells.
-A bit b is stored as the magnetization a = 2b - 1. Where a differs from the
+A bit b is stored as the magnetization a = 2b - 1. Cells that were never
+written hold a = -1, as on a DC-erased track. Where a differs from the
 previous cell, a transition is placed at
 
 .. math::
@@ -228,6 +229,12 @@ z the CTLE output of sample n.
 
 The VGA and CTLE codes are sampled every cycle and apply to the eight samples
 of that cycle.
+
+The front end has no AC coupling, so an erased stretch reaches the ADC as a
+constant level of -1 (-16 LSB at a gain of 0 dB) for as long as it lasts. A
+preamplifier's high-pass would let the level decay. The block does not depend
+on that, because its offset loop holds while the read gate is low (front-end
+section, Freeze).
 
 Note that the VGA slope of 24 / 256 dB per code differs from the 32 codes per
 octave (about 0.19 dB per code) that the front-end section assumes when the

@@ -94,15 +94,23 @@ The loops are frozen when ``i_mode`` is ``MODE_HOLD``, ``i_hold`` is high or
 section 4.3 keeps shifting when frozen, because the analog steps already
 issued still arrive.
 
+The offset loop also holds while ``i_mode`` is ``MODE_IDLE``, so that it
+learns only from written sectors. With the read gate low the head can be over
+erased track, a servo wedge or a write splice, none of which is DC-free. A
+DC-erased track in perpendicular recording reads as a constant level as large
+as the peak of an isolated transition. An offset loop that followed it through
+a gap of 30,000 bits entered the next preamble with a correction of about 20
+half LSBs, and the sector missed SM1 and slipped (``top_stall``).
+
 4.2 Offset and baseline
 -----------------------
 
 Both accumulators are 20-bit signed (Q8.12 half LSBs) and clamp at their
 limits. A lane-sum register ``E`` takes the sum of the eight ``c`` values at
 every edge, and a second register takes the sum of their magnitudes, so both
-lag ``c`` by one edge. At every edge that is not frozen and at which
-``o_valid`` is high, the offset accumulator adds ``E`` as it is before that
-edge:
+lag ``c`` by one edge. At every edge that is not frozen, at which ``i_mode``
+is not ``MODE_IDLE`` and ``o_valid`` is high, the offset accumulator adds
+``E`` as it is before that edge:
 
 .. math::
 
@@ -112,7 +120,8 @@ edge:
 The baseline accumulator adds the baseline error of flw_eq in the same way, with
 ``BASE_SHIFT``, at edges where ``i_err_valid`` is high, the loops are not
 frozen and ``i_mode`` is ``MODE_SYNC_SEARCH`` or ``MODE_DATA``. A positive
-error raises the correction.
+error raises the correction. The entry edge of section 4.3 clears it
+(section 4.6).
 
 The baseline error returns about 31 cycles after the correction that caused it
 (front end, interpolator and equalizer), so the baseline loop must stay well
@@ -222,6 +231,26 @@ for about 4,400 cycles, the erasure span ran to the end of the data field, and
 the next sector's gain acquisition measured the oscillation and lowered the
 VGA code by 77. No gain of that loop is both stable and fast enough for a pop
 that decays over 40 to 150 cycles.
+
+4.6 Sector start
+----------------
+
+Every gate rise starts a sector, or the next fragment of a split sector, from
+the state below. The entry edge of section 4.3 sets ``G`` and ``P`` to 0 and
+clears the amplitude sum, the VGA delay line, the tracking accumulator and the
+baseline accumulator. The baseline loop is decision directed and does not run
+during acquisition, so a baseline that a failed sector left behind (wrong
+decisions after a slip or a false mark) would otherwise offset the whole
+preamble of the next sector.
+
+The offset accumulator and the VGA code carry over, because both follow the
+analog front end and not the data. The offset accumulator has only learned
+from the sample modes of earlier sectors (section 4.1). A VGA code that a
+failed sector moved through tracking is measured and taken up again by the
+gain acquisition, within the range of ``G`` (four octaves down, two up). The
+TA state carries over as well, so that a pop that starts before the gate is
+still corrected. Timing recovery and the sync unit restart at the same gate
+rise as their sections describe.
 
 5. Registers
 ============

@@ -570,7 +570,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   next->mag_sum = mag_sum;
 
   /* Offset and baseline */
-  if (!frozen && (fe->valid_pipe & 4)) {
+  if (!frozen && mode != FLW_MODE_IDLE && (fe->valid_pipe & 4)) {
     next->off = (int32_t)clamp64(fe->off + floor_div((int64_t)fe->lane_sum * 4096, 1LL << off_shift),
                                  -(1 << 19), (1 << 19) - 1);
   }
@@ -581,6 +581,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
 
   /* Gain acquisition */
   if (entry) {
+    next->base = 0;
     next->expo = 0;
     next->amp = 0;
     next->pending = 0;

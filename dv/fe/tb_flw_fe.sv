@@ -405,10 +405,15 @@ module tb_flw_fe;
     base_err = '0;
     err_valid = 1'b0;
 
-    // Offset loop removes a DC input
+    // Offset loop holds with the gate low and removes a DC input after it
     reset_block();
     mode = MODE_IDLE;
     set_all(5);
+    repeat (3000) @(negedge clk);
+    check(dut.offset_r == '0, $sformatf("offset %0d learned with the gate low", int'(dut.offset_r)
+          ));
+    check(lane(0) == 10, $sformatf("DC of 5 corrected to %0d with the gate low", lane(0)));
+    mode = MODE_TIMING_ACQ;
     repeat (3000) @(negedge clk);
     for (int k = 0; k < LANES; k++) begin
       check((lane(k) >= -1) && (lane(k) <= 1), $sformatf("offset left %0d in lane %0d", lane(k), k

@@ -208,8 +208,10 @@ module flw_fe
       loop_correction_r <= sat_corr(int'(loop_sum));
       correction_r      <= sat_corr(int'(loop_sum) + int'(ta_term));
       if (!freeze) begin
-        // The sample registers are not reset, so their first sums are ignored
-        if (o_valid) begin
+        // The sample registers are not reset, so their first sums are ignored.
+        // With the gate low the head can be over erased track, whose DC level
+        // the offset loop must not follow.
+        if (o_valid && (i_mode != MODE_IDLE)) begin
           offset_r <=
               loop_add(offset_r, ((LOOP_W + 9)'(lane_sum) <<< LOOP_FRAC) >>> i_cfg.off_shift);
         end
@@ -217,6 +219,11 @@ module flw_fe
           baseline_r <=
               loop_add(baseline_r, ((LOOP_W + 9)'(i_base_err) <<< LOOP_FRAC) >>> i_cfg.base_shift);
         end
+      end
+      // The baseline loop is decision directed and does not run during
+      // acquisition, so a failed sector's baseline is not carried into the next
+      if (entry) begin
+        baseline_r <= '0;
       end
     end
   end
@@ -474,11 +481,21 @@ module flw_fe
   a_valid_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_valid);
 
+  a_offset_holds_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mode == MODE_IDLE) |=> $stable(
+      offset_r
+  ));
+
   a_offset_holds_under_ta :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_active |=> $stable(offset_r));
 
   a_baseline_holds_under_ta :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_active |=> $stable(baseline_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_active && !entry |=> $stable(
+      baseline_r
+  ));
+
+  a_baseline_cleared_at_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry |=> baseline_r == '0);
 
   a_ta_term_only_under_ta :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
