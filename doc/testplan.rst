@@ -615,10 +615,10 @@ unreadable record and a missed cover point. Exclusions are listed in
 text is no longer on its line, or that matches no point, fails the target.
 The report is ``build/coverage/report.txt``, with the points never hit in
 ``missed.txt`` and the annotated source beside it. The exclusions are the
-behavioural models of the RAM macros and one cover point, the full sequence
-queue, which only ``top_stall`` reaches. A known failure that stops on an
-error writes no counts, so that point is left out while ``top_stall`` fails,
-and its entry fails the target once the point is hit again.
+behavioural models of the RAM macros. A known failure that stops on an error
+writes no counts, so a cover point that only such a test reaches has to be
+excluded while it fails, and its entry fails the target once the point is
+hit again.
 
 The coverage counters about double the run time of the RTL (``det_unit``
 seed 1 took 1.9 to 2.1 times as long as with a plain build, both run side by
@@ -1004,9 +1004,7 @@ its overrun and forced packets. The values of
 ``top_case_ta_preamble`` clip the ADC, so the popped sectors mostly fail, and
 no test shows whether a flagged pop over a preamble that leaves the marks
 readable still lets its sector decode. The plant reads an erased stretch of
-track as a constant level, which the offset loop follows while the gate is
-low, so a sector read after a long erased stretch can miss SM1 (the sector
-after the 30,000-bit gap of ``top_stall`` does). ``top_case_reset_ports``
-starts the head again ahead of the sectors written after its resets, and
-the whole status word of ``top_stall``'s sector with ``lost_before`` is not
-checked for that reason.
+track as a constant level, which the offset loop ignores while the gate is
+low (front-end section, Freeze). ``top_case_reset_ports`` still starts the
+head again ahead of the sectors written after its resets, and the whole
+status word of ``top_stall``'s sector with ``lost_before`` is not checked.
