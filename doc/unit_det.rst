@@ -32,10 +32,11 @@ each recursion: input register, whitened error, pattern weight, and branch
 cost with the radix-4 sum.
 
 The acquisition only has to bring the backward metrics close to their
-steady state, so its branch costs are formed without noise prediction
-(section 2.2). Its error then depends on three bits of the branch and its
-weighted error on the pattern, and its unit forms 8 errors and 16 weighted
-errors per bit where the forward and backward units form 32 of each.
+steady state, so its branch costs are formed without noise prediction and
+with one scale for all patterns (section 2.2). Its cost then depends on three
+bits of the branch, so its unit forms 8 costs per bit where the forward and
+backward units form 32, and its metrics are equal in the four states that
+share their two newest bits.
 
 1.1 Storage
 -----------
@@ -169,11 +170,12 @@ sqrt(2)) the cost is 16 times the Gaussian metric in nats. Samples before the
 first bit of a forward chain (section 2.4) are taken as zero. Every other
 recursion uses the stored samples of the two bits before its window.
 
-The acquisition cost follows the same steps with P1(p) = P2(p) = 0, so that
-F = 64 y(t) and the constant is 64 I(B[4:2]). The error is then
-w = sat((4 y(t) - I(B[4:2])) >> 1, -128, 127), and S(p) and W(p) are applied
-as above. With zero predictor taps the acquisition cost equals the branch
-cost.
+The acquisition cost follows the same steps with P1(p) = P2(p) = 0 and
+W(p) = 0, and with S(p) replaced by the mean scale S_A, the sum of S(p) over
+the 16 patterns shifted right by 4. F is then 64 y(t), the constant is
+64 I(B[4:2]) and the error is w = sat((4 y(t) - I(B[4:2])) >> 1, -128, 127).
+With zero predictor taps, zero biases and equal scales the acquisition cost
+equals the branch cost.
 
 2.3 A-priori value
 ------------------

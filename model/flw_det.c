@@ -60,6 +60,7 @@ static metric_t apriori[FLW_N_BITS];
 static metric_t alpha[SEG_BITS + 1][STATES];
 static int branch_const[BRANCHES];
 static int plain_const[BRANCHES];
+static int acquisition_scale;
 
 static int erased(const flw_det_cfg_t *cfg, int bit)
 {
@@ -73,6 +74,11 @@ static int ideal(const flw_det_cfg_t *cfg, int x2, int x1, int x0)
 
 static void make_constants(const flw_det_cfg_t *cfg)
 {
+  acquisition_scale = 0;
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    acquisition_scale += cfg->scale[p];
+  }
+  acquisition_scale >>= 4;
   for (int b = 0; b < BRANCHES; b++) {
     int p = b >> 1;
     int i2 = ideal(cfg, (b >> 4) & 1, (b >> 3) & 1, (b >> 2) & 1);
@@ -84,7 +90,8 @@ static void make_constants(const flw_det_cfg_t *cfg)
 }
 
 /* Channel cost of branch b from the sample of the bit and the two before.
- * Without prediction the predictor taps are taken as zero. */
+ * Without prediction the predictor taps and the bias are taken as zero and
+ * the scale is the mean over the patterns. */
 static metric_t branch_cost(const flw_det_cfg_t *cfg, int predict, int b, flw_sample_t y0,
                             flw_sample_t y1, flw_sample_t y2)
 {
@@ -92,18 +99,20 @@ static metric_t branch_cost(const flw_det_cfg_t *cfg, int predict, int b, flw_sa
   int p1 = predict ? cfg->p1[p] : 0;
   int p2 = predict ? cfg->p2[p] : 0;
   int constant = predict ? branch_const[b] : plain_const[b];
+  int scale = predict ? cfg->scale[p] : acquisition_scale;
+  int bias = predict ? cfg->bias[p] : 0;
 #ifdef FLW_FLOAT
   float whitened = 64.0f * y0 + (float)p1 * y1 + (float)p2 * y2;
   float error = (4.0f * whitened - (float)constant) / 128.0f;
-  float weighted = (error < 0 ? -error : error) * (float)cfg->scale[p] / 64.0f;
-  return weighted * weighted / 16.0f + (float)cfg->bias[p];
+  float weighted = (error < 0 ? -error : error) * (float)scale / 64.0f;
+  return weighted * weighted / 16.0f + (float)bias;
 #else
   int whitened = 64 * y0 + p1 * y1 + p2 * y2;
   int error = sat(asr(4 * whitened - constant, 7), -128, 127);
-  int weighted = abs(error) * cfg->scale[p] >> 6;
+  int weighted = abs(error) * scale >> 6;
   int cost;
   weighted = weighted > 127 ? 127 : weighted;
-  cost = (weighted * weighted >> 4) + cfg->bias[p];
+  cost = (weighted * weighted >> 4) + bias;
   return cost > 511 ? 511 : cost;
 #endif
 }

@@ -126,24 +126,31 @@ module tb_flw_det;
     endfunction
 
     // Cost of bit t on branch b = {b(t), s}; samples below lo read as zero.
-    // The acquisition takes the predictor taps as zero.
+    // The acquisition takes the predictor taps and the bias as zero and the
+    // mean scale.
     function int cost(int t, int b, int lo, bit acq = 0);
-      int pat, f, w, v, c, la;
+      int pat, f, w, v, c, la, s, bs;
       int y0, y1, y2;
       pat = b >> 1;
+      s   = scale[pat];
+      bs  = bias[pat];
       y0  = (t < lo) ? 0 : y[t];
       y1  = (t - 1 < lo) ? 0 : y[t-1];
       y2  = (t - 2 < lo) ? 0 : y[t-2];
       if (acq) begin
-        f = 64 * y0;
-        w = (4 * f - 64 * ideal((b >> 4) & 1, (b >> 3) & 1, (b >> 2) & 1)) >>> 7;
+        f  = 64 * y0;
+        w  = (4 * f - 64 * ideal((b >> 4) & 1, (b >> 3) & 1, (b >> 2) & 1)) >>> 7;
+        s  = 0;
+        bs = 0;
+        for (int p = 0; p < PATTERNS; p++) s += scale[p];
+        s = s >> 4;
       end else begin
         f = 64 * y0 + p1[pat] * y1 + p2[pat] * y2;
         w = (4 * f - bconst[b]) >>> 7;
       end
       w   = imax(-128, imin(127, w));
-      v   = imin((iabs(w) * scale[pat]) >> 6, 127);
-      c   = imin(((v * v) >> 4) + bias[pat], 511);
+      v   = imin((iabs(w) * s) >> 6, 127);
+      c   = imin(((v * v) >> 4) + bs, 511);
       if (erased[t]) c = 0;
       la = later ? ap[t] * kap : 0;
       c += ((b >> 4) & 1) ? imax(la, 0) : imax(-la, 0);

@@ -111,6 +111,7 @@ module flw_det
   logic [SPAN_W-1:0] erase_end_r;
   bconst_t [BRANCHES-1:0] bconst;
   ideal_t [TRIPLES-1:0] ideal;
+  logic [NOISE_W-1:0] acq_scale;
   logic const_busy;
   logic start;
 
@@ -142,26 +143,29 @@ module flw_det
   end
 
   flw_det_const u_const (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_start (start),
-      .i_target(target_r),
-      .i_p1    (p1_r),
-      .i_p2    (p2_r),
-      .o_bconst(bconst),
-      .o_ideal (ideal),
-      .o_busy  (const_busy)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start),
+      .i_target   (target_r),
+      .i_p1       (p1_r),
+      .i_p2       (p2_r),
+      .i_scale    (scale_r),
+      .o_bconst   (bconst),
+      .o_ideal    (ideal),
+      .o_acq_scale(acq_scale),
+      .o_busy     (const_busy)
   );
 
   always_comb begin
-    param.later  = later_r;
-    param.k_ap   = k_ap_r;
-    param.bconst = bconst;
-    param.ideal  = ideal;
-    param.p1     = p1_r;
-    param.p2     = p2_r;
-    param.scale  = scale_r;
-    param.bias   = bias_r;
+    param.later     = later_r;
+    param.k_ap      = k_ap_r;
+    param.bconst    = bconst;
+    param.ideal     = ideal;
+    param.acq_scale = acq_scale;
+    param.p1        = p1_r;
+    param.p2        = p2_r;
+    param.scale     = scale_r;
+    param.bias      = bias_r;
   end
 
   // ===========================================================================

@@ -23,12 +23,10 @@ module flw_det_bm
   localparam int unsigned CHANNEL_W = COST_W;
   localparam int unsigned ACQ_SUM_W = IDEAL_W + 1;
 
-  // Without prediction the error depends on the three newest bits of the
-  // branch and the weighted error on its pattern
+  // Without prediction the cost depends only on the three newest bits of the
+  // branch, so each holds for four branches and four states
   localparam int unsigned ERRORS = PREDICT ? BRANCHES : TRIPLES;
-  localparam int unsigned WHITES = PREDICT ? BRANCHES : PATTERNS;
-  localparam int unsigned PATTERN_SHIFT = PREDICT ? 1 : 0;
-  localparam int unsigned SHARE_SHIFT = PREDICT ? 0 : 1;
+  localparam int unsigned SHARE_SHIFT = PREDICT ? 0 : 2;
 
   // ===========================================================================
   // B0: input register
@@ -107,7 +105,7 @@ module flw_det_bm
   // B2: pattern weight and a-priori cost of the four bit pairs
   // ===========================================================================
 
-  logic [WHITE_W-1:0] white_r[2][WHITES];
+  logic [WHITE_W-1:0] white_r[2][ERRORS];
   logic [GAMMA_W-1:0] apriori_r[4];
   logic [1:0] erased_b2_r;
 
@@ -117,14 +115,14 @@ module flw_det_bm
     logic [LA_W-1:0] cost_one [2];
     logic [LA_W-1:0] cost_zero[2];
     for (int k = 0; k < 2; k++) begin
-      for (int j = 0; j < WHITES; j++) begin
-        logic signed [ERR_W-1:0] err;
+      for (int j = 0; j < ERRORS; j++) begin
         logic [MAG_W-1:0] flipped;
+        logic [NOISE_W-1:0] scale;
         logic [SCALED_W-1:0] scaled;
-        err = err_r[k][j>>SHARE_SHIFT];
-        flipped = MAG_W'(err) ^ {MAG_W{err[ERR_W-1]}};
-        scaled = (SCALED_W'(flipped) * SCALED_W'(i_param.scale[j>>PATTERN_SHIFT])
-               + (err[ERR_W-1] ? SCALED_W'(i_param.scale[j>>PATTERN_SHIFT]) : '0)) >> 6;
+        flipped = MAG_W'(err_r[k][j]) ^ {MAG_W{err_r[k][j][ERR_W-1]}};
+        scale = PREDICT ? i_param.scale[j>>1] : i_param.acq_scale;
+        scaled = (SCALED_W'(flipped) * SCALED_W'(scale)
+               + (err_r[k][j][ERR_W-1] ? SCALED_W'(scale) : '0)) >> 6;
         white_r[k][j] <= (scaled > 127) ? WHITE_W'(127) : WHITE_W'(scaled);
       end
       cost_one[k]  = la_r[k][LA_W-1] ? '0 : LA_W'(la_r[k]);
@@ -143,15 +141,16 @@ module flw_det_bm
 
   // (v * v >> 4) + W is formed as (v * v + 16 W) >> 4, so the bias joins
   // the squarer's partial products.
-  logic [CHANNEL_W-1:0] cost[2][WHITES];
+  logic [CHANNEL_W-1:0] cost[2][ERRORS];
   logic [CHANNEL_W-1:0] channel[2][BRANCHES];
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      for (int j = 0; j < WHITES; j++) begin
+      for (int j = 0; j < ERRORS; j++) begin
+        logic [SQUARE_W-1:0] bias;
         logic [SQUARE_W-1:0] square;
-        square = (SQUARE_W'(white_r[k][j]) * SQUARE_W'(white_r[k][j])
-               + (SQUARE_W'(i_param.bias[j>>PATTERN_SHIFT]) << 4)) >> 4;
+        bias   = PREDICT ? SQUARE_W'(i_param.bias[j>>1]) : '0;
+        square = (SQUARE_W'(white_r[k][j]) * SQUARE_W'(white_r[k][j]) + (bias << 4)) >> 4;
         if (erased_b2_r[k]) begin
           cost[k][j] = '0;
         end else if (square > SQUARE_W'(COST_MAX)) begin
@@ -166,8 +165,7 @@ module flw_det_bm
     end
   end
 
-  // Branch of bit t is {b(t), s}; branch of bit t+1 is {b(t+1), b(t), s[3:1]}.
-  // Without prediction s[0] drops out, so state pairs share one metric.
+  // Branch of bit t is {b(t), s}; branch of bit t+1 is {b(t+1), b(t), s[3:1]}
   localparam int unsigned GAMMA_STATES = STATES >> SHARE_SHIFT;
 
   gamma_t gamma_r[GAMMA_STATES][4];

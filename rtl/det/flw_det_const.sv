@@ -6,15 +6,17 @@ module flw_det_const
   import flw_pkg::*;
   import flw_det_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_start,
-    input  target_t                            i_target,
-    input  logic    [PATTERNS-1:0][PRED_W-1:0] i_p1,
-    input  logic    [PATTERNS-1:0][PRED_W-1:0] i_p2,
-    output bconst_t [BRANCHES-1:0]             o_bconst,
-    output ideal_t  [ TRIPLES-1:0]             o_ideal,
-    output logic                               o_busy
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_start,
+    input  target_t                             i_target,
+    input  logic    [PATTERNS-1:0][ PRED_W-1:0] i_p1,
+    input  logic    [PATTERNS-1:0][ PRED_W-1:0] i_p2,
+    input  logic    [PATTERNS-1:0][NOISE_W-1:0] i_scale,
+    output bconst_t [BRANCHES-1:0]              o_bconst,
+    output ideal_t  [ TRIPLES-1:0]              o_ideal,
+    output logic    [ NOISE_W-1:0]              o_acq_scale,
+    output logic                                o_busy
 );
 
   localparam int unsigned PATTERN_W = $clog2(PATTERNS);
@@ -110,6 +112,22 @@ module flw_det_const
       o_ideal[pattern_s1_r>>1] <= ideal_t'(target_part >>> 6);
     end
   end
+
+  // ===========================================================================
+  // Mean scale of the acquisition
+  // ===========================================================================
+
+  logic [NOISE_W+PATTERN_W-1:0] scale_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      scale_sum_r <= '0;
+    end else if (run_r) begin
+      scale_sum_r <= scale_sum_r + (NOISE_W + PATTERN_W)'(i_scale[pattern_r]);
+    end
+  end
+
+  assign o_acq_scale = scale_sum_r[NOISE_W+PATTERN_W-1:PATTERN_W];
 
   assign o_busy = run_r || valid_r;
 

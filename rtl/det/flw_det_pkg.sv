@@ -77,6 +77,7 @@ package flw_det_pkg;
     logic [PATTERNS-1:0][PRED_W-1:0]  p2;
     logic [PATTERNS-1:0][NOISE_W-1:0] scale;
     logic [PATTERNS-1:0][NOISE_W-1:0] bias;
+    logic [NOISE_W-1:0]               acq_scale;
   } bm_param_t;
 
   // Branch-metric input of one bit pair
