@@ -64,6 +64,8 @@ typedef struct {
   int load;
   int trace;
   int max_failures;
+  int known_timing;
+  double phase;
   uint64_t seed;
 } options_t;
 
@@ -77,7 +79,7 @@ static void usage(const char *name)
           "usage: %s --snr DB [--path bitrate|ideal|frontend] [--sectors N] [--seed S]\n"
           "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
           "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
-          "          [--max-failures N]\n",
+          "          [--max-failures N] [--timing loop|known] [--phase BITS]\n",
           name);
   exit(2);
 }
@@ -98,6 +100,8 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->load = 0;
   opt->trace = 0;
   opt->max_failures = -1;
+  opt->known_timing = 0;
+  opt->phase = 0.5;
   opt->seed = 1;
 
   for (int i = 1; i < argc; i++) {
@@ -132,6 +136,11 @@ static void parse(int argc, char **argv, options_t *opt)
       opt->trace = atoi(value);
     } else if (!strcmp(argv[i - 1], "--max-failures")) {
       opt->max_failures = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--timing")) {
+      if (strcmp(value, "loop") && strcmp(value, "known")) usage(argv[0]);
+      opt->known_timing = !strcmp(value, "known");
+    } else if (!strcmp(argv[i - 1], "--phase")) {
+      opt->phase = atof(value);
     } else if (!strcmp(argv[i - 1], "--pw50")) {
       opt->pw50 = atof(value);
     } else if (!strcmp(argv[i - 1], "--path")) {
@@ -171,6 +180,7 @@ typedef struct {
   flw_det_cfg_t cfg;
   int has_data;
   int slip;
+  int wrong_window;
 } sector_t;
 
 static double pulse(double t, double pw50)
@@ -299,6 +309,10 @@ static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bi
 }
 
 #ifndef FLW_FLOAT
+/* Edges from an ADC word to the interpolator's word of the same samples */
+#define FE_LAG      20
+#define FE_LAG_RING 32
+
 /* First data bit of a 256-bit window in which more than a quarter of the
  * sample signs disagree with the bits, as a slip gives, or -1 */
 static int first_wrong_window(const sector_t *sector)
@@ -318,7 +332,9 @@ static int first_wrong_window(const sector_t *sector)
 
 /* Asynchronous samples of the track through the analog front end of the
  * plant description into the front-end model, gated as the interface
- * section asks, with the register reset values */
+ * section asks, with the register reset values. With known timing every
+ * output after the acquisition load is placed at the given phase of its bit
+ * cell at the true frequency, and the loop's own updates are overwritten. */
 static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bits,
                             sector_t *sector)
 {
@@ -337,6 +353,8 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   double position;
   double gain_db = 0.0;
   double previous = 0.0;
+  double word_position[FE_LAG_RING];
+  int64_t true_freq = llround(4194304.0 / step);
   int rows = 0;
   int ends = 0;
 
@@ -371,6 +389,13 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
     double gain = pow(10.0, (gain_db += (target - gain_db) / 16.0) / 20.0);
     double boost = flw_rfe_ctle(rfe) / 16.0;
 
+    word_position[flw_rfe_edges(rfe) & (FE_LAG_RING - 1)] = position;
+    if (opt->known_timing && flw_rfe_acq_done(rfe)) {
+      double base = word_position[(flw_rfe_edges(rfe) - FE_LAG) & (FE_LAG_RING - 1)];
+      double next = base + flw_rfe_itr_position(rfe) / 4194304.0 * step;
+      double wanted = floor(next - opt->phase + 0.5) + opt->phase;
+      flw_rfe_itr_force(rfe, llround((wanted - base) / step * 4194304.0), true_freq);
+    }
     for (int i = 0; i < FLW_LANES; i++) {
       double amplified = gain * flw_track_read(&track, position);
       double value = amplified + boost * (amplified - previous);
@@ -397,6 +422,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
     }
   }
   flw_track_free(&track);
+  sector->wrong_window = first_wrong_window(sector);
   if (opt->trace) {
     fprintf(stderr, "offset %+.5f rows %d ends %d slip %d vga %d first wrong window %d\n", offset,
             rows, ends, sector->slip, flw_rfe_vga(rfe), first_wrong_window(sector));
@@ -427,6 +453,7 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
     sector->cfg.k_dec = opt->k_dec;
     sector->has_data = 1;
     sector->slip = 0;
+    sector->wrong_window = -1;
     return;
   }
 
@@ -446,6 +473,7 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
 #endif
   ideal_sector(opt, &rng, bits, sector);
   sector->slip = 0;
+  sector->wrong_window = -1;
 }
 
 static int hard_bit(flw_field_t field)
@@ -481,6 +509,7 @@ typedef struct {
   int forced;
   int slips;
   int no_data;
+  int slip_failures;
 } tally_t;
 
 /* A sector is good only with zero syndrome and every information bit right */
@@ -488,13 +517,16 @@ static void count_sector(tally_t *tally, const sector_t *sector, int syndrome_ze
                          int iterations, int forced)
 {
   int errors = sector->has_data ? info_errors(sector) : FLW_K_BITS;
+  int failed = !sector->has_data || !syndrome_zero || errors != 0;
   if (tally->trace) {
-    fprintf(stderr, "sector %d: data %d slip %d forced %d passes %d iterations %d syndrome %d errors %d\n",
-            tally->sectors, sector->has_data, sector->slip, forced, passes, iterations,
-            syndrome_zero, errors);
+    fprintf(stderr, "sector %d: data %d slip %d wrong window %d forced %d passes %d iterations %d"
+            " syndrome %d errors %d\n",
+            tally->sectors, sector->has_data, sector->slip, sector->wrong_window, forced, passes,
+            iterations, syndrome_zero, errors);
   }
   tally->sectors++;
-  tally->failures += !sector->has_data || !syndrome_zero || errors != 0;
+  tally->failures += failed;
+  tally->slip_failures += failed && sector->has_data && (sector->slip || sector->wrong_window >= 0);
   tally->bit_errors += errors;
   tally->iterations += iterations;
   tally->passes += passes;
@@ -810,9 +842,9 @@ int main(int argc, char **argv)
     printf("-zone%d", opt.zone);
   }
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
-         " forced %d slips %d no_data %d k_dec %d\n",
+         " forced %d slips %d no_data %d k_dec %d slip_failures %d\n",
          opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,
          (double)tally.iterations / opt.sectors, (double)tally.passes / opt.sectors, tally.forced,
-         tally.slips, tally.no_data, opt.k_dec);
+         tally.slips, tally.no_data, opt.k_dec, tally.slip_failures);
   return opt.max_failures >= 0 && tally.failures > opt.max_failures;
 }

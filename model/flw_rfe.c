@@ -477,6 +477,16 @@ int flw_rfe_mode(const flw_rfe_t *rfe) { return rfe->sync.mode; }
 int flw_rfe_acq_done(const flw_rfe_t *rfe) { return rfe->itr.acq_done; }
 int64_t flw_rfe_edges(const flw_rfe_t *rfe) { return rfe->edge; }
 
+int64_t flw_rfe_itr_position(const flw_rfe_t *rfe) { return rfe->itr.p + rfe->itr.table[0]; }
+
+void flw_rfe_itr_force(flw_rfe_t *rfe, int64_t position, int64_t freq)
+{
+  rfe->itr.p = position;
+  rfe->itr.w = freq;
+  rfe->itr.delta = 0;
+  for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * freq;
+}
+
 static int fe_ta(const fe_t *fe) { return fe->flag || fe->guard != 0; }
 
 int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane)

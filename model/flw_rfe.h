@@ -131,6 +131,12 @@ enum {
 
 int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane);
 
+/* Position of the next output in samples of the word that the next edge
+ * places on (Q22), and an override of it and of the frequency that clears the
+ * phase step, for error-rate runs with known timing */
+int64_t flw_rfe_itr_position(const flw_rfe_t *rfe);
+void flw_rfe_itr_force(flw_rfe_t *rfe, int64_t position, int64_t freq);
+
 /* Oldest row or event not yet taken, 0 when there is none */
 int flw_rfe_pop_row(flw_rfe_t *rfe, flw_rfe_row_t *row);
 int flw_rfe_pop_event(flw_rfe_t *rfe, flw_rfe_event_t *event);
