@@ -222,7 +222,7 @@ The map is given below. Reset values are hexadecimal.
    * - 028
      - ``ITR_CFG``
      - RW
-     - 00C01228
+     - 24C011A4
      - timing-loop fields
    * - 02C
      - ``EQ_CFG``

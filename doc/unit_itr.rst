@@ -22,9 +22,11 @@ tone between SM1 and SM2 refines the frequency and phase after SM1.
 After acquisition a Mueller-Muller detector on the equalized samples and the
 tentative decisions of flw_eq drives a proportional-integral loop. Its gains
 are scaled by the zone's samples per bit, so the loop's bandwidth and damping
-in bits are the same in every zone. A constant added to the detector output
-sets where on the bit the loop locks. In a hold the accumulator runs free at the
-last frequency.
+in bits are the same in every zone. The phase steps that the loop has written
+but that have not yet reached the detector are taken off its error, and the
+gains drop to a second gear 256 updates after the load. A constant added to
+the detector output sets where on the bit the loop locks. In a hold the
+accumulator runs free at the last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
 ``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 23 exported by
@@ -318,13 +320,24 @@ cycle before E + 4 (sampled at E + 4)
 
 .. math::
 
-   D &= \mathrm{clamp}\left(\lfloor Z b \cdot 2^{10} / 2^{\mathtt{KP\_SHIFT}} \rfloor,\ \pm 2^{21}\right) \\
-   w &\leftarrow \mathrm{clamp}\left(w + \lfloor Z b \cdot 2^{10} / 2^{\mathtt{KI\_SHIFT}} \rfloor,\
+   e &= Z b \cdot 2^{7} - S \\
+   D &= \mathrm{clamp}\left(\lfloor e / 2^{k_p} \rfloor,\ \pm 2^{21}\right) \\
+   w &\leftarrow \mathrm{clamp}\left(w + \lfloor e / 2^{k_i} \rfloor,\
         \mathit{freq} - 2^{16},\ \mathit{freq} + 2^{16}\right)
 
-where ``freq`` is ``i_freq``. A tracking update whose unclamped ``w`` lies
-outside that range sets ``o_error``, because the offset is then beyond the
-loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the loop
+where ``freq`` is ``i_freq``. ``Z b 2^7`` is the phase error in samples (22
+fraction bits) for a detector slope of 512 per bit. ``S`` is the sum of the
+tracking steps ``D`` written at the ``PREDICT_LAG`` = 19 edges before E + 3,
+with a zero for every edge without a tracking write (a load or refinement step
+does not count). These steps were placed after the outputs that ``Z`` was
+taken from, so ``e`` is the error that remains to be corrected. Taking them
+off predicts the delay of the loop away, which lets the gains be twice those
+the loop takes without it. The shifts are ``k_p = KP_SHIFT`` and
+``k_i = KI_SHIFT`` for the first ``GEAR_WORDS`` = 256 tracking writes after
+each load (step 3 of section 5.2), and ``k_p = KP_SHIFT + GEAR_KP``,
+``k_i = KI_SHIFT + GEAR_KI`` from then on, counted by the writes before E + 3.
+A tracking update whose unclamped ``w`` lies outside that range sets
+``o_error``, because the offset is then beyond the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the loop
 loads ``w`` from ``i_freq``, and at the delayed entry edge of a continuation it
 also keeps the old ``w`` for step 3 (section 5.2). When the delayed hold is high
 or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its
@@ -333,10 +346,14 @@ acquisition.
 
 From the accumulator's output to the next ``D`` the loop has a delay of about
 19 cycles (interpolator, gearbox, flw_eq and the stages above), which is 76
-bits at 2.0 samples per bit and 133 bits at 1.143. The reset gains
-(``KP_SHIFT`` 8, ``KI_SHIFT`` 17) are the strongest the top zone takes with
-that delay. A ``KP_SHIFT`` of 7, or a ``KI_SHIFT`` of 16 with 8, makes the loop
-unstable there at 5.9 dB.
+bits at 2.0 samples per bit and 133 bits at 1.143. Without the step sum
+``S`` the strongest gains the top zone took with that delay were a proportional
+gain of ``Z b 2^2`` and an integral gain of ``Z b 2^-7``, which the reset
+shifts double. The first gear pulls in the frequency error left by the
+acquisition, and most slips begin in its span. The second gear halves the
+proportional gain and quarters the integral gain, which brings the residual
+timing error over the data field in the top zone at 5.0 dB from 0.049 to
+0.032 bit RMS (``make model-rfe-slip RFE_SLIP_SNR=5.0``).
 
 On the reset equalizer and target the detector's S-curve is lopsided. With
 an offset of 0 it locks about 0.34 bit after the start of the bit cell in the
@@ -370,15 +387,17 @@ to the clamp.
 7. Registers
 ============
 
-The ``ITR_CFG`` fields are listed below. The reset value is ``0x00C01228``.
+The ``ITR_CFG`` fields are listed below. The reset value is ``0x24C011A4``.
 
 =========== =============== ======= ==================================================
 Bits        Field           Reset   Description
 =========== =============== ======= ==================================================
-4:0         KP_SHIFT        8       proportional gain shift, gain in bits
-9:5         KI_SHIFT        17      integral gain shift, gain in bits
+4:0         KP_SHIFT        4       proportional gain shift of the first gear
+9:5         KI_SHIFT        13      integral gain shift of the first gear
 17:10       ACQ_SKIP        4       outputs skipped before window 1
 25:18       DETECTOR_OFFSET 48      added to the detector output, signed
+27:26       GEAR_KP         1       added to KP_SHIFT in the second gear
+29:28       GEAR_KI         2       added to KI_SHIFT in the second gear
 =========== =============== ======= ==================================================
 
 While ``CTRL.LMS_EN`` is set, flw_top passes a ``DETECTOR_OFFSET`` of 0 to the
@@ -413,13 +432,13 @@ target of 0.05 bit.
 =========== ======= ============== ================ ================
 Samples/bit Offset  Load at bit    Bits 112 to 143  Data field RMS
 =========== ======= ============== ================ ================
-2.000       +0.2 %  103 to 105     0.003 to 0.011   0.004 to 0.005
-2.000       -0.2 %  105 to 106     0.001 to 0.011   0.005
-1.143       +0.2 %  102 to 104     0.004 to 0.036   0.006 to 0.009
-1.143       -0.2 %  104 to 105     0.005 to 0.015   0.008 to 0.009
+2.000       +0.2 %  103 to 105     0.003 to 0.011   0.005 to 0.006
+2.000       -0.2 %  105 to 106     0.001 to 0.011   0.006
+1.143       +0.2 %  102 to 104     0.004 to 0.036   0.007 to 0.009
+1.143       -0.2 %  104 to 105     0.005 to 0.015   0.009
 1.500       +0.1 %  101 to 103     0.004 to 0.009   0.005 to 0.007
-1.143 cont. -0.2 %  61             0.021 to 0.036   0.006 to 0.008
-2.000 cont. +0.2 %  54             0.006 to 0.026   0.005
+1.143 cont. -0.2 %  61             0.020 to 0.035   0.007 to 0.009
+2.000 cont. +0.2 %  54             0.005 to 0.057   0.005 to 0.007
 =========== ======= ============== ================ ================
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
@@ -443,8 +462,9 @@ The rows for the earlier design (gains of 10 and 20, no window 3) were
 measured with the same plant and method before the change, with the residual
 error then taken about a fixed lock point, so it is left out.
 
-The designs in the table below are the earlier one, the present gains and
-window 3 with a detector offset of 0, and the same with the reset offset of 48.
+The designs in the table below are the earlier one, gains of 8 and 17 with
+window 3 and a detector offset of 0, the same with the offset of 48, and the
+present loop with the step sum and two gears at its reset values.
 
 ======= ======= ========= =========== ============= ============ ===========
 Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
@@ -462,6 +482,10 @@ Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
 0       -0.2 %  offset 48 0           0             0.045 %      0.033 bit
 7       +0.2 %  offset 48 1           0             0.055 %      0.046 bit
 7       -0.2 %  offset 48 3           0             0.051 %      0.045 bit
+0       +0.2 %  present   0           0             0.046 %      0.026 bit
+0       -0.2 %  present   0           0             0.045 %      0.026 bit
+7       +0.2 %  present   1           0             0.054 %      0.030 bit
+7       -0.2 %  present   1           0             0.051 %      0.029 bit
 ======= ======= ========= =========== ============= ============ ===========
 
 With the earlier design 408 of the 414 slips began in the first 2,000 data
@@ -477,7 +501,8 @@ range on early outputs ends, and these ran on by 350 to 470 bits by the
 postamble.
 With the offset of 48 the four slips at the top zone also begin in the first
 2,000 data bits, at refined frequency errors from -0.11% to +0.13%, end 1 to 4
-bits away, and are all flagged.
+bits away, and are all flagged. With the present loop the two slips at the
+top zone are flagged and begin in the first 2,000 data bits.
 
 8.3 Interpolator
 ----------------

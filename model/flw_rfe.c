@@ -94,6 +94,9 @@ static const uint16_t MARK_POST = 0x9075;
 #define ACQ_GAP 144  /* bits from window 1 to window 3 on the gap tone */
 #define ACQ_GAP_LEN 20
 #define ACQ_GAP_LAG 74  /* bits from the middle of window 2 to that of window 3 */
+#define GAIN_SHIFT 7
+#define PREDICT_LAG 19  /* edges from a phase step to the detector output that shows it */
+#define GEAR_WORDS 256  /* tracking updates after a load in the first gear */
 
 typedef struct {
   int a[FLW_LANES];
@@ -194,6 +197,9 @@ typedef struct {
   int step_valid;
   int64_t step_delta;
   int64_t step_w;
+  int64_t steps[PREDICT_LAG];  /* tracking steps of the last PREDICT_LAG edges, newest first */
+  int64_t step_sum;
+  int tracked;  /* tracking updates since the load, up to GEAR_WORDS */
 } itr_t;
 
 typedef struct {
@@ -353,7 +359,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memset(cfg, 0, sizeof(*cfg));
   cfg->fe_cfg = 0x12791580u;
   cfg->ta_cfg = 0x00321030u;
-  cfg->itr_cfg = 0x00C01228u;
+  cfg->itr_cfg = 0x24C011A4u;
   cfg->sync_cfg = 0x00000302u;
   cfg->ctrl = 0;
   cfg->zone_freq = 8388608u;
@@ -691,10 +697,12 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   const eq_t *eq = &rfe->eq;
   int64_t t = rfe->edge;
   int64_t freq = cfg->zone_freq;
-  int kp_shift = field(cfg->itr_cfg, 0, 5);
-  int ki_shift = field(cfg->itr_cfg, 5, 5);
+  int geared = itr->tracked == GEAR_WORDS;
+  int kp_shift = field(cfg->itr_cfg, 0, 5) + (geared ? field(cfg->itr_cfg, 26, 2) : 0);
+  int ki_shift = field(cfg->itr_cfg, 5, 5) + (geared ? field(cfg->itr_cfg, 28, 2) : 0);
   int skip = field(cfg->itr_cfg, 10, 8);
   int detector_offset = (cfg->ctrl & (1u << 8)) ? 0 : (int8_t)field(cfg->itr_cfg, 18, 8);
+  int64_t estimate;
   const itr_in_t *now, *before, *older;
   itr_in_t *in = &next->hist[t & (HIST - 1)];
   int64_t q[FLW_LANES + 1];
@@ -703,6 +711,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   int mode = fe->mode_pipe[2];
   int64_t bit_gain = (freq >> 16) & 255;
   int64_t w_next;
+  int64_t step_in = 0;
   int tracking_write = 0;
 
   /* Undelayed input history */
@@ -885,8 +894,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   next->zb_valid = itr->z_valid;
   next->zb = itr->z * bit_gain;
   next->step_valid = itr->zb_valid;
-  next->step_delta = clamp64(floor_div(itr->zb * 1024, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
-  next->step_w = floor_div(itr->zb * 1024, 1LL << ki_shift);
+  estimate = itr->zb * (1LL << GAIN_SHIFT) - itr->step_sum;
+  next->step_delta = clamp64(floor_div(estimate, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
+  next->step_w = floor_div(estimate, 1LL << ki_shift);
   tracking_write = itr->step_valid && itr->acq_done && itr->settle >= TRACK_SETTLE && !dhold
                    && (dmode == FLW_MODE_TIMING_ACQ || dmode == FLW_MODE_SYNC_SEARCH
                        || dmode == FLW_MODE_DATA);
@@ -911,14 +921,22 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->refine_edge = -1;
   } else if (tracking_write) {
     next->delta = itr->step_delta;
+    step_in = itr->step_delta;
+    if (itr->tracked < GEAR_WORDS) next->tracked = itr->tracked + 1;
     w_next = itr->w + itr->step_w;
     if (w_next < freq - 65536 || w_next > freq + 65536) next->error = 1;
     next->w = clamp64(w_next, freq - 65536, freq + 65536);
   }
 
+  /* Steps still on their way to the detector output */
+  next->step_sum = itr->step_sum + step_in - itr->steps[PREDICT_LAG - 1];
+  memmove(&next->steps[1], &itr->steps[0], (PREDICT_LAG - 1) * sizeof(next->steps[0]));
+  next->steps[0] = step_in;
+
   if (itr->step1_edge >= 0 && t == itr->step1_edge + 2) {
     next->acq_done = 1;
     next->settle = 0;
+    next->tracked = 0;
   } else if (dentry || dmode == FLW_MODE_IDLE) {
     next->acq_done = 0;
   } else if (itr->acq_done && itr->settle < TRACK_SETTLE) {

@@ -34,10 +34,12 @@ module tb_flw_itr;
   // The bench's channel is symmetric, so its detector locks at the bit centre
   // without the offset that the reset value sets for the equalized target
   localparam itr_cfg_t CFG = '{
+      gear_ki: 2'd2,
+      gear_kp: 2'd1,
       detector_offset: 8'sd0,
       acq_skip: 8'd4,
-      ki_shift: 5'd17,
-      kp_shift: 5'd8
+      ki_shift: 5'd13,
+      kp_shift: 5'd4
   };
 
   logic clk = 1'b0;

@@ -228,7 +228,7 @@ module tb_flw_regs;
     expect_reg(12'h014, 32'h0000_0000);
     expect_reg(12'h020, 32'h0000_0302);
     expect_reg(12'h024, 32'h1279_1580);
-    expect_reg(12'h028, 32'h00C0_1228);
+    expect_reg(12'h028, 32'h24C0_11A4);
     expect_reg(12'h02C, 32'h0000_0042);
     expect_reg(12'h030, 32'h0001_0808);
     expect_reg(12'h034, 32'h0000_0006);

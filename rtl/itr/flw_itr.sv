@@ -455,7 +455,9 @@ module flw_itr
 
   // The detector output is in bits and the accumulator in samples, so Z is
   // scaled by the zone's samples per bit. The 20 x 8 product is taken as three
-  // byte products in one stage and summed in the next.
+  // byte products in one stage and summed in the next. The tracking steps
+  // written in the last PREDICT_LAG cycles have not reached Z yet, so their
+  // sum is taken off the phase error before the gains.
   localparam int unsigned PART_W = BIT_GAIN_W + BIT_GAIN_W;
   localparam int unsigned TOP_W = Z_W - 2 * BIT_GAIN_W;
 
@@ -464,8 +466,14 @@ module flw_itr
   logic [PART_W-1:0] middle_part_r;
   logic signed [TOP_W+BIT_GAIN_W:0] top_part_r;
   logic signed [WIDE_W-1:0] scaled;
+  logic signed [WIDE_W-1:0] estimate;
   logic signed [WIDE_W-1:0] proportional_r;
   logic signed [WIDE_W-1:0] integral_r;
+  logic signed [STEP_SUM_W-1:0] step_sum_r;
+  logic [GEAR_W-1:0] gear_count_r;
+  logic geared;
+  logic [SHIFT_W-1:0] kp_total;
+  logic [SHIFT_W-1:0] ki_total;
 
   assign bit_gain = i_freq[FREQ_W-1-:BIT_GAIN_W];
 
@@ -478,10 +486,16 @@ module flw_itr
   assign scaled = ((WIDE_W'(top_part_r) <<< (2 * BIT_GAIN_W))
                  + (WIDE_W'(middle_part_r) <<< BIT_GAIN_W)
                  + WIDE_W'(low_part_r)) <<< GAIN_SHIFT;
+  assign estimate = scaled - WIDE_W'(step_sum_r);
+
+  // Second gear after GEAR_WORDS updates
+  assign geared = (gear_count_r == GEAR_W'(GEAR_WORDS));
+  assign kp_total = SHIFT_W'(i_cfg.kp_shift) + (geared ? SHIFT_W'(i_cfg.gear_kp) : '0);
+  assign ki_total = SHIFT_W'(i_cfg.ki_shift) + (geared ? SHIFT_W'(i_cfg.gear_ki) : '0);
 
   always_ff @(posedge i_clk) begin
-    proportional_r <= scaled >>> i_cfg.kp_shift;
-    integral_r     <= scaled >>> i_cfg.ki_shift;
+    proportional_r <= estimate >>> kp_total;
+    integral_r     <= estimate >>> ki_total;
   end
 
   assign z_valid = gain_valid_r[2];
@@ -501,6 +515,10 @@ module flw_itr
   logic signed [WIDE_W-1:0] freq_step_r;
   logic freq_clamped;
   logic freq_fault;
+  logic tracking_write;
+  logic signed [DELTA_W-1:0] tracking_step;
+  logic signed [DELTA_W-1:0] step_in;
+  logic signed [DELTA_W-1:0] step_line_r[PREDICT_LAG];
 
   assign phase_product = phase_error_r * step_msb;
   assign drift_product = drift_r * step_msb;
@@ -550,6 +568,18 @@ module flw_itr
     end
   end
 
+  assign tracking_write = tracking && z_valid && !acq_load && !acq_refine;
+
+  always_comb begin
+    if (proportional_r > delta_limit) begin
+      tracking_step = DELTA_W'(delta_limit);
+    end else if (proportional_r < -delta_limit) begin
+      tracking_step = -DELTA_W'(delta_limit);
+    end else begin
+      tracking_step = DELTA_W'(proportional_r);
+    end
+  end
+
   // An offset beyond the loop's range is reported with the count errors
   assign freq_fault = freq_clamped && tracking && z_valid && !acq_refine;
 
@@ -566,15 +596,35 @@ module flw_itr
         if (acq_load || acq_refine) begin
           delta_r <= -load_phase;
         end else if (tracking && z_valid) begin
-          if (proportional_r > delta_limit) begin
-            delta_r <= PH_W'(delta_limit);
-          end else if (proportional_r < -delta_limit) begin
-            delta_r <= -PH_W'(delta_limit);
-          end else begin
-            delta_r <= PH_W'(proportional_r);
-          end
+          delta_r <= PH_W'(tracking_step);
         end
       end
+    end
+  end
+
+  // Steps on their way to the detector
+  assign step_in = tracking_write ? tracking_step : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_sum_r <= '0;
+      for (int i = 0; i < PREDICT_LAG; i++) begin
+        step_line_r[i] <= '0;
+      end
+    end else begin
+      step_sum_r     <= step_sum_r + STEP_SUM_W'(step_in) - STEP_SUM_W'(step_line_r[PREDICT_LAG-1]);
+      step_line_r[0] <= step_in;
+      for (int i = 1; i < PREDICT_LAG; i++) begin
+        step_line_r[i] <= step_line_r[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || acq_load) begin
+      gear_count_r <= '0;
+    end else if (tracking_write && !geared) begin
+      gear_count_r <= gear_count_r + 1'b1;
     end
   end
 
@@ -639,6 +689,10 @@ module flw_itr
   a_load_after_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acq_state_r == ACQ_LOAD) && !acq_stop && !acq_entry |-> grid_armed_r);
+
+  a_step_sum_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !tracking_write [* PREDICT_LAG] |=> (step_sum_r == '0));
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_word.valid));

@@ -56,11 +56,17 @@ package flw_itr_pkg;
   localparam int unsigned MM_W = 8;  // detector inputs after reduction
   localparam int unsigned Z_W = 20;
   localparam int unsigned BIT_GAIN_W = 8;  // samples per bit, Q2.6, scales the loop gains
-  localparam int unsigned GAIN_SHIFT = 10;
+  localparam int unsigned GAIN_SHIFT = 7;  // Z b to the phase error, Q22 samples
+  localparam int unsigned SHIFT_W = 6;  // gain shift with the second gear
   localparam int unsigned TRACK_SETTLE = 16;  // cycles from the load to the first tracked word
   localparam int unsigned SETTLE_W = $clog2(TRACK_SETTLE + 1);
   localparam int unsigned FREQ_RANGE = 1 << 16;
   localparam int unsigned DELTA_MAX = 1 << 21;
+  localparam int unsigned DELTA_W = 23;  // tracking phase step, within DELTA_MAX
+  localparam int unsigned PREDICT_LAG = 19;  // cycles from a phase step to Z
+  localparam int unsigned STEP_SUM_W = DELTA_W + $clog2(PREDICT_LAG);
+  localparam int unsigned GEAR_WORDS = 256;  // tracking updates in the first gear
+  localparam int unsigned GEAR_W = $clog2(GEAR_WORDS + 1);
 
   typedef enum logic [1:0] {
     WIN_NONE = 2'd0,
@@ -69,8 +75,10 @@ package flw_itr_pkg;
     WIN_3    = 2'd3
   } acq_window_e;
 
-  // ITR_CFG bits 25:0
+  // ITR_CFG bits 29:0
   typedef struct packed {
+    logic [1:0] gear_ki;
+    logic [1:0] gear_kp;
     logic signed [7:0] detector_offset;
     logic [7:0] acq_skip;
     logic [4:0] ki_shift;
