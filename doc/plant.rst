@@ -123,18 +123,23 @@ the detector and 50 decoder iterations in floating point.
 
 The table below gives the SNR of a sector failure rate of 1e-2 for each model,
 with the 95% interval of the crossing. The first line comes from the
-fixed-point runs of ``make errate ERRATE_FIXED_SNRS="5 5.5 6 6.5"`` with the
-timing detector offset of the timing-recovery section, the third from
-``make errate`` (points at 6.5, 7 and 8 dB) and the zone 0 line from the
-fixed-point runs of ``make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="4.5 5 6 7"``,
-all at 3,000 sectors a point and seed 1. The zone 0 line and the first line's
-earlier value, 7.13 dB (6.88 to 7.40 dB), were measured before the detector
-offset. The floating-point model does not run the front end, so the offset
-leaves its line unchanged. The two fixed-point lines were measured with the
-reset share of the decoder extrinsic of 1/8. The last two lines use the C
-model's bit-rate plant above, without the front end and the equalizer, and
-were measured with ``make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2``
-(400 sectors a point).
+fixed-point runs of ``make errate ERRATE_FIXED_SNRS="4.9 5.15 5.4"`` with the
+tracking loop of the timing-recovery section (step sum and two gears), the
+third from ``make errate`` (points at 2.6 to 2.75 dB) and the zone 0 line from
+the fixed-point runs of ``make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="4 4.3
+4.6"``, all at 3,000 sectors a point and seed 1. The zone 7 interval reaches
+past its highest point and the zone 0 interval below its lowest. The zone 7 and
+zone 0 points of the new tracking loop, and the runs with known timing below,
+were made before the front end held its offset loop with the read gate low and
+before the detector's acquisition branch costs changed, and have not been
+repeated since. Before the step sum and the gears the first line was 5.53 dB
+(5.29 to 5.98 dB), and before the detector offset 7.13 dB (6.88 to 7.40 dB).
+Zone 0 was 5.00 dB (4.73 to 5.33 dB) before the detector offset. The
+floating-point model does not run the front end, so neither change moves its
+line. The two fixed-point lines were measured with the reset share of the
+decoder extrinsic of 1/8. The last two lines use the C model's bit-rate plant
+above, without the front end and the equalizer, and were measured with ``make
+errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
 
 .. list-table:: Sector failure rate of 1e-2
    :header-rows: 1
@@ -144,11 +149,11 @@ were measured with ``make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2``
      - SNR
      - 95% interval
    * - Fixed point through the front end, zone 7, back to back
-     - 5.53 dB
-     - 5.29 to 5.98 dB
+     - 5.21 dB
+     - 4.95 dB to past 5.40 dB
    * - Fixed point through the front end, zone 0, back to back
-     - 5.00 dB
-     - 4.73 to 5.33 dB
+     - 4.24 dB
+     - below 4.00 to 4.52 dB
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB
      - 2.70 to 2.72 dB
@@ -160,17 +165,37 @@ were measured with ``make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2``
      - 5.34 dB
      - 5.31 to 5.40 dB
 
-The operating SNR, 7.6 dB, was set 0.5 dB above the first line's earlier
-value, and the testbench names it ``OPERATING_SNR_DB``. It has not been moved
-down with the detector offset. The top-level read-back tests run there. Before
+The operating SNR, 7.6 dB, was set 0.5 dB above the first line's value before
+the detector offset, and the testbench names it ``OPERATING_SNR_DB``. The
+top-level read-back tests run there. By its definition it would now be 5.7 dB,
+but 200 back-to-back sectors read there at the top level (``make load-long``
+with ``+snr=5.7``, seed 1) lost one sector to a flagged slip, so it has not
+been moved. Before
 the offset, the runner's sector trace (``--trace 1``) showed that in the zone 7
 runs every failed sector was flagged ``cycle_slip`` and released by force, and
 at most two slipped sectors a point still decoded. In zone 0 every failed
 sector but one was flagged ``cycle_slip`` and none was released by force.
 With the offset, a 1,000-sector run at 5.5 dB in zone 7 (seed 1) with the
 trace shows all 12 failed sectors flagged ``cycle_slip`` and released by
-force, and two more slipped sectors that still decoded. The point is
-therefore still set by timing recovery and not by the detector and decoder.
+force, and two more slipped sectors that still decoded. With the step sum
+and the gears every failed sector of the three zone 7 points was flagged
+``cycle_slip`` or showed a slip in its samples (``slip_failures`` of the
+runner's line). The point is therefore still set by timing recovery and not by
+the detector and decoder.
+
+The runner's known timing (``--timing known --phase 0.37``) places every output
+after the acquisition load 0.37 bit after the start of its bit cell at the true
+frequency, the best phase of a sweep from 0.2 to 0.5 bit in zone 7 at 4.5 dB.
+With it the fixed point through the front end, back to back, fails 1e-2 between
+4.2 and 4.4 dB in zone 7 (253 and 0 of 600 sectors) and between 2.8 and 3.0 dB
+in zone 0 (305 and 1 of 600). The fixed point on the floating-point model's
+samples (``--path ideal --load 1``) crosses between 2.8 and 3.0 dB (90 and 0 of
+600). These runs are seed 1 at 600 sectors a point. With the tracking loop of
+the detector offset and no step sum, zone 0 failed 6 of 600 sectors at 4.75 dB,
+all but one with a slip. Timing recovery thus cost about 1.8 dB in zone 0 and
+1.2 dB in zone 7 before the step sum and the gears, and about 1.3 and 0.9 dB
+with them. In zone 7 the front end costs about 1.4 dB more even with known
+timing.
 
 Timing
 ------
