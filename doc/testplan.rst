@@ -518,8 +518,10 @@ delivered clean or corrected carries the written payload.
        write to it must give ``PSLVERR``, and a write to ``ID`` none and no
        effect. Read gates over no marks then give status-only packets with
        ``no_sync``, each held at the port and accepted at a chosen edge A,
-       with an APB access phase ending at a chosen edge around it. After a
-       ``STAT_CLEAR`` ending at A - 1 or A
+       with an APB access phase ending at a chosen edge around it. A read of
+       ``CNT_NO_DATA`` set up in the second cycle after A (ending at A + 3)
+       must not include the packet and one set up in the third (ending at
+       A + 4) must. After a ``STAT_CLEAR`` ending at A - 1 or A
        the packet must be counted, and after one ending at A + 1, A + 2 or
        A + 3 it must not. A clear of ``IRQ.DONE`` ending at A + 1, or at A + 2
        where the packet sets it, must leave it set, and one ending at A + 3
@@ -745,8 +747,7 @@ cover task of the proofs.
    * - Pop ahead of a preamble with the flag up at gain acquisition, and a
        pop inside a preamble during timing acquisition
      - ``top_case_ta_preamble``
-     - ``ta_flag_at_gain_acquisition`` (none for the pop in timing
-       acquisition)
+     - ``ta_flag_at_gain_acquisition``, ``ta_pop_in_timing_acquisition``
    * - New sector announced while a split sector waits for its
        continuation, on the write and the read side
      - ``top_case_restart``
@@ -973,7 +974,8 @@ test is listed under Not yet covered.
      - ``top_wr_reset``, ``top_case_reset``, ``top_case_reset_ports``
    * - Status bit set by hardware in the cycle that software clears it
      - ``top_case_meet``
-   * - Counters cleared around the event of a delivered packet
+   * - Counters cleared around the event of a delivered packet, and the
+       first read that includes it
      - ``top_case_meet``
    * - Unlisted address and write to a read-only register
      - ``top_case_meet``
@@ -984,9 +986,8 @@ Not yet covered
 The following part of the end-to-end plan has no test yet: the report of
 SRAM bits. No top-level test places a lost sector against a
 ``STAT_CLEAR`` write, a shadow register write in the cycle in which its bank
-is copied, a sector announced in the very cycle of a bank boundary, or the
-first read that includes a delivered packet in the counters at an exact
-cycle. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
+is copied, or a sector announced in the very cycle of a bank boundary at an
+exact cycle. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
 -1%, which fires there in only some of the sectors, and by the zone change
 of ``top_case_zone``. No stimulus at the ports makes the interpolator count
 differ from the phase advance in a correct design. ``top_forced_finish``

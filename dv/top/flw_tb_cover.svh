@@ -60,6 +60,8 @@ logic       [TAG_W-1:0]   cover_read_tag = '0;
 logic                     cover_ta = 1'b0;
 logic                     cover_ta_previous = 1'b0;
 read_mode_e               cover_mode = MODE_IDLE;
+real                      cover_head_previous = 0.0;
+logic                     cover_pop_in_timing_acq = 1'b0;
 logic                     cover_pop_negative_of[256] = '{default: 1'b0};
 int                       cover_reset_offered_edges = 0;
 logic              [ 3:0] cover_servo_cases = '0;
@@ -184,6 +186,19 @@ always @(posedge clk) begin
     cover_servo_cases[3] <= 1'b1;
   end
   if (apb_read_done && tb.paddr == REG_SERVO_STATUS) cover_servo_mark_found <= tb.prdata[1:0] == 2'b01;
+
+  // A pop passed by the head in timing acquisition
+  if (cover_read_rise) begin
+    cover_pop_in_timing_acq <= 1'b0;
+  end else if (media != null && tb.read_gate && cover_mode == MODE_TIMING_ACQ) begin
+    foreach (media.ta_position[i]) begin
+      if (media.ta_position[i] > cover_head_previous
+          && media.ta_position[i] <= media.read_position) begin
+        cover_pop_in_timing_acq <= 1'b1;
+      end
+    end
+  end
+  if (media != null) cover_head_previous <= media.read_position;
 
   // Sign of the last pop the head passed when the TA flag rises
   if (cover_read_rise && !tb.frag_cont) cover_read_tag <= tb.frag_tag;
@@ -391,6 +406,8 @@ cover property (@(posedge clk) delivered && cover_good && delivered_status.ta
 
 ta_flag_at_gain_acquisition:
 cover property (@(posedge clk) tb.read_gate && cover_ta && cover_mode == MODE_GAIN_ACQ);
+ta_pop_in_timing_acquisition:
+cover property (@(posedge clk) tb.read_gate && cover_ta_rise && cover_pop_in_timing_acq);
 
 write_restart_before_continuation:
 cover property (@(posedge clk) cover_write_rise && !tb.frag_cont && cover_write_awaits_cont);

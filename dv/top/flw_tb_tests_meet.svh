@@ -237,6 +237,19 @@ task automatic test_case_meet();
   sink.ready_percent = 0;
   apb.write(REG_STAT_CLEAR, 32'h1);
 
+  // A read set up in the third cycle after the last beat, whose access phase
+  // ends at edge A + 4, is the first that includes the packet
+  for (int offset = 3; offset <= 4; offset++) begin
+    logic [31:0] count_before;
+    read_register(REG_CNT_NO_DATA, count_before);
+    pulse_read_gate();
+    accept_with_access(offset, 1'b0, REG_CNT_NO_DATA, '0, value);
+    if (value != count_before + 32'(offset >= 4)) begin
+      fail($sformatf("CNT_NO_DATA %0d read at edge A+%0d, %0d before the packet", value, offset,
+                     count_before));
+    end
+  end
+
   // A packet accepted before the edge that ends the clear's access phase is
   // cleared, and one accepted at that edge is counted after it
   foreach (clear_offsets[i]) begin
