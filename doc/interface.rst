@@ -709,7 +709,7 @@ the cycle that ends at edge E.
        announced after reset is delivered.
    * - ADC and VGA code
      - Samples are ignored and the VGA code keeps its reset value until a
-       read gate rise.
+       read gate rise or a write of ``FE_CFG``.
    * - CTLE code
      - Follows the ``ZONE_CTRL`` CTLE field of the selected zone one cycle
        later.

@@ -218,7 +218,8 @@ The map is given below. Reset values are hexadecimal.
      - ``FE_CFG``
      - RW
      - 12791580
-     - front-end loop fields
+     - front-end loop fields; a write of byte 0 loads ``VGA_INIT`` into the
+       VGA code
    * - 028
      - ``ITR_CFG``
      - RW

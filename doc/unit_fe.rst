@@ -36,6 +36,7 @@ Port              Dir   Type                         Description
 ``i_hold``        in    logic                        hold from flw_sync (wedge or TA)
 ``i_ctle``        in    [CTLE_W]                     CTLE code of the active zone
 ``i_cfg``         in    ``fe_cfg_t``                 ``FE_CFG`` register
+``i_vga_load``    in    logic                        load ``VGA_INIT`` into the VGA code
 ``i_ta_en``       in    logic                        ``CTRL.TA_EN``
 ``i_ta_cfg``      in    ``ta_cfg_t``                 ``TA_CFG`` register
 ``i_err_valid``   in    logic                        error words from flw_eq valid
@@ -261,7 +262,7 @@ The ``FE_CFG`` fields are listed below. The reset value of the register is
 =========== ============ ======= ==================================================
 Bits        Field        Reset   Description
 =========== ============ ======= ==================================================
-7:0         VGA_INIT     0x80    VGA code after reset (section 6)
+7:0         VGA_INIT     0x80    VGA code after reset and after a write (section 6)
 15:8        AMP_TARGET   0x15    target mean ``|s|`` of the preamble, FE LSBs
 17:16       GAIN_WIN     1       measurement window of ``4 * 2^GAIN_WIN`` cycles
 21:18       OFF_SHIFT    14      offset loop gain shift
@@ -298,5 +299,12 @@ In reset the VGA code takes the reset value of ``VGA_INIT`` (0x80) and
 ``o_ctle_code`` the reset value of zone 0's CTLE field (6). Both are constants
 of the unit, not the register bank's outputs, because the bank takes its own
 reset values at the same edge and would pass on old values in the first reset
-cycle. A value written to ``VGA_INIT`` therefore has no effect, since any
-reset returns the field to 0x80.
+cycle.
+
+A write of ``FE_CFG`` with byte 0 enabled loads ``VGA_INIT`` into the VGA code
+at the edge after the access phase. The register unit raises ``i_vga_load``
+for that one cycle, in which ``i_cfg`` already holds the new field. The load
+wins over a hand-back or tracking step at the same edge, and the loops then go
+on from the loaded code. Firmware uses it to set the starting gain of a head
+or zone with the read gate low. A load during a sector moves the gain that the
+acquisition has measured, so the sector can fail.

@@ -98,6 +98,12 @@ void flw_dpi_rfe_clear_error(void)
   if (model != NULL) flw_rfe_clear_error(model);
 }
 
+/* The next edge loads VGA_INIT into the VGA code */
+void flw_dpi_rfe_load_vga(void)
+{
+  if (model != NULL) flw_rfe_load_vga(model);
+}
+
 /* Unit output after the last edge, numbered as flw_rfe_probe */
 int flw_dpi_rfe_probe(int which, int lane)
 {

@@ -263,6 +263,7 @@ struct flw_rfe {
   flw_rfe_cfg_t cfg;
   int64_t edge;
   int error_clear;
+  int vga_load;
   fe_t fe;
   itr_t itr;
   eq_t eq;
@@ -431,6 +432,11 @@ flw_rfe_cfg_t *flw_rfe_cfg(flw_rfe_t *rfe)
 void flw_rfe_clear_error(flw_rfe_t *rfe)
 {
   rfe->error_clear = 1;
+}
+
+void flw_rfe_load_vga(flw_rfe_t *rfe)
+{
+  rfe->vga_load = 1;
 }
 
 static void push_row(flw_rfe_t *rfe, int64_t edge, int row, const int8_t *samples)
@@ -652,6 +658,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     }
     next->track = track;
   }
+  if (rfe->vga_load) next->vga = field(cfg->fe_cfg, 0, 8);
 
   /* Thermal asperity */
   if (!(cfg->ctrl & (1u << 9))) {
@@ -1230,5 +1237,6 @@ void flw_rfe_edge(flw_rfe_t *rfe, const int adc[FLW_LANES], int read_gate, int t
   rfe->eq = eq;
   rfe->sync = sync;
   rfe->error_clear = 0;
+  rfe->vga_load = 0;
   rfe->edge++;
 }

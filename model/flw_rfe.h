@@ -88,6 +88,9 @@ flw_rfe_cfg_t *flw_rfe_cfg(flw_rfe_t *rfe);
 /* The next edge clears the sticky timing error, as i_error_clear of flw_itr */
 void flw_rfe_clear_error(flw_rfe_t *rfe);
 
+/* The next edge loads VGA_INIT into the VGA code, as i_vga_load of flw_fe */
+void flw_rfe_load_vga(flw_rfe_t *rfe);
+
 /* One clock edge with the ADC word and gate inputs sampled at it */
 void flw_rfe_edge(flw_rfe_t *rfe, const int adc[FLW_LANES], int read_gate, int tag,
                   uint64_t lba, int cont, int len);

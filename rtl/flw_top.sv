@@ -74,6 +74,7 @@ module flw_top
   predictor_set_t             pred_snap;
   limit_set_t                 limit_snap;
   logic                       stat_clear;
+  logic                       vga_load;
 
   logic                       announce;
   frag_t                      announce_frag;
@@ -122,6 +123,7 @@ module flw_top
       .o_pred_snap     (pred_snap),
       .o_limit_snap    (limit_snap),
       .o_stat_clear    (stat_clear),
+      .o_vga_load      (vga_load),
       .i_announce      (announce),
       .i_read_idle     (read_idle),
       .i_deliver_valid (deliver_valid),
@@ -227,6 +229,7 @@ module flw_top
       .i_hold     (hold),
       .i_ctle     (cfg.ctle),
       .i_cfg      (flw_fe_pkg::fe_cfg_t'(cfg.fe_cfg)),
+      .i_vga_load (vga_load),
       .i_ta_en    (cfg.ta_en),
       .i_ta_cfg   (flw_fe_pkg::ta_cfg_t'(cfg.ta_cfg[$bits(flw_fe_pkg::ta_cfg_t)-1:0])),
       .i_err_valid(err_valid),

@@ -16,6 +16,7 @@ module tb_flw_fe;
   read_mode_e mode;
   logic hold;
   fe_cfg_t cfg;
+  logic vga_load;
   ta_cfg_t ta_cfg;
   logic ta_en;
   logic err_valid;
@@ -39,6 +40,7 @@ module tb_flw_fe;
       .i_hold     (hold),
       .i_ctle     (4'd6),
       .i_cfg      (cfg),
+      .i_vga_load (vga_load),
       .i_ta_en    (ta_en),
       .i_ta_cfg   (ta_cfg),
       .i_err_valid(err_valid),
@@ -319,6 +321,7 @@ module tb_flw_fe;
     };
     ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
     ta_en = 1'b0;
+    vga_load = 1'b0;
     hold = 1'b0;
     err_valid = 1'b0;
     base_err = '0;
@@ -375,6 +378,18 @@ module tb_flw_fe;
     check(int'(vga) == vga_before - 10, $sformatf(
           "tracking moved VGA by %0d, expected -10", int'(vga) - vga_before));
     gain_err = '0;
+
+    // A VGA_INIT load wins over a tracking step in the same cycle
+    gain_err = 14'sd8191;
+    cfg.vga_init = 8'h5A;
+    vga_load = 1'b1;
+    @(negedge clk);
+    vga_load = 1'b0;
+    check(vga == 8'h5A, $sformatf("VGA code %02h after a load of 5A", vga));
+    gain_err = '0;
+    repeat (2) @(negedge clk);
+    check(vga == 8'h5A, $sformatf("VGA code %02h moved after the load", vga));
+    cfg.vga_init = 8'h80;
 
     // Baseline loop raises the correction on a positive error, hold freezes it
     set_all(0);

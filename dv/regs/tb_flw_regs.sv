@@ -32,6 +32,9 @@ module tb_flw_regs;
   predictor_set_t                  pred_snap;
   limit_set_t                      limit_snap;
   logic                            stat_clear;
+  logic                            vga_load;
+  int                              vga_loads;
+  logic           [           7:0] vga_load_value;
 
   logic                            announce = 1'b0;
   logic                            read_idle = 1'b0;
@@ -74,6 +77,14 @@ module tb_flw_regs;
     end
   end
 
+  // VGA_INIT loads with the field the front end sees in the same cycle
+  always @(posedge clk) begin
+    if (rst_n && vga_load) begin
+      vga_loads++;
+      vga_load_value = cfg.fe_cfg[7:0];
+    end
+  end
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) $fatal(1, "watchdog: bench hung");
@@ -102,6 +113,7 @@ module tb_flw_regs;
       .o_pred_snap     (pred_snap),
       .o_limit_snap    (limit_snap),
       .o_stat_clear    (stat_clear),
+      .o_vga_load      (vga_load),
       .i_announce      (announce),
       .i_read_idle     (read_idle),
       .i_deliver_valid (deliver_valid),
@@ -320,6 +332,19 @@ module tb_flw_regs;
         write_reg(12'(12'h140 + 4 * p), 32'h0040_0000);
       end
     end
+
+    // One VGA_INIT load for each write of byte 0 of FE_CFG, with the new field
+    vga_loads = 0;
+    write_reg(12'h024, 32'h1279_15A5);
+    repeat (2) @(posedge clk);
+    check(vga_loads == 1 && vga_load_value == 8'hA5, $sformatf(
+          "%0d VGA_INIT loads of %02h after a write of A5", vga_loads, vga_load_value));
+    write_reg(12'h024, 32'h0000_0000, 4'b1110);
+    repeat (2) @(posedge clk);
+    check(vga_loads == 1, "VGA_INIT load on a write without byte 0");
+    write_reg(12'h024, 32'h1279_1580);
+    repeat (2) @(posedge clk);
+    check(vga_loads == 2 && vga_load_value == 8'h80, "VGA_INIT load of the reset value");
 
     // Bank switch: shadows wait for a sector boundary
     write_reg(12'h120, 32'h0000_2233);

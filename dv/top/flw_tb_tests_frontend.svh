@@ -25,6 +25,7 @@ import "DPI-C" function int flw_dpi_rfe_row(
 );
 import "DPI-C" function int flw_dpi_rfe_row_sample(input int index);
 import "DPI-C" function void flw_dpi_rfe_clear_error();
+import "DPI-C" function void flw_dpi_rfe_load_vga();
 import "DPI-C" function int flw_dpi_rfe_probe(
   input int which,
   input int lane
@@ -151,7 +152,10 @@ function automatic void rfe_snoop_apb();
       flw_dpi_rfe_set(RFE_ZONE_FREQ, int'(rfe_zone_freq[rfe_zone]));
       flw_dpi_rfe_set(RFE_CTLE, int'(rfe_zone_ctle[rfe_zone]));
     end
-    REG_FE_CFG:   flw_dpi_rfe_set(RFE_FE_CFG, int'(data));
+    REG_FE_CFG: begin
+      flw_dpi_rfe_set(RFE_FE_CFG, int'(data));
+      flw_dpi_rfe_load_vga();
+    end
     REG_ITR_CFG:  flw_dpi_rfe_set(RFE_ITR_CFG, int'(data));
     REG_SYNC_CFG: flw_dpi_rfe_set(RFE_SYNC_CFG, int'(data));
     REG_TA_CFG:   flw_dpi_rfe_set(RFE_TA_CFG, int'(data));

@@ -15,6 +15,7 @@ module flw_fe
     input  logic                                  i_hold,
     input  logic        [  CTLE_W-1:0]            i_ctle,
     input  fe_cfg_t                               i_cfg,
+    input  logic                                  i_vga_load,
     input  logic                                  i_ta_en,
     input  ta_cfg_t                               i_ta_cfg,
     input  logic                                  i_err_valid,
@@ -374,32 +375,35 @@ module flw_fe
     if (!i_rst_n) begin
       vga_r   <= VGA_RESET;
       track_r <= '0;
-    end else if (entry) begin
-      track_r <= '0;
-    end else if (handback != '0) begin
-      vga_r <= vga_r + VGA_W'(handback);
-    end else if (track_enable) begin
-      if (track_sum >= track_limit) begin
+    end else begin
+      if (entry) begin
         track_r <= '0;
-        if (vga_r != '0) begin
-          vga_r <= vga_r - 1'b1;
+      end else if (handback != '0) begin
+        vga_r <= vga_r + VGA_W'(handback);
+      end else if (track_enable) begin
+        if (track_sum >= track_limit) begin
+          track_r <= '0;
+          if (vga_r != '0) begin
+            vga_r <= vga_r - 1'b1;
+          end
+        end else if (track_sum <= -track_limit) begin
+          track_r <= '0;
+          if (vga_r != '1) begin
+            vga_r <= vga_r + 1'b1;
+          end
+        end else begin
+          track_r <= track_sum;
         end
-      end else if (track_sum <= -track_limit) begin
-        track_r <= '0;
-        if (vga_r != '1) begin
-          vga_r <= vga_r + 1'b1;
-        end
-      end else begin
-        track_r <= track_sum;
+      end
+
+      // A write of VGA_INIT wins over the loop's own step
+      if (i_vga_load) begin
+        vga_r <= i_cfg.vga_init;
       end
     end
   end
 
   assign o_vga_code = vga_r;
-
-  // VGA_INIT only matters in reset, where it always holds its reset value
-  logic unused_vga_init;
-  assign unused_vga_init = ^i_cfg.vga_init;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -507,6 +511,11 @@ module flw_fe
 
   a_no_load_under_ta :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_skipped |=> $stable(exponent_r));
+
+  a_vga_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vga_load |=> vga_r == $past(
+      i_cfg.vga_init
+  ));
 
   a_no_handback_in_measure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (handback != '0) |-> !measuring_r);

@@ -37,6 +37,7 @@ module flw_regs
     output predictor_set_t o_pred_snap,
     output limit_set_t     o_limit_snap,
     output logic           o_stat_clear,
+    output logic           o_vga_load,
 
     // Sector boundaries
     input logic i_announce,
@@ -323,6 +324,19 @@ module flw_regs
 
   assign stat_clear   = wr_en && is_addr(addr_r, REG_STAT_CLEAR) && i_pwdata[0] && i_pstrb[0];
   assign o_stat_clear = stat_clear;
+
+  // VGA_INIT load, in the cycle after the write when o_cfg holds the new field
+  logic vga_load_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vga_load_r <= 1'b0;
+    end else begin
+      vga_load_r <= wr_en && is_addr(addr_r, REG_FE_CFG) && i_pstrb[0];
+    end
+  end
+
+  assign o_vga_load = vga_load_r;
 
   // Events and the clear are registered together, so that a clear and an
   // event of one cycle still meet, and the counters start from flops
