@@ -285,7 +285,8 @@ down.
        ``IRQ.LOST``), sectors 3 to 5 must be released by force as one-beat
        packets, and sectors 0 to 2, 6, 7, 11 and 12 must be clean or
        corrected and delivered in that order, with ``lost_before`` on sector
-       11 only. A write packet queued before the read must wait with
+       11 only. Sector 11 follows an erased gap of 30,000 bits and must have
+       no other flag. A write packet queued before the read must wait with
        ``o_wr_tready`` low throughout, and is then written with code ``OK``.
    * - ``top_sweep``
      - Three sectors each at zone 0 and zone 7, each at +0.2% and -0.2%
@@ -534,7 +535,10 @@ delivered clean or corrected carries the written payload.
        be good with a wrong payload, ``IRQ.ITR`` is raised, masked and
        cleared, and ``STAT_CLEAR`` must clear ``STATUS``. Zone A is written
        back 200 cycles before the third sector's gate, and the third and
-       fourth sectors must decode with no flag and no error.
+       fourth sectors must decode with no flag and no error. Then
+       ``FE_CFG`` is written with the gate low, ``VGA_INIT`` 0x5A and then
+       0x80, and ``o_vga_code`` must hold each value two cycles after its
+       write.
 
 The tests from ``top_case_ta_preamble`` on check the whole status word of
 every packet they expect (``top_case_zone`` only that of its sectors read
@@ -1007,5 +1011,4 @@ no test shows whether a flagged pop over a preamble that leaves the marks
 readable still lets its sector decode. The plant reads an erased stretch of
 track as a constant level, which the offset loop ignores while the gate is
 low (front-end section, Freeze). ``top_case_reset_ports`` still starts the
-head again ahead of the sectors written after its resets, and the whole
-status word of ``top_stall``'s sector with ``lost_before`` is not checked.
+head again ahead of the sectors written after its resets.

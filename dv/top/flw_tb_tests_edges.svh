@@ -889,6 +889,14 @@ task automatic test_case_zone();
   check_plain(sectors[0], "sector read before the zone change");
   check_plain(sectors[2], "sector read long after a zone change");
   check_plain(sectors[3], "second sector read long after a zone change");
+
+  // A write of VGA_INIT with the gate low sets the VGA code
+  apb.write(REG_FE_CFG, 32'h1279_155A);
+  wait_cycles(2);
+  if (tb.vga_code != 8'h5A) fail($sformatf("VGA code %02h after VGA_INIT 5A", tb.vga_code));
+  apb.write(REG_FE_CFG, 32'h1279_1580);
+  wait_cycles(2);
+  if (tb.vga_code != 8'h80) fail($sformatf("VGA code %02h after VGA_INIT 80", tb.vga_code));
 endtask
 
 // =============================================================================

@@ -921,6 +921,13 @@ task automatic test_stall();
     if (word.lost_before != (index == stalled)) begin
       fail($sformatf("stall: sector %0d lost_before %0d", index, word.lost_before));
     end
+
+    // The sector after the erased gap is read like any other
+    if (index == stalled && (word.sm1_missed || word.no_sync || word.truncated || word.overrun
+                             || word.cycle_slip || word.itr_error || word.split || word.ta)) begin
+      fail($sformatf("stall: sector %0d after the erased gap has flags in status %h", index,
+                     sink.packets[i].status));
+    end
   end
 
   // The write packet waited through the reads, and is written now
