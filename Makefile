@@ -4,13 +4,12 @@
 
 VERILATOR ?= verilator
 SLANG     ?= slang
+# The project's scripts run with -P, without their own folder on the module
+# path, so that no script can stand in for a module that NumPy, SciPy, galois
+# or numba imports. It is not set in the environment, because the proof tools
+# are Python programs that import modules from their own folders.
 PYTHON    ?= python3
 BUILD     := build
-
-# Scripts run without their own folder on the module path, so that a script
-# named like a module that NumPy, SciPy, galois or numba imports cannot take
-# its place (Python 3.11 and later)
-export PYTHONSAFEPATH := 1
 
 TESTS :=
 
@@ -189,7 +188,7 @@ SRAM_LIMIT := 1500000
 sram:
 	@mkdir -p $(BUILD)
 	@$(SLANG) --quiet --top flw_top -f rtl/flw_top.f --ast-json $(BUILD)/flw_top.ast.json
-	@$(PYTHON) scripts/sram_bits.py $(BUILD)/flw_top.ast.json $(SRAM_LIMIT)
+	@$(PYTHON) -P scripts/sram_bits.py $(BUILD)/flw_top.ast.json $(SRAM_LIMIT)
 
 # The summary of the last run, from the result files it left
 summary:
@@ -220,13 +219,13 @@ COVERAGE_MIN        := 90
 
 coverage: $(ALL_RESULTS)
 	@mkdir -p $(COVERAGE_DIR)
-	@$(PYTHON) scripts/coverage_report.py --known "$(KNOWN_TESTS)" --exclusions $(COVERAGE_EXCLUSIONS) \
+	@$(PYTHON) -P scripts/coverage_report.py --known "$(KNOWN_TESTS)" --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --minimum $(COVERAGE_MIN) --out $(COVERAGE_DIR) $(ALL_RESULTS)
 
 # Seeds of the last make test whose every coverage point another run hits,
 # from the counts the runs left
 coverage-seeds:
-	@$(PYTHON) scripts/coverage_report.py --seeds $(wildcard $(ALL_RESULTS:.result=.dat))
+	@$(PYTHON) -P scripts/coverage_report.py --seeds $(wildcard $(ALL_RESULTS:.result=.dat))
 
 # =============================================================================
 # Lint
@@ -273,10 +272,10 @@ $(MUTANT_DIR)/%.verdict: $$(TEST_BUILD)/bin/$$(call bin_of,$$(call mutant_test,$
                          | $(PYTHON_ENV) $$(if $$(filter test,$$(MAKECMDGOALS)),$$(FIRST_BUILDS) \
                              $$(call test_results,$$(call mutant_test,$$*)))
 	@mkdir -p $(@D)
-	@$(PYTHON) scripts/mutants.py one $* $@
+	@$(PYTHON) -P scripts/mutants.py one $* $@
 
 mutants: $(foreach r,$(MUTANT_ROWS),$(MUTANT_DIR)/$(firstword $(subst :, ,$(r))).verdict)
-	@$(PYTHON) scripts/mutants.py report $^
+	@$(PYTHON) -P scripts/mutants.py report $^
 
 clean:
 	rm -rf $(BUILD)

@@ -82,10 +82,10 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 
 # Rewrites the committed C header of the code tables
 model-tables:
-	$(PYTHON) model/gen_code_tables.py
+	$(PYTHON) -P model/gen_code_tables.py
 
 model-tables-check:
-	$(PYTHON) model/gen_code_tables.py --check
+	$(PYTHON) -P model/gen_code_tables.py --check
 
 # Acquisition errors and cycle slips at 5.9 dB, outside CI
 RFE_SLIP_SNR    ?= 5.9
@@ -127,7 +127,7 @@ model-eq-loops: $(MODEL_BUILD)/eq_loops
 	done; done; done; exit $$status
 
 model-float-check: $(MODEL_BUILD)/libflw_float.so
-	$(PYTHON) model/py/flw_float_check.py --lib $<
+	$(PYTHON) -P model/py/flw_float_check.py --lib $<
 
 # One run line per point, at most ERRATE_JOBS at once
 define errate_runs
@@ -140,7 +140,7 @@ errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	$(call errate_runs,$(MODEL_BUILD)/errate.txt,\
 	  $(foreach snr,$(ERRATE_FIXED_SNRS),"$(MODEL_BUILD)/errate_fixed --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FIXED_ARGS)") \
 	  $(foreach snr,$(ERRATE_FLOAT_SNRS),"$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FLOAT_ARGS)"))
-	$(PYTHON) model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-frontend-zone$(ERRATE_ZONE) \
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-frontend-zone$(ERRATE_ZONE) \
 	  --float float-ideal $(MODEL_BUILD)/errate.txt
 
 # Both models on bit-rate samples of the plant, without the front end
@@ -148,7 +148,7 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	$(call errate_runs,$(MODEL_BUILD)/errate_bitrate.txt,\
 	  $(foreach snr,$(ERRATE_BITRATE_SNRS),"$(MODEL_BUILD)/errate_fixed --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_BITRATE_ARGS)" \
 	    "$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_BITRATE_ARGS)"))
-	$(PYTHON) model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-bitrate \
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-bitrate \
 	  --float float-bitrate $(MODEL_BUILD)/errate_bitrate.txt
 
 # Share of the decoder extrinsic on later passes, float model, same sectors

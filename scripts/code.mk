@@ -8,7 +8,7 @@ PYTHON ?= python3
 
 # Rewrites rtl/flw_code_pkg.sv, which is committed with its generator
 code-gen:
-	$(PYTHON) scripts/gen_code.py
+	$(PYTHON) -P scripts/gen_code.py
 
 code-check:
-	$(PYTHON) scripts/check_code.py
+	$(PYTHON) -P scripts/check_code.py
