@@ -630,12 +630,9 @@ The coverage counters about double the run time of the RTL (``det_unit``
 seed 1 took 1.9 to 2.1 times as long as with a plain build, both run side by
 side), which costs less than building and running every bench twice.
 
-Over the 171 seed runs of ``make test`` (the known failures
-``top_case_lms`` and ``top_stall`` write no counts), ``make coverage`` gave
-98.4% of the lines (3,942 of 4,006) and 98.7% of the branches (1,420 of
-1,439) over ``rtl/``, and 53 of the 54 cover properties were hit, the
-excluded one aside. The lowest units are the front end (94.9% of its
-branches) and ``flw_itr`` (97.4%).
+Over the 168 seed runs of ``make test``, ``make coverage`` gave 98.3% of the
+lines (3,996 of 4,064) and 98.6% of the branches (1,443 of 1,464) over
+``rtl/``, and all 76 cover properties were hit.
 
 Cover points
 ============

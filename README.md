@@ -24,9 +24,9 @@ global iterations. The RTL is SystemVerilog, and the specification is in
 | Unit | What it does |
 |---|---|
 | `flw_wr` | AXI4-Stream packets to the write bus: CRC-64 seeded with the LBA, scrambler, systematic QC-LDPC encoder, preamble and sync marks, resync fields for split sectors, precompensation from a 3-bit pattern history, framing errors with write status |
-| `flw_fe` | DC offset and baseline correction, feed-forward gain acquisition through a digital gain with hand-back to the VGA code, slow VGA tracking, CTLE code, thermal-asperity flag with a feed-forward baseline correction and the loops held under it, mode and hold carried with the samples |
-| `flw_itr` | Eight-tap cubic Farrow interpolator, feed-forward phase and frequency acquisition over two preamble windows 64 bits apart refined on the gap tone between the sync marks, reacquisition on a resync field with the frequency held across the wedge, Mueller-Muller proportional-integral tracking with gains scaled to the bit period, output-count invariant and loop-range error |
-| `flw_eq` | 16-tap FIR toward a 3-tap monic target, both adapted by LMS through one shared gradient multiplier, decision-feedback slicer, error sums for the front-end loops, squared-error statistic over exactly the data field |
+| `flw_fe` | DC offset and baseline correction, feed-forward gain acquisition through a digital gain with hand-back to the VGA code, slow VGA tracking and a VGA code load from `FE_CFG`, offset loop held while the read gate is low, CTLE code, thermal-asperity flag with a feed-forward baseline correction and the loops held under it, mode and hold carried with the samples |
+| `flw_itr` | Eight-tap cubic Farrow interpolator, feed-forward phase and frequency acquisition over two preamble windows 64 bits apart refined on the gap tone between the sync marks, reacquisition on a resync field with the frequency held across the wedge, Mueller-Muller proportional-integral tracking with gains scaled to the bit period, the steps still in flight taken off the timing error and a second gain gear after 256 updates, output-count invariant and loop-range error |
+| `flw_eq` | 16-tap FIR toward a 3-tap monic target, both adapted by LMS through one shared gradient multiplier with the cursor tap held and its two neighbours moved together, decision-feedback slicer, error sums for the front-end loops, squared-error statistic over exactly the data field |
 | `flw_sync` | Mode sequencer, SM1, SM2 and resync marks with a Hamming threshold, data-field rows, postamble check, split and truncated sectors, erasure span |
 | `flw_buf` | Three slots of sample and LLR arrays in single-port RAMs built from the platform's macros, routed by owner |
 | `flw_det` | 16-state max-log-MAP detector with pattern-dependent noise prediction, eight radix-4 engines over 64-bit windows read from stacks at fixed places, a-priori input on later passes |
@@ -57,7 +57,7 @@ make -k -j$(nproc) PYTHON=build/venv/bin/python lint test elab coverage formal m
 | `synth`, `synth-UNIT` | synthesis of every unit and of the block, or of one, at the slow ASAP7 corner, with area, cells and slack |
 | `load-long`, `sweep-long` | 200 back-to-back sectors, and 50 sectors at each zone extreme and offset sign (outside CI; `top_load` and `top_sweep` are their short versions) |
 | `errate`, `errate-bitrate`, `errate-kdec` | sector failure rate of the fixed-point C model through its front end against the float model, the same on bit-rate samples, and the sweep of the decoder extrinsic share (outside CI; a short run of both models is in `test`) |
-| `model-rfe-slip`, `model-rfe-scurve` | cycle slips of the front-end model counted against the written bits, 200 sectors a zone and offset sign, and the timing detector's S-curve with the loop held open (outside CI) |
+| `model-rfe-slip`, `model-rfe-scurve`, `model-eq-loops` | cycle slips of the front-end model counted against the written bits, 200 sectors a zone and offset sign; the timing detector's S-curve with the loop held open; sectors read through the front-end model with fixed and then adapting taps (outside CI) |
 | `pnr`, `pnr-UNIT`, `equiv`, `equiv-UNIT` | place and route and equivalence, unit by unit (outside CI) |
 | `xsim-props`, `gls`, `xsim-netlist` | the proved properties in the four-state simulator, one top-level test on the block's netlist, and the netlist from unknown state through reset (outside CI) |
 
@@ -83,22 +83,23 @@ it is 7.6 dB.
 | Detector pass | about 2,420 cycles | 2,420 cycles | `make test-det_unit` |
 | Detector and decoder against the C model | bit-exact | bit-exact on every written field | `make test-model_det test-model_ldpc` |
 | Equalizer adaptation against the C model | bit-exact | every coefficient of every word and `LAST_MSE` of every sector equal, through hold, erasures, `LMS_EN` toggled and a bank switch (seeds 1 and 2) | `make test-eq_lms` |
+| Adaptation with the gain and timing loops, front-end model at 24 dB, PW50/T 0.9 and 1.15, zones 0 and 7, +-0.1% | adapted squared error below the fixed taps', no sector lost | worst adapted `LAST_MSE` 0.14 to 0.49 of the fixed taps' over 6 sectors a case; over 40 sectors a case and seeds 1 to 4, one slipped sector of 1,280 | `make model-eq-loops`, `make model-eq-loops EQ_LOOPS_SECTORS=40 EQ_LOOPS_SEED=N` |
 | Read front end (fe, itr, eq, sync) at the top level against the C model | bit-exact | every sample row at the same edge, the VGA code at every edge and every front-end unit port equal, zones 0 and 7 at +-0.2% offset, and through a thermal asperity, split sectors, a reset in mid-read and the range error with its clear | `make test-top_frontend_rows test-top_frontend_ta test-top_frontend_split test-top_frontend_reset test-top_frontend_range` |
-| Fixed-point C model through its front end against the float model on ideal bit-centre samples, at a sector failure rate of 1e-2, PW50/T 1.0 | within 0.3 dB | missed: 2.82 dB, with the fixed point through the front end at 5.53 dB (95% interval 5.29 to 5.98 dB, zone 7, back to back) and the float model at 2.71 dB (2.70 to 2.72 dB), 3,000 sectors a point | `make errate` |
+| Fixed-point C model through its front end against the float model on ideal bit-centre samples, at a sector failure rate of 1e-2, PW50/T 1.0 | within 0.3 dB | missed: 2.49 dB in zone 7, with the fixed point through the front end at 5.20 dB (46, 33 and 20 failures of 3,000 at 4.9, 5.15 and 5.4 dB, back to back) and the float model at 2.71 dB (2.70 to 2.72 dB); 1.40 dB in zone 0, at 4.11 dB (34, 24 and 16 of 3,000 at 4.0, 4.3 and 4.6 dB) | `make errate`, `make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="4.0 4.3 4.6"` |
 | The same without the front end, on bit-rate samples, one pass and 50 iterations | | 0.06 dB (fixed 5.40 dB, float 5.34 dB, 400 sectors a point) | `make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2` |
-| Cycle slips of the front-end model at 5.9 dB, 200 sectors for each zone extreme and offset sign | none | none of 200 in zone 0 at either sign; 1 and 3 of 200 in zone 7 at +0.2% and -0.2%, each flagged | `make model-rfe-slip` |
-| Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 102 to 106; on a continuation's 64-bit resync field bits 54 and 61 (seeds 1 and 2) | `make test-itr_acquisition` |
-| Residual timing error | under 5% RMS of a bit | 0.5% to 0.9% over the data field, 0.1% to 3.6% over the end of the preamble and SM1 (seeds 1 and 2) | `make test-itr_acquisition` |
+| Cycle slips of the front-end model at 5.9 dB, 200 sectors for each zone extreme and offset sign | none | none of 200 in zone 0 at either sign; 1 of 200 in zone 7 at each sign, each flagged; residual timing error of the unslipped sectors 0.026 to 0.030 bit RMS | `make model-rfe-slip` |
+| Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 101 to 106; on a continuation's 64-bit resync field bits 54 and 61 (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
+| Residual timing error | under 5% RMS of a bit | 0.5% to 0.9% over the data field; 0.1% to 3.6% over the end of the preamble and SM1, and up to 5.7% over bits 112 to 143 from the start of a continuation's resync field, which are early data (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Interpolator error at 0.4375 of the sample rate | | 0.270 (a four-tap cubic gives 0.71) | `make test-itr_interp_band` |
 | Sectors written and read back through the plant at 17.8 dB, PW50/T 1.0, random phase and up to +-0.2% offset | every sector as written | 28 of 28 clean with the written payload; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7) | `make test-top_readback` |
 | Sectors read back at the operating SNR | every sector that decodes as written | 12 of 12 corrected with the written payload; the 3 read with a wrong LBA failed on the CRC (seeds 1 to 3) | `make test-top_readback_operating` |
-| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped or reordered, every good sector as written, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, no `cycle_slip`, none released by force; 1.00 detector passes and 2.37 iterations a sector on average; decoder occupancy 18.9%, detector 45.3% (seed 1, zone 7, -0.14% offset) | `make load-long` |
+| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped or reordered, every good sector as written, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, no `cycle_slip`, none released by force; 1.00 detector passes and 2.25 iterations a sector on average; decoder occupancy 18.6%, detector 45.3% (seed 1, zone 7, -0.14% offset) | `make load-long` |
 | Thermal-asperity pop of four units mid-sector | span covers the pop, loops held, next sectors unharmed | flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2) | `make seeds-top_case_ta SEEDS="1 2 3 4 5 6 7 8"`, `make test-top_adapt_ta` |
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
-| Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (3,942 of 4,006) and 98.7% of branches (1,420 of 1,439) over 171 seed runs; 53 of 54 cover properties hit, the queue-full point left out while its only test, `top_stall`, is a known failure | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all six pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound (queue of 4, 3 slots) unbounded by induction, and two cover tasks; 7.5 minutes under a machine load of about 30 | `make formal` |
+| Line and branch coverage of `rtl/` | 90% each | 98.3% of lines (3,996 of 4,064) and 98.6% of branches (1,443 of 1,464) over 168 seed runs; all 76 cover properties hit | `make coverage` |
+| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all six pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound (queue of 4, 3 slots) unbounded by induction, and two cover tasks; the scheduler's proof took 332 s beside the test jobs | `make formal` |
 | One top-level test on the block's synthesized netlist | passes | `top_readback` seed 1 passed on 1,397,687 cells in 339 s | `make gls` |
-| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met with 127 ps to spare, 297,337 um2, 1,396,889 cells; the latest path is in the detector's branch metrics | `make synth-flw_top` |
+| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met with 132 ps to spare, 269,817 um2, 1,193,306 cells, before the `VGA_INIT` load was added | `make synth-flw_top` |
 
 Cell area per unit from `make synth-UNIT` (for example `make synth-flw_det`).
 Synthesis aims at the clock period less the 125 ps that layout is expected
@@ -107,18 +108,18 @@ area. Units not changed since the previous table keep its figures.
 
 | Unit | Area (um2) | Cells | Slack at 2,500 ps |
 |---|---|---|---|
-| `flw_det` | 122,904 | 880,711 | 131 ps |
+| `flw_det` | 94,682 | 662,051 | 131 ps |
 | `flw_buf` | 97,512 | 45,569 | 230 ps |
-| `flw_ldpc` | 59,152 | 361,796 | 452 ps |
-| `flw_itr` | 5,395 | 37,700 | 206 ps |
+| `flw_ldpc` | 58,656 | 356,035 | 313 ps |
+| `flw_itr` | 5,603 | 38,801 | 159 ps |
 | `flw_wr` | 4,132 | 29,315 | 461 ps |
-| `flw_eq` | 3,405 | 23,873 | 144 ps |
+| `flw_eq` | 3,410 | 23,963 | 126 ps |
 | `flw_sched` | 3,393 | 23,544 | 201 ps |
-| `flw_regs` | 1,595 | 11,316 | 702 ps |
+| `flw_regs` | 1,596 | 11,341 | 705 ps |
 | `flw_sync` | 1,296 | 8,776 | 831 ps |
 | `flw_fmt` | 685 | 5,270 | 862 ps |
-| `flw_servo` | 565 | 3,914 | 432 ps |
-| `flw_fe` | 461 | 3,394 | 286 ps |
+| `flw_servo` | 567 | 3,942 | 427 ps |
+| `flw_fe` | 460 | 3,405 | 273 ps |
 
 The buffer's and decoder's areas are mostly RAM macros.
 
@@ -126,44 +127,50 @@ Place and route runs from one configuration and one constraint file
 (`syn/config.mk`, `syn/flw.sdc`) at the WC and BC corners (`make pnr-UNIT`;
 `tools/` gives the flow). Port delays are given from the clock at the
 design's first register, so that once the clock tree is built both ends of a
-port path see its insertion delay. Units under 40,000 cells are laid out
-whole. The decoder and the detector are laid out module by module, and the
+port path see its insertion delay. Units under 40,000 cells in synthesis are laid
+out whole. The decoder and the detector are laid out module by module, and the
 whole block has not been laid out. Every row below has every net routed and
 no router DRC violation. Slacks are in ps, and each routed netlist is proved
 against its RTL with `make equiv-UNIT EQUIV_ROUTED=1`.
 
 | Unit or module | Cells | Macros | WC setup | WC hold | BC setup | BC hold | Routed netlist against RTL |
 |---|---|---|---|---|---|---|---|
-| `flw_fe` | 3,665 | 0 | 309.0 | 40.7 | 1,169.7 | 32.1 | equivalent |
-| `flw_servo` | 4,184 | 0 | 871.6 | 35.5 | 1,697.3 | 25.2 | no answer in 1,688 s (a failure); equivalent with x as don't-care |
+| `flw_fe` | 3,701 | 0 | 386.2 | 40.7 | 1,209.6 | 33.1 | equivalent |
+| `flw_servo` | 4,352 | 0 | 855.4 | 34.6 | 1,708.3 | 21.9 | equivalent, in one step (26 s) and module by module |
 | `flw_fmt` | 5,960 | 0 | 1,619.1 | 56.9 | 1,814.0 | 33.5 | equivalent |
 | `flw_sync` | 11,051 | 0 | 909.7 | 54.9 | 1,475.8 | 23.1 | equivalent |
-| `flw_regs` | 13,167 | 0 | 947.7 | 38.7 | 1,304.3 | 25.1 | equivalent |
-| `flw_eq` | 26,162 | 0 | 629.3 | 49.4 | 1,323.9 | 21.1 | equivalent |
+| `flw_regs` | 13,198 | 0 | 968.1 | 34.2 | 1,304.9 | 27.4 | equivalent |
+| `flw_eq` | 26,343 | 0 | 555.9 | 53.9 | 1,297.9 | 24.4 | equivalent |
 | `flw_sched` | 26,087 | 0 | 1,039.2 | 63.6 | 1,531.8 | 27.1 | equivalent |
 | `flw_wr` | 30,793 | 0 | 972.4 | 46.8 | 1,332.2 | 28.8 | equivalent |
-| `flw_itr` | 39,498 | 0 | 371.6 | 31.4 | 1,215.6 | 19.8 | equivalent with x as don't-care only |
+| `flw_itr` | 40,425 | 0 | 350.4 | 32.8 | 1,202.6 | 20.4 | equivalent with x as don't-care only |
 | `flw_buf` | 75,356 | 138 | 1,470.2 | 14.0 | 1,646.0 | 12.6 | equivalent |
-| `flw_det_bm` | 29,409 | 0 | 443.0 | 32.3 | 1,250.9 | 30.3 | equivalent |
+| `flw_det_bm` | 29,311 | 0 | 425.3 | 33.5 | 1,244.5 | 30.3 | equivalent |
+| `flw_det_bm`, acquisition form (`PREDICT=0`) | 5,968 | 0 | 892.7 | 40.0 | 1,463.3 | 30.9 | equivalent |
+| `flw_det_const` | 4,350 | 0 | 762.9 | 69.4 | 1,401.1 | 41.5 | equivalent |
+| `flw_det_acs` | 6,548 | 0 | 311.3 | 63.8 | 928.3 | 43.5 | equivalent |
 | `flw_det_llr` | 3,198 | 0 | 903.5 | 39.0 | 1,470.9 | 24.0 | equivalent |
 | `flw_det_store` | 10,797 | 0 | 1,013.6 | 55.0 | 1,261.8 | 24.5 | equivalent |
+| `flw_ldpc_shifter` | 18,866 | 0 | 1,327.5 | 139.0 | 1,662.9 | 93.9 | equivalent |
 | `flw_ldpc_sum` | 34,069 | 0 | 1,064.3 | 87.2 | 1,547.8 | 63.5 | equivalent |
 | `flw_ldpc_cnu` | 28,414 | 0 | 1,386.5 | 58.1 | 1,697.2 | 37.9 | equivalent |
 | `flw_ldpc_syndrome` | 25,553 | 0 | 1,306.2 | 35.8 | 1,665.2 | 32.8 | equivalent |
 | `flw_ldpc_ctrl` | 1,472 | 0 | 1,411.8 | 60.6 | 1,458.1 | 35.1 | equivalent |
+| `flw_ldpc_rebuild` | 21,925 | 0 | 739.6 | 178.0 | 1,122.0 | 139.2 | equivalent |
+| `flw_ldpc_bank` at 128 of its 256 rows (`ROWS=128`) | 47,967 | 4 | 722.5 | 42.9 | 1,113.6 | 25.1 | equivalent |
 
-`flw_det_acs` (5,003 cells in synthesis), `flw_det_const` (2,752),
-`flw_ldpc_shifter` (15,445) and `flw_ldpc_rebuild` (15,486) passed the same
-routing and slack checks and are proved equivalent, but their layout figures
-were not read back from the run logs. Not laid out: the backward form of
-`flw_det_acs` (only the module's default form was run), the other engines'
-parameters of `flw_det_store`, each detector engine's alpha RAM, window assembly and backward start (2,978
-cells an engine) and the detector's pass control (8,185 cells); and the
-decoder's flop-built layer-state banks, pipeline and message routing (221,529
-cells, more than half of it). Equivalence of the whole synthesized units
-(`make equiv-UNIT`) was proved earlier for the decoder and for the detector
-as a shell with its engines apart, before the two module splits, and has not
-been run again.
+The decoder's group bank
+(check-state and edge-sign banks, message rebuild and shifter input register)
+is 82,637 cells at full size, so it is laid out at half its rows from the same
+RTL parameter. Not laid out: the backward form of `flw_det_acs`, the other
+engines' parameters of `flw_det_store`, each detector engine's alpha RAM,
+window assembly and backward start (2,978 cells an engine), the detector's
+pass control (8,185 cells), the decoder's bank at full size, and its control
+pipeline, normalization table, own-message bypass, layer parity and LLR
+requests (12,366 cells). Equivalence of the whole synthesized units (`make
+equiv-UNIT`) was proved earlier for the decoder and for the detector as a
+shell with its engines apart, before the module splits, and has not been run
+again.
 
 ## Known issues
 
@@ -171,33 +178,30 @@ Each line is a missing feature, an unmet target, a failing test or a known
 weakness, with its reason. The failing tests are listed in
 `dv/known_failures.txt`, which CI reports apart.
 
-- The 0.3 dB target between the fixed-point and the float model is missed: through its own front end the fixed-point model reaches a sector failure rate of 1e-2 at 5.53 dB in zone 7, 2.82 dB above the float model on ideal bit-centre samples (`make errate`). Every failed sector of a 1,000-sector trace at 5.5 dB slipped in the front end and was released by force, so the point is set by timing recovery and not by the detector and decoder. Three attempts are recorded: the gain scaling, the raised gains with the gap-tone refinement, and the detector offset that evens out the Mueller-Muller S-curve (`make model-rfe-scurve`), which cut the zone-7 slips at 5.9 dB from 9 and 7 to 1 and 3 of 200 (`make model-rfe-slip`). A frequency detector during tracking has not been tried. The zone-0 point (5.00 dB) was measured before the offset and has not been run again.
-- The operating SNR of the load and read-back tests stays at 7.6 dB, which was 0.5 dB above the fixed-point point before the detector offset; by its definition it would now be about 6.0 dB, and the load runs have not been repeated there.
-- The detector offset of 48 (`ITR_CFG`) was tuned on the reset equalizer and target at PW50/T 1.0; other channels or adapted targets may want another value. The acquisition loads about 0.06 bit before the new lock point.
+- The 0.3 dB target between the fixed-point and the float model is missed: through its own front end the fixed-point model reaches a sector failure rate of 1e-2 at 5.20 dB in zone 7 and 4.11 dB in zone 0, 2.49 and 1.40 dB above the float model on ideal bit-centre samples (`make errate`; the zone-0 run's float half was stopped because it repeats the zone-7 run's float points, and the gap was taken against those). Every failed sector at those points slipped in the front end, except one sector without data at each zone-0 point. With the loop's phase forced to the known timing after the load, the zone-7 point lies between 4.2 and 4.4 dB and the zone-0 point between 2.8 and 3.0 dB, and the fixed point on the float model's samples between 2.8 and 3.0 dB (the runner `build/model/errate_fixed` of `make errate` run by hand with `--timing known --phase 0.37` and with `--path ideal`, 600 sectors a point, before the last front-end and detector changes, not through a make target), so timing recovery costs about 1.2 dB in zone 7 and 1.8 dB in zone 0, the rest of the zone-7 front end about 1.4 dB (not traced; the interpolator at 1.143 samples per bit is suspected), and the fixed-point detector and decoder about 0.2 dB. Four attempts are recorded: the gain scaling, the raised gains with the gap-tone refinement, the detector offset that evens out the Mueller-Muller S-curve, and the delay-compensated tracking loop with two gain gears, which took zone 7 from 5.53 to 5.20 dB. The slips that remain follow frequency errors of up to about 0.15% left after the refinement on the gap tone.
+- The operating SNR of the load and read-back tests stays at 7.6 dB. By its definition it would be 5.7 dB, 0.5 dB above the zone-7 point, but there the 200-sector run delivers every sector once and in order with one sector failed by a flagged slip and released by force (sector 11 of seed 1), so `top_load` fails at that SNR; its decoder occupancy there is 28.3% and the detector's 45.6%, with 3.62 iterations a sector (`make load-long top_load_long_ARGS="+test=top_load +sectors=200 +watchdog=4000000 +snr=5.7"`).
+- The detector offset of 48 (`ITR_CFG`) was tuned on the reset equalizer and target at PW50/T 1.0; other channels may want another value. It is dropped while `LMS_EN` is set, because an adapting equalizer nulls the detector's mean and the offset then walks the loop and the taps; with `LMS_EN` cleared after adaptation it applies again on the adapted taps, which has not been measured. The delay compensation of the tracking loop assumes a detector slope of 512 per bit and a lag of 19 cycles, and its gears were set on the reset equalizer at PW50/T 1.0. The acquisition loads about 0.06 bit before the new lock point.
 - The gap-tone refinement assumes that the preamble starts between 8 bits before and 4 bits after the cycle after the read gate, as the interface section asks. A gate placed outside that window loads a wrong refinement.
 - The error-rate harness leaves out precompensation, jitter and nonlinear transition shift, keeps the noise predictors at their reset values, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return-time figures of review row 18 are not measured, and a formal cover of this release was not reached within 19 cycles; `sched_llr_release*` and `top_llr_release` reach it in simulation.
 - The servo fields have no check bits, and the specification gives the checks the controller must make on track and wedge numbers. The address-mark search still uses the sample choice of the preamble, so at 0.2% offset its last bits are read up to 0.74 samples from their centres, and the unit's real limit lies at about 0.25 to 0.3% (one missed mark and one wrong first pair in hand runs of the unit bench at 0.3%).
 - A sector read 1% off frequency ends `truncated` at +1% and raises the range error in about one sector of three at -1% (`top_case_range`); there is no lock detector.
-- The detector is 122,904 um2 against an aim of 90,000 (`make synth-flw_det`). The 24 branch-metric units are about 73% of it: the acquisition and backward recursions compute the same branch metrics 66 cycles apart, and storing them would take about 45,000 bits per engine, more than the SRAM limit leaves.
+- The detector is 94,682 um2 against an aim of 90,000 (`make synth-flw_det`), after two attempts. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
 - The `VGA_INIT` field of `FE_CFG` has no effect of its own: the VGA code takes its reset constant 0x80 in reset, because the register bank takes its reset values at the same edge, and the field's own reset value is the same 0x80.
-- `top_case_lms` fails on seeds 1 and 2: with adaptation on, `LAST_MSE` rises above that of the fixed taps and two sectors are lost without sync. It passed before the detector offset of the timing loop and the front end's reset changes, which moved the lock point that adaptation also acts on, and it has not been bisected between those changes. Until it is settled, `LMS_EN` should stay off.
-- `top_stall` fails on seed 1: sector 11, read after the stalled-sink phase and a gap at 24 dB, slips and is delivered failed with `cycle_slip`. It passed before the detector offset of the timing loop and the front end's reset changes, and the run after them first showed the slip; it has not been bisected between those changes.
-- `top_case_zone` fails on seed 1: after a sector whose gate rose 12 cycles after a zone change fails with a slip (as the interface section allows), the next sector, read 300 cycles after the zone is changed back, gets `no_sync` at 24 dB. The front-end C model does the same at every edge, so some loop state left by the failed sector spoils the next acquisition; it has not been traced.
-- Place and route: the whole block and more than half of the decoder (its flop-built layer-state banks and message routing) have not been laid out, and the synthesis tool reads the port delays' register reference only as the clock itself.
-- Equivalence: the routed `flw_servo` gave no answer in 1,688 s and `flw_itr` with x fully checked none in 1,803 s (both failures); both are proved with x as don't-care. The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines apart.
+- Place and route: the whole block has not been laid out, the decoder's group bank only at half its rows, and the decoder's control pipeline and message routing (12,366 cells) not at all. The synthesis tool reads the port delays' register reference only as the clock itself. The bank's layout needed 10 um halos around its register-file macros to clear router violations at their pins, which a 64-row trial did not clear.
+- Equivalence: the routed `flw_itr` with x fully checked gave no answer within 5,066 s of a 5,400 s run, which is a failure, and it is proved only with x as don't-care. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines apart.
 - Mutant `servo-002` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. `eq-006` and `itr-005` are equivalent and proved so by their proofs in `dv/mutants/`.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. The netlist runs are functional, without timing, on one seed.
 - The front-end comparison with the C model (`+rfe_compare`) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with `STAT_CLEAR` (`top_frontend_*`), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise.
 - Up to about 0.16 unit of a thermal-asperity pop is left to the slow baseline loop when the guard ends.
-- The plant reads an erased track as a constant level, which the offset loop follows while the read gate is low, so a sector read after a long erased stretch can miss SM1; `top_stall` therefore checks only the flag of its forced and `lost_before` packets, not the whole status word.
 - Both thermal-asperity pops of `top_case_ta_preamble` clip the ADC, so the popped sectors usually fail; a weaker pop did not raise the flag, and no test shows a sector decoding under a flagged pop over its preamble.
-- Ten cover points of the test plan added with the newest tests (the LLR-array release, the zone change, the servo offset signs, the negative and preamble pops, the restart, the slip, the status words and the reset of every port) have no cover property yet, so the coverage target does not collect them; their tests check their outcomes.
-- Coverage: a known failure that stops on an error writes no counts, so the queue-full cover point is left out (with its reason in `dv/coverage_exclusions.txt`) while `top_stall` fails. The CRC-64 matrix functions run only while the simulator builds its model, so `flw_crc64` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected.
+- Coverage: the CRC-64 matrix functions run only while the simulator builds its model, so `flw_crc64` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected.
+- Three rules of the register section have no top-level test yet: a lost sector that meets a `STAT_CLEAR` write, a shadow register written in the cycle its bank is copied, and a sector announced in the exact cycle of a bank boundary. The test plan's table of special cases lists the tests of every other row.
+- The detector's acquisition recursion forms its branch costs without noise prediction, with the mean of the pattern scales and no bias (detector section), which took the unit from 122,904 to 94,682 um2. Its output is bit-identical to the full form at the reset predictor, bias and scale settings that every test and error-rate run uses. Its effect with programmed predictors, and under strongly pattern-dependent media noise, has not been measured by a committed run.
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - The interpolator loses about 4% of a constant input at mid fractions, because the rounded Farrow coefficient rows do not sum exactly; a design with exact row sums raised the error at 0.1 of the sample rate from 0.033 to 0.048 and was not taken.
-- LMS adaptation updates one coefficient per valid word, which is one per cycle only at the highest word rate; at the top level a round of 18 coefficients takes 21 to 36 cycles. Its interaction with the gain and timing loops, which act on the same gain and phase, has not been studied.
+- LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (`make model-eq-loops EQ_LOOPS_SECTORS=40`). `flw_eq` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
-- `.ci/run` took 19 minutes (1,144 s) on 8 cores on a clean clone with an empty ccache, inside the half hour that the requirements aim at with coverage, proofs and mutants; every bench is built with coverage counters, which about double the run time of the RTL. A 2-core machine has not been timed.
+- CI time: the aim of ten minutes on 8 cores is not met. The last full `.ci/run` on a clean clone with an empty ccache took 30 minutes (1,799 s wall-clock, 131 CPU-minutes) on 8 cores, while error-rate, layout and simulation runs shared the machine at a load of 12 to 20, and its mutant proofs then failed on an environment setting that has since been removed (two proofs rerun alone pass). With the test, mutant and proof jobs using nearly all of their CPU time, the floor on 8 idle cores is about 16.5 minutes, and a 2-core machine is estimated at 65 to 72 minutes, inside the 120-minute limit but not timed. Every bench is built with coverage counters, which about double the run time of the RTL; the top bench's runs are about 50 CPU-minutes and the mutants 35 to 40.
