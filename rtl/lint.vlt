@@ -27,9 +27,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_bm.sv" -match "*i_param*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv"
 // The specification ignores APB protection
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*i_pprot*"
-// LMS_EN and EQ_CFG wait for equalizer adaptation; the scheduler takes only
-// the tag and LBA of an announced fragment
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'*"
+// The zone number reaches the units only as its own frequency, CTLE code and
+// rows, which the register file resolves
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'[320:318]*"
+// The scheduler takes only the tag and LBA of an announced fragment
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'announce_frag'*"
 
 // The tiled size of each RAM is read from the elaborated design by the SRAM count
