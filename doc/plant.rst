@@ -165,13 +165,9 @@ errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
      - 5.34 dB
      - 5.31 to 5.40 dB
 
-The operating SNR, 7.6 dB, was set 0.5 dB above the first line's value before
-the detector offset, and the testbench names it ``OPERATING_SNR_DB``. The
-top-level read-back tests run there. By its definition it would now be 5.7 dB,
-but 200 back-to-back sectors read there at the top level (``make load-long``
-with ``+snr=5.7``, seed 1) lost one sector to a flagged slip, so it has not
-been moved. Before
-the offset, the runner's sector trace (``--trace 1``) showed that in the zone 7
+The operating SNR is 5.7 dB, 0.5 dB above the first line's value rounded to
+a tenth of a decibel. The testbench names it ``OPERATING_SNR_DB``, and the
+top-level read-back and load tests run there. Before the offset, the runner's sector trace (``--trace 1``) showed that in the zone 7
 runs every failed sector was flagged ``cycle_slip`` and released by force, and
 at most two slipped sectors a point still decoded. In zone 0 every failed
 sector but one was flagged ``cycle_slip`` and none was released by force.

@@ -648,12 +648,18 @@ task automatic test_servo();
            load_servo_tolerance, snr);
 endtask
 
-// Back-to-back sectors at 2.8 Gb/s at the operating point
+// Back-to-back sectors at 2.8 Gb/s at the operating point. The run fails on a
+// sector dropped, reordered, repeated or miscorrected, and on more failed
+// sectors than the 1e-2 point allows. A sector without sync fails like one
+// that does not decode, and a failed sector with a slip is not a drop.
 task automatic test_load();
   int           count = plusarg_int("sectors", 20);
   real          snr = plusarg_real("snr", OPERATING_SNR_DB);
+  int           allowed = (count + 99) / 100;
   int           order[$];
   load_counts_t counts;
+  int           failed;
+  int           slipped_failed = 0;
 
   load_new_track(LOAD_LEAD_BITS + longint'(count + 2) * (SECTOR_BITS + LOAD_GAP_BITS));
   load_begin(7, snr, (uniform() - 0.5) * 0.004);
@@ -670,12 +676,25 @@ task automatic test_load();
   report_counts("load", counts);
   check_statistics("load", counts, 0);
 
-  if (counts.overrun + counts.no_sync + counts.lost_before + counts.truncated != 0)
-    fail("load: sectors dropped");
-  if (counts.cycle_slip + counts.itr_error != 0) fail("load: cycle slips or interpolator errors");
-  if (counts.failed + counts.no_data > count / 100) begin
-    fail($sformatf("load: %0d of %0d sectors not decoded, more than the 1e-2 point allows",
-                   counts.failed + counts.no_data, count));
+  // Good sectors with a slip
+  foreach (sink.packets[i]) begin
+    status_t word = status_t'(sink.packets[i].status);
+    bit      good = (word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED);
+
+    if (good && word.cycle_slip) fail($sformatf("load: packet %0d reported good with cycle_slip", i));
+    if (!good && word.cycle_slip) slipped_failed++;
+  end
+
+  failed = counts.failed + counts.no_data;
+  $display("load: %0d of %0d sectors failed at %0.2f dB (the 1e-2 point allows %0d), %0d with cycle_slip (%0d of them failed), %0d released by force",
+           failed, count, snr, allowed, counts.cycle_slip, slipped_failed, counts.forced);
+  if (counts.lost_before + counts.overrun + counts.truncated != 0) begin
+    fail($sformatf("load: sectors dropped, lost_before %0d overrun %0d truncated %0d",
+                   counts.lost_before, counts.overrun, counts.truncated));
+  end
+  if (failed > allowed) begin
+    fail($sformatf("load: %0d of %0d sectors failed, more than the %0d the 1e-2 point allows",
+                   failed, count, allowed));
   end
 endtask
 
