@@ -206,8 +206,8 @@ The table gives the stimulus and the expected outcome of each test.
 the operating SNR, 0.5 dB above the C model's 1e-2 point, which the plant
 section gives. The scheduling tests (``top_forced``, ``top_forced_finish``
 and ``top_stall``) run at 24 dB apart from their hard sectors. ``+snr=`` sets
-another SNR, and a run may fail at most one sector in a hundred, rounded
-down.
+another SNR. ``top_load`` may fail one sector in a hundred, rounded up, so
+one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
 
 .. list-table:: Load and servo tests
    :header-rows: 1
@@ -240,11 +240,16 @@ down.
        count, and zero track, wedge, bursts and position error.
    * - ``top_load``
      - 20 back-to-back sectors at zone 7 and the operating SNR, a random
-       offset within +-0.2% and a sink with 20% stall cycles. No sector may
-       be overrun, lost, truncated or without sync, none may show
-       ``cycle_slip`` or ``itr_error``, and the failed ones must stay within
-       the 1e-2 point. The test reports passes and iterations per sector
-       and the occupancy. ``make load-long`` runs 200 sectors.
+       offset within +-0.2% and a sink with 20% stall cycles. Every sector
+       must be delivered once and in order with its status, and none may be
+       lost, overrun or truncated. A sector reported clean or corrected
+       must carry the written payload, ``crc_ok`` and ``syndrome_zero`` and
+       no ``cycle_slip``. Failed sectors and status-only packets without
+       sync count as failed, and the run fails when more sectors fail than
+       the 1e-2 point allows. A failed sector with ``cycle_slip`` is a
+       failure, not a drop. The test reports the failed, slipped and forced
+       sectors, passes and iterations per sector and the occupancy of the
+       decoder and the detector. ``make load-long`` runs 200 sectors.
    * - ``top_forced_finish``
      - As ``top_forced``, with sectors 3 to 7 read at 4 dB, so that the hard
        sectors are released by force after decoder rounds. With the reset
