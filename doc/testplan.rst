@@ -544,11 +544,42 @@ delivered clean or corrected carries the written payload.
        ``FE_CFG`` is written with the gate low, ``VGA_INIT`` 0x5A and then
        0x80, and ``o_vga_code`` must hold each value two cycles after its
        write.
+   * - ``top_case_lost_clear``
+     - With the output stalled and eight sectors queued by gates over no
+       marks, a sector is lost at each edge from two before to two after
+       the edge that ends the access phase of a ``STAT_CLEAR`` write.
+       ``CNT_LOST`` must read zero after the losses before that edge and one
+       after the others. ``STATUS`` keeps a depth of eight, ``IRQ.LOST`` is
+       set, and once the stream runs the queued sectors leave in order and
+       the next sector carries ``lost_before``.
+   * - ``top_case_shadow_copy``
+     - Three sectors at 24 dB, each with a switch of the limits requested at
+       data bit 12,000 and the gate held 600 bits past the postamble, so
+       that the edge that samples the gate low is the boundary. The shadow
+       set holds other limits when the switch is requested, and a write of
+       ``LIMIT_SHADOW`` ends its access phase one edge before that edge, at
+       it, and one edge after it. ``o_irq``, with only ``BANK`` enabled,
+       must show the copy at that edge. ``LIMIT_ACTIVE`` must then read the
+       written value after the write before the edge and the earlier value
+       after the other two, ``BANK_SWITCH`` must read zero, and the next
+       switch must load the written value.
+   * - ``top_case_bank_announce``
+     - Three sectors at zone 7 and 5 dB, below the 1e-2 point, where no
+       sector decodes in one iteration. With the reset limits active and
+       limits of one pass and one iteration in the shadow set,
+       ``BANK_SWITCH`` is written with its access phase two edges and one
+       edge before the edge that first samples a sector's read gate high,
+       and at that edge. ``o_irq``, with only ``BANK`` enabled, must show
+       the copy one edge before the announcement, at the announcement, and
+       at the gate fall after the third sector, which is held 600 bits past
+       the postamble. The first two sectors must use at most one pass and
+       one iteration, and the third more.
 
-The tests from ``top_case_ta_preamble`` on check the whole status word of
-every packet they expect (``top_case_zone`` only that of its sectors read
-without a zone change): the flags of their case and no other, clean or
-corrected exactly when a data packet has ``crc_ok`` and ``syndrome_zero``,
+The tests from ``top_case_ta_preamble`` to ``top_case_zone`` check the whole
+status word of every packet they expect (``top_case_zone`` only that of its
+sectors read without a zone change): the flags of their case and no other,
+clean or corrected exactly when a data packet has ``crc_ok`` and
+``syndrome_zero``,
 ``changed`` zero when clean, and no erasure span without ``ta``. A
 status-only packet must be one beat with ``TDATA`` zero and result no data,
 or failed when forced, and a packet with result no data must have
@@ -985,15 +1016,18 @@ test is listed under Not yet covered.
      - ``top_case_meet``
    * - Unlisted address and write to a read-only register
      - ``top_case_meet``
+   * - Lost sector around the access phase of a ``STAT_CLEAR`` write
+     - ``top_case_lost_clear``
+   * - Shadow register written in the cycle in which its bank is copied
+     - ``top_case_shadow_copy``
+   * - Sector announced in the cycle of a bank boundary
+     - ``top_case_bank_announce``
 
 Not yet covered
 ===============
 
 The following part of the end-to-end plan has no test yet: the report of
-SRAM bits. No top-level test places a lost sector against a
-``STAT_CLEAR`` write, a shadow register write in the cycle in which its bank
-is copied, or a sector announced in the very cycle of a bank boundary at an
-exact cycle. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
+SRAM bits. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
 -1%, which fires there in only some of the sectors, and by the zone change
 of ``top_case_zone``. No stimulus at the ports makes the interpolator count
 differ from the phase advance in a correct design. ``top_forced_finish``

@@ -286,12 +286,333 @@ task automatic test_case_meet();
   end
 endtask
 
+// =============================================================================
+// Gate edges placed against register writes
+// =============================================================================
+
+// Sets the read gate so that the edge that first samples the new level lies
+// `offset` edges after the edge that ends the access phase of an APB write.
+// With `first` not negative the gate moves where wait_field would move it
+// for a field that starts at that track bit. Returns the offset seen and the
+// time of the gate edge.
+task automatic gate_at_write(bit level, int offset, logic [11:0] address, logic [31:0] data,
+                             real first, output int seen, output longint gate_time);
+  int     write_delay = (offset < -1) ? -1 - offset : 0;
+  int     gate_delay = offset + 1 + write_delay;
+  longint write_edge = -1;
+  longint gate_edge = -1;
+
+  if (first >= 0.0) begin
+    wait_head(first - 4.0 + uniform() * (8.0 - 8.0 * media.read_step)
+              - 8.0 * media.read_step * real'(gate_delay));
+  end else begin
+    @(negedge clk);
+  end
+  fork
+    begin
+      repeat (write_delay) @(negedge clk);
+      apb.write(address, data);
+      write_edge = $time;
+    end
+    begin
+      repeat (gate_delay) @(negedge clk);
+      tb.read_gate <= level;
+      @(posedge clk);
+      gate_edge = $time;
+    end
+  join
+  seen = int'((gate_edge - write_edge) / CLOCK_PERIOD);
+  gate_time = gate_edge;
+endtask
+
+// Edge of a bank copy, which sets IRQ.BANK for the next cycle, found from
+// o_irq with only BANK enabled; -1 when none comes within `limit` cycles
+task automatic watch_bank_copy(int limit, output longint copy_time);
+  int waited = 0;
+
+  copy_time = -1;
+  do begin
+    @(negedge clk);
+    waited++;
+  end while (tb.irq !== 1'b1 && waited < limit);
+  if (tb.irq === 1'b1) copy_time = $time - CLOCK_PERIOD / 2;
+endtask
+
+task automatic clear_bank_irq();
+  apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_BANK));
+  wait_cycles(2);
+  if (tb.irq !== 1'b0) fail("o_irq high with IRQ.BANK cleared and only BANK enabled");
+endtask
+
+function automatic string edge_text(longint time_value, longint reference);
+  return (time_value < 0) ? "none" : $sformatf("%0d", (time_value - reference) / CLOCK_PERIOD);
+endfunction
+
+// =============================================================================
+// Lost sectors that meet a STAT_CLEAR write
+// =============================================================================
+
+// With the output stalled and eight sectors queued, a sector is lost at each
+// edge from two before to two after the edge that ends the access phase of a
+// STAT_CLEAR write. A loss before that edge is cleared, and one at it or
+// later is counted.
+task automatic test_case_lost_clear();
+  int          offsets[5] = '{-2, -1, 0, 1, 2};
+  logic [31:0] value;
+  int          seen;
+  longint      rise_time;
+  status_t     word;
+
+  case_setup($urandom_range(7), 24.0, 0.0);
+  sink.ready_percent = 0;
+  short_gates(8, 8'h40);
+  apb.read(REG_STATUS, value);
+  if (value[7:4] != 4'd8) fail($sformatf("STATUS %08h, expected queue depth 8", value));
+
+  foreach (offsets[i]) begin
+    apb.write(REG_STAT_CLEAR, 32'h1);
+    tb.frag_tag  <= 8'h60 + 8'(i);
+    tb.frag_lba  <= LBA_W'(i);
+    tb.frag_cont <= 1'b0;
+    tb.frag_len  <= '0;
+    gate_at_write(1'b1, offsets[i], REG_STAT_CLEAR, 32'h1, -1.0, seen, rise_time);
+    wait_cycles(12);
+    tb.read_gate <= 1'b0;
+    wait_cycles(20);
+    if (seen != offsets[i]) begin
+      fail($sformatf("gate rise planned %0d edges after the clear, placed at %0d", offsets[i],
+                     seen));
+    end
+    check_register(REG_CNT_LOST, 32'(seen >= 0),
+                   $sformatf("CNT_LOST, sector lost %0d edges after the edge that ends the STAT_CLEAR access phase",
+                             seen));
+  end
+  apb.read(REG_STATUS, value);
+  if (value[7:4] != 4'd8) fail($sformatf("STATUS %08h after the losses, expected depth 8", value));
+  apb.read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_LOST]) fail($sformatf("IRQ_STATUS %08h without LOST", value));
+
+  // The queued sectors leave in order, and the next one marks the loss
+  sink.ready_percent = 100;
+  wait_delivered(announced.size());
+  short_gates(1, 8'h70);
+  wait_delivered(announced.size());
+  check_delivery_order();
+  foreach (sink.packets[i]) begin
+    word = status_t'(sink.packets[i].status);
+    if (word.result != RESULT_NO_DATA || !word.no_sync
+        || word.lost_before != (i + 1 == sink.packets.size())) begin
+      fail($sformatf("gate without marks, tag %0d: %s", sink.packets[i].tag, status_text(word)));
+    end
+  end
+endtask
+
+// =============================================================================
+// Bank copies that meet a register write or an announcement
+// =============================================================================
+
+localparam logic [31:0] LIMIT_ONE = 32'h0001_0101;  // one pass, one iteration
+localparam logic [31:0] LIMIT_OTHER = 32'h0014_0A02;  // two passes, 20 iterations
+localparam longint BANK_GAP_BITS = 64'd4000;  // room for register accesses between sectors
+localparam real BANK_TAIL_BITS = 600.0;  // gate past the postamble, so the fall is the boundary
+// Below the zone-7 point of the 1e-2 rate, where no sector decodes in one
+// iteration, so that the limits of a sector show in its status
+localparam real LIMIT_SNR_DB = 5.0;
+localparam int BANK_WATCH_CYCLES = 80_000;
+
+// Sectors for the bank tests, spaced so that the gate can stay high past
+// each postamble
+task automatic write_bank_sectors(int count, ref flw_tb_sector sectors[$]);
+  for (int i = 0; i < count; i++) begin
+    sectors.push_back(new_sector());
+    next_position += BANK_GAP_BITS;
+    void'(queue_packet(sectors[i]));
+    write_sector(sectors[i]);
+  end
+endtask
+
+// A limit write in the shadow set meets the bank copy at the gate fall after
+// a sector, at the edge before the copy, the copy edge and the edge after.
+// The shadow set holds LIMIT_OTHER when the switch is requested mid-sector
+// and is written with LIMIT_RESET. The copy takes the value that the shadow
+// register held before the copy edge, and a write at that edge waits for the
+// next switch.
+task automatic test_case_shadow_copy();
+  int           offsets[3] = '{-1, 0, 1};
+  flw_tb_sector sectors[$];
+  logic [31:0]  value;
+  logic [31:0]  copied;
+  int           seen;
+  longint       fall_time;
+  longint       copy_time;
+
+  case_setup($urandom_range(7), 24.0, (uniform() - 0.5) * 0.002);
+  write_bank_sectors($size(offsets), sectors);
+  apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_BANK));
+  apb.write(REG_LIMIT_SHADOW, LIMIT_RESET);
+  apb.write(REG_BANK_SWITCH, 32'h8);
+  wait_cycles(4);
+  clear_bank_irq();
+
+  start_track_read(sectors[0], media.read_offset);
+  foreach (offsets[i]) begin
+    flw_tb_sector sector = sectors[i];
+    string        name = $sformatf("shadow write %0d edges after the copy edge", offsets[i]);
+
+    apb.write(REG_LIMIT_SHADOW, LIMIT_OTHER);
+    check_register(REG_LIMIT_ACTIVE, LIMIT_RESET, $sformatf("%s: LIMIT_ACTIVE before", name));
+    wait_field(real'(sector.track_start));
+    tb.frag_tag  <= sector.tag;
+    tb.frag_lba  <= sector.lba;
+    tb.frag_cont <= 1'b0;
+    tb.frag_len  <= '0;
+    tb.read_gate <= 1'b1;
+    announced.push_back(sector.tag);
+
+    // Switch requested mid-sector, so that the gate fall is the boundary
+    wait_read_position(real'(sector.track_start + HEADER_BITS + 12_000));
+    apb.write(REG_BANK_SWITCH, 32'h8);
+    apb.read(REG_BANK_SWITCH, value);
+    if (value[3:0] != 4'h8) fail($sformatf("%s: BANK_SWITCH %08h while pending", name, value));
+    wait_head(real'(sector.track_start + SECTOR_BITS) + BANK_TAIL_BITS);
+    fork
+      gate_at_write(1'b0, -offsets[i], REG_LIMIT_SHADOW, LIMIT_RESET, -1.0, seen, fall_time);
+      watch_bank_copy(BANK_WATCH_CYCLES, copy_time);
+    join
+    wait_cycles(8);
+    $display("%s: gate fall %0d edges after the write, copy at the fall %s", name, seen,
+             edge_text(copy_time, fall_time));
+    if (seen != -offsets[i]) begin
+      fail($sformatf("%s: placed %0d edges after the copy edge", name, -seen));
+    end
+    if (copy_time != fall_time) begin
+      fail($sformatf("%s: bank copied at edge %s from the gate fall, expected at the fall", name,
+                     edge_text(copy_time, fall_time)));
+    end
+
+    // Copied value, then the written value at the next switch
+    copied = (offsets[i] < 0) ? LIMIT_RESET : LIMIT_OTHER;
+    check_register(REG_LIMIT_ACTIVE, copied, $sformatf("%s: LIMIT_ACTIVE after the copy", name));
+    check_register(REG_BANK_SWITCH, 32'h0, $sformatf("%s: BANK_SWITCH after the copy", name));
+    check_register(REG_LIMIT_SHADOW, LIMIT_RESET, $sformatf("%s: LIMIT_SHADOW", name));
+    clear_bank_irq();
+    apb.write(REG_BANK_SWITCH, 32'h8);
+    wait_cycles(4);
+    check_register(REG_LIMIT_ACTIVE, LIMIT_RESET,
+                   $sformatf("%s: LIMIT_ACTIVE after the next switch", name));
+    clear_bank_irq();
+  end
+  media.reading = 1'b0;
+  wait_delivered(sectors.size());
+  check_delivery_order();
+  foreach (sectors[i]) void'(expect_good(sectors[i], "sector before a copy"));
+endtask
+
+// A limit switch written two edges ahead of a sector's announcement, one
+// edge ahead, so that the announcement is the boundary, and in the
+// announcement cycle. The shadow set holds one pass and one iteration, and
+// the active set the reset limits. The sector takes the new limits when the
+// copy falls at or before its announcement, and otherwise keeps the reset
+// limits while the copy waits for the gate fall after its data field.
+task automatic test_case_bank_announce();
+  int           offsets[3] = '{2, 1, 0};
+  flw_tb_sector sectors[$];
+  int           seen[3];
+  longint       rise_time;
+  longint       fall_time;
+  longint       copy_time;
+  status_t      word;
+
+  case_setup(7, LIMIT_SNR_DB, (uniform() - 0.5) * 0.002);
+  write_bank_sectors($size(offsets), sectors);
+  apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_BANK));
+  clear_bank_irq();
+
+  start_track_read(sectors[0], media.read_offset);
+  foreach (offsets[i]) begin
+    flw_tb_sector sector = sectors[i];
+    string        name = $sformatf("switch %0d edges ahead of the announcement", offsets[i]);
+    longint       expected_copy;
+
+    apb.write(REG_LIMIT_SHADOW, LIMIT_ONE);
+    check_register(REG_LIMIT_ACTIVE, LIMIT_RESET, $sformatf("%s: LIMIT_ACTIVE before", name));
+    tb.frag_tag  <= sector.tag;
+    tb.frag_lba  <= sector.lba;
+    tb.frag_cont <= 1'b0;
+    tb.frag_len  <= '0;
+    announced.push_back(sector.tag);
+    fork
+      begin
+        gate_at_write(1'b1, offsets[i], REG_BANK_SWITCH, 32'h8, real'(sector.track_start),
+                      seen[i], rise_time);
+        wait_head(real'(sector.track_start + SECTOR_BITS) + BANK_TAIL_BITS);
+        tb.read_gate <= 1'b0;
+        @(posedge clk);
+        fall_time = $time;
+      end
+      watch_bank_copy(BANK_WATCH_CYCLES, copy_time);
+    join
+    wait_cycles(8);
+    expected_copy = (offsets[i] == 0) ? fall_time
+                  : rise_time - longint'(offsets[i] - 1) * CLOCK_PERIOD;
+    $display("%s: gate rise %0d edges after the write, copy at the rise %s, at the fall %s", name,
+             seen[i], edge_text(copy_time, rise_time), edge_text(copy_time, fall_time));
+    if (seen[i] != offsets[i]) fail($sformatf("%s: placed %0d edges ahead", name, seen[i]));
+    if (copy_time != expected_copy) begin
+      fail($sformatf("%s: bank copied at edge %s from the announcement, expected %s", name,
+                     edge_text(copy_time, rise_time), edge_text(expected_copy, rise_time)));
+    end
+    check_register(REG_LIMIT_ACTIVE, LIMIT_ONE, $sformatf("%s: LIMIT_ACTIVE after the copy", name));
+
+    // Reset limits back before the next sector
+    apb.write(REG_LIMIT_SHADOW, LIMIT_RESET);
+    apb.write(REG_BANK_SWITCH, 32'h8);
+    wait_cycles(4);
+    check_register(REG_LIMIT_ACTIVE, LIMIT_RESET, $sformatf("%s: LIMIT_ACTIVE restored", name));
+    clear_bank_irq();
+  end
+  media.reading = 1'b0;
+  wait_delivered(sectors.size());
+  check_delivery_order();
+
+  // Limits of each sector, seen in its passes and iterations
+  foreach (sectors[i]) begin
+    flw_tb_read_packet packet = packet_of_tag(sectors[i].tag);
+    bit                new_limits = offsets[i] > 0;
+    bit                good;
+
+    if (packet == null) continue;
+    word = status_t'(packet.status);
+    good = word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED;
+    $display("sector with the switch %0d edges ahead, tag %0d: %s", offsets[i], sectors[i].tag,
+             status_text(word));
+    if (good && !payload_matches(packet, sectors[i])) begin
+      fail($sformatf("tag %0d delivered good with a payload other than the written",
+                     sectors[i].tag));
+    end
+    if (word.no_sync || word.truncated || word.overrun || word.forced) begin
+      fail($sformatf("tag %0d: %s", sectors[i].tag, status_text(word)));
+    end
+    if (new_limits && (word.passes > 1 || word.iterations > 1)) begin
+      fail($sformatf("tag %0d announced at or after the copy used %0d passes and %0d iterations, one of each allowed",
+                     sectors[i].tag, word.passes, word.iterations));
+    end
+    if (!new_limits && word.passes <= 1 && word.iterations <= 1) begin
+      fail($sformatf("tag %0d announced before the copy stopped after %0d pass and %0d iteration, as under the new limits",
+                     sectors[i].tag, word.passes, word.iterations));
+    end
+  end
+endtask
+
 task automatic run_meet_test(string name, inout bit found);
   found = 1'b1;
   case (name)
     "top_wr_causes":   test_wr_causes();
     "top_case_resync": test_case_resync();
     "top_case_meet":   test_case_meet();
+    "top_case_lost_clear": test_case_lost_clear();
+    "top_case_shadow_copy": test_case_shadow_copy();
+    "top_case_bank_announce": test_case_bank_announce();
     default:           found = 1'b0;
   endcase
 endtask

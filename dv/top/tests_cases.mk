@@ -6,7 +6,8 @@ CASE_TESTS := top_case_sync top_case_ta top_case_split top_case_gate top_case_ba
               top_case_reset top_case_offset top_case_stats top_case_pressure \
               top_case_lms top_case_range top_case_ta_negative top_case_ta_preamble \
               top_case_restart top_case_slip top_case_status top_case_reset_ports \
-              top_case_zone top_case_resync top_case_meet
+              top_case_zone top_case_resync top_case_meet top_case_lost_clear \
+              top_case_shadow_copy top_case_bank_announce
 
 TESTS += $(CASE_TESTS)
 
@@ -36,3 +37,6 @@ top_case_reset_ports_SEEDS := 1
 top_case_zone_SEEDS        := 1 2
 top_case_resync_SEEDS      := 1 2
 top_case_meet_SEEDS        := 1 2
+top_case_lost_clear_SEEDS    := 1 2
+top_case_shadow_copy_SEEDS   := 1 2
+top_case_bank_announce_SEEDS := 1 2
