@@ -326,7 +326,8 @@ task automatic gate_at_write(bit level, int offset, logic [11:0] address, logic 
 endtask
 
 // Edge of a bank copy, which sets IRQ.BANK for the next cycle, found from
-// o_irq with only BANK enabled; -1 when none comes within `limit` cycles
+// o_irq with only BANK enabled. It is -1 when none comes within `limit`
+// cycles.
 task automatic watch_bank_copy(int limit, output longint copy_time);
   int waited = 0;
 

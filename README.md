@@ -73,7 +73,7 @@ RAM macros' area from their Liberty files (about 100,700 um2 of the block).
 The SNR is defined in the plant description. The operating SNR is 0.5 dB
 above the SNR at which the fixed-point C model, read through its own front
 end at the top zone with sectors back to back, fails one sector in a hundred;
-it is 7.6 dB.
+it is 5.7 dB, from the zone-7 point of 5.20 dB (`make errate`).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -92,8 +92,8 @@ it is 7.6 dB.
 | Residual timing error | under 5% RMS of a bit | 0.5% to 0.9% over the data field; 0.1% to 3.6% over the end of the preamble and SM1, and up to 5.7% over bits 112 to 143 from the start of a continuation's resync field, which are early data (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Interpolator error at 0.4375 of the sample rate | | 0.270 (a four-tap cubic gives 0.71) | `make test-itr_interp_band` |
 | Sectors written and read back through the plant at 17.8 dB, PW50/T 1.0, random phase and up to +-0.2% offset | every sector as written | 28 of 28 clean with the written payload; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7) | `make test-top_readback` |
-| Sectors read back at the operating SNR | every sector that decodes as written | 12 of 12 corrected with the written payload; the 3 read with a wrong LBA failed on the CRC (seeds 1 to 3) | `make test-top_readback_operating` |
-| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped or reordered, every good sector as written, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, no `cycle_slip`, none released by force; 1.00 detector passes and 2.25 iterations a sector on average; decoder occupancy 18.6%, detector 45.3% (seed 1, zone 7, -0.14% offset) | `make load-long` |
+| Sectors read back at the operating SNR | every sector that decodes as written | 12 of 12 corrected with the written payload in 3 or 4 iterations; the 3 read with a wrong LBA failed on the CRC with zero syndrome (seeds 1 to 3, 5.7 dB) | `make test-top_readback_operating` |
+| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | 200 delivered once and in order, none lost; 199 corrected with the written payload and 1 failed (sector 11, flagged `cycle_slip` and released by force), where 2 are allowed; 1.00 detector passes and 3.62 iterations a sector on average (3 to 20); decoder occupancy 28.3%, detector 45.6% (seed 1, zone 7, -0.14% offset, 5.7 dB, 580 s) | `make load-long` |
 | Thermal-asperity pop of four units mid-sector | span covers the pop, loops held, next sectors unharmed | flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2) | `make seeds-top_case_ta SEEDS="1 2 3 4 5 6 7 8"`, `make test-top_adapt_ta` |
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines (3,996 of 4,064) and 98.6% of branches (1,443 of 1,464) over 168 seed runs; all 76 cover properties hit | `make coverage` |
@@ -179,7 +179,7 @@ weakness, with its reason. The failing tests are listed in
 `dv/known_failures.txt`, which CI reports apart.
 
 - The 0.3 dB target between the fixed-point and the float model is missed: through its own front end the fixed-point model reaches a sector failure rate of 1e-2 at 5.20 dB in zone 7 and 4.11 dB in zone 0, 2.49 and 1.40 dB above the float model on ideal bit-centre samples (`make errate`; the zone-0 run's float half was stopped because it repeats the zone-7 run's float points, and the gap was taken against those). Every failed sector at those points slipped in the front end, except one sector without data at each zone-0 point. With the loop's phase forced to the known timing after the load, the zone-7 point lies between 4.2 and 4.4 dB and the zone-0 point between 2.8 and 3.0 dB, and the fixed point on the float model's samples between 2.8 and 3.0 dB (the runner `build/model/errate_fixed` of `make errate` run by hand with `--timing known --phase 0.37` and with `--path ideal`, 600 sectors a point, before the last front-end and detector changes, not through a make target), so timing recovery costs about 1.2 dB in zone 7 and 1.8 dB in zone 0, the rest of the zone-7 front end about 1.4 dB (not traced; the interpolator at 1.143 samples per bit is suspected), and the fixed-point detector and decoder about 0.2 dB. Four attempts are recorded: the gain scaling, the raised gains with the gap-tone refinement, the detector offset that evens out the Mueller-Muller S-curve, and the delay-compensated tracking loop with two gain gears, which took zone 7 from 5.53 to 5.20 dB. The slips that remain follow frequency errors of up to about 0.15% left after the refinement on the gap tone.
-- The operating SNR of the load and read-back tests stays at 7.6 dB. By its definition it would be 5.7 dB, 0.5 dB above the zone-7 point, but there the 200-sector run delivers every sector once and in order with one sector failed by a flagged slip and released by force (sector 11 of seed 1), so `top_load` fails at that SNR; its decoder occupancy there is 28.3% and the detector's 45.6%, with 3.62 iterations a sector (`make load-long top_load_long_ARGS="+test=top_load +sectors=200 +watchdog=4000000 +snr=5.7"`).
+- At the operating SNR of 5.7 dB the load runs fail one sector each, in both cases by a flagged slip followed by a forced release: sector 11 of 200 in `make load-long` and sector 8 of 20 in `top_load` (seed 1). `top_load` passes with the one failure that its 20 sectors allow, so another seed can fail it. Seeds 2 to 4 failed none (`make seeds-top_load SEEDS="2 3 4"`).
 - The detector offset of 48 (`ITR_CFG`) was tuned on the reset equalizer and target at PW50/T 1.0; other channels may want another value. It is dropped while `LMS_EN` is set, because an adapting equalizer nulls the detector's mean and the offset then walks the loop and the taps; with `LMS_EN` cleared after adaptation it applies again on the adapted taps, which has not been measured. The delay compensation of the tracking loop assumes a detector slope of 512 per bit and a lag of 19 cycles, and its gears were set on the reset equalizer at PW50/T 1.0. The acquisition loads about 0.06 bit before the new lock point.
 - The gap-tone refinement assumes that the preamble starts between 8 bits before and 4 bits after the cycle after the read gate, as the interface section asks. A gate placed outside that window loads a wrong refinement.
 - The error-rate harness leaves out precompensation, jitter and nonlinear transition shift, keeps the noise predictors at their reset values, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate.
@@ -198,7 +198,7 @@ weakness, with its reason. The failing tests are listed in
 - Up to about 0.16 unit of a thermal-asperity pop is left to the slow baseline loop when the guard ends.
 - Both thermal-asperity pops of `top_case_ta_preamble` clip the ADC, so the popped sectors usually fail; a weaker pop did not raise the flag, and no test shows a sector decoding under a flagged pop over its preamble.
 - Coverage: the CRC-64 matrix functions run only while the simulator builds its model, so `flw_crc64` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected.
-- Three rules of the register section have no top-level test yet: a lost sector that meets a `STAT_CLEAR` write, a shadow register written in the cycle its bank is copied, and a sector announced in the exact cycle of a bank boundary. The test plan's table of special cases lists the tests of every other row.
+- In three rules of the register section the block acts on the read gate one edge later than the rule, so `top_case_lost_clear`, `top_case_shadow_copy` and `top_case_bank_announce` fail. A sector lost at the edge before the one that ends the access phase of a `STAT_CLEAR` write is counted after the clear instead of cleared. After a data field the bank copy comes one edge after the edge that first samples the gate low, so a shadow register written at that edge is copied with its new value. A switch written in the announcement cycle is copied at the next edge, and the sector takes the new limits instead of keeping the old ones until the boundary after its data field. At the block's own copy edge a shadow write waits for the next switch, as the rule asks. The register section says that `CNT_LOST` includes a lost sector from the third cycle after its announcement and calls that the cycle after the gate is first seen high, which is another cycle, and no test checks either.
 - The detector's acquisition recursion forms its branch costs without noise prediction, with the mean of the pattern scales and no bias (detector section), which took the unit from 122,904 to 94,682 um2. Its output is bit-identical to the full form at the reset predictor, bias and scale settings that every test and error-rate run uses. Its effect with programmed predictors, and under strongly pattern-dependent media noise, has not been measured by a committed run.
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - The interpolator loses about 4% of a constant input at mid fractions, because the rounded Farrow coefficient rows do not sum exactly; a design with exact row sums raised the error at 0.1 of the sample rate from 0.033 to 0.048 and was not taken.
