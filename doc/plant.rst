@@ -167,9 +167,12 @@ errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
 
 The operating SNR is 5.7 dB, 0.5 dB above the first line's value rounded to
 a tenth of a decibel. The testbench names it ``OPERATING_SNR_DB``, and the
-top-level read-back and load tests run there. Before the offset, the runner's sector trace (``--trace 1``) showed that in the zone 7
-runs every failed sector was flagged ``cycle_slip`` and released by force, and
-at most two slipped sectors a point still decoded. In zone 0 every failed
+top-level read-back and load tests run there. At the top level, 200
+back-to-back sectors read there failed one sector, which slipped (``make
+load-long``, seed 1). Before the detector offset, the runner's sector trace
+(``--trace 1``) showed that in the zone 7 runs every failed sector was
+flagged ``cycle_slip`` and released by force, and at most two slipped sectors
+a point still decoded. In zone 0 every failed
 sector but one was flagged ``cycle_slip`` and none was released by force.
 With the offset, a 1,000-sector run at 5.5 dB in zone 7 (seed 1) with the
 trace shows all 12 failed sectors flagged ``cycle_slip`` and released by

@@ -317,7 +317,10 @@ operating SNR of 5.7 dB and ``make sweep-long`` at the earlier 7.6 dB.
        the two that the 1e-2 point allows. 1.00 passes and 3.62 iterations
        a sector on average (3 to 20). Decoder occupancy 28.3%
        (``LDPC_BUSY`` 301,828 of 1,067,759 cycles), detector 45.6%
-       (``DET_BUSY`` 486,420). The run took 580 s.
+       (``DET_BUSY`` 486,420). The run took 580 s. On seed 2 (``make
+       seeds-top_load_long SEEDS=2``, -0.03% offset) all 200 were corrected
+       with no flag, in 3.46 iterations a sector on average (3 to 5), with
+       decoder occupancy 27.2% and detector 45.4%, in 304 s.
    * - ``make sweep-long``, 50 sectors at each point
      - Stopped after its first point. Zone 0 at +0.2%: 50 delivered, all
        corrected, none flagged, 2.00 iterations on average. Its short
