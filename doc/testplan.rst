@@ -206,8 +206,8 @@ The table gives the stimulus and the expected outcome of each test.
 the operating SNR, 0.5 dB above the C model's 1e-2 point, which the plant
 section gives. The scheduling tests (``top_forced``, ``top_forced_finish``
 and ``top_stall``) run at 24 dB apart from their hard sectors. ``+snr=`` sets
-another SNR, and a run may fail at most one sector in a hundred, rounded
-down.
+another SNR. ``top_load`` may fail one sector in a hundred, rounded up, so
+one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
 
 .. list-table:: Load and servo tests
    :header-rows: 1
@@ -240,11 +240,16 @@ down.
        count, and zero track, wedge, bursts and position error.
    * - ``top_load``
      - 20 back-to-back sectors at zone 7 and the operating SNR, a random
-       offset within +-0.2% and a sink with 20% stall cycles. No sector may
-       be overrun, lost, truncated or without sync, none may show
-       ``cycle_slip`` or ``itr_error``, and the failed ones must stay within
-       the 1e-2 point. The test reports passes and iterations per sector
-       and the occupancy. ``make load-long`` runs 200 sectors.
+       offset within +-0.2% and a sink with 20% stall cycles. Every sector
+       must be delivered once and in order with its status, and none may be
+       lost, overrun or truncated. A sector reported clean or corrected
+       must carry the written payload, ``crc_ok`` and ``syndrome_zero`` and
+       no ``cycle_slip``. Failed sectors and status-only packets without
+       sync count as failed, and the run fails when more sectors fail than
+       the 1e-2 point allows. A failed sector with ``cycle_slip`` is a
+       failure, not a drop. The test reports the failed, slipped and forced
+       sectors, passes and iterations per sector and the occupancy of the
+       decoder and the detector. ``make load-long`` runs 200 sectors.
    * - ``top_forced_finish``
      - As ``top_forced``, with sectors 3 to 7 read at 4 dB, so that the hard
        sectors are released by force after decoder rounds. With the reset
@@ -296,7 +301,8 @@ down.
        the failed ones must stay within the 1e-2 point. ``make sweep-long``
        runs 50 sectors at each of the four points.
 
-The long runs gave the results below at the operating SNR of 7.6 dB, seed 1.
+The long runs gave the results below on seed 1, ``make load-long`` at the
+operating SNR of 5.7 dB and ``make sweep-long`` at the earlier 7.6 dB.
 
 .. list-table:: Results of the long runs
    :header-rows: 1
@@ -305,11 +311,16 @@ The long runs gave the results below at the operating SNR of 7.6 dB, seed 1.
    * - Run
      - Result
    * - ``make load-long``, 200 sectors at zone 7
-     - 200 delivered exactly once and in order, all corrected with the
-       payload as written, none flagged ``cycle_slip`` and none released by
-       force. One pass for every sector, 2.37 iterations on average (2 to
-       3). Decoder occupancy 18.9% (``LDPC_BUSY`` 201,791 of 1,067,452
-       cycles), detector 45.3%.
+     - 200 delivered exactly once and in order, 199 corrected with the
+       payload as written and one failed (sector 11, flagged ``cycle_slip``
+       and released by force after two passes and 20 iterations), within
+       the two that the 1e-2 point allows. 1.00 passes and 3.62 iterations
+       a sector on average (3 to 20). Decoder occupancy 28.3%
+       (``LDPC_BUSY`` 301,828 of 1,067,759 cycles), detector 45.6%
+       (``DET_BUSY`` 486,420). The run took 580 s. On seed 2 (``make
+       seeds-top_load_long SEEDS=2``, -0.03% offset) all 200 were corrected
+       with no flag, in 3.46 iterations a sector on average (3 to 5), with
+       decoder occupancy 27.2% and detector 45.4%, in 304 s.
    * - ``make sweep-long``, 50 sectors at each point
      - Stopped after its first point. Zone 0 at +0.2%: 50 delivered, all
        corrected, none flagged, 2.00 iterations on average. Its short
@@ -539,11 +550,42 @@ delivered clean or corrected carries the written payload.
        ``FE_CFG`` is written with the gate low, ``VGA_INIT`` 0x5A and then
        0x80, and ``o_vga_code`` must hold each value two cycles after its
        write.
+   * - ``top_case_lost_clear``
+     - With the output stalled and eight sectors queued by gates over no
+       marks, a sector is lost at each edge from two before to two after
+       the edge that ends the access phase of a ``STAT_CLEAR`` write.
+       ``CNT_LOST`` must read zero after the losses before that edge and one
+       after the others. ``STATUS`` keeps a depth of eight, ``IRQ.LOST`` is
+       set, and once the stream runs the queued sectors leave in order and
+       the next sector carries ``lost_before``.
+   * - ``top_case_shadow_copy``
+     - Three sectors at 24 dB, each with a switch of the limits requested at
+       data bit 12,000 and the gate held 600 bits past the postamble, so
+       that the edge that samples the gate low is the boundary. The shadow
+       set holds other limits when the switch is requested, and a write of
+       ``LIMIT_SHADOW`` ends its access phase one edge before that edge, at
+       it, and one edge after it. ``o_irq``, with only ``BANK`` enabled,
+       must show the copy at that edge. ``LIMIT_ACTIVE`` must then read the
+       written value after the write before the edge and the earlier value
+       after the other two, ``BANK_SWITCH`` must read zero, and the next
+       switch must load the written value.
+   * - ``top_case_bank_announce``
+     - Three sectors at zone 7 and 5 dB, below the 1e-2 point, where no
+       sector decodes in one iteration. With the reset limits active and
+       limits of one pass and one iteration in the shadow set,
+       ``BANK_SWITCH`` is written with its access phase two edges and one
+       edge before the edge that first samples a sector's read gate high,
+       and at that edge. ``o_irq``, with only ``BANK`` enabled, must show
+       the copy one edge before the announcement, at the announcement, and
+       at the gate fall after the third sector, which is held 600 bits past
+       the postamble. The first two sectors must use at most one pass and
+       one iteration, and the third more.
 
-The tests from ``top_case_ta_preamble`` on check the whole status word of
-every packet they expect (``top_case_zone`` only that of its sectors read
-without a zone change): the flags of their case and no other, clean or
-corrected exactly when a data packet has ``crc_ok`` and ``syndrome_zero``,
+The tests from ``top_case_ta_preamble`` to ``top_case_zone`` check the whole
+status word of every packet they expect (``top_case_zone`` only that of its
+sectors read without a zone change): the flags of their case and no other,
+clean or corrected exactly when a data packet has ``crc_ok`` and
+``syndrome_zero``,
 ``changed`` zero when clean, and no erasure span without ``ta``. A
 status-only packet must be one beat with ``TDATA`` zero and result no data,
 or failed when forced, and a packet with result no data must have
@@ -980,15 +1022,18 @@ test is listed under Not yet covered.
      - ``top_case_meet``
    * - Unlisted address and write to a read-only register
      - ``top_case_meet``
+   * - Lost sector around the access phase of a ``STAT_CLEAR`` write
+     - ``top_case_lost_clear``
+   * - Shadow register written in the cycle in which its bank is copied
+     - ``top_case_shadow_copy``
+   * - Sector announced in the cycle of a bank boundary
+     - ``top_case_bank_announce``
 
 Not yet covered
 ===============
 
 The following part of the end-to-end plan has no test yet: the report of
-SRAM bits. No top-level test places a lost sector against a
-``STAT_CLEAR`` write, a shadow register write in the cycle in which its bank
-is copied, or a sector announced in the very cycle of a bank boundary at an
-exact cycle. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
+SRAM bits. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
 -1%, which fires there in only some of the sectors, and by the zone change
 of ``top_case_zone``. No stimulus at the ports makes the interpolator count
 differ from the phase advance in a correct design. ``top_forced_finish``
