@@ -246,8 +246,9 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        must carry the written payload, ``crc_ok`` and ``syndrome_zero`` and
        no ``cycle_slip``. Failed sectors and status-only packets without
        sync count as failed, and the run fails when more sectors fail than
-       the 1e-2 point allows. A failed sector with ``cycle_slip`` is a
-       failure, not a drop. The test reports the failed, slipped and forced
+       the 1e-2 point allows, or when any sector shows ``itr_error``. A
+       failed sector with ``cycle_slip`` is a failure, not a drop. The test
+       reports the failed, slipped and forced
        sectors, passes and iterations per sector and the occupancy of the
        decoder and the detector. ``make load-long`` runs 200 sectors.
    * - ``top_forced_finish``

@@ -650,8 +650,10 @@ endtask
 
 // Back-to-back sectors at 2.8 Gb/s at the operating point. The run fails on a
 // sector dropped, reordered, repeated or miscorrected, and on more failed
-// sectors than the 1e-2 point allows. A sector without sync fails like one
-// that does not decode, and a failed sector with a slip is not a drop.
+// sectors than the 1e-2 point allows, and on an interpolator error, which
+// breaks the invariant that every slip is flagged. A sector without sync
+// fails like one that does not decode, and a failed sector with a slip is not
+// a drop.
 task automatic test_load();
   int           count = plusarg_int("sectors", 20);
   real          snr = plusarg_real("snr", OPERATING_SNR_DB);
@@ -696,6 +698,7 @@ task automatic test_load();
     fail($sformatf("load: %0d of %0d sectors failed, more than the %0d the 1e-2 point allows",
                    failed, count, allowed));
   end
+  if (counts.itr_error != 0) fail("load: interpolator count or range error");
 endtask
 
 // A burst of hard sectors among back-to-back sectors needs their sample arrays
