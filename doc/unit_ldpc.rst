@@ -50,6 +50,11 @@ its shifter form one module (flw_ldpc_bank), with the number of check rows as
 its parameter ``ROWS`` (256 in the decoder, fewer for a layout at a reduced
 size). Rows are independent in all of them.
 
+The control pipeline, the normalization table, the bank enables and
+addresses, the bypass of the own message, the layer parity and the requests
+to the LLR array form another module (flw_ldpc_pipe), so that the decoder's
+top holds only instances.
+
 =================== =========== ======= ======== =========================================
 Array               Instances   Depth   Width    Word
 =================== =========== ======= ======== =========================================

@@ -46,6 +46,7 @@ rtl/ldpc/flw_ldpc_sum.sv
 rtl/ldpc/flw_ldpc_cnu.sv
 rtl/ldpc/flw_ldpc_check.sv
 rtl/ldpc/flw_ldpc_ctrl.sv
+rtl/ldpc/flw_ldpc_pipe.sv
 rtl/ldpc/flw_ldpc_rebuild.sv
 rtl/ldpc/flw_ldpc_bank.sv
 rtl/ldpc/flw_ldpc_shifter.sv

@@ -14,4 +14,5 @@ rtl/ldpc/flw_ldpc_cnu.sv
 rtl/ldpc/flw_ldpc_check.sv
 rtl/ldpc/flw_ldpc_syndrome.sv
 rtl/ldpc/flw_ldpc_ctrl.sv
+rtl/ldpc/flw_ldpc_pipe.sv
 rtl/ldpc/flw_ldpc.sv

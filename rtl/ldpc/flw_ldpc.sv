@@ -24,30 +24,6 @@ module flw_ldpc
     input  logic     [LLR_ROW_W-1:0] i_llr_rdata
 );
 
-  localparam int unsigned SHIFT_STAGE = DATA_STAGE + 1;
-  localparam int unsigned SUM_STAGE = DATA_STAGE + 2;
-  localparam int unsigned CHECK_STAGE = SIGN_STAGE;
-  localparam int unsigned LAST_STAGE = COMMIT_STAGE;
-  localparam int unsigned PARITY_GROUP = 16;
-  localparam int unsigned PARITY_GROUPS = Z / PARITY_GROUP;
-
-  // ===========================================================================
-  // Build checks
-  // ===========================================================================
-
-  if (BUF_READ_LATENCY < 3) begin : g_latency_check
-    $error("flw_ldpc: the pipeline needs a buffer read latency of at least 3");
-  end
-
-  // The output pass reads column j + distance while it writes column j
-  if ((COMMIT_STAGE % 2) != 1) begin : g_parity_check
-    $error("flw_ldpc: read-to-write distance must be odd");
-  end
-
-  if (hazard_count(HAZARD_GAP) != 0) begin : g_hazard_check
-    $error("flw_ldpc: schedule reads a column of the previous layer too early");
-  end
-
   // ===========================================================================
   // Sequencer
   // ===========================================================================
@@ -79,191 +55,104 @@ module flw_ldpc
   );
 
   // ===========================================================================
-  // Normalization table
-  // ===========================================================================
-
-  // Scaled magnitude floor((m * f + 4) / 8), f = 1..7 or 8 for a zero code
-  scale_table_t scale_r;
-  logic [ALPHA_W:0] factor;
-
-  assign factor = (i_alpha == '0) ? (ALPHA_W + 1)'(8) : {1'b0, i_alpha};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scale_r <= '0;
-    end else if (round_start) begin
-      for (int m = 0; m <= MAG_MAX; m++) begin
-        scale_r[m] <= mag_t'((m * int'(factor) + 4) >> 3);
-      end
-    end
-  end
-
-  // ===========================================================================
   // Control pipeline
   // ===========================================================================
 
-  stage_t ctl_q[LAST_STAGE+1];
-  column_slots_t slot_q[1:LAST_STAGE];
-  logic [GROUPS-1:0][CODE_SHIFT_W-1:0] amount_q[2:LAST_STAGE];
-  column_slots_t slot_lookup;
-  logic [GROUPS-1:0][CODE_SHIFT_W-1:0] amount;
-
-  assign slot_lookup = COLUMN_ROM[ctl_q[0].column];
-
-  // Shift of each bank's rotator into the current row order
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      if (ctl_q[1].out_pass) begin
-        amount[g] = -slot_q[1][g].shift;
-      end else if (int'(ctl_q[1].group) == g) begin
-        amount[g] = ctl_q[1].shift;
-      end else begin
-        amount[g] = ctl_q[1].shift - slot_q[1][g].shift;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k <= LAST_STAGE; k++) begin
-        ctl_q[k] <= '0;
-      end
-    end else begin
-      ctl_q[0] <= issue;
-      for (int k = 1; k <= LAST_STAGE; k++) begin
-        ctl_q[k] <= ctl_q[k-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    slot_q[1]   <= slot_lookup;
-    amount_q[2] <= amount;
-    slot_q[2]   <= slot_q[1];
-    for (int k = 3; k <= LAST_STAGE; k++) begin
-      slot_q[k]   <= slot_q[k-1];
-      amount_q[k] <= amount_q[k-1];
-    end
-  end
-
-  // ===========================================================================
-  // Bank controls
-  // ===========================================================================
-
-  logic [GROUPS-1:0][GROUP_LAYERS-1:0] committed_r;
-  logic [GROUPS-1:0] bank_re;
-  logic [GROUPS-1:0] sign_we;
+  scale_table_t scale;
+  logic [GROUPS-1:0] state_re;
+  word_t [GROUPS-1:0] state_raddr;
   logic [GROUPS-1:0] state_we;
-  layer_state_t check_state;
-  logic [Z-1:0] check_sign;
-  logic [GROUPS-1:0] use_r;
-  logic [GROUPS-1:0] state_re_r;
-  word_t [GROUPS-1:0] state_raddr_r;
+  word_t state_waddr;
+  logic [GROUPS-1:0] sign_re;
+  code_column_t sign_raddr;
+  logic [GROUPS-1:0] sign_we;
+  code_column_t sign_waddr;
+  pos_t [GROUPS-1:0] pos;
+  logic [GROUPS-1:0] use_msg;
+  logic [GROUPS-1:0] load_channel;
+  msg_row_t [GROUPS-1:0] rebuilt;
+  logic [GROUPS-1:0][CODE_SHIFT_W-1:0] amount;
+  msg_row_t bypass;
+  code_group_e own;
+  logic sum_out_pass;
+  logic check_update;
+  logic check_first;
+  pos_t check_pos;
+  logic [Z-1:0] hard;
+  logic [Z-1:0][MAG_W-1:0] extr;
+  logic [Z-1:0] parity;
+  logic out_valid;
+  logic out_final_column;
+  column_slots_t out_slots;
 
-  // The state banks are registers whose read enable and address each fan out
-  // to a whole layer of check state, so both are taken from registers loaded
-  // beside ctl_q[READ_STAGE] rather than from the reset port and the pipeline
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_re_r <= '0;
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        state_re_r[g] <= ctl_q[READ_STAGE-1].valid && slot_q[READ_STAGE-1][g].valid;
-      end
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      state_raddr_r[g] <= slot_q[READ_STAGE-1][g].word;
-    end
-  end
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_enable
-    // Enables are gated by reset because the pipeline holds random state until
-    // the first reset edge
-    assign bank_re[g] = i_rst_n && ctl_q[READ_STAGE].valid && slot_q[READ_STAGE][g].valid;
-    assign sign_we[g] = i_rst_n && ctl_q[CHECK_STAGE].valid && !ctl_q[CHECK_STAGE].out_pass
-                      && (int'(ctl_q[CHECK_STAGE].group) == g);
-    assign state_we[g] = i_rst_n && ctl_q[COMMIT_STAGE].valid && !ctl_q[COMMIT_STAGE].out_pass
-                       && ctl_q[COMMIT_STAGE].last && (int'(ctl_q[COMMIT_STAGE].group) == g);
-  end
-
-  // A layer not yet committed in this round contributes nothing
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      committed_r <= '0;
-    end else if (round_start) begin
-      committed_r <= '0;
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        if (state_we[g]) begin
-          committed_r[g][ctl_q[COMMIT_STAGE].word] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      use_r[g] <= slot_q[READ_STAGE][g].valid && committed_r[g][slot_q[READ_STAGE][g].word];
-    end
-  end
+  flw_ldpc_pipe u_pipe (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_issue        (issue),
+      .i_round_start  (round_start),
+      .i_alpha        (i_alpha),
+      .o_layer_checked(layer_checked),
+      .o_layer_even   (layer_even),
+      .o_scale        (scale),
+      .o_state_re     (state_re),
+      .o_state_raddr  (state_raddr),
+      .o_state_we     (state_we),
+      .o_state_waddr  (state_waddr),
+      .o_sign_re      (sign_re),
+      .o_sign_raddr   (sign_raddr),
+      .o_sign_we      (sign_we),
+      .o_sign_waddr   (sign_waddr),
+      .o_pos          (pos),
+      .o_use          (use_msg),
+      .o_load_channel (load_channel),
+      .i_rebuilt      (rebuilt),
+      .o_amount       (amount),
+      .o_bypass       (bypass),
+      .o_own          (own),
+      .o_out_pass     (sum_out_pass),
+      .o_update       (check_update),
+      .o_first        (check_first),
+      .o_check_pos    (check_pos),
+      .i_hard         (hard),
+      .i_extr         (extr),
+      .i_parity       (parity),
+      .o_out_valid    (out_valid),
+      .o_out_final    (out_final_column),
+      .o_out_slots    (out_slots),
+      .o_llr_req      (o_llr_req),
+      .i_llr_rdata    (i_llr_rdata)
+  );
 
   // ===========================================================================
   // Banks and message rebuild
   // ===========================================================================
 
-  msg_row_t channel;
-  msg_row_t [GROUPS-1:0] rebuilt;
+  layer_state_t check_state;
+  logic [Z-1:0] check_sign;
   msg_row_t [GROUPS-1:0] rotate_in_r;
   msg_row_t [GROUPS-1:0] rotated;
-  msg_row_t bypass_r;
-  msg_row_t bypass_sum_r;
-  logic data_out_pass;
-  code_group_e data_group;
-
-  assign channel = i_llr_rdata;
-  assign data_out_pass = ctl_q[DATA_STAGE].out_pass;
-  assign data_group = ctl_q[DATA_STAGE].group;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_bank
     flw_ldpc_bank u_bank (
         .i_clk         (i_clk),
-        .i_state_re    (state_re_r[g]),
-        .i_state_raddr (state_raddr_r[g]),
+        .i_state_re    (state_re[g]),
+        .i_state_raddr (state_raddr[g]),
         .i_state_we    (state_we[g]),
-        .i_state_waddr (ctl_q[COMMIT_STAGE].word),
+        .i_state_waddr (state_waddr),
         .i_state_wdata (check_state),
-        .i_sign_re     (bank_re[g]),
-        .i_sign_raddr  (ctl_q[READ_STAGE].column),
+        .i_sign_re     (sign_re[g]),
+        .i_sign_raddr  (sign_raddr),
         .i_sign_we     (sign_we[g]),
-        .i_sign_waddr  (ctl_q[CHECK_STAGE].column),
+        .i_sign_waddr  (sign_waddr),
         .i_sign_wdata  (check_sign),
-        .i_pos         (slot_q[DATA_STAGE][g].pos),
-        .i_use         (use_r[g]),
-        .i_scale       (scale_r),
-        .i_load_channel(!data_out_pass && (int'(data_group) == g)),
-        .i_channel     (channel),
+        .i_pos         (pos[g]),
+        .i_use         (use_msg[g]),
+        .i_scale       (scale),
+        .i_load_channel(load_channel[g]),
+        .i_channel     (i_llr_rdata),
         .o_rebuilt     (rebuilt[g]),
         .o_rotate      (rotate_in_r[g])
     );
-  end
-
-  // Message of the current group; a compare per group, so that no group code
-  // past the last bank is read
-  msg_row_t data_rebuilt;
-
-  always_comb begin
-    data_rebuilt = rebuilt[0];
-    for (int g = 1; g < GROUPS; g++) begin
-      if (int'(data_group) == g) begin
-        data_rebuilt = rebuilt[g];
-      end
-    end
-  end
-
-  // The unrotated own message waits beside the rotators for the APP
-  always_ff @(posedge i_clk) begin
-    bypass_r     <= data_out_pass ? channel : data_rebuilt;
-    bypass_sum_r <= bypass_r;
   end
 
   // ===========================================================================
@@ -276,7 +165,7 @@ module flw_ldpc
     ) u_shifter (
         .i_clk   (i_clk),
         .i_data  (rotate_in_r[g]),
-        .i_amount(amount_q[SHIFT_STAGE][g]),
+        .i_amount(amount[g]),
         .o_data  (rotated[g])
     );
   end
@@ -285,23 +174,17 @@ module flw_ldpc
   // Check-node units
   // ===========================================================================
 
-  logic [Z-1:0] hard;
   logic [Z-1:0] channel_hard;
-  logic [Z-1:0][MAG_W-1:0] extr;
-  logic [Z-1:0] parity;
-  logic check_update;
-
-  assign check_update = ctl_q[CHECK_STAGE].valid && !ctl_q[CHECK_STAGE].out_pass;
 
   flw_ldpc_check u_check (
       .i_clk         (i_clk),
       .i_msg         (rotated),
-      .i_bypass      (bypass_sum_r),
-      .i_own         (ctl_q[SUM_STAGE].group),
-      .i_out_pass    (ctl_q[SUM_STAGE].out_pass),
+      .i_bypass      (bypass),
+      .i_own         (own),
+      .i_out_pass    (sum_out_pass),
       .i_update      (check_update),
-      .i_first       (ctl_q[CHECK_STAGE].first),
-      .i_pos         (ctl_q[CHECK_STAGE].pos),
+      .i_first       (check_first),
+      .i_pos         (check_pos),
       .o_sign        (check_sign),
       .o_hard        (hard),
       .o_extr        (extr),
@@ -311,44 +194,16 @@ module flw_ldpc
   );
 
   // ===========================================================================
-  // Layer parity
-  // ===========================================================================
-
-  logic [PARITY_GROUPS-1:0] parity_partial_r;
-  logic checked_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PARITY_GROUPS; p++) begin
-      parity_partial_r[p] <= |parity[p*PARITY_GROUP+:PARITY_GROUP];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checked_r <= 1'b0;
-    end else begin
-      checked_r <= |state_we;
-    end
-  end
-
-  assign layer_checked = checked_r;
-  assign layer_even = !(|parity_partial_r);
-
-  // ===========================================================================
   // Output pass
   // ===========================================================================
-
-  logic out_valid;
-
-  assign out_valid = ctl_q[CHECK_STAGE].valid && ctl_q[CHECK_STAGE].out_pass;
 
   flw_ldpc_syndrome u_syndrome (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (round_start),
       .i_valid        (out_valid),
-      .i_final        (ctl_q[CHECK_STAGE].final_column),
-      .i_slots        (slot_q[CHECK_STAGE]),
+      .i_final        (out_final_column),
+      .i_slots        (out_slots),
       .i_hard         (hard),
       .i_channel_hard (channel_hard),
       .o_final        (out_final),
@@ -357,51 +212,11 @@ module flw_ldpc
   );
 
   // ===========================================================================
-  // LLR array requests
-  // ===========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_llr_req.rd_en <= 1'b0;
-      o_llr_req.wr_en <= 1'b0;
-    end else begin
-      o_llr_req.rd_en <= issue.valid;
-      o_llr_req.wr_en <= out_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_llr_req.rd_row      <= issue.column;
-    o_llr_req.rd_quarters <= '1;
-    o_llr_req.wr_row      <= ctl_q[CHECK_STAGE].column;
-    o_llr_req.wr_quarters <= '1;
-    for (int i = 0; i < Z; i++) begin
-      o_llr_req.wr_data[i*LLR_FIELD_W+:LLR_FIELD_W] <= {hard[i], extr[i]};
-    end
-  end
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  a_llr_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_llr_req.rd_en && o_llr_req.wr_en |->
-      (o_llr_req.rd_row[0] != o_llr_req.wr_row[0])
-      || ((o_llr_req.rd_quarters & o_llr_req.wr_quarters) == '0));
-
-  a_write_in_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_llr_req.wr_en |-> !o_llr_req.rd_en || ctl_q[0].out_pass);
-
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
-
-  a_own_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ctl_q[1].valid && !ctl_q[1].out_pass |->
-      slot_q[1][ctl_q[1].group].valid && slot_q[1][ctl_q[1].group].pos == ctl_q[1].pos
-      && slot_q[1][ctl_q[1].group].word == ctl_q[1].word);
 
   a_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_busy);
