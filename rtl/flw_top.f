@@ -29,7 +29,9 @@ rtl/det/flw_det_acs.sv
 rtl/det/flw_det_bm.sv
 rtl/det/flw_det_const.sv
 rtl/det/flw_det_store.sv
+rtl/det/flw_det_window.sv
 rtl/det/flw_det_engine.sv
+rtl/det/flw_det_pass.sv
 rtl/det/flw_det_llr.sv
 rtl/eq/flw_eq_lms.sv
 rtl/eq/flw_eq.sv

@@ -20,6 +20,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync.sv" -match "*i_zone_freq*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/flw_sync_capture.sv" -match "*i_cfg*"
 // The window store reads only the read and load fields of the schedule
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_store.sv" -match "*i_sched*"
+// The window module reads only the start, alpha and hold fields of the schedule
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_window.sv" -match "*i_sched*"
 // Each branch-metric unit reads only the constants of its own cost form
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_bm.sv" -match "*i_param*"
 

@@ -11,5 +11,7 @@ rtl/det/flw_det_bm.sv
 rtl/det/flw_det_acs.sv
 rtl/det/flw_det_llr.sv
 rtl/det/flw_det_store.sv
+rtl/det/flw_det_window.sv
 rtl/det/flw_det_engine.sv
+rtl/det/flw_det_pass.sv
 rtl/det/flw_det.sv

@@ -20,9 +20,6 @@ module flw_det_engine
     output logic         [LLR_QUARTER_W-1:0] o_window
 );
 
-  localparam bit FIRST = (ENGINE == 0);
-  localparam bit LAST = (ENGINE == ENGINES - 1);
-
   // ===========================================================================
   // Window store
   // ===========================================================================
@@ -93,10 +90,8 @@ module flw_det_engine
   metrics_t acq_beta;
   metrics_t beta_current;
   metrics_t beta_next_unused;
-  metrics_t beta_init_r;
+  metrics_t beta_init;
   logic fwd_init;
-
-  assign fwd_init = i_sched.fwd_zero || (FIRST && i_sched.fwd_first);
 
   flw_det_acs #(
       .FORWARD(1'b1)
@@ -122,66 +117,24 @@ module flw_det_engine
       .o_next        (acq_beta)
   );
 
-  // The acquisition result of its last step is held here until the backward
-  // recursion has finished the window before
-  always_ff @(posedge i_clk) begin
-    if (i_sched.init_load) begin
-      beta_init_r <= (LAST && i_sched.init_last) ? '0 : acq_beta;
-    end
-  end
-
   flw_det_acs #(
       .FORWARD(1'b0)
   ) u_acs_bwd (
       .i_clk         (i_clk),
       .i_step        (i_sched.bwd_step),
       .i_init        (i_sched.bwd_init),
-      .i_init_metrics(beta_init_r),
+      .i_init_metrics(beta_init),
       .i_gamma       (bwd_gamma),
       .o_metrics     (beta_current),
       .o_next        (beta_next_unused)
   );
 
   // ===========================================================================
-  // Forward metrics of one window
-  // ===========================================================================
-
-  // The address order alternates from window to window, so the backward read
-  // of an entry meets the forward write of the same address in one cycle and
-  // gets the old word.
-  logic [STATES*METRIC_W-1:0] alpha_rdata;
-  metrics_t alpha_stored;
-
-  flw_ram_1r1w #(
-      .DEPTH(PAIRS),
-      .WIDTH(STATES * METRIC_W)
-  ) u_alpha_ram (
-      .i_clk  (i_clk),
-      .i_re   (i_sched.alpha_re),
-      .i_raddr(i_sched.alpha_raddr),
-      .o_rdata(alpha_rdata),
-      .i_we   (i_sched.alpha_we),
-      .i_waddr(i_sched.alpha_waddr),
-      .i_wdata(alpha)
-  );
-
-  assign alpha_stored = alpha_rdata;
-
-  // ===========================================================================
   // Output stage
   // ===========================================================================
 
-  localparam int unsigned AUX_DELAY = BM_LATENCY - 1;
-
-  pair_aux_t aux_delay_r[AUX_DELAY];
-
-  always_ff @(posedge i_clk) begin
-    aux_delay_r[0] <= bwd_aux;
-    for (int k = 1; k < AUX_DELAY; k++) begin
-      aux_delay_r[k] <= aux_delay_r[k-1];
-    end
-  end
-
+  metrics_t alpha_stored;
+  pair_aux_t aux;
   logic llr_valid;
   logic [PAIR_W-1:0] llr_entry;
   llr_field_t [1:0] llr_field;
@@ -197,40 +150,33 @@ module flw_det_engine
       .i_entry(i_sched.bwd_entry),
       .i_alpha(alpha_stored),
       .i_beta (beta_current),
-      .i_aux  (aux_delay_r[AUX_DELAY-1]),
+      .i_aux  (aux),
       .o_valid(llr_valid),
       .o_entry(llr_entry),
       .o_field(llr_field)
   );
 
   // ===========================================================================
-  // Window assembly
+  // Recursion starts, forward metrics and window assembly
   // ===========================================================================
 
-  llr_field_t [WIN_BITS-1:0] window_r;
-  logic [LLR_QUARTER_W-1:0] hold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (llr_valid) begin
-      window_r[2*llr_entry]   <= llr_field[0];
-      window_r[2*llr_entry+1] <= llr_field[1];
-    end
-    if (i_sched.hold_load) begin
-      hold_r <= window_r;
-    end
-  end
-
-  assign o_window = hold_r;
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-  // A window is held in the cycle after its last field, that of pair 0, is
-  // written
-  a_hold_after_last_field :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched.hold_load |-> $past(
-      llr_valid && (llr_entry == '0)
-  ));
+  flw_det_window #(
+      .ENGINE(ENGINE)
+  ) u_window (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sched       (i_sched),
+      .o_fwd_init    (fwd_init),
+      .i_alpha       (alpha),
+      .i_acq_beta    (acq_beta),
+      .o_beta_init   (beta_init),
+      .i_bwd_aux     (bwd_aux),
+      .o_alpha_stored(alpha_stored),
+      .o_aux         (aux),
+      .i_llr_valid   (llr_valid),
+      .i_llr_entry   (llr_entry),
+      .i_llr_field   (llr_field),
+      .o_window      (o_window)
+  );
 
 endmodule
