@@ -40,6 +40,12 @@ export HOLD_SLACK_MARGIN = 20
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
+# The detector's pass control has over 10,000 ports for about 1,000 um2 of
+# cells, so its die is sized for its pins rather than its cells
+ifeq ($(DESIGN_NAME),flw_det_pass)
+export CORE_UTILIZATION = 3
+endif
+
 # Pins on every track of two layer pairs, because a unit laid out alone has
 # thousands of ports that are internal nets of the block
 export IO_PLACER_H     = M4 M6
