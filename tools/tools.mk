@@ -217,12 +217,13 @@ PNR_CONFIG := syn/config.mk
 # Units laid out whole, and the modules of the decoder and the detector,
 # which are far past 40,000 cells and are laid out module by module
 PNR_UNITS ?= flw_fe flw_servo flw_fmt flw_sync flw_regs flw_sched flw_eq flw_wr flw_itr flw_buf \
-             flw_det_bm flw_det_acs flw_det_llr flw_det_store flw_det_const \
+             flw_det_bm flw_det_acs flw_det_llr flw_det_store flw_det_const flw_det_pass flw_det_window \
              flw_ldpc_shifter flw_ldpc_rebuild flw_ldpc_sum flw_ldpc_cnu flw_ldpc_syndrome flw_ldpc_ctrl \
-             flw_ldpc_bank
+             flw_ldpc_pipe flw_ldpc_bank
 
-# The decoder's group bank holds 82,637 cells with its 256 rows, so it is
-# laid out with half of them
+# The decoder's group bank holds 82,637 cells with its 256 rows. Laid out
+# whole it left router violations at the pins of two of its eight macros,
+# so it is laid out with half of its rows.
 flw_ldpc_bank_PARAMS := ROWS=128
 
 # Shell text that lays out $$top from its netlist in $(SYNTH_DIR) under
