@@ -4,7 +4,9 @@
 
 module fv_flw_sched
   import flw_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = 4
+) (
     input logic                     i_clk,
     input logic                     i_rst_n,
     input logic                     i_announce,
@@ -21,8 +23,8 @@ module fv_flw_sched
     input limit_set_t               i_limit_snap
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned STOP_BOUND = 4;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH) + 1;
 
   // ===========================================================================
   // Design
@@ -107,7 +109,7 @@ module fv_flw_sched
   logic det_busy_r;
   logic ldpc_busy_r;
   logic fmt_busy_r;
-  logic [3:0] pending_r;
+  logic [COUNT_W-1:0] pending_r;
   logic det_stopped_r;
   logic ldpc_stopped_r;
   logic [2:0] det_stop_wait_r;
@@ -141,8 +143,8 @@ module fv_flw_sched
       end else if ((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA)) begin
         capturing_r <= 1'b0;
       end
-      pending_r <= pending_r + 4'(i_announce && !queue_full)
-                 - 4'((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA));
+      pending_r <= pending_r + COUNT_W'(i_announce && !queue_full)
+                 - COUNT_W'((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA));
       announce_tag_r <= announce_tag_r + TAG_W'(i_announce && !queue_full);
       capture_tag_r <= capture_tag_r
                      + TAG_W'((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA));
@@ -202,25 +204,32 @@ module fv_flw_sched
     int det_entries;
     int ldpc_entries;
     logic [PTR_W-1:0] index;
-    logic [2:0] captured;
+    logic [PTR_W-1:0] offset;
+    logic [COUNT_W-1:0] captured;
     inv_live = 1'b1;
     inv_capture = 1'b1;
     inv_entries = 1'b1;
     det_entries = 0;
     ldpc_entries = 0;
-    captured = 3'(u_sched.count_r) - 3'(pending_r);
-    inv_capture  = (pending_r <= 4'(u_sched.count_r))
+    captured = u_sched.count_r - pending_r;
+    inv_capture  = (pending_r <= u_sched.count_r)
                  && (PTR_W'(u_sched.capture_r - u_sched.head_r) == PTR_W'(captured))
                  && (capturing_r == ((pending_r != '0)
                                      && (u_sched.ctrl_r[u_sched.capture_r].state == ENTRY_CAPTURE)));
-    for (int offset = 0; offset < QUEUE_DEPTH; offset++) begin
+
+    // Entries are read at fixed positions and their offset from the head is
+    // computed, rather than read at head plus offset. The rotated form puts a
+    // multiplexer over the whole queue in front of every entry, and its
+    // induction at eight entries did not finish within the CPU limit.
+    for (int position = 0; position < QUEUE_DEPTH; position++) begin
       entry_ctrl_t entry;
       logic live;
       logic uncaptured;
-      index = u_sched.head_r + PTR_W'(offset);
-      entry = u_sched.ctrl_r[index];
-      live = offset < int'(u_sched.count_r);
-      uncaptured = live && (offset >= int'(captured));
+      index = PTR_W'(position);
+      offset = index - u_sched.head_r;
+      entry = u_sched.ctrl_r[position];
+      live = COUNT_W'(offset) < u_sched.count_r;
+      uncaptured = live && (COUNT_W'(offset) >= captured);
       inv_live = inv_live && (live == (entry.state != ENTRY_EMPTY))
                && (!live || (entry.state <= ENTRY_DELIVER));
       inv_capture = inv_capture
@@ -235,7 +244,7 @@ module fv_flw_sched
       // A sample array is given up early only when no further pass may start
       if (((entry.state == ENTRY_WAIT_LDPC) || (entry.state == ENTRY_LDPC)) && !entry.has_sample) begin
         inv_entries = inv_entries && (entry.last_round || (entry.passes >= ((
-            u_sched.info_r[index].limits.passes == '0) ? 4'd1 : u_sched.info_r[index].limits.passes)));
+            u_sched.info_r[position].limits.passes == '0) ? 4'd1 : u_sched.info_r[position].limits.passes)));
       end
       det_entries += int'(entry.state == ENTRY_DET);
       ldpc_entries += int'(entry.state == ENTRY_LDPC);
@@ -285,7 +294,7 @@ module fv_flw_sched
                     && (entry.has_data == entry.has_llr) && (!entry.has_data || entry.had_round)
                     && (!entry.has_llr || (u_sched.llr_owner_r[entry.llr_slot] == LLR_SCHED));
         ENTRY_DELIVER:
-        inv_entries = inv_entries && !entry.has_sample && !entry.stop_pending && (offset == 0)
+        inv_entries = inv_entries && !entry.has_sample && !entry.stop_pending && (offset == '0)
                     && u_sched.fmt_busy_r && (entry.has_data == entry.has_llr)
                     && (!entry.has_data || entry.had_round)
                     && (!entry.has_llr || (u_sched.llr_owner_r[entry.llr_slot] == LLR_FMT));
@@ -299,13 +308,13 @@ module fv_flw_sched
                  == 5'(u_sched.count_r) - 5'(u_sched.fmt_busy_r && !u_sched.fmt_start_r))
              && (u_sched.u_props.lost_pending_r == u_sched.lost_pending_r)
              && (u_sched.u_props.refused_r == u_sched.lost_r);
-    for (int offset = 0; offset < QUEUE_DEPTH; offset++) begin
-      index = u_sched.head_r + PTR_W'(offset);
-      if (offset < int'(u_sched.count_r)) begin
+    for (int position = 0; position < QUEUE_DEPTH; position++) begin
+      offset = PTR_W'(position) - u_sched.head_r;
+      if (COUNT_W'(offset) < u_sched.count_r) begin
         inv_info = inv_info
-                 && (u_sched.info_r[index].tag
+                 && (u_sched.info_r[position].tag
                      == announce_tag_r - TAG_W'(u_sched.count_r) + TAG_W'(offset))
-                 && (u_sched.info_r[index].seq
+                 && (u_sched.info_r[position].seq
                      == u_sched.seq_r - SEQ_W'(u_sched.count_r) + SEQ_W'(offset));
       end
     end
