@@ -8,7 +8,7 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_WALL    ?= 3600
 
 # Each proof is NAME := sby file and task; make formal-NAME runs one
-FORMAL_PROOFS := fifo buf fmt fmt_cover sched sched_cover
+FORMAL_PROOFS := fifo buf fmt fmt_cover sched sched_cover sched8 sched8_cover
 
 fifo_SBY           := dv/common/fv_flw_fifo.sby
 buf_SBY            := dv/buf/fv_flw_buf.sby
@@ -20,6 +20,10 @@ sched_SBY          := dv/sched/fv_flw_sched.sby
 sched_TASK         := prove
 sched_cover_SBY    := dv/sched/fv_flw_sched.sby
 sched_cover_TASK   := cover
+sched8_SBY         := dv/sched/fv_flw_sched.sby
+sched8_TASK        := prove8
+sched8_cover_SBY   := dv/sched/fv_flw_sched.sby
+sched8_cover_TASK  := cover8
 
 # Run one proof with FORMAL_TIMEOUT seconds of CPU time for each of its
 # processes, so that the limit does not depend on the load of the machine,

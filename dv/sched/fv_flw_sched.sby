@@ -3,21 +3,25 @@
 # =============================================================================
 
 [tasks]
-prove
-cover
+prove proof
+prove8 proof
+cover reach
+cover8 reach
 
 [options]
-prove: mode prove
-prove: depth 10
-cover: mode cover
-cover: depth 40
+proof: mode prove
+proof: depth 10
+reach: mode cover
+reach: depth 40
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL -D FV_INVARIANTS --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
-~prove: read_slang -D FORMAL --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+prove8: read_slang -D FORMAL -D FV_INVARIANTS -G QUEUE_DEPTH=8 --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+cover: read_slang -D FORMAL --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+cover8: read_slang -D FORMAL -G QUEUE_DEPTH=8 --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
 prep -top fv_flw_sched
 
 [files]
