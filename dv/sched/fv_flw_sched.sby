@@ -13,6 +13,9 @@ proof: mode prove
 proof: depth 10
 reach: mode cover
 reach: depth 40
+# The solver takes about eight minutes to give every signal of the 33-step
+# lost-sector trace for a VCD, so cover8 keeps only its witness file
+cover8: vcd off
 
 [engines]
 smtbmc bitwuzla
