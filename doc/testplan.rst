@@ -794,8 +794,9 @@ so that a busy machine does not cut a proof short, and a whole proof gets
 3,600 s of wall-clock time (``FORMAL_WALL``). A proof that fails, ends
 undecided, runs out of either limit or does not run fails the target.
 ``make formal-NAME`` runs one of them. The times below were measured by
-``make formal`` on the shared machine under a load of about 25, where the
-whole target took 6 min 38 s, so an idle machine takes less.
+``make -j1 formal``, one proof at a time, on the shared machine under a load
+of 10 to 17, where the whole target took 9 min 53 s, so an idle machine
+takes less.
 
 .. list-table:: Proofs of make formal
    :header-rows: 1
@@ -811,7 +812,7 @@ whole target took 6 min 38 s, so an idle machine takes less.
        follow the number of words held.
      - Depth 4, width 8
      - Proved, unbounded (ABC pdr)
-     - 19
+     - 3
    * - ``buf``
      - Every access at a sample or LLR array is the request of the unit that
        owned the slot in the request cycle, with its row, quarters, kind and
@@ -820,7 +821,7 @@ whole target took 6 min 38 s, so an idle machine takes less.
        case 11.
      - Three slots, RAM read data free
      - Proved, unbounded (k-induction, depth 3)
-     - 58
+     - 9
    * - ``fmt``
      - Beats come only inside a sector and carry its tag. Only the last beat
        has ``TLAST`` and a status, the 1,054th beat of a data sector and the
@@ -830,13 +831,13 @@ whole target took 6 min 38 s, so an idle machine takes less.
        comes within 8 cycles while the sink is ready.
      - Full sector (the formatter has no length parameter)
      - Proved, unbounded (k-induction, depth 10)
-     - 36
+     - 9
    * - ``fmt_cover``
      - A status-only sector done (step 5) and the second beat of a data
        sector (step 11).
      - Full sector
      - All reached
-     - 9
+     - 2
    * - ``sched``
      - The ownership, count, delivery-at-head and handshake rules of the
        scheduler's own assertions. Every accepted sector is delivered once,
@@ -849,14 +850,26 @@ whole target took 6 min 38 s, so an idle machine takes less.
        answers within 4.
      - Queue of four entries, three slots
      - Proved, unbounded (k-induction, depth 10)
-     - 379
+     - 74
    * - ``sched_cover``
      - The cover points of the scheduler environment: a delivery finished by
        force (step 12), a tracked delivery with data (step 12) and one after a
        lost sector (step 17), and a release wait of two cycles (step 10).
      - Queue of four entries, three slots
      - All reached
-     - 311
+     - 117
+   * - ``sched8``
+     - The properties of ``sched``.
+     - Queue of eight entries as in the block, three slots
+     - Proved, unbounded (k-induction, depth 10)
+     - 255
+   * - ``sched8_cover``
+     - The cover points of ``sched_cover``, reached in the same steps except
+       the delivery after a lost sector (step 33), for which the queue must
+       first be filled with eight sectors.
+     - Queue of eight entries as in the block, three slots
+     - All reached
+     - 123
 
 The buffer's induction closes at depth 3 as it stands. The induction proofs
 of the formatter and the scheduler are closed by invariants that their
@@ -869,11 +882,17 @@ are captured and the others are not, that each entry state has its own
 owners, flags and counts, that each busy engine has exactly one entry in
 its state, that tags and sequence numbers run in announcement order, and
 that the tracked sector sits where its counts place it. Without them,
-induction fails at once on unreachable states. In the scheduler's
-environment a stopped engine is made to answer within four cycles rather
-than assumed to. A planted fault in each of the formatter (the last beat
+induction fails at once on unreachable states. The scheduler's invariants
+are written for any queue depth, and they read each entry at its own
+position and compute its offset from the head. Written with each entry read
+at the head plus its offset, the same invariants left the induction at eight
+entries undecided at its full depth of 10 cycles when the solver reached the
+900 s CPU limit (``make formal-sched8``, 967 s under a load of about 30). In
+the scheduler's environment a stopped engine is made to answer within four
+cycles rather than assumed to. A planted fault in each of the formatter (the last beat
 one word early) and the scheduler (a forced release that keeps its sample
-array) made its proof fail.
+array) made its proof fail. The scheduler's fault, put into a copy of the
+unit, also made the eight-entry induction fail on the ownership rule.
 
 The proofs leave out the following. The buffer proof follows requests to
 the arrays but not read data back to the ports. The formatter proof checks

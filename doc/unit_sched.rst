@@ -345,16 +345,17 @@ and as an immediate assertion of the same expression for the formal proof.
   In ``WAIT_LDPC`` it finds the decoder idle, and no round starts in its
   cycle.
 
-``make formal-sched`` proves these properties, with the handshake and release
+``make formal-sched8`` proves these properties, with the handshake and release
 assertions of the unit and the delivery, handover and release properties
-bound into it, on a queue of four entries and the three slots. The
+bound into it, on the queue of eight entries and the three slots, and
+``make formal-sched`` proves them on a queue of four entries. The
 environment announces sectors, gives capture events only where the sequence
 allows them, answers every start once and never in its own cycle, answers a
 stop within four cycles, and leaves the rows, limits, status flags and
-decoder results free. The proof is unbounded, by k-induction at a depth of
+decoder results free. The proofs are unbounded, by k-induction at a depth of
 10 cycles, closed by invariants that tie the queue pointers, the entry
-states, the owners and the engines together. Its cover task reaches a
-delivery finished by force in 12 cycles.
+states, the owners and the engines together. At either depth the cover task
+reaches a delivery finished by force in 12 cycles.
 
 8. Reset
 ========
