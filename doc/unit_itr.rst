@@ -98,38 +98,110 @@ the delay line and 7 for the accumulator, interpolator and gearbox. Either error
 4. Interpolator
 ===============
 
-The interpolator uses the samples ``x_i = x[m - 3 + i]`` for i = 0 to 7, taken
-from the previous, current and next input cycle, and the generated coefficient
-table ``C[j][i]`` (units of 1/256) of the Farrow package. The least-squares
-design over 0 to 0.44 of the sample rate gives the passband error below, taken
-as the largest magnitude of the complex error over all fractions.
+The interpolator is a 14-tap Farrow filter whose polynomial is quartic in the
+centred fraction. Its sub-filters are formed once for every input sample
+position, and the outputs of a cycle share them. Each output selects the five
+sub-filter values of its base sample and evaluates the polynomial at its
+fraction in four Horner steps.
 
-=================== ================
-Frequency (fs)      Worst error
-=================== ================
-0.10                0.033 (-29.6 dB)
-0.20                0.024 (-32.3 dB)
-0.30                0.016 (-36.0 dB)
-0.35                0.084 (-21.5 dB)
-0.40                0.022 (-33.2 dB)
-0.44                0.289 (-10.8 dB)
-0 to 0.44, RMS      0.046 (-26.8 dB)
-=================== ================
+4.1 Response
+------------
 
-The arithmetic is exact integer arithmetic with the roundings given here. All
-divisions are floors.
+The coefficients were designed by least squares over 0 to 0.4375 of the sample
+rate (half the bit rate at 1.143 samples per bit), with two Lawson reweightings
+toward equal ripple and with unit gain at DC held for every fraction. They are
+rounded to units of 1/256 so that a constant input still passes at every
+fraction. The table below gives the largest magnitude of the complex error over
+the 256 fractions, before and after the rounding, as printed by the Farrow
+table generator.
+
+=================== ================ ================
+Frequency (fs)      Before rounding  After rounding
+=================== ================ ================
+0.10                0.004            0.006 (-43.9 dB)
+0.20                0.023            0.019 (-34.4 dB)
+0.30                0.026            0.020 (-34.0 dB)
+0.35                0.033            0.032 (-29.8 dB)
+0.40                0.027            0.028 (-31.1 dB)
+0.4375              0.034            0.038 (-28.5 dB)
+0 to 0.4375, RMS    0.015            0.016 (-36.2 dB)
+=================== ================ ================
+
+The fraction has 8 bits and is truncated from the phase (section 3). The
+truncation delays every output by 1/512 sample on average, which the tracking
+loop takes up, and leaves a position error within +-1/512 sample. That error is
+at most 0.005 of the amplitude at 0.4375 fs.
+
+4.2 Arithmetic
+--------------
+
+The coefficient table ``C[j][i]`` (units of 1/256) is generated into the Farrow
+package and is listed below. Row j multiplies the j-th power of the centred
+fraction, and column i the sample ``x[m - 6 + i]``. Every row obeys
+``C[j][13 - i] = (-1)^j C[j][i]``, row 0 sums to 256, and the other rows sum
+to 0.
+
+=== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+j   i=0   1     2     3     4     5     6     7     8     9     10    11    12    13
+=== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+0   6     -8    11    -19   28    -52   162   162   -52   28    -19   11    -8    6
+1   -1    1     -2    5     -11   34    -323  323   -34   11    -5    2     -1    1
+2   -30   41    -55   90    -134  234   -146  -146  234   -134  90    -55   41    -30
+3   3     -5    10    -20   46    -140  277   -277  140   -46   20    -10   5     -3
+4   22    -30   39    -62   86    -101  46    46    -101  86    -62   39    -30   22
+=== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+
+Sample indices count from lane 0 of the input word that the positions belong
+to (section 3), so index -1 is lane 7 of the word before it and index 8 is lane
+0 of the word after it. The input samples ``x`` are 8-bit two's complement.
+For every sample position s the five sub-filter values are
 
 .. math::
 
-   v_j &= \left\lfloor \left(\textstyle\sum_i C[j][i]\, x_i + 32\right) / 64 \right\rfloor
-        \quad (j = 0 \ldots 3,\ \text{units of } 1/4 \text{ LSB}) \\
-   u_2 &= \mathrm{sat}_{14}(v_2 + \lfloor v_3 \mu / 256 \rfloor) \\
-   u_1 &= \mathrm{sat}_{14}(v_1 + \lfloor u_2 \mu / 256 \rfloor) \\
-   y   &= \mathrm{sat}_{14}(v_0 + \lfloor u_1 \mu / 256 \rfloor) \\
-   \mathit{out} &= \mathrm{sat}_8(\lfloor (y + 2) / 4 \rfloor)
+   v_j(s) = \left\lfloor \left(\textstyle\sum_{i=0}^{13} C[j][i]\, x[s - 6 + i] + 16\right) / 32 \right\rfloor
+   \quad (j = 0 \ldots 4,\ \text{units of } 1/8 \text{ LSB})
 
-``sat_14`` clamps to -8,192 to 8,191. The interpolator has five register stages
-after the accumulator (window select, sub-filters and the three Horner steps).
+An output with base sample m and fraction ``mu`` takes ``v_j = v_j(m)`` and
+``t = mu - 128`` (from -128 to 127) and forms
+
+.. math::
+
+   u_3 &= v_3 + \lfloor v_4\, t / 256 \rfloor \\
+   u_2 &= v_2 + \lfloor u_3\, t / 256 \rfloor \\
+   u_1 &= v_1 + \lfloor u_2\, t / 256 \rfloor \\
+   y   &= v_0 + \lfloor u_1\, t / 256 \rfloor \\
+   \mathit{out} &= \mathrm{sat}_8(\lfloor (y + 4) / 8 \rfloor)
+
+All divisions are floors. The values ``v_j``, ``u_3``, ``u_2``, ``u_1`` and
+``y`` lie within -5,900 to 5,900 for every input and fraction, so they are
+held in 14 bits and need no saturation. ``sat_8`` clamps to -128 to 127.
+
+The base samples m run from -2 to 7 (section 3). With 14 taps an output
+therefore reads only the previous, current and next input words, and the
+checks of section 3 stay as they are.
+
+4.3 Pipeline
+------------
+
+The stages are given below for the positions registered at edge t, which
+belong to the input word sampled at edge t-1. The sub-filter values are formed
+from the input words alone, so their stage runs beside the accumulator and adds
+nothing to the delay of the timing loop.
+
+=========== ================================================================
+Edge        Step
+=========== ================================================================
+t           ``v_j(s)`` of lanes 0 to 7 of the word sampled at t-1 registered,
+            and those of lanes 6 and 7 of the word sampled at t-2 kept
+t+1         values of each output's base sample selected, ``u_3`` registered
+t+2         ``u_2`` registered
+t+3         ``u_1`` registered
+t+4         ``out`` registered
+t+5         outputs appended in the gearbox, word registered
+=========== ================================================================
+
+A sample on ``i_sample`` at edge t therefore leaves on ``o_word`` after edge
+t + 22 at the earliest, and ``ITR_LATENCY`` is 22.
 
 The gearbox appends the outputs of each cycle in order behind the samples it
 holds (at most seven). When eight or more are present the first eight leave as
