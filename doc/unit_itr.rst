@@ -7,7 +7,7 @@ Timing recovery (flw_itr)
 
 flw_itr turns the asynchronous front-end samples (1.143 to 2.0 samples per
 bit) into baud-rate samples. A phase accumulator places the outputs of each
-cycle on the sample grid, an eight-tap cubic Farrow interpolator computes them,
+cycle on the sample grid, a 14-tap quartic Farrow interpolator computes them,
 and a gearbox packs them into words of eight with a valid flag. Between four
 and eight outputs fall in one cycle.
 
@@ -17,8 +17,11 @@ as they arrive, over two windows of 32 bits whose starts are 64 bits apart.
 The interpolator works on the same samples delayed by ``SAMPLE_DELAY`` = 16
 cycles, so the phase of the second window loads the accumulator (zero-phase
 start), and the phase difference of the two windows corrects the frequency,
-before the end of the preamble reaches the interpolator. A third window on the
-tone between SM1 and SM2 refines the frequency and phase after SM1.
+before the end of the preamble reaches the interpolator. Two more windows
+cover the rest of the preamble and a fifth lies on the tone between SM1 and
+SM2. After SM1 a least-squares line through the phases of all five windows
+refines the frequency and phase, because the frequency error left by the load
+is what makes the loop slip.
 After acquisition a Mueller-Muller detector on the equalized samples and the
 tentative decisions of flw_eq drives a proportional-integral loop. Its gains
 are scaled by the zone's samples per bit, so the loop's bandwidth and damping
@@ -29,7 +32,7 @@ the detector output sets where on the bit the loop locks. In a hold the
 accumulator runs free at the last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
-``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 23 exported by
+``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 22 exported by
 ``flw_itr_pkg``. The top level derives the delay of the sync unit's capture
 side from it.
 
@@ -89,10 +92,10 @@ following edge lies on sample 0 of the word sampled at the delayed entry edge.
 The count invariant is checked in two ways. The accumulator flags an error when
 ``q_8 < 8`` (an output would be lost) or ``q_0 < -2`` (an output below the
 interpolator window). The running count of placed outputs, modulo 256, is
-compared after edge t+6 with eight times the words sent plus the gearbox fill,
+compared after edge t+5 with eight times the words sent plus the gearbox fill,
 where t is the edge that placed them. A sample on ``i_sample`` at edge t
-therefore leaves on ``o_word`` after edge t+23 at the earliest, 16 cycles for
-the delay line and 7 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
+therefore leaves on ``o_word`` after edge t+22 at the earliest, 16 cycles for
+the delay line and 6 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
 ``i_error_clear``, and a concurrent assertion fires on it.
 
 4. Interpolator
@@ -241,14 +244,18 @@ E + 16, output j of the interpolator after that edge lies on ``kappa = j``
 length ``N`` is 32 bits and the span ``P`` is 64 bits. Window 3 holds the
 samples with ``S + 144 <= floor(kappa) < S + 164``, which lie on the tone
 between SM1 and SM2 when the preamble starts between 8 bits before and 4 bits
-after the entry edge. Samples are counted only between the entry edge and the
+after the entry edge. Window 4 holds the samples with
+``S + 32 <= floor(kappa) < S + 64``, between windows 1 and 2, and window 5
+those with ``S + 96 <= floor(kappa) < S + 116``, which end before the last
+preamble bit for the same placement of the preamble. Samples are counted only between the entry edge and the
 next ``MODE_IDLE``, and a sample of a word with ``i_valid`` low counts as zero.
 
 When ``i_mode`` was ``MODE_HOLD`` in the cycle before the entry edge, the
 fragment is a continuation. Its resync field holds only 64 bits and starts
 within a few bits of ``kappa = 0``, so ``N`` is 16 bits and ``P`` is 32 bits
 for that acquisition, and window 2 ends at bit 52 with ``S`` = 4, well before
-the resync mark. A resync field has no gap tone, so window 3 is not used.
+the resync mark. A resync field has no gap tone, so windows 3, 4 and 5 are not
+used.
 
 The kernel index is ``k = floor((kappa mod 4) * 16 + 1/2) mod 64``, computed as
 ``kappa`` bits 21 to 15 plus one, shifted right by one. The weights are read from
@@ -267,7 +274,9 @@ q   real weight (cos)      imaginary weight (-sin)
 
 Each window sums sample times weight into ``I`` and ``Q`` (22 bits, exact), and
 the CORDIC takes ``floor(I / 256)`` and ``floor(Q / 256)`` (14 bits). Window 3
-shares the CORDIC of window 1.
+shares the CORDIC of window 1, and windows 4 and 5 share a third CORDIC. The
+phases ``e_4`` and ``e_5`` are held from their CORDIC results until the next
+entry edge.
 
 5.2 Phase and load
 ------------------
@@ -327,31 +336,55 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
 
-Window 3 runs through the same pipeline, and its phase ``e_3`` refines the
-frequency and phase of a preamble acquisition in three more steps. Step R1 is
+Windows 3, 4 and 5 run through the same pipeline, and their phases refine the
+frequency and phase of a preamble acquisition in four more steps. Step R1 is
 the edge t + 10 for the word that holds the last sample of window 3 (the word
 in which ``floor(kappa)`` of the next word's lane 0 reaches ``S + 164``).
+Windows 4 and 5 end at least 48 bits earlier, so ``e_4`` and ``e_5`` are held by
+then.
 
-#. At step R1 the unit takes the residual of window 3 against the line of
-   windows 1 and 2, ``r = wrap_8(e_3 - e_2 - floor(74 d / 64))``, where 74 bits
-   separate the middles of windows 2 and 3, and ``M`` as in step 1.
-#. At step R2 the phase step ``g = wrap_8(floor(r M / 128))`` is formed, and
-   the frequency step ``2 r w_8`` is taken with ``w_8`` of this edge.
-#. At step R3 ``w <- w - 2 r w_8`` (clamped as in tracking) and
-   ``D = -256 g w_8`` are written. A tracking update due at this edge is
-   dropped.
+#. At step R1 the unit takes the residuals of windows 3, 4 and 5 against the
+   line of windows 1 and 2 through ``e_2``, and ``M`` as in step 1 but with
+   ``J + 6 n`` in place of ``J + 5 n``. The middles of windows 3, 4 and 5 lie
+   74, -32 and 26 bits from that of window 2.
 
-The refined line keeps the phase of window 2 and corrects the drift of windows
-1 and 2 by ``r / 128`` per bit. Its slope weighs ``e_1``, ``e_2`` and ``e_3``
-by -54, -10 and 64 (units of 1/8,192 per bit), which cuts the variance of the
-slope by a factor of about 3.4 against the two windows alone.
+   .. math::
+
+      r_3 &= \mathrm{wrap}_8(e_3 - e_2 - \lfloor 74 d / 64 \rfloor) \\
+      r_4 &= \mathrm{wrap}_8(e_4 - e_2 - \lfloor -32 d / 64 \rfloor) \\
+      r_5 &= \mathrm{wrap}_8(e_5 - e_2 - \lfloor 26 d / 64 \rfloor)
+
+#. At step R2 the products ``p_i = r_i M`` and ``u_i = r_i w_8`` (i = 3, 4, 5,
+   8 x 8 bits, with ``w_8`` of this edge) and the intercept
+   ``h = floor((12 r_3 + 14 r_4 + 11 r_5) / 64)`` are registered.
+#. At step R3 the phase step and the frequency step are registered.
+
+   .. math::
+
+      g &= \mathrm{wrap}_8\left(h + \lfloor (48 p_3 - 23 p_4 + 20 p_5) / 8192 \rfloor\right) \\
+      F &= \lfloor (48 u_3 - 23 u_4 + 20 u_5) / 32 \rfloor
+
+#. At step R4 ``w <- w - F`` (clamped as in tracking) and ``D = -256 g w_8``
+   (``w_8`` of this edge) are written. A tracking update due at this edge is
+   dropped. The first output placed with them is placed two edges later.
+
+The residuals of windows 1 and 2 against their own line are zero, so the
+weights above are those of the least-squares line through the five phases,
+with each window weighted by its length. The slope weights ``-23``, ``20`` and
+``48`` are in units of 1/8,192 per bit, and ``h`` is the line's offset from
+``e_2`` at the middle of window 2 (weights in units of 1/64). Against windows 1
+and 2 alone, the line cuts the variance of the slope by a factor of about 4.2.
+A fit over every tone bit that can lie in a window whatever the placement of
+the preamble (S to S + 116, and window 3) would cut it by 4.4, so the five
+windows come within 2% of the RMS error that the preamble and the gap tone
+allow with this kernel. Section 8.2 gives the measured RMS error.
 
 A continuation keeps the loop frequency held across the wedge, because its
 short windows would estimate the frequency far less well than the loop has
 tracked it. Its step 3 writes ``w`` with the value that ``w`` had at the
 delayed entry edge, clamped as in tracking, instead of the correction above.
 Its ``d`` still enters ``f``, because the accumulator runs at ``i_freq``
-from the delayed entry edge up to the load. It takes no steps R1 to R3.
+from the delayed entry edge up to the load. It takes no steps R1 to R4.
 
 Step 3 must come after the delayed entry edge E + 16. It comes at least 20
 cycles after E for ``i_freq`` of 1.0 and above, because step 1 is taken at
@@ -399,7 +432,7 @@ cycle before E + 4 (sampled at E + 4)
 
 where ``freq`` is ``i_freq``. ``Z b 2^7`` is the phase error in samples (22
 fraction bits) for a detector slope of 512 per bit. ``S`` is the sum of the
-tracking steps ``D`` written at the ``PREDICT_LAG`` = 19 edges before E + 3,
+tracking steps ``D`` written at the ``PREDICT_LAG`` = 18 edges before E + 3,
 with a zero for every edge without a tracking write (a load or refinement step
 does not count). These steps were placed after the outputs that ``Z`` was
 taken from, so ``e`` is the error that remains to be corrected. Taking them
@@ -417,8 +450,8 @@ value, so the accumulator runs free. An undelayed ``MODE_IDLE`` stops the
 acquisition.
 
 From the accumulator's output to the next ``D`` the loop has a delay of about
-19 cycles (interpolator, gearbox, flw_eq and the stages above), which is 76
-bits at 2.0 samples per bit and 133 bits at 1.143. Without the step sum
+18 cycles (interpolator, gearbox, flw_eq and the stages above), which is 72
+bits at 2.0 samples per bit and 126 bits at 1.143. Without the step sum
 ``S`` the strongest gains the top zone took with that delay were a proportional
 gain of ``Z b 2^2`` and an integral gain of ``Z b 2^-7``, which the reset
 shifts double. The first gear pulls in the frequency error left by the
@@ -449,7 +482,7 @@ to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at
 5.9 dB. The loop slipped before it caught up, and because the detector's
 mean output over a slipping cycle is negative, ``w`` then ran away to its
 clamp. About half the sectors at 5.9 dB failed that way (section
-8.2). The stronger gains and the refinement on window 3 remove most of these
+8.2). The stronger gains and the refinement on the gap tone remove most of these
 slips. Without the detector offset, a frequency error below about -0.1% after
 the refinement still ran away at the top zone, because early outputs met the
 weak side of the S-curve. With it the remaining slips come from either sign of
