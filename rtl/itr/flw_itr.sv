@@ -34,7 +34,7 @@ module flw_itr
   } acq_state_e;
 
   localparam int unsigned WIDE_W = 40;
-  localparam int unsigned PIPE_DELAY = 5;
+  localparam int unsigned PIPE_DELAY = 4;
   localparam int unsigned MIDDLE_W = 10;
   localparam int unsigned LOOKAHEAD = 5;  // counts placed up to the first shifted output
   localparam int unsigned FREQ_SHIFT = 3;  // w_8 d over 32 bits, in Q2.22

@@ -18,55 +18,60 @@ module flw_itr_interp
     output logic [  LANES-1:0][ITR_W-1:0] o_sample
 );
 
-  localparam int unsigned SUM_W = 20;
   localparam int unsigned TAPS = FARROW_TAPS;
+  localparam int unsigned HALF = TAPS / 2;
   localparam int unsigned ORDER = FARROW_ORDER;
-  localparam int unsigned WINDOW_OFFSET = LANES + FARROW_FIRST_TAP - 2;
-  localparam int unsigned WINDOW_SPAN = 1 << $clog2(WINDOW_N + TAPS);
-  localparam int unsigned V_SHIFT = FARROW_COEF_FRAC - 2;
-  localparam logic signed [V_W:0] V_MAX = (V_W + 1)'((1 <<< (V_W - 1)) - 1);
-  localparam logic signed [V_W:0] V_MIN = -(V_W + 1)'(1 <<< (V_W - 1));
+  localparam int unsigned SUM_W = 20;
+  localparam int unsigned PAIR_W = FE_W + 1;
+  localparam int unsigned V_SHIFT = FARROW_COEF_FRAC - FARROW_VALUE_FRAC;
+  localparam int unsigned WINDOW_START = LANES + FARROW_FIRST_TAP;  // tap 0 of lane 0
+  localparam int unsigned KEPT = 2;  // lanes of the older word, base samples -2 and -1
+  localparam int unsigned CANDIDATES = 1 << SEL_W;
+  localparam int unsigned SPLIT = MU_W - 1;  // low part of a Horner multiplicand
+  localparam int unsigned PRODUCT_W = V_W + MU_W;
+  localparam int unsigned WIDE_W = V_W + 1;
+  localparam logic signed [V_W-1:0] V_MAX = V_W'((1 << (V_W - 1)) - 1);
+  localparam logic signed [V_W-1:0] V_MIN = -V_W'(1 << (V_W - 1));
 
   typedef logic signed [V_W-1:0] value_t;
+  typedef logic signed [MU_W-1:0] fraction_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
 
-  // Exact value * mu / 256 with two partial products of at most 8 x 8 bits
-  function automatic value_t scale_mu(input value_t value, input logic [MU_W-1:0] mu);
-    logic signed [7:0] high;
-    logic signed [V_W-8:0] low;
-    logic signed [MU_W:0] factor;
-    logic signed [V_W+MU_W:0] high_product;
-    logic signed [V_W+MU_W:0] low_product;
-    high = value[V_W-1-:8];
-    low = {1'b0, value[V_W-9:0]};
-    factor = {1'b0, mu};
-    high_product = high * factor;
-    low_product = low * factor;
-    return value_t'(((high_product <<< (V_W - 8)) + low_product) >>> MU_W);
+  // Exact floor(value * t / 256) from two products of at most 8 x 8 bits
+  function automatic wide_t scale(input value_t value, input fraction_t t);
+    logic signed [V_W-SPLIT-1:0] high;
+    logic signed [SPLIT:0] low;
+    logic signed [PRODUCT_W-1:0] high_product;
+    logic signed [PRODUCT_W-1:0] low_product;
+    high = value[V_W-1:SPLIT];
+    low = {1'b0, value[SPLIT-1:0]};
+    high_product = high * t;
+    low_product = low * t;
+    return WIDE_W'(((high_product <<< SPLIT) + low_product) >>> MU_W);
   endfunction
 
-  function automatic value_t add_sat(input value_t a, input value_t b);
-    logic signed [V_W:0] sum;
-    sum = (V_W + 1)'(a) + (V_W + 1)'(b);
-    if (sum > V_MAX) begin
-      return value_t'(V_MAX);
-    end else if (sum < V_MIN) begin
-      return value_t'(V_MIN);
-    end
-    return value_t'(sum);
+  // Centred fraction mu - 128
+  function automatic fraction_t centre(input logic [MU_W-1:0] mu);
+    return {~mu[MU_W-1], mu[MU_W-2:0]};
+  endfunction
+
+  // Horner sum, one bit wider than its operands
+  function automatic wide_t add(input value_t a, input wide_t b);
+    return WIDE_W'(a) + b;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Input window: previous, current and next cycle
+  // Input words: older, current and next
   // ---------------------------------------------------------------------------
 
-  logic [LANES-1:0][FE_W-1:0] word_r[3];
+  // Words sampled at the last two edges
+  logic [LANES-1:0][FE_W-1:0] word_r[2];
   logic [2:0] word_valid_r;
-  logic [FE_W-1:0] window[WINDOW_SPAN];
+  logic [FE_W-1:0] window[3*LANES];
 
   always_ff @(posedge i_clk) begin
     word_r[0] <= i_sample;
     word_r[1] <= word_r[0];
-    word_r[2] <= word_r[1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -77,102 +82,130 @@ module flw_itr_interp
     end
   end
 
-  // Lanes beyond the count carry selects past the three words, and their
-  // outputs are never used. The window is padded with zeros to a power of two
-  // so that every tap read is in range.
+  // The sub-filters of the current word read the word arriving at this edge
   always_comb begin
-    for (int k = WINDOW_N; k < WINDOW_SPAN; k++) begin
-      window[k] = '0;
-    end
     for (int k = 0; k < LANES; k++) begin
-      window[k]         = word_r[2][k];
-      window[LANES+k]   = word_r[1][k];
-      window[2*LANES+k] = word_r[0][k];
+      window[k]         = word_r[1][k];
+      window[LANES+k]   = word_r[0][k];
+      window[2*LANES+k] = i_sample[k];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage A: tap select
+  // Sub-filters of every sample position, beside the phase accumulator
   // ---------------------------------------------------------------------------
 
-  logic [LANES-1:0][TAPS-1:0][FE_W-1:0] tap_a_r;
-  logic [LANES-1:0][MU_W-1:0] mu_a_r;
-  logic [COUNT_W-1:0] count_a_r;
+  // The table is symmetric, so tap pairs are added or subtracted before the
+  // constant products
+  value_t [LANES-1:0][ORDER:0] value_r;
+  value_t [ KEPT-1:0][ORDER:0] kept_r;
 
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      for (int i = 0; i < TAPS; i++) begin
-        tap_a_r[k][i] <= window[int'(i_select[k])+WINDOW_OFFSET+i];
+    for (int s = 0; s < LANES; s++) begin
+      logic signed [PAIR_W-1:0] pair_sum[HALF];
+      logic signed [PAIR_W-1:0] pair_difference[HALF];
+      for (int i = 0; i < HALF; i++) begin
+        logic signed [FE_W-1:0] near;
+        logic signed [FE_W-1:0] far;
+        near = window[WINDOW_START+s+i];
+        far = window[WINDOW_START+s+TAPS-1-i];
+        pair_sum[i] = PAIR_W'(near) + PAIR_W'(far);
+        pair_difference[i] = PAIR_W'(near) - PAIR_W'(far);
       end
-    end
-    mu_a_r <= i_mu;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_a_r <= '0;
-    end else begin
-      count_a_r <= (&word_valid_r) ? i_count : '0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage B: constant sub-filters
-  // ---------------------------------------------------------------------------
-
-  value_t [LANES-1:0][ORDER:0] v_b_r;
-  logic [LANES-1:0][MU_W-1:0] mu_b_r;
-  logic [COUNT_W-1:0] count_b_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LANES; k++) begin
       for (int j = 0; j <= ORDER; j++) begin
         logic signed [SUM_W-1:0] sum;
         sum = SUM_W'(1 << (V_SHIFT - 1));
-        for (int i = 0; i < TAPS; i++) begin
-          sum = sum + SUM_W'(FARROW_COEF[j][i] * int'($signed(tap_a_r[k][i])));
+        for (int i = 0; i < HALF; i++) begin
+          if (j % 2 == 0) begin
+            sum = sum + SUM_W'(FARROW_COEF[j][i] * int'(pair_sum[i]));
+          end else begin
+            sum = sum + SUM_W'(FARROW_COEF[j][i] * int'(pair_difference[i]));
+          end
         end
-        v_b_r[k][j] <= value_t'(sum >>> V_SHIFT);
+        value_r[s][j] <= value_t'(sum >>> V_SHIFT);
       end
     end
-    mu_b_r <= mu_a_r;
+    kept_r <= value_r[LANES-1-:KEPT];
   end
 
   // ---------------------------------------------------------------------------
-  // Stages C, D, E: Horner steps
+  // Stage 1: base sample select and first Horner step
   // ---------------------------------------------------------------------------
 
-  value_t [LANES-1:0] u2_c_r;
-  value_t [LANES-1:0] v1_c_r;
-  value_t [LANES-1:0] v0_c_r;
-  value_t [LANES-1:0] u1_d_r;
-  value_t [LANES-1:0] v0_d_r;
-  logic [LANES-1:0][MU_W-1:0] mu_c_r;
-  logic [LANES-1:0][MU_W-1:0] mu_d_r;
-  logic [COUNT_W-1:0] count_c_r;
-  logic [COUNT_W-1:0] count_d_r;
+  // Select m + 2: the kept lanes of the older word, then the current word.
+  // Lanes beyond the count carry selects past both and read zeros.
+  value_t [CANDIDATES-1:0][ORDER:0] candidate;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    candidate = '0;
+    candidate[KEPT-1:0] = kept_r;
+    candidate[KEPT+LANES-1:KEPT] = value_r;
+  end
+
+  value_t [LANES-1:0][ORDER:0] chosen;
+  value_t [LANES-1:0] u3_1_r;
+  value_t [LANES-1:0][2:0] pending_1_r;
+  fraction_t [LANES-1:0] t_1_r;
+  wide_t [LANES-1:0] u3_wide;
+  logic [COUNT_W-1:0] count_1_r;
+
+  always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      u2_c_r[k] <= add_sat(v_b_r[k][2], scale_mu(v_b_r[k][3], mu_b_r[k]));
-      v1_c_r[k] <= v_b_r[k][1];
-      v0_c_r[k] <= v_b_r[k][0];
-      u1_d_r[k] <= add_sat(v1_c_r[k], scale_mu(u2_c_r[k], mu_c_r[k]));
-      v0_d_r[k] <= v0_c_r[k];
+      chosen[k]  = candidate[i_select[k]];
+      u3_wide[k] = add(chosen[k][3], scale(chosen[k][4], centre(i_mu[k])));
     end
-    mu_c_r <= mu_b_r;
-    mu_d_r <= mu_c_r;
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
-      value_t y;
-      logic signed [V_W-3:0] rounded;
-      y = add_sat(v0_d_r[k], scale_mu(u1_d_r[k], mu_d_r[k]));
-      rounded = (V_W - 2)'((V_W + 1)'(y) + (V_W + 1)'(2) >>> 2);
-      if (rounded > (V_W - 2)'(127)) begin
+      u3_1_r[k] <= value_t'(u3_wide[k]);
+      pending_1_r[k] <= chosen[k][2:0];
+      t_1_r[k] <= centre(i_mu[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 2 to 4: Horner steps and output rounding
+  // ---------------------------------------------------------------------------
+
+  value_t [LANES-1:0] u2_2_r;
+  value_t [LANES-1:0][1:0] pending_2_r;
+  fraction_t [LANES-1:0] t_2_r;
+  value_t [LANES-1:0] u1_3_r;
+  value_t [LANES-1:0] v0_3_r;
+  fraction_t [LANES-1:0] t_3_r;
+  wide_t [LANES-1:0] u2_wide;
+  wide_t [LANES-1:0] u1_wide;
+  wide_t [LANES-1:0] y_wide;
+  logic [COUNT_W-1:0] count_2_r;
+  logic [COUNT_W-1:0] count_3_r;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      u2_wide[k] = add(pending_1_r[k][2], scale(u3_1_r[k], t_1_r[k]));
+      u1_wide[k] = add(pending_2_r[k][1], scale(u2_2_r[k], t_2_r[k]));
+      y_wide[k]  = add(v0_3_r[k], scale(u1_3_r[k], t_3_r[k]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      u2_2_r[k] <= value_t'(u2_wide[k]);
+      pending_2_r[k] <= pending_1_r[k][1:0];
+      t_2_r[k] <= t_1_r[k];
+      u1_3_r[k] <= value_t'(u1_wide[k]);
+      v0_3_r[k] <= pending_2_r[k][0];
+      t_3_r[k] <= t_2_r[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      wide_t rounded;
+      rounded = (y_wide[k] + WIDE_W'(1 << (FARROW_VALUE_FRAC - 1))) >>> FARROW_VALUE_FRAC;
+      if (rounded > WIDE_W'(127)) begin
         o_sample[k] <= ITR_W'(127);
-      end else if (rounded < -(V_W - 2)'(128)) begin
+      end else if (rounded < -WIDE_W'(128)) begin
         o_sample[k] <= ITR_W'(-128);
       end else begin
         o_sample[k] <= ITR_W'(rounded);
@@ -182,15 +215,15 @@ module flw_itr_interp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_b_r <= '0;
-      count_c_r <= '0;
-      count_d_r <= '0;
+      count_1_r <= '0;
+      count_2_r <= '0;
+      count_3_r <= '0;
       o_count   <= '0;
     end else begin
-      count_b_r <= count_a_r;
-      count_c_r <= count_b_r;
-      count_d_r <= count_c_r;
-      o_count   <= count_d_r;
+      count_1_r <= (&word_valid_r) ? i_count : '0;
+      count_2_r <= count_1_r;
+      count_3_r <= count_2_r;
+      o_count   <= count_3_r;
     end
   end
 
@@ -198,11 +231,59 @@ module flw_itr_interp
   // Assertions
   // ---------------------------------------------------------------------------
 
+  function automatic logic fits(input wide_t value);
+    return (value <= WIDE_W'(V_MAX)) && (value >= WIDE_W'(V_MIN));
+  endfunction
+
+  function automatic logic lanes_fit(input wide_t [LANES-1:0] values,
+                                     input logic [COUNT_W-1:0] count);
+    for (int k = 0; k < LANES; k++) begin
+      if ((COUNT_W'(k) < count) && !fits(values[k])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic selects_in_range(input logic [LANES-1:0][SEL_W-1:0] select,
+                                            input logic [COUNT_W-1:0] count);
+    for (int k = 0; k < LANES; k++) begin
+      if ((COUNT_W'(k) < count) && (int'(select[k]) >= KEPT + LANES)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic selects_ok;
+  logic u3_ok;
+  logic u2_ok;
+  logic u1_ok;
+  logic y_ok;
+
+  assign selects_ok = !(&word_valid_r) || selects_in_range(i_select, i_count);
+  assign u3_ok      = !(&word_valid_r) || lanes_fit(u3_wide, i_count);
+  assign u2_ok      = lanes_fit(u2_wide, count_1_r);
+  assign u1_ok      = lanes_fit(u1_wide, count_2_r);
+  assign y_ok       = lanes_fit(y_wide, count_3_r);
+
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= COUNT_W'(LANES));
 
   a_select_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (&word_valid_r) |-> (i_count == '0) || (int'(i_select[0]) <= 9));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) selects_ok);
+
+  // Horner values stay in V_W bits for every input, so no step saturates
+  a_u3_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u3_ok);
+
+  a_u2_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u2_ok);
+
+  a_u1_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u1_ok);
+
+  a_y_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) y_ok);
 
 endmodule

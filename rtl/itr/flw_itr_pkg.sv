@@ -19,7 +19,7 @@ package flw_itr_pkg;
   localparam int unsigned COUNT_W = 4;  // outputs per cycle, 0 to 8
   localparam int unsigned TABLE_N = LANES + 1;
   localparam int unsigned WINDOW_N = 3 * LANES;
-  localparam int unsigned V_W = 14;  // Farrow values, quarter LSBs
+  localparam int unsigned V_W = 14;  // Farrow values, eighth LSBs
   localparam int unsigned TOTAL_W = 8;  // running output counts, modulo 256
 
   // ===========================================================================
@@ -27,7 +27,7 @@ package flw_itr_pkg;
   // ===========================================================================
 
   localparam int unsigned SAMPLE_DELAY = 16;  // cycles from i_sample to the interpolator
-  localparam int unsigned ITR_LATENCY = SAMPLE_DELAY + 7;  // i_sample to o_word, cycles
+  localparam int unsigned ITR_LATENCY = SAMPLE_DELAY + 6;  // i_sample to o_word, cycles
   localparam int unsigned ACQ_LEN = 32;  // bits per DFT window
   localparam int unsigned ACQ_LEN_SHIFT = $clog2(ACQ_LEN);
   localparam int unsigned ACQ_SPAN = 64;  // bits from window 1 to window 2
