@@ -612,7 +612,30 @@ top zone are flagged and begin in the first 2,000 data bits.
 8.3 Interpolator
 ----------------
 
-The interpolator alone is measured by ``make test-itr_interp_band`` with
-full-scale tones at random positions. Its worst error is 0.045 at 0.125 fs,
-0.055 at 0.25 fs and 0.270 at 0.4375 fs (half the bit rate at 1.143 samples per
-bit), of the amplitude.
+The interpolator alone is measured by ``make test-itr_interp_band``. The bench
+drives tones of amplitude 100 LSB, rounded to 8 bits, with random base samples
+from -2 to 7, random fractions, random output counts and one input word in 16
+marked invalid. It compares every output that counts with its own model of the
+arithmetic of section 4.2, which must agree exactly, and with the ideal tone at
+the output position. A run of full-range random samples then drives the output
+into saturation, where only the exact comparison applies. The test fails on any
+difference from the model, or when the worst error at a tone exceeds the table's
+worst error of section 4.1 plus 0.02 for the 8-bit input and output and the
+floors of the datapath.
+
+The table below gives the errors of the amplitude over seeds 1 to 4, with about
+10,000 outputs a tone and seed. Every output agreed with the bench's model.
+
+=============== ============== ============== ========
+Frequency (fs)  Worst error    RMS error      Limit
+=============== ============== ============== ========
+0.10            0.014 to 0.016 0.005          0.026
+0.20            0.022 to 0.029 0.009 to 0.011 0.039
+0.30            0.024 to 0.029 0.009 to 0.011 0.040
+0.35            0.037 to 0.040 0.016 to 0.017 0.052
+0.40            0.030 to 0.035 0.013 to 0.015 0.048
+0.4375          0.044 to 0.048 0.018 to 0.023 0.058
+=============== ============== ============== ========
+
+The eight-tap cubic interpolator that this design replaced gave 0.270 at
+0.4375 fs on the bench of that time.
