@@ -28,7 +28,7 @@ module flw_itr_interp
   localparam int unsigned KEPT = 2;  // lanes of the older word, base samples -2 and -1
   localparam int unsigned CANDIDATES = 1 << SEL_W;
   localparam int unsigned SPLIT = MU_W - 1;  // low part of a Horner multiplicand
-  localparam int unsigned PRODUCT_W = V_W + MU_W;
+  localparam int unsigned STEP_PRODUCT_W = V_W + MU_W;
   localparam int unsigned WIDE_W = V_W + 1;
   localparam logic signed [V_W-1:0] V_MAX = V_W'((1 << (V_W - 1)) - 1);
   localparam logic signed [V_W-1:0] V_MIN = -V_W'(1 << (V_W - 1));
@@ -41,8 +41,8 @@ module flw_itr_interp
   function automatic wide_t scale(input value_t value, input fraction_t t);
     logic signed [V_W-SPLIT-1:0] high;
     logic signed [SPLIT:0] low;
-    logic signed [PRODUCT_W-1:0] high_product;
-    logic signed [PRODUCT_W-1:0] low_product;
+    logic signed [STEP_PRODUCT_W-1:0] high_product;
+    logic signed [STEP_PRODUCT_W-1:0] low_product;
     high = value[V_W-1:SPLIT];
     low = {1'b0, value[SPLIT-1:0]};
     high_product = high * t;

@@ -18,7 +18,6 @@ package flw_itr_pkg;
   localparam int unsigned SEL_W = 4;  // window select, base sample + 2
   localparam int unsigned COUNT_W = 4;  // outputs per cycle, 0 to 8
   localparam int unsigned TABLE_N = LANES + 1;
-  localparam int unsigned WINDOW_N = 3 * LANES;
   localparam int unsigned V_W = 14;  // Farrow values, eighth LSBs
   localparam int unsigned TOTAL_W = 8;  // running output counts, modulo 256
 
