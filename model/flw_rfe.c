@@ -54,11 +54,15 @@ static const int EXP_TABLE[32] = {128, 131, 134, 137, 140, 143, 146, 149, 152, 1
                                   162, 166, 170, 173, 177, 181, 185, 189, 193, 197, 202,
                                   206, 211, 215, 220, 225, 230, 235, 240, 245, 251};
 
-/* Farrow coefficients, row j multiplies mu^j, column i sample x[m - 3 + i] */
-static const int FARROW[4][8] = {{1, -1, 1, 255, 0, 1, -1, 1},
-                                 {-65, 124, -268, 11, 261, -140, 88, -53},
-                                 {77, -160, 394, -527, 255, 13, -52, 41},
-                                 {-12, 36, -127, 261, -261, 127, -36, 12}};
+#define FARROW_ORDER 4
+
+/* Farrow coefficients, row j multiplies (mu - 128)^j, column i sample x[m - 6 + i] */
+static const int FARROW[FARROW_ORDER + 1][FLW_FARROW_TAPS] = {
+    {6, -8, 11, -19, 28, -52, 162, 162, -52, 28, -19, 11, -8, 6},
+    {-1, 1, -2, 5, -11, 34, -323, 323, -34, 11, -5, 2, -1, 1},
+    {-30, 41, -55, 90, -134, 234, -146, -146, 234, -134, 90, -55, 41, -30},
+    {3, -5, 10, -20, 46, -140, 277, -277, 140, -46, 20, -10, 5, -3},
+    {22, -30, 39, -62, 86, -101, 46, 46, -101, 86, -62, 39, -30, 22}};
 
 static const int TONE_SINE[17] = {0,  12, 25,  37,  49,  60,  71,  81, 90,
                                   98, 106, 112, 117, 122, 125, 126, 127};
@@ -94,8 +98,14 @@ static const uint16_t MARK_POST = 0x9075;
 #define ACQ_GAP 144  /* bits from window 1 to window 3 on the gap tone */
 #define ACQ_GAP_LEN 20
 #define ACQ_GAP_LAG 74  /* bits from the middle of window 2 to that of window 3 */
+#define ACQ_MID 32  /* bits from window 1 to window 4 */
+#define ACQ_MID_LAG (-32)  /* bits from the middle of window 2 to that of window 4 */
+#define ACQ_END 96  /* bits from window 1 to window 5 */
+#define ACQ_END_LEN 20
+#define ACQ_END_LAG 26  /* bits from the middle of window 2 to that of window 5 */
+#define ACQ_WINDOWS 5
 #define GAIN_SHIFT 7
-#define PREDICT_LAG 19  /* edges from a phase step to the detector output that shows it */
+#define PREDICT_LAG 18  /* edges from a phase step to the detector output that shows it */
 #define GEAR_WORDS 256  /* tracking updates after a load in the first gear */
 
 typedef struct {
@@ -172,14 +182,16 @@ typedef struct {
   int64_t acq_entry;
   int acq_span;  /* P */
   int64_t kappa;
-  int64_t sum_i[3];
-  int64_t sum_q[3];
+  int64_t sum_i[ACQ_WINDOWS];
+  int64_t sum_q[ACQ_WINDOWS];
   int64_t step1_edge;  /* -1 when no load is pending */
   int64_t refine_edge;  /* -1 when no refinement is pending */
   int e1;
   int e2;
   int e3;
-  int residual;
+  int e4;
+  int e5;
+  int residual[3];  /* windows 3, 4 and 5 */
   int phase_r;
   int64_t refine_freq;
   int drift;
@@ -335,19 +347,47 @@ int flw_rfe_cordic(int i_sum, int q_sum)
   return (int)clamp64(floor_div(z - 2048 + 8, 16), -128, 127);
 }
 
-int flw_rfe_interp(const int x[8], int mu)
+int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu)
 {
-  int64_t v[4];
-  int64_t u2, u1, y;
-  for (int j = 0; j < 4; j++) {
+  int64_t v[FARROW_ORDER + 1];
+  int64_t t = mu - 128;
+  int64_t y;
+
+  /* Sub-filters in 1/8 LSB */
+  for (int j = 0; j <= FARROW_ORDER; j++) {
     int64_t sum = 0;
-    for (int i = 0; i < 8; i++) sum += (int64_t)FARROW[j][i] * x[i];
-    v[j] = floor_div(sum + 32, 64);
+    for (int i = 0; i < FLW_FARROW_TAPS; i++) sum += (int64_t)FARROW[j][i] * x[i];
+    v[j] = floor_div(sum + 16, 32);
   }
-  u2 = sat(v[2] + floor_div(v[3] * mu, 256), 14);
-  u1 = sat(v[1] + floor_div(u2 * mu, 256), 14);
-  y = sat(v[0] + floor_div(u1 * mu, 256), 14);
-  return sat(floor_div(y + 2, 4), 8);
+
+  /* Horner steps in the centred fraction */
+  y = v[FARROW_ORDER];
+  for (int j = FARROW_ORDER - 1; j >= 0; j--) y = v[j] + floor_div(y * t, 256);
+  return sat(floor_div(y + 4, 8), 8);
+}
+
+void flw_rfe_residuals(int e2, int e3, int e4, int e5, int drift, int residual[3])
+{
+  residual[0] = wrap8(e3 - e2 - (int)floor_div((int64_t)drift * ACQ_GAP_LAG, ACQ_SPAN));
+  residual[1] = wrap8(e4 - e2 - (int)floor_div((int64_t)drift * ACQ_MID_LAG, ACQ_SPAN));
+  residual[2] = wrap8(e5 - e2 - (int)floor_div((int64_t)drift * ACQ_END_LAG, ACQ_SPAN));
+}
+
+void flw_rfe_refine(const int residual[3], int index_m, int w8, int *phase, int64_t *freq_step)
+{
+  int64_t p[3];
+  int64_t u[3];
+  int64_t slope;
+  int64_t intercept;
+
+  for (int i = 0; i < 3; i++) {
+    p[i] = (int64_t)residual[i] * index_m;
+    u[i] = (int64_t)residual[i] * w8;
+  }
+  intercept = floor_div(12 * residual[0] + 14 * residual[1] + 11 * residual[2], 64);
+  slope = floor_div(48 * p[0] - 23 * p[1] + 20 * p[2], 8192);
+  *phase = wrap8((int)(intercept + slope));
+  *freq_step = floor_div(48 * u[0] - 23 * u[1] + 20 * u[2], 32);
 }
 
 /* ============================================================================
@@ -749,9 +789,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   next->placed = itr->placed + n;
   next->cum[t & (HIST - 1)] = next->placed;
 
-  /* Interpolator, outputs enter the gearbox six edges later */
+  /* Interpolator, outputs enter the gearbox five edges later */
   {
-    itr_out_t *out = &next->pipe[(t + 6) & (PIPE - 1)];
+    itr_out_t *out = &next->pipe[(t + 5) & (PIPE - 1)];
     out->count = 0;
     if (older->valid && before->valid && now->valid) {
       int window[3 * FLW_LANES];
@@ -763,7 +803,10 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       for (int k = 0; k < n; k++) {
         int m = (int)(q[k] >> 22);
         int mu = (int)((q[k] >> 14) & 255);
-        out->value[k] = flw_rfe_interp(&window[m - 3 + FLW_LANES], mu);
+        /* A base below -2 has raised the count error and reads no sample of its own, so it is
+         * held at -2 to stay inside the window */
+        if (m < -2) m = -2;
+        out->value[k] = flw_rfe_interp(&window[m - 6 + FLW_LANES], mu);
       }
       out->count = n;
     }
@@ -829,7 +872,11 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       int64_t bit = kappa >> 20;
       int win = (bit >= skip && bit < skip + len) ? 0
                 : ((bit >= skip + span && bit < skip + span + len) ? 1 : -1);
-      if (span == ACQ_SPAN && bit >= skip + ACQ_GAP && bit < skip + ACQ_GAP + ACQ_GAP_LEN) win = 2;
+      if (span == ACQ_SPAN) {
+        if (bit >= skip + ACQ_GAP && bit < skip + ACQ_GAP + ACQ_GAP_LEN) win = 2;
+        if (bit >= skip + ACQ_MID && bit < skip + ACQ_MID + ACQ_LEN) win = 3;
+        if (bit >= skip + ACQ_END && bit < skip + ACQ_END + ACQ_END_LEN) win = 4;
+      }
       if (win >= 0) {
         int re, im;
         int x = valid ? fe->s[i] : 0;
@@ -848,8 +895,11 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
         next->step1_edge = t + 10 > next->acq_entry + 18 ? t + 10 : next->acq_entry + 18;
         if (span != ACQ_SPAN) next->acq_active = 0;
       } else if ((next->kappa >> 20) >= skip + ACQ_GAP + ACQ_GAP_LEN) {
+        /* windows 4 and 5 ended earlier, so their phases are ready by now */
         next->acq_active = 0;
         next->e3 = flw_rfe_cordic((int)floor_div(next->sum_i[2], 256), (int)floor_div(next->sum_q[2], 256));
+        next->e4 = flw_rfe_cordic((int)floor_div(next->sum_i[3], 256), (int)floor_div(next->sum_q[3], 256));
+        next->e5 = flw_rfe_cordic((int)floor_div(next->sum_i[4], 256), (int)floor_div(next->sum_q[4], 256));
         next->refine_edge = t + 10;
       }
     }
@@ -867,16 +917,16 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, itr->acq_span));
   }
 
-  /* Refinement on the gap tone, steps 1 and 2 */
+  /* Refinement, steps R1 to R3; R3 only holds what R2 formed */
   if (itr->refine_edge >= 0 && t == itr->refine_edge) {
     int64_t j_count = itr->cum[(t - 2) & (HIST - 1)] - itr->cum[(itr->acq_entry + 16) & (HIST - 1)];
     int64_t n_last = itr->cum[(t - 1) & (HIST - 1)] - itr->cum[(t - 2) & (HIST - 1)];
-    next->residual = wrap8(itr->e3 - itr->e2 - (int)floor_div((int64_t)itr->drift * ACQ_GAP_LAG, ACQ_SPAN));
-    next->index_m = (int)clamp64(j_count + 5 * n_last - skip - ACQ_SPAN - 16, -128, 127);
+    flw_rfe_residuals(itr->e2, itr->e3, itr->e4, itr->e5, itr->drift, next->residual);
+    next->index_m = (int)clamp64(j_count + 6 * n_last - skip - ACQ_SPAN - ACQ_LEN / 2, -128, 127);
   }
   if (itr->refine_edge >= 0 && t == itr->refine_edge + 1) {
-    next->phase_r = wrap8((int)floor_div((int64_t)itr->residual * itr->index_m, 128));
-    next->refine_freq = 2 * itr->residual * ((itr->w >> 16) & 255);
+    flw_rfe_refine(itr->residual, itr->index_m, (int)((itr->w >> 16) & 255), &next->phase_r,
+                   &next->refine_freq);
   }
 
   /* Timing detector */
@@ -921,7 +971,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       next->w = clamp64(itr->w - (256 / itr->acq_span) * itr->drift * w8, freq - 65536, freq + 65536);
     next->delta = -256 * itr->phase_f * w8;
     next->step1_edge = -1;
-  } else if (itr->refine_edge >= 0 && t == itr->refine_edge + 2) {
+  } else if (itr->refine_edge >= 0 && t == itr->refine_edge + 3) {
     int64_t w8 = (itr->w >> 16) & 255;
     next->w = clamp64(itr->w - itr->refine_freq, freq - 65536, freq + 65536);
     next->delta = -256 * itr->phase_r * w8;

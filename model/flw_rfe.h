@@ -58,6 +58,7 @@ typedef struct {
  * ========================================================================== */
 
 #define FLW_ROW_SAMPLES 256
+#define FLW_FARROW_TAPS 14
 
 typedef struct {
   int64_t edge;  /* edge at which flw_buf samples the request */
@@ -148,7 +149,12 @@ int flw_rfe_pop_event(flw_rfe_t *rfe, flw_rfe_event_t *event);
 int flw_rfe_log2(int value);
 int flw_rfe_gain(int exponent);
 int flw_rfe_cordic(int i_sum, int q_sum);
-int flw_rfe_interp(const int x[8], int mu);
+int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu);
+
+/* Refinement: residuals of windows 3, 4 and 5 against the line of windows 1
+ * and 2, then the phase step g and the frequency step F */
+void flw_rfe_residuals(int e2, int e3, int e4, int e5, int drift, int residual[3]);
+void flw_rfe_refine(const int residual[3], int index_m, int w8, int *phase, int64_t *freq_step);
 
 #ifdef __cplusplus
 }

@@ -78,35 +78,99 @@ static void test_cordic(void)
                                            && flw_rfe_cordic(0, 1000) == -127);
 }
 
-static void test_interp(void)
+/* Worst error of outputs at a tone of amplitude 100 LSB, over fractions and phases */
+static double interp_tone_error(double frequency)
 {
-  int ok = 1;
   double worst = 0.0;
-  int x[8];
-
-  /* A constant passes within the DC error of the table, which dips by
-   * about 4% at mid fractions, and exactly at mu = 0 */
-  for (int mu = 0; mu < 256; mu++) {
-    for (int i = 0; i < 8; i++) x[i] = 40;
-    if (abs(flw_rfe_interp(x, mu) - 40) > 2 || (mu == 0 && flw_rfe_interp(x, mu) != 40)) ok = 0;
-    for (int i = 0; i < 8; i++) x[i] = 100;
-    if (abs(flw_rfe_interp(x, mu) - 100) > 5) ok = 0;
-  }
-  check("interpolator passes a constant", ok);
-
-  /* A tone at 0.1 fs of amplitude 100 against its exact value */
+  int x[FLW_FARROW_TAPS];
   for (int mu = 0; mu < 256; mu++) {
     for (int phase = 0; phase < 16; phase++) {
-      double w = 2.0 * M_PI * 0.1;
+      double w = 2.0 * M_PI * frequency;
       double p0 = phase * 0.39;
       double error;
-      for (int i = 0; i < 8; i++) x[i] = (int)lround(100.0 * cos(w * (i - 3) + p0));
+      for (int i = 0; i < FLW_FARROW_TAPS; i++) x[i] = (int)lround(100.0 * cos(w * (i - 6) + p0));
       error = fabs(flw_rfe_interp(x, mu) - 100.0 * cos(w * (mu / 256.0) + p0));
       if (error > worst) worst = error;
     }
   }
+  return worst;
+}
+
+static void test_interp(void)
+{
+  static const int SIGN0[FLW_FARROW_TAPS] = {1, -1, 1, -1, 1, -1, 1, 1, -1, 1, -1, 1, -1, 1};
+  int ok = 1;
+  int x[FLW_FARROW_TAPS];
+  double worst;
+
+  /* A constant passes exactly at every fraction */
+  for (int value = -128; value < 128; value++) {
+    for (int mu = 0; mu < 256; mu++) {
+      for (int i = 0; i < FLW_FARROW_TAPS; i++) x[i] = value;
+      if (flw_rfe_interp(x, mu) != value) ok = 0;
+    }
+  }
+  check("interpolator passes a constant exactly", ok);
+
+  /* Hand-computed outputs of a single sample on the base position, whose
+   * Horner floors round toward minus infinity */
+  memset(x, 0, sizeof(x));
+  x[6] = 100;
+  ok = flw_rfe_interp(x, 0) == 100 && flw_rfe_interp(x, 128) == 63;
+  x[6] = -100;
+  ok = ok && flw_rfe_interp(x, 0) == -100 && flw_rfe_interp(x, 128) == -63;
+  memset(x, 0, sizeof(x));
+  x[7] = 100;
+  ok = ok && flw_rfe_interp(x, 128) == 63;
+  check("interpolator hand-computed impulse outputs", ok);
+
+  /* Full-scale samples on the signs of row 0 saturate the output */
+  for (int i = 0; i < FLW_FARROW_TAPS; i++) x[i] = 127 * SIGN0[i];
+  ok = flw_rfe_interp(x, 128) == 127;
+  for (int i = 0; i < FLW_FARROW_TAPS; i++) x[i] = -127 * SIGN0[i];
+  ok = ok && flw_rfe_interp(x, 128) == -128;
+  check("interpolator saturates", ok);
+
+  /* Tones against the response table plus 0.02 for the 8-bit samples */
+  worst = interp_tone_error(0.1);
   printf("  interpolator worst error at 0.1 fs: %.2f of 100\n", worst);
-  check("interpolator within 5% at 0.1 fs", worst < 5.0);
+  check("interpolator within 2.6% at 0.1 fs", worst < 2.6);
+  worst = interp_tone_error(0.4375);
+  printf("  interpolator worst error at 0.4375 fs: %.2f of 100\n", worst);
+  check("interpolator within 5.8% at 0.4375 fs", worst < 5.8);
+}
+
+/* ============================================================================
+ * Refinement
+ * ========================================================================== */
+
+static void test_refine(void)
+{
+  static const int positive[3] = {7, -9, 6};
+  static const int negative[3] = {-7, 9, -6};
+  static const int wrapped[3] = {16, -6, 6};
+  int residual[3];
+  int phase;
+  int64_t step;
+  int ok;
+
+  /* Residuals, with the floors of the drift terms and the wrap */
+  flw_rfe_residuals(10, 30, -5, 20, 12, residual);
+  ok = residual[0] == 7 && residual[1] == -9 && residual[2] == 6;
+  flw_rfe_residuals(5, 5, 5, 5, -13, residual);
+  ok = ok && residual[0] == 16 && residual[1] == -6 && residual[2] == 6;
+  flw_rfe_residuals(-120, 120, -120, -120, 0, residual);
+  ok = ok && residual[0] == -16 && residual[1] == 0 && residual[2] == 0;
+  check("refinement residuals, hand-computed", ok);
+
+  /* Phase and frequency steps */
+  flw_rfe_refine(positive, -40, 73, &phase, &step);
+  ok = phase == -4 && step == 1512;
+  flw_rfe_refine(negative, -40, 73, &phase, &step);
+  ok = ok && phase == 2 && step == -1513;
+  flw_rfe_refine(wrapped, 100, 128, &phase, &step);
+  ok = ok && phase == 14 && step == 4104;
+  check("refinement phase and frequency steps, hand-computed", ok);
 }
 
 /* ============================================================================
@@ -272,6 +336,7 @@ int main(void)
   test_tables();
   test_cordic();
   test_interp();
+  test_refine();
   test_lms();
   check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1));
   check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2));
