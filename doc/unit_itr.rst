@@ -181,7 +181,8 @@ held in 14 bits and need no saturation. ``sat_8`` clamps to -128 to 127.
 
 The base samples m run from -2 to 7 (section 3). With 14 taps an output
 therefore reads only the previous, current and next input words, and the
-checks of section 3 stay as they are.
+checks of section 3 stay as they are. An output whose base sample lies below
+-2, which happens only after the range error of section 3, is 0.
 
 4.3 Pipeline
 ------------
