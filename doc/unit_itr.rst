@@ -181,8 +181,10 @@ held in 14 bits and need no saturation. ``sat_8`` clamps to -128 to 127.
 
 The base samples m run from -2 to 7 (section 3). With 14 taps an output
 therefore reads only the previous, current and next input words, and the
-checks of section 3 stay as they are. An output whose base sample lies below
--2, which happens only after the range error of section 3, is 0.
+checks of section 3 stay as they are. A base sample outside that range occurs
+only after the range error of section 3. The interpolator then takes
+``s = (m + 2) mod 16``, uses the values of base sample ``s - 2`` when s is 9
+or less and gives 0 otherwise.
 
 4.3 Pipeline
 ------------
