@@ -803,10 +803,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       for (int k = 0; k < n; k++) {
         int m = (int)(q[k] >> 22);
         int mu = (int)((q[k] >> 14) & 255);
-        /* A base below -2 has raised the count error and reads no sample of its own, so it is
-         * held at -2 to stay inside the window */
-        if (m < -2) m = -2;
-        out->value[k] = flw_rfe_interp(&window[m - 6 + FLW_LANES], mu);
+        /* A base outside -2 to 7, left by the range error, selects by its low four bits */
+        int base = ((m + 2) & 15) - 2;
+        out->value[k] = base <= 7 ? flw_rfe_interp(&window[base - 6 + FLW_LANES], mu) : 0;
       }
       out->count = n;
     }
