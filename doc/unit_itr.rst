@@ -206,9 +206,6 @@ t+4         ``out`` registered
 t+5         outputs appended in the gearbox, word registered
 =========== ================================================================
 
-A sample on ``i_sample`` at edge t therefore leaves on ``o_word`` after edge
-t + 22 at the earliest, and ``ITR_LATENCY`` is 22.
-
 The gearbox appends the outputs of each cycle in order behind the samples it
 holds (at most seven). When eight or more are present the first eight leave as
 one word with ``valid`` high, and the rest stay.
