@@ -237,22 +237,22 @@ module flw_itr_interp
 
   function automatic logic lanes_fit(input wide_t [LANES-1:0] values,
                                      input logic [COUNT_W-1:0] count);
+    logic ok;
+    ok = 1'b1;
     for (int k = 0; k < LANES; k++) begin
-      if ((COUNT_W'(k) < count) && !fits(values[k])) begin
-        return 1'b0;
-      end
+      ok = ok && ((COUNT_W'(k) >= count) || fits(values[k]));
     end
-    return 1'b1;
+    return ok;
   endfunction
 
   function automatic logic selects_in_range(input logic [LANES-1:0][SEL_W-1:0] select,
                                             input logic [COUNT_W-1:0] count);
+    logic ok;
+    ok = 1'b1;
     for (int k = 0; k < LANES; k++) begin
-      if ((COUNT_W'(k) < count) && (int'(select[k]) >= KEPT + LANES)) begin
-        return 1'b0;
-      end
+      ok = ok && ((COUNT_W'(k) >= count) || (int'(select[k]) < KEPT + LANES));
     end
-    return 1'b1;
+    return ok;
   endfunction
 
   logic selects_ok;
