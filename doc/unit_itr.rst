@@ -192,18 +192,18 @@ or less and gives 0 otherwise.
 The stages are given below for the positions registered at edge t, which
 belong to the input word sampled at edge t-1. The sub-filter values are formed
 from the input words alone, so their stage runs beside the accumulator and adds
-nothing to the delay of the timing loop.
+nothing to the delay of the timing loop. Two Horner steps are taken in each of
+the next two stages.
 
 =========== ================================================================
 Edge        Step
 =========== ================================================================
 t           ``v_j(s)`` of lanes 0 to 7 of the word sampled at t-1 registered,
             and those of lanes 6 and 7 of the word sampled at t-2 kept
-t+1         values of each output's base sample selected, ``u_3`` registered
-t+2         ``u_2`` registered
-t+3         ``u_1`` registered
-t+4         ``out`` registered
-t+5         outputs appended in the gearbox, word registered
+t+1         values of each output's base sample selected, ``u_3`` formed,
+            ``u_2`` registered
+t+2         ``u_1`` and ``y`` formed, ``out`` registered
+t+3         outputs appended in the gearbox, word registered
 =========== ================================================================
 
 The gearbox appends the outputs of each cycle in order behind the samples it
