@@ -30,13 +30,15 @@ module flw_itr
     ACQ_LOAD     = 3'd3,
     ACQ_GAP_WAIT = 3'd4,
     ACQ_RESIDUAL = 3'd5,
-    ACQ_REFINE   = 3'd6
+    ACQ_LINE     = 3'd6,
+    ACQ_REFINE   = 3'd7
   } acq_state_e;
 
   localparam int unsigned WIDE_W = 40;
   localparam int unsigned PIPE_DELAY = 4;
   localparam int unsigned MIDDLE_W = 10;
   localparam int unsigned LOOKAHEAD = 5;  // counts placed up to the first shifted output
+  localparam int unsigned REFINE_LOOKAHEAD = 6;  // the same for the refinement, one step longer
   localparam int unsigned FREQ_SHIFT = 3;  // w_8 d over 32 bits, in Q2.22
 
   // ---------------------------------------------------------------------------
@@ -214,6 +216,8 @@ module flw_itr
   logic acq_gap_done;
   logic signed [TERR_W-1:0] error_1;
   logic signed [TERR_W-1:0] error_2;
+  logic signed [TERR_W-1:0] error_4;
+  logic signed [TERR_W-1:0] error_5;
 
   flw_itr_acq #(
       .FREQ_RESET(FREQ_RESET)
@@ -231,7 +235,9 @@ module flw_itr
       .o_early  (acq_early),
       .o_refine (acq_gap_done),
       .o_error_1(error_1),
-      .o_error_2(error_2)
+      .o_error_2(error_2),
+      .o_error_4(error_4),
+      .o_error_5(error_5)
   );
 
   // ---------------------------------------------------------------------------
@@ -243,40 +249,108 @@ module flw_itr
   logic signed [TERR_W-1:0] phase_error_r;
   logic signed [TERR_W-1:0] since_middle_r;
   logic signed [MU_W:0] step_msb;
+  logic signed [MIDDLE_W+2:0] since_start;
   logic signed [MIDDLE_W+2:0] since_middle;
+  logic signed [MIDDLE_W+2:0] since_middle_refine;
   logic signed [2*TERR_W-1:0] drift_phase;
   logic [MIDDLE_W-1:0] span_middle;
-  logic signed [TERR_W-1:0] since_middle_clamped;
-  logic signed [TERR_W-1:0] gap_prediction;
   logic acq_load;
   logic acq_refine;
 
+  function automatic logic signed [TERR_W-1:0] clamp_index(input logic signed [MIDDLE_W+2:0] index);
+    if (index < -(MIDDLE_W + 3)'(128)) begin
+      return TERR_W'(-128);
+    end else if (index > (MIDDLE_W + 3)'(127)) begin
+      return TERR_W'(127);
+    end
+    return TERR_W'(index);
+  endfunction
+
   // Outputs still placed at the old frequency are predicted from the last count
   assign step_msb = {1'b0, step_r[FREQ_W-1-:MU_W]};
-  assign since_middle = (MIDDLE_W + 3)'(grid_count_r)
-                      + (MIDDLE_W + 3)'(LOOKAHEAD * phase_count)
-                      - (MIDDLE_W + 3)'(i_cfg.acq_skip)
-                      - (MIDDLE_W + 3)'(span_middle);
+  assign since_start = (MIDDLE_W + 3)'(grid_count_r)
+                     - (MIDDLE_W + 3)'(i_cfg.acq_skip)
+                     - (MIDDLE_W + 3)'(span_middle);
+  assign since_middle = since_start + (MIDDLE_W + 3)'(LOOKAHEAD * phase_count);
+  assign since_middle_refine = since_start + (MIDDLE_W + 3)'(REFINE_LOOKAHEAD * phase_count);
   assign drift_phase = drift_r * since_middle_r;
   assign span_middle = resync_r ? MIDDLE_W'(RESYNC_SPAN + RESYNC_LEN / 2)
                                : MIDDLE_W'(ACQ_SPAN + ACQ_LEN / 2);
   assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
   assign acq_refine = (acq_state_r == ACQ_REFINE) && grid_armed_r;
 
-  // Phase of window 3 expected from windows 1 and 2
-  assign gap_prediction = TERR_W'((drift_r * $signed(
-      (TERR_W + 8)'(ACQ_GAP_LAG)
-  )) >>> ACQ_SPAN_SHIFT);
+  // ---------------------------------------------------------------------------
+  // Least-squares line through the five windows
+  // ---------------------------------------------------------------------------
 
-  always_comb begin
-    if (since_middle < -(MIDDLE_W + 3)'(128)) begin
-      since_middle_clamped = TERR_W'(-128);
-    end else if (since_middle > (MIDDLE_W + 3)'(127)) begin
-      since_middle_clamped = TERR_W'(127);
-    end else begin
-      since_middle_clamped = TERR_W'(since_middle);
-    end
+  // Windows 3, 4 and 5 are taken against the line of windows 1 and 2, whose
+  // own residuals are zero, so three weights give the slope and the offset
+  localparam int unsigned LINE_W = 2 * TERR_W + 1;
+  localparam int unsigned LINE_SUM_W = LINE_W + 8;
+  localparam int unsigned SLOPE_SHIFT = 13;  // slope weights in 1/8192 per bit
+  localparam int unsigned OFFSET_SHIFT = 6;  // offset weights in 1/64
+  localparam int unsigned FREQ_LINE_SHIFT = 5;  // slope times w_8 to Q2.22
+  localparam int SLOPE_3 = 48;
+  localparam int SLOPE_4 = -23;
+  localparam int SLOPE_5 = 20;
+  localparam int OFFSET_3 = 12;
+  localparam int OFFSET_4 = 14;
+  localparam int OFFSET_5 = 11;
+
+  typedef logic signed [LINE_W-1:0] line_t;
+  typedef logic signed [LINE_SUM_W-1:0] line_sum_t;
+
+  logic signed [TERR_W-1:0] gap_prediction;
+  logic signed [TERR_W-1:0] fill_prediction;
+  logic signed [TERR_W-1:0] tail_prediction;
+  logic signed [TERR_W-1:0] residual_3_r;
+  logic signed [TERR_W-1:0] residual_4_r;
+  logic signed [TERR_W-1:0] residual_5_r;
+  line_t phase_3_r;
+  line_t phase_4_r;
+  line_t phase_5_r;
+  line_t freq_3_r;
+  line_t freq_4_r;
+  line_t freq_5_r;
+  logic signed [TERR_W-1:0] line_offset_r;
+  line_sum_t offset_sum;
+  line_sum_t slope_phase;
+  line_sum_t slope_freq;
+
+  typedef logic signed [TERR_W+7:0] lag_t;
+
+  function automatic logic signed [TERR_W-1:0] predict(input logic signed [TERR_W-1:0] drift,
+                                                       input lag_t lag);
+    return TERR_W'((drift * lag) >>> ACQ_SPAN_SHIFT);
+  endfunction
+
+  assign gap_prediction = predict(drift_r, lag_t'(ACQ_GAP_LAG));
+  assign fill_prediction = predict(drift_r, lag_t'(ACQ_FILL_LAG));
+  assign tail_prediction = predict(drift_r, lag_t'(ACQ_TAIL_LAG));
+
+  assign offset_sum = LINE_SUM_W'(OFFSET_3) * LINE_SUM_W'(residual_3_r)
+                    + LINE_SUM_W'(OFFSET_4) * LINE_SUM_W'(residual_4_r)
+                    + LINE_SUM_W'(OFFSET_5) * LINE_SUM_W'(residual_5_r);
+  assign slope_phase = LINE_SUM_W'(SLOPE_3) * LINE_SUM_W'(phase_3_r)
+                     + LINE_SUM_W'(SLOPE_4) * LINE_SUM_W'(phase_4_r)
+                     + LINE_SUM_W'(SLOPE_5) * LINE_SUM_W'(phase_5_r);
+  assign slope_freq = LINE_SUM_W'(SLOPE_3) * LINE_SUM_W'(freq_3_r)
+                    + LINE_SUM_W'(SLOPE_4) * LINE_SUM_W'(freq_4_r)
+                    + LINE_SUM_W'(SLOPE_5) * LINE_SUM_W'(freq_5_r);
+
+  always_ff @(posedge i_clk) begin
+    phase_3_r     <= residual_3_r * since_middle_r;
+    phase_4_r     <= residual_4_r * since_middle_r;
+    phase_5_r     <= residual_5_r * since_middle_r;
+    freq_3_r      <= residual_3_r * step_msb;
+    freq_4_r      <= residual_4_r * step_msb;
+    freq_5_r      <= residual_5_r * step_msb;
+    line_offset_r <= TERR_W'(offset_sum >>> OFFSET_SHIFT);
   end
+
+  // ---------------------------------------------------------------------------
+  // Acquisition steps
+  // ---------------------------------------------------------------------------
 
   // A resync field's windows can end before the grid restart at the fastest
   // zones, so step 1 waits until the restarted grid has counted its first edge
@@ -307,6 +381,9 @@ module flw_itr
       window_2_error_r <= '0;
       phase_error_r    <= '0;
       since_middle_r   <= '0;
+      residual_3_r     <= '0;
+      residual_4_r     <= '0;
+      residual_5_r     <= '0;
     end else if (acq_entry) begin
       acq_state_r <= ACQ_MEASURE;
     end else if (acq_stop) begin
@@ -319,7 +396,7 @@ module flw_itr
             phase_error_r    <= error_2;
             window_2_error_r <= error_2;
             drift_r          <= error_2 - error_1;
-            since_middle_r   <= since_middle_clamped;
+            since_middle_r   <= clamp_index(since_middle);
           end
         end
         ACQ_PHASE: begin
@@ -333,19 +410,23 @@ module flw_itr
         ACQ_LOAD: begin
           acq_state_r <= resync_r ? ACQ_IDLE : ACQ_GAP_WAIT;
         end
-        // Refinement on the gap tone: the residual of window 3 against the
-        // line of windows 1 and 2 replaces the drift, and the phase step is
-        // the residual's share at the landing output
+        // Refinement: residuals, then their products, then the line's phase
+        // and frequency steps, which are written in the fourth step
         ACQ_GAP_WAIT: begin
           if (acq_gap_done) begin
             acq_state_r    <= ACQ_RESIDUAL;
-            drift_r        <= error_1 - window_2_error_r - gap_prediction;
-            since_middle_r <= since_middle_clamped;
+            residual_3_r   <= error_1 - window_2_error_r - gap_prediction;
+            residual_4_r   <= error_4 - window_2_error_r - fill_prediction;
+            residual_5_r   <= error_5 - window_2_error_r - tail_prediction;
+            since_middle_r <= clamp_index(since_middle_refine);
           end
         end
         ACQ_RESIDUAL: begin
+          acq_state_r <= ACQ_LINE;
+        end
+        ACQ_LINE: begin
           acq_state_r   <= ACQ_REFINE;
-          phase_error_r <= TERR_W'(drift_phase >>> ACQ_GAP_SHIFT);
+          phase_error_r <= line_offset_r + TERR_W'(slope_phase >>> SLOPE_SHIFT);
         end
         ACQ_REFINE: begin
           acq_state_r <= ACQ_IDLE;
@@ -524,8 +605,8 @@ module flw_itr
   assign drift_product = drift_r * step_msb;
 
   always_ff @(posedge i_clk) begin
-    if (acq_state_r == ACQ_RESIDUAL) begin
-      freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_GAP_SHIFT);
+    if (acq_state_r == ACQ_LINE) begin
+      freq_step_r <= WIDE_W'(slope_freq >>> FREQ_LINE_SHIFT);
     end else begin
       freq_step_r <= WIDE_W'(drift_product) <<< (FREQ_SHIFT + ACQ_LEN_SHIFT - ACQ_SPAN_SHIFT);
     end
@@ -689,6 +770,10 @@ module flw_itr
   a_load_after_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acq_state_r == ACQ_LOAD) && !acq_stop && !acq_entry |-> grid_armed_r);
+
+  a_refine_preamble_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acq_state_r == ACQ_GAP_WAIT) |-> !resync_r);
 
   a_step_sum_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

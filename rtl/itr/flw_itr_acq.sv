@@ -22,10 +22,12 @@ module flw_itr_acq
     output logic                               o_early,
     output logic                               o_refine,
     output logic signed [TERR_W-1:0]           o_error_1,
-    output logic signed [TERR_W-1:0]           o_error_2
+    output logic signed [TERR_W-1:0]           o_error_2,
+    output logic signed [TERR_W-1:0]           o_error_4,
+    output logic signed [TERR_W-1:0]           o_error_5
 );
 
-  localparam int unsigned WINDOWS = 3;
+  localparam int unsigned WINDOWS = 5;
   localparam int unsigned STEP_COUNT_W = 5;
   localparam int unsigned REMAINDER_W = FREQ_W + 1;
   localparam int unsigned INDEX_IN_W = TONE_INDEX_W + 1;
@@ -150,6 +152,10 @@ module flw_itr_acq
   bits_t window_2_end;
   bits_t window_3_start;
   bits_t window_3_end;
+  bits_t window_4_start;
+  bits_t window_4_end;
+  bits_t window_5_start;
+  bits_t window_5_end;
 
   // A resync field of 64 bits, placed within a few bits of the entry, has
   // room only for short windows that end well before the resync mark
@@ -175,6 +181,10 @@ module flw_itr_acq
   assign window_2_end   = bits_t'(i_skip) + span + length;
   assign window_3_start = bits_t'(i_skip) + bits_t'(ACQ_GAP);
   assign window_3_end   = bits_t'(i_skip) + bits_t'(ACQ_GAP + ACQ_GAP_LEN);
+  assign window_4_start = bits_t'(i_skip) + bits_t'(ACQ_FILL);
+  assign window_4_end   = bits_t'(i_skip) + bits_t'(ACQ_FILL + ACQ_FILL_LEN);
+  assign window_5_start = bits_t'(i_skip) + bits_t'(ACQ_TAIL);
+  assign window_5_end   = bits_t'(i_skip) + bits_t'(ACQ_TAIL + ACQ_TAIL_LEN);
 
   bits_t first_whole;
   bits_t next_whole;
@@ -203,6 +213,10 @@ module flw_itr_acq
           window_1_r[k] <= WIN_2;
         end else if (!short_span && (whole >= window_3_start) && (whole < window_3_end)) begin
           window_1_r[k] <= WIN_3;
+        end else if (!short_span && (whole >= window_4_start) && (whole < window_4_end)) begin
+          window_1_r[k] <= WIN_4;
+        end else if (!short_span && (whole >= window_5_start) && (whole < window_5_end)) begin
+          window_1_r[k] <= WIN_5;
         end else begin
           window_1_r[k] <= WIN_NONE;
         end
@@ -211,6 +225,10 @@ module flw_itr_acq
       last_1_r[1] <= armed && (first_whole < window_2_end) && (next_whole >= window_2_end);
       last_1_r[2] <= armed && !short_span && (first_whole < window_3_end)
                    && (next_whole >= window_3_end);
+      last_1_r[3] <= armed && !short_span && (first_whole < window_4_end)
+                   && (next_whole >= window_4_end);
+      last_1_r[4] <= armed && !short_span && (first_whole < window_5_end)
+                   && (next_whole >= window_5_end);
     end
   end
 
@@ -372,7 +390,7 @@ module flw_itr_acq
   // Phase of each window
   // ===========================================================================
 
-  logic [1:0] done;
+  logic [2:0] done;
   logic signed [DFT_W-1:0] real_scaled[WINDOWS];
   logic signed [DFT_W-1:0] imag_scaled[WINDOWS];
 
@@ -434,6 +452,47 @@ module flw_itr_acq
   assign o_done   = done[1] && first_ready_r;
   assign o_refine = done[0] && gap_pending_r;
 
+  // Windows 4 and 5 end at least 52 bits apart, so one CORDIC serves both,
+  // and its results are held for the refinement
+  logic tail_start;
+  logic tail_pending_r;
+  logic signed [DFT_W-1:0] fill_real;
+  logic signed [DFT_W-1:0] fill_imag;
+  logic signed [TERR_W-1:0] fill_error;
+
+  assign tail_start = start_r[4];
+  assign fill_real  = tail_start ? real_scaled[4] : real_scaled[3];
+  assign fill_imag  = tail_start ? imag_scaled[4] : imag_scaled[3];
+
+  flw_itr_cordic u_cordic_3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(start_r[3] || tail_start),
+      .i_real (fill_real),
+      .i_imag (fill_imag),
+      .o_done (done[2]),
+      .o_error(fill_error)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      tail_pending_r <= 1'b0;
+      o_error_4      <= '0;
+      o_error_5      <= '0;
+    end else begin
+      if (tail_start) begin
+        tail_pending_r <= 1'b1;
+      end else if (done[2]) begin
+        tail_pending_r <= 1'b0;
+      end
+      if (done[2] && tail_pending_r) begin
+        o_error_5 <= fill_error;
+      end else if (done[2]) begin
+        o_error_4 <= fill_error;
+      end
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -449,6 +508,12 @@ module flw_itr_acq
 
   a_cordic_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gap_start |-> first_ready_r && !start_r[0]);
+
+  a_tail_cordic_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_start |-> !start_r[3]);
+
+  a_tail_before_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gap_start |-> !tail_pending_r);
 
   a_offsets_follow_reciprocal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

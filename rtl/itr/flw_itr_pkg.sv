@@ -37,7 +37,12 @@ package flw_itr_pkg;
   localparam int unsigned ACQ_GAP = 144;  // bits from window 1 to window 3 on the gap tone
   localparam int unsigned ACQ_GAP_LEN = 20;  // bits of window 3
   localparam int unsigned ACQ_GAP_LAG = 74;  // bits from the middle of window 2 to that of window 3
-  localparam int unsigned ACQ_GAP_SHIFT = 7;  // refinement weight 1/128
+  localparam int unsigned ACQ_FILL = 32;  // bits from window 1 to window 4
+  localparam int unsigned ACQ_FILL_LEN = 32;  // bits of window 4
+  localparam int unsigned ACQ_TAIL = 96;  // bits from window 1 to window 5
+  localparam int unsigned ACQ_TAIL_LEN = 20;  // bits of window 5
+  localparam int ACQ_FILL_LAG = -32;  // bits from the middle of window 2 to that of window 4
+  localparam int ACQ_TAIL_LAG = 26;  // bits from the middle of window 2 to that of window 5
   localparam int unsigned ACQ_CNT_W = 10;
   localparam int unsigned RECIP_FRAC = 20;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;  // bits per sample, Q1.20
@@ -62,16 +67,18 @@ package flw_itr_pkg;
   localparam int unsigned FREQ_RANGE = 1 << 16;
   localparam int unsigned DELTA_MAX = 1 << 21;
   localparam int unsigned DELTA_W = 23;  // tracking phase step, within DELTA_MAX
-  localparam int unsigned PREDICT_LAG = 19;  // cycles from a phase step to Z
+  localparam int unsigned PREDICT_LAG = 18;  // cycles from a phase step to Z
   localparam int unsigned STEP_SUM_W = DELTA_W + $clog2(PREDICT_LAG);
   localparam int unsigned GEAR_WORDS = 256;  // tracking updates in the first gear
   localparam int unsigned GEAR_W = $clog2(GEAR_WORDS + 1);
 
-  typedef enum logic [1:0] {
-    WIN_NONE = 2'd0,
-    WIN_1    = 2'd1,
-    WIN_2    = 2'd2,
-    WIN_3    = 2'd3
+  typedef enum logic [2:0] {
+    WIN_NONE = 3'd0,
+    WIN_1    = 3'd1,
+    WIN_2    = 3'd2,
+    WIN_3    = 3'd3,
+    WIN_4    = 3'd4,
+    WIN_5    = 3'd5
   } acq_window_e;
 
   // ITR_CFG bits 29:0
