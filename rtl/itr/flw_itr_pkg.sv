@@ -26,7 +26,7 @@ package flw_itr_pkg;
   // ===========================================================================
 
   localparam int unsigned SAMPLE_DELAY = 16;  // cycles from i_sample to the interpolator
-  localparam int unsigned ITR_LATENCY = SAMPLE_DELAY + 6;  // i_sample to o_word, cycles
+  localparam int unsigned ITR_LATENCY = SAMPLE_DELAY + 4;  // i_sample to o_word, cycles
   localparam int unsigned ACQ_LEN = 32;  // bits per DFT window
   localparam int unsigned ACQ_LEN_SHIFT = $clog2(ACQ_LEN);
   localparam int unsigned ACQ_SPAN = 64;  // bits from window 1 to window 2
