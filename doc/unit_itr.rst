@@ -630,11 +630,11 @@ The table below gives the errors of the amplitude over seeds 1 to 4, with about
 Frequency (fs)  Worst error    RMS error      Limit
 =============== ============== ============== ========
 0.10            0.014 to 0.016 0.005          0.026
-0.20            0.022 to 0.029 0.009 to 0.011 0.039
-0.30            0.024 to 0.029 0.009 to 0.011 0.040
-0.35            0.037 to 0.040 0.016 to 0.017 0.052
-0.40            0.030 to 0.035 0.013 to 0.015 0.048
-0.4375          0.044 to 0.048 0.018 to 0.023 0.058
+0.20            0.022 to 0.026 0.009 to 0.011 0.039
+0.30            0.021 to 0.027 0.009 to 0.012 0.040
+0.35            0.035 to 0.041 0.015 to 0.017 0.052
+0.40            0.028 to 0.035 0.014 to 0.015 0.048
+0.4375          0.039 to 0.044 0.018 to 0.022 0.058
 =============== ============== ============== ========
 
 The eight-tap cubic interpolator that this design replaced gave 0.270 at
