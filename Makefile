@@ -26,6 +26,7 @@ endif
 -include $(wildcard dv/*/tests*.mk)
 -include dv/formal.mk
 -include scripts/code.mk
+-include scripts/farrow.mk
 -include model/model.mk
 include tools/tools.mk
 
@@ -46,8 +47,8 @@ $(VENV)/installed: requirements.txt
 	  -r requirements.txt
 	@touch $@
 
-code-gen code-check model-tables model-tables-check model-float-check errate errate-bitrate \
-  sram mutants: | $(PYTHON_ENV)
+code-gen code-check farrow-gen farrow-check model-tables model-tables-check model-float-check \
+  errate errate-bitrate sram mutants: | $(PYTHON_ENV)
 
 # =============================================================================
 # Tests
@@ -179,7 +180,7 @@ define summarize
 	    exit (fail > 0 || runs == 0) }'
 endef
 
-test: $(FIRST_BUILDS) code-check model-tables-check model-test sram $(ALL_RESULTS)
+test: $(FIRST_BUILDS) code-check farrow-check model-tables-check model-test sram $(ALL_RESULTS)
 	$(call summarize,$(ALL_RESULTS))
 
 # SRAM bits of every RAM wrapper instance against the requirement's limit

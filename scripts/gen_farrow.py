@@ -6,9 +6,12 @@
 
 Writes rtl/itr/flw_farrow_pkg.sv and prints the passband error of the design
 before and after rounding, the coefficient table and the bounds of the Horner
-values. Usage: gen_farrow.py [output]
+values. With --check it fails when the committed package differs from a fresh
+run instead of writing it.
 """
 
+import argparse
+import pathlib
 import sys
 
 import numpy as np
@@ -183,7 +186,13 @@ endpackage
 
 
 def main():
-    out = sys.argv[1] if len(sys.argv) > 1 else "rtl/itr/flw_farrow_pkg.sv"
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--output", type=pathlib.Path,
+                        default=pathlib.Path("rtl/itr/flw_farrow_pkg.sv"))
+    parser.add_argument("--check", action="store_true",
+                        help="fail when the package differs from a fresh run")
+    args = parser.parse_args()
+
     coef = design()
     table = quantize(coef)
     before = report(coef)
@@ -191,8 +200,14 @@ def main():
     bounds = horner_bounds(table)
     if max(bounds[:-1]) >= VALUE_LIMIT:
         sys.exit(f"gen_farrow: Horner values reach {max(bounds[:-1])}, limit {VALUE_LIMIT}")
-    with open(out, "w", encoding="ascii") as handle:
-        handle.write(package(table, after))
+    text = package(table, after)
+    if args.check:
+        if not args.output.exists() or args.output.read_text(encoding="ascii") != text:
+            sys.exit(f"gen_farrow: {args.output} differs from a fresh run")
+        print(f"gen_farrow: {args.output} matches a fresh run")
+        return
+    args.output.write_text(text, encoding="ascii")
+
     print("frequency (fs)        before     after")
     for (name, value), (_, rounded) in zip(before, after):
         print(f"  {name:<18} {value:8.4f}  {rounded:8.4f} ({20 * np.log10(rounded):6.1f} dB)")
