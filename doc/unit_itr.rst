@@ -115,8 +115,8 @@ rate (half the bit rate at 1.143 samples per bit), with two Lawson reweightings
 toward equal ripple and with unit gain at DC held for every fraction. They are
 rounded to units of 1/256 so that a constant input still passes at every
 fraction. The table below gives the largest magnitude of the complex error over
-the 256 fractions, before and after the rounding, as printed by the Farrow
-table generator.
+the 256 fractions, before and after the rounding, as printed by
+``make farrow-gen``.
 
 =================== ================ ================
 Frequency (fs)      Before rounding  After rounding
@@ -133,7 +133,7 @@ Frequency (fs)      Before rounding  After rounding
 The fraction has 8 bits and is truncated from the phase (section 3). The
 truncation delays every output by 1/512 sample on average, which the tracking
 loop takes up, and leaves a position error within +-1/512 sample. That error is
-at most 0.005 of the amplitude at 0.4375 fs.
+at most 0.0054 of the amplitude at 0.4375 fs.
 
 4.2 Arithmetic
 --------------
