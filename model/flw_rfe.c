@@ -408,7 +408,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memcpy(cfg->taps, taps, sizeof(taps));
   cfg->g1 = 10;
   cfg->g2 = 1;
-  cfg->track_delay = 33;
+  cfg->track_delay = 30;
   cfg->data_lag = 3;
 }
 
