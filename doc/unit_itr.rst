@@ -530,21 +530,24 @@ output. The bench's channel is symmetric, so it runs with a
 The table gives, over seeds 1 to 4 with the reset gains, the preamble
 or resync field bit at which the load takes effect, the RMS error over bits
 112 to 143 of the same field (the end of the preamble and SM1, or early data),
-and the RMS error over the data field. The test fails if the load lands at bit
-112 or later (bit 80 for a continuation) or if the data field RMS reaches the
-target of 0.05 bit.
+the RMS error over the data field, and the largest frequency error of the loop
+after the load and after the refinement. The test fails if the load lands at
+bit 112 or later (bit 80 for a continuation) or if the data field RMS reaches
+the target of 0.05 bit.
 
-=========== ======= ============== ================ ================
-Samples/bit Offset  Load at bit    Bits 112 to 143  Data field RMS
-=========== ======= ============== ================ ================
-2.000       +0.2 %  103 to 105     0.003 to 0.011   0.005 to 0.006
-2.000       -0.2 %  105 to 106     0.001 to 0.011   0.006
-1.143       +0.2 %  102 to 104     0.004 to 0.036   0.007 to 0.009
-1.143       -0.2 %  104 to 105     0.005 to 0.015   0.009
-1.500       +0.1 %  101 to 103     0.004 to 0.009   0.005 to 0.007
-1.143 cont. -0.2 %  61             0.020 to 0.035   0.007 to 0.009
-2.000 cont. +0.2 %  54             0.005 to 0.057   0.005 to 0.007
-=========== ======= ============== ================ ================
+=========== ======= ============ ============== ============== ========== ==========
+Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Frequency
+                                 143 RMS        RMS            error,     error,
+                                                               load       refined
+=========== ======= ============ ============== ============== ========== ==========
+2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.004 %
+2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004          0.011 %    0.010 %
+1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.006 0.035 %    0.014 %
+1.143       -0.2 %  104 to 105   0.005 to 0.015 0.005 to 0.006 0.007 %    0.009 %
+1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004 to 0.005 0.004 %    0.007 %
+1.143 cont. -0.2 %  61           0.019 to 0.034 0.005 to 0.006 0.001 %    n/a
+2.000 cont. +0.2 %  54           0.002 to 0.009 0.004 to 0.005 0.001 %    n/a
+=========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
 
@@ -568,8 +571,10 @@ measured with the same plant and method before the change, with the residual
 error then taken about a fixed lock point, so it is left out.
 
 The designs in the table below are the earlier one, gains of 8 and 17 with
-window 3 and a detector offset of 0, the same with the offset of 48, and the
-present loop with the step sum and two gears at its reset values.
+window 3 and a detector offset of 0, the same with the offset of 48, the loop
+with the step sum and two gears at its reset values, and the present design,
+which adds the five-window line of section 5.2 and the interpolator of
+section 4.
 
 ======= ======= ========= =========== ============= ============ ===========
 Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
@@ -587,10 +592,14 @@ Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
 0       -0.2 %  offset 48 0           0             0.045 %      0.033 bit
 7       +0.2 %  offset 48 1           0             0.055 %      0.046 bit
 7       -0.2 %  offset 48 3           0             0.051 %      0.045 bit
-0       +0.2 %  present   0           0             0.046 %      0.026 bit
-0       -0.2 %  present   0           0             0.045 %      0.026 bit
-7       +0.2 %  present   1           0             0.054 %      0.030 bit
-7       -0.2 %  present   1           0             0.051 %      0.029 bit
+0       +0.2 %  step sum  0           0             0.046 %      0.026 bit
+0       -0.2 %  step sum  0           0             0.045 %      0.026 bit
+7       +0.2 %  step sum  1           0             0.054 %      0.030 bit
+7       -0.2 %  step sum  1           0             0.051 %      0.029 bit
+0       +0.2 %  present   0           0             0.042 %      0.026 bit
+0       -0.2 %  present   0           0             0.042 %      0.026 bit
+7       +0.2 %  present   1           0             0.044 %      0.027 bit
+7       -0.2 %  present   1           0             0.042 %      0.027 bit
 ======= ======= ========= =========== ============= ============ ===========
 
 With the earlier design 408 of the 414 slips began in the first 2,000 data
@@ -599,15 +608,20 @@ two-window estimate, and most ran on to hundreds of bits. No sector lost its
 data start. Every ``cycle_slip`` flag was a real slip, and 7 of the 414
 slipped sectors slipped back before the postamble and were not flagged.
 In the later rows the frequency error is the one after the refinement on
-window 3. With an offset of 0 the 16 slips at the top zone all began in the
+the gap tone. With an offset of 0 the 16 slips at the top zone all began in the
 first 2,000 data bits and were all flagged. Fifteen of them were in sectors
 whose refined frequency error lay below about -0.1%, where the loop's hold
 range on early outputs ends, and these ran on by 350 to 470 bits by the
 postamble.
 With the offset of 48 the four slips at the top zone also begin in the first
 2,000 data bits, at refined frequency errors from -0.11% to +0.13%, end 1 to 4
-bits away, and are all flagged. With the present loop the two slips at the
+bits away, and are all flagged. With the step sum the two slips at the
 top zone are flagged and begin in the first 2,000 data bits.
+With the present design the line cuts the refined frequency error at the top
+zone by about 18%. Its two slips at the top zone begin at data bits 325 and
+404, at refined frequency errors of +0.09% and +0.11%, in the tail of the
+estimate, and are flagged. At 5.9 dB the slips are too few to tell the last
+two designs apart.
 
 8.3 Interpolator
 ----------------

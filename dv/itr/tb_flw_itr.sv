@@ -216,6 +216,23 @@ module tb_flw_itr;
   bit load_seen;
 
   longint done_cycle;
+  real load_freq_error;
+  real refined_freq_error;
+  logic load_r;
+  logic refine_r;
+
+  // Frequency error of the loop after the load and after the refinement
+  always @(posedge clk) begin
+    load_r   <= dut.acq_load;
+    refine_r <= dut.acq_refine;
+  end
+
+  always @(negedge clk) begin
+    real error;
+    error = real'(dut.step_r) / (samples_per_bit * real'(1 << PH_FRAC)) - 1.0;
+    if (measuring && load_r) load_freq_error = error;
+    if (measuring && refine_r) refined_freq_error = error;
+  end
 
   always @(posedge clk) begin
     if (!acq_done) done_cycle <= cycle + 1;
@@ -336,6 +353,8 @@ module tb_flw_itr;
     error_at_preamble_end = 2.0;
     error_at_load = 2.0;
     load_seen = 1'b0;
+    load_freq_error = 1.0;
+    refined_freq_error = 1.0;
 
     rst_n = 1'b0;
     mode = MODE_IDLE;
@@ -373,10 +392,11 @@ module tb_flw_itr;
     early = load_seen && (load_bit < real'(resync ? RESYNC_LOCK_BIT : LOCK_BIT));
     passed = (rms < TARGET_RMS) && !itr_error && early && (measured > DATA_BITS - 16);
     $display(
-        "case %0d: %.3f samples/bit, offset %.2f%%, phase %.3f bit: load effective at preamble bit %.0f (%s), error after load %.3f, at preamble end %.3f, rms over bits %0d to %0d %.4f, data field rms %.4f max %.3f bit over %0d outputs, itr_error %0d: %s",
+        "case %0d: %.3f samples/bit, offset %.2f%%, phase %.3f bit: load effective at preamble bit %.0f (%s), error after load %.3f, at preamble end %.3f, rms over bits %0d to %0d %.4f, data field rms %.4f max %.3f bit over %0d outputs, frequency error %.4f%% after the load, %.4f%% refined, itr_error %0d: %s",
         number, spb, offset * 100.0, phase_bits, load_bit, early ? "before SM1" : "LATE",
         error_at_load, error_at_preamble_end, LOCK_BIT, PREAMBLE_BITS + SM_BITS - 1, mark_rms, rms,
-        worst, measured, itr_error, passed ? "meets 0.05" : "MISSES 0.05");
+        worst, measured, 100.0 * load_freq_error, resync ? 0.0 : 100.0 * refined_freq_error,
+        itr_error, passed ? "meets 0.05" : "MISSES 0.05");
   endtask
 
   initial begin
