@@ -7,7 +7,7 @@ Timing recovery (flw_itr)
 
 flw_itr turns the asynchronous front-end samples (1.143 to 2.0 samples per
 bit) into baud-rate samples. A phase accumulator places the outputs of each
-cycle on the sample grid, an eight-tap cubic Farrow interpolator computes them,
+cycle on the sample grid, a 14-tap quartic Farrow interpolator computes them,
 and a gearbox packs them into words of eight with a valid flag. Between four
 and eight outputs fall in one cycle.
 
@@ -17,8 +17,11 @@ as they arrive, over two windows of 32 bits whose starts are 64 bits apart.
 The interpolator works on the same samples delayed by ``SAMPLE_DELAY`` = 16
 cycles, so the phase of the second window loads the accumulator (zero-phase
 start), and the phase difference of the two windows corrects the frequency,
-before the end of the preamble reaches the interpolator. A third window on the
-tone between SM1 and SM2 refines the frequency and phase after SM1.
+before the end of the preamble reaches the interpolator. Two more windows
+cover the rest of the preamble and a fifth lies on the tone between SM1 and
+SM2. After SM1 a least-squares line through the phases of all five windows
+refines the frequency and phase, because the frequency error left by the load
+is what makes the loop slip.
 After acquisition a Mueller-Muller detector on the equalized samples and the
 tentative decisions of flw_eq drives a proportional-integral loop. Its gains
 are scaled by the zone's samples per bit, so the loop's bandwidth and damping
@@ -29,7 +32,7 @@ the detector output sets where on the bit the loop locks. In a hold the
 accumulator runs free at the last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
-``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 23 exported by
+``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 20 exported by
 ``flw_itr_pkg``. The top level derives the delay of the sync unit's capture
 side from it.
 
@@ -89,47 +92,119 @@ following edge lies on sample 0 of the word sampled at the delayed entry edge.
 The count invariant is checked in two ways. The accumulator flags an error when
 ``q_8 < 8`` (an output would be lost) or ``q_0 < -2`` (an output below the
 interpolator window). The running count of placed outputs, modulo 256, is
-compared after edge t+6 with eight times the words sent plus the gearbox fill,
+compared after edge t+3 with eight times the words sent plus the gearbox fill,
 where t is the edge that placed them. A sample on ``i_sample`` at edge t
-therefore leaves on ``o_word`` after edge t+23 at the earliest, 16 cycles for
-the delay line and 7 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
+therefore leaves on ``o_word`` after edge t+20 at the earliest, 16 cycles for
+the delay line and 4 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
 ``i_error_clear``, and a concurrent assertion fires on it.
 
 4. Interpolator
 ===============
 
-The interpolator uses the samples ``x_i = x[m - 3 + i]`` for i = 0 to 7, taken
-from the previous, current and next input cycle, and the generated coefficient
-table ``C[j][i]`` (units of 1/256) of the Farrow package. The least-squares
-design over 0 to 0.44 of the sample rate gives the passband error below, taken
-as the largest magnitude of the complex error over all fractions.
+The interpolator is a 14-tap Farrow filter whose polynomial is quartic in the
+centred fraction. Its sub-filters are formed once for every input sample
+position, and the outputs of a cycle share them. Each output selects the five
+sub-filter values of its base sample and evaluates the polynomial at its
+fraction in four Horner steps.
 
-=================== ================
-Frequency (fs)      Worst error
-=================== ================
-0.10                0.033 (-29.6 dB)
-0.20                0.024 (-32.3 dB)
-0.30                0.016 (-36.0 dB)
-0.35                0.084 (-21.5 dB)
-0.40                0.022 (-33.2 dB)
-0.44                0.289 (-10.8 dB)
-0 to 0.44, RMS      0.046 (-26.8 dB)
-=================== ================
+4.1 Response
+------------
 
-The arithmetic is exact integer arithmetic with the roundings given here. All
-divisions are floors.
+The coefficients were designed by least squares over 0 to 0.4375 of the sample
+rate (half the bit rate at 1.143 samples per bit), with two Lawson reweightings
+toward equal ripple and with unit gain at DC held for every fraction. They are
+rounded to units of 1/256 so that a constant input still passes at every
+fraction. The table below gives the largest magnitude of the complex error over
+the 256 fractions, before and after the rounding, as printed by
+``make farrow-gen``.
+
+=================== ================ ================
+Frequency (fs)      Before rounding  After rounding
+=================== ================ ================
+0.10                0.004            0.006 (-43.9 dB)
+0.20                0.023            0.019 (-34.4 dB)
+0.30                0.026            0.020 (-34.0 dB)
+0.35                0.033            0.032 (-29.8 dB)
+0.40                0.027            0.028 (-31.1 dB)
+0.4375              0.034            0.038 (-28.5 dB)
+0 to 0.4375, RMS    0.015            0.016 (-36.2 dB)
+=================== ================ ================
+
+The fraction has 8 bits and is truncated from the phase (section 3). The
+truncation delays every output by 1/512 sample on average, which the tracking
+loop takes up, and leaves a position error within +-1/512 sample. That error is
+at most 0.0054 of the amplitude at 0.4375 fs.
+
+4.2 Arithmetic
+--------------
+
+The coefficient table ``C[j][i]`` (units of 1/256) is generated into the Farrow
+package and is listed below. Row j multiplies the j-th power of the centred
+fraction, and column i the sample ``x[m - 6 + i]``. Every row obeys
+``C[j][13 - i] = (-1)^j C[j][i]``, row 0 sums to 256, and the other rows sum
+to 0.
+
+=== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+j   i=0   1     2     3     4     5     6     7     8     9     10    11    12    13
+=== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+0   6     -8    11    -19   28    -52   162   162   -52   28    -19   11    -8    6
+1   -1    1     -2    5     -11   34    -323  323   -34   11    -5    2     -1    1
+2   -30   41    -55   90    -134  234   -146  -146  234   -134  90    -55   41    -30
+3   3     -5    10    -20   46    -140  277   -277  140   -46   20    -10   5     -3
+4   22    -30   39    -62   86    -101  46    46    -101  86    -62   39    -30   22
+=== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+
+Sample indices count from lane 0 of the input word that the positions belong
+to (section 3), so index -1 is lane 7 of the word before it and index 8 is lane
+0 of the word after it. The input samples ``x`` are 8-bit two's complement.
+For every sample position s the five sub-filter values are
 
 .. math::
 
-   v_j &= \left\lfloor \left(\textstyle\sum_i C[j][i]\, x_i + 32\right) / 64 \right\rfloor
-        \quad (j = 0 \ldots 3,\ \text{units of } 1/4 \text{ LSB}) \\
-   u_2 &= \mathrm{sat}_{14}(v_2 + \lfloor v_3 \mu / 256 \rfloor) \\
-   u_1 &= \mathrm{sat}_{14}(v_1 + \lfloor u_2 \mu / 256 \rfloor) \\
-   y   &= \mathrm{sat}_{14}(v_0 + \lfloor u_1 \mu / 256 \rfloor) \\
-   \mathit{out} &= \mathrm{sat}_8(\lfloor (y + 2) / 4 \rfloor)
+   v_j(s) = \left\lfloor \left(\textstyle\sum_{i=0}^{13} C[j][i]\, x[s - 6 + i] + 16\right) / 32 \right\rfloor
+   \quad (j = 0 \ldots 4,\ \text{units of } 1/8 \text{ LSB})
 
-``sat_14`` clamps to -8,192 to 8,191. The interpolator has five register stages
-after the accumulator (window select, sub-filters and the three Horner steps).
+An output with base sample m and fraction ``mu`` takes ``v_j = v_j(m)`` and
+``t = mu - 128`` (from -128 to 127) and forms
+
+.. math::
+
+   u_3 &= v_3 + \lfloor v_4\, t / 256 \rfloor \\
+   u_2 &= v_2 + \lfloor u_3\, t / 256 \rfloor \\
+   u_1 &= v_1 + \lfloor u_2\, t / 256 \rfloor \\
+   y   &= v_0 + \lfloor u_1\, t / 256 \rfloor \\
+   \mathit{out} &= \mathrm{sat}_8(\lfloor (y + 4) / 8 \rfloor)
+
+All divisions are floors. The values ``v_j``, ``u_3``, ``u_2``, ``u_1`` and
+``y`` lie within -5,900 to 5,900 for every input and fraction, so they are
+held in 14 bits and need no saturation. ``sat_8`` clamps to -128 to 127.
+
+The base samples m run from -2 to 7 (section 3). With 14 taps an output
+therefore reads only the previous, current and next input words, and the
+checks of section 3 stay as they are. A base sample outside that range occurs
+only after the range error of section 3. The interpolator then takes
+``s = (m + 2) mod 16``, uses the values of base sample ``s - 2`` when s is 9
+or less and gives 0 otherwise.
+
+4.3 Pipeline
+------------
+
+The stages are given below for the positions registered at edge t, which
+belong to the input word sampled at edge t-1. The sub-filter values are formed
+from the input words alone, so their stage runs beside the accumulator and adds
+nothing to the delay of the timing loop. Two Horner steps are taken in each of
+the next two stages.
+
+=========== ================================================================
+Edge        Step
+=========== ================================================================
+t           ``v_j(s)`` of lanes 0 to 7 of the word sampled at t-1 registered,
+            and those of lanes 6 and 7 of the word sampled at t-2 kept
+t+1         values of each output's base sample selected, ``u_3`` formed,
+            ``u_2`` registered
+t+2         ``u_1`` and ``y`` formed, ``out`` registered
+t+3         outputs appended in the gearbox, word registered
+=========== ================================================================
 
 The gearbox appends the outputs of each cycle in order behind the samples it
 holds (at most seven). When eight or more are present the first eight leave as
@@ -169,14 +244,18 @@ E + 16, output j of the interpolator after that edge lies on ``kappa = j``
 length ``N`` is 32 bits and the span ``P`` is 64 bits. Window 3 holds the
 samples with ``S + 144 <= floor(kappa) < S + 164``, which lie on the tone
 between SM1 and SM2 when the preamble starts between 8 bits before and 4 bits
-after the entry edge. Samples are counted only between the entry edge and the
+after the entry edge. Window 4 holds the samples with
+``S + 32 <= floor(kappa) < S + 64``, between windows 1 and 2, and window 5
+those with ``S + 96 <= floor(kappa) < S + 116``, which end before the last
+preamble bit for the same placement of the preamble. Samples are counted only between the entry edge and the
 next ``MODE_IDLE``, and a sample of a word with ``i_valid`` low counts as zero.
 
 When ``i_mode`` was ``MODE_HOLD`` in the cycle before the entry edge, the
 fragment is a continuation. Its resync field holds only 64 bits and starts
 within a few bits of ``kappa = 0``, so ``N`` is 16 bits and ``P`` is 32 bits
 for that acquisition, and window 2 ends at bit 52 with ``S`` = 4, well before
-the resync mark. A resync field has no gap tone, so window 3 is not used.
+the resync mark. A resync field has no gap tone, so windows 3, 4 and 5 are not
+used.
 
 The kernel index is ``k = floor((kappa mod 4) * 16 + 1/2) mod 64``, computed as
 ``kappa`` bits 21 to 15 plus one, shifted right by one. The weights are read from
@@ -195,7 +274,9 @@ q   real weight (cos)      imaginary weight (-sin)
 
 Each window sums sample times weight into ``I`` and ``Q`` (22 bits, exact), and
 the CORDIC takes ``floor(I / 256)`` and ``floor(Q / 256)`` (14 bits). Window 3
-shares the CORDIC of window 1.
+shares the CORDIC of window 1, and windows 4 and 5 share a third CORDIC. The
+phases ``e_4`` and ``e_5`` are held from their CORDIC results until the next
+entry edge.
 
 5.2 Phase and load
 ------------------
@@ -255,31 +336,55 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
 
-Window 3 runs through the same pipeline, and its phase ``e_3`` refines the
-frequency and phase of a preamble acquisition in three more steps. Step R1 is
+Windows 3, 4 and 5 run through the same pipeline, and their phases refine the
+frequency and phase of a preamble acquisition in four more steps. Step R1 is
 the edge t + 10 for the word that holds the last sample of window 3 (the word
 in which ``floor(kappa)`` of the next word's lane 0 reaches ``S + 164``).
+Windows 4 and 5 end at least 48 bits earlier, so ``e_4`` and ``e_5`` are held by
+then.
 
-#. At step R1 the unit takes the residual of window 3 against the line of
-   windows 1 and 2, ``r = wrap_8(e_3 - e_2 - floor(74 d / 64))``, where 74 bits
-   separate the middles of windows 2 and 3, and ``M`` as in step 1.
-#. At step R2 the phase step ``g = wrap_8(floor(r M / 128))`` is formed, and
-   the frequency step ``2 r w_8`` is taken with ``w_8`` of this edge.
-#. At step R3 ``w <- w - 2 r w_8`` (clamped as in tracking) and
-   ``D = -256 g w_8`` are written. A tracking update due at this edge is
-   dropped.
+#. At step R1 the unit takes the residuals of windows 3, 4 and 5 against the
+   line of windows 1 and 2 through ``e_2``, and ``M`` as in step 1 but with
+   ``J + 6 n`` in place of ``J + 5 n``. The middles of windows 3, 4 and 5 lie
+   74, -32 and 26 bits from that of window 2.
 
-The refined line keeps the phase of window 2 and corrects the drift of windows
-1 and 2 by ``r / 128`` per bit. Its slope weighs ``e_1``, ``e_2`` and ``e_3``
-by -54, -10 and 64 (units of 1/8,192 per bit), which cuts the variance of the
-slope by a factor of about 3.4 against the two windows alone.
+   .. math::
+
+      r_3 &= \mathrm{wrap}_8(e_3 - e_2 - \lfloor 74 d / 64 \rfloor) \\
+      r_4 &= \mathrm{wrap}_8(e_4 - e_2 - \lfloor -32 d / 64 \rfloor) \\
+      r_5 &= \mathrm{wrap}_8(e_5 - e_2 - \lfloor 26 d / 64 \rfloor)
+
+#. At step R2 the products ``p_i = r_i M`` and ``u_i = r_i w_8`` (i = 3, 4, 5,
+   8 x 8 bits, with ``w_8`` of this edge) and the intercept
+   ``h = floor((12 r_3 + 14 r_4 + 11 r_5) / 64)`` are registered.
+#. At step R3 the phase step and the frequency step are registered.
+
+   .. math::
+
+      g &= \mathrm{wrap}_8\left(h + \lfloor (48 p_3 - 23 p_4 + 20 p_5) / 8192 \rfloor\right) \\
+      F &= \lfloor (48 u_3 - 23 u_4 + 20 u_5) / 32 \rfloor
+
+#. At step R4 ``w <- w - F`` (clamped as in tracking) and ``D = -256 g w_8``
+   (``w_8`` of this edge) are written. A tracking update due at this edge is
+   dropped. The first output placed with them is placed two edges later.
+
+The residuals of windows 1 and 2 against their own line are zero, so the
+weights above are those of the least-squares line through the five phases,
+with each window weighted by its length. The slope weights ``-23``, ``20`` and
+``48`` are in units of 1/8,192 per bit, and ``h`` is the line's offset from
+``e_2`` at the middle of window 2 (weights in units of 1/64). Against windows 1
+and 2 alone, the line cuts the variance of the slope by a factor of about 4.2.
+A fit over every tone bit that can lie in a window whatever the placement of
+the preamble (S to S + 116, and window 3) would cut it by 4.4, so the five
+windows come within 2% of the RMS error that the preamble and the gap tone
+allow with this kernel. Section 8.2 gives the measured RMS error.
 
 A continuation keeps the loop frequency held across the wedge, because its
 short windows would estimate the frequency far less well than the loop has
 tracked it. Its step 3 writes ``w`` with the value that ``w`` had at the
 delayed entry edge, clamped as in tracking, instead of the correction above.
 Its ``d`` still enters ``f``, because the accumulator runs at ``i_freq``
-from the delayed entry edge up to the load. It takes no steps R1 to R3.
+from the delayed entry edge up to the load. It takes no steps R1 to R4.
 
 Step 3 must come after the delayed entry edge E + 16. It comes at least 20
 cycles after E for ``i_freq`` of 1.0 and above, because step 1 is taken at
@@ -327,7 +432,7 @@ cycle before E + 4 (sampled at E + 4)
 
 where ``freq`` is ``i_freq``. ``Z b 2^7`` is the phase error in samples (22
 fraction bits) for a detector slope of 512 per bit. ``S`` is the sum of the
-tracking steps ``D`` written at the ``PREDICT_LAG`` = 19 edges before E + 3,
+tracking steps ``D`` written at the ``PREDICT_LAG`` = 16 edges before E + 3,
 with a zero for every edge without a tracking write (a load or refinement step
 does not count). These steps were placed after the outputs that ``Z`` was
 taken from, so ``e`` is the error that remains to be corrected. Taking them
@@ -345,8 +450,8 @@ value, so the accumulator runs free. An undelayed ``MODE_IDLE`` stops the
 acquisition.
 
 From the accumulator's output to the next ``D`` the loop has a delay of about
-19 cycles (interpolator, gearbox, flw_eq and the stages above), which is 76
-bits at 2.0 samples per bit and 133 bits at 1.143. Without the step sum
+16 cycles (interpolator, gearbox, flw_eq and the stages above), which is 64
+bits at 2.0 samples per bit and 112 bits at 1.143. Without the step sum
 ``S`` the strongest gains the top zone took with that delay were a proportional
 gain of ``Z b 2^2`` and an integral gain of ``Z b 2^-7``, which the reset
 shifts double. The first gear pulls in the frequency error left by the
@@ -377,7 +482,7 @@ to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at
 5.9 dB. The loop slipped before it caught up, and because the detector's
 mean output over a slipping cycle is negative, ``w`` then ran away to its
 clamp. About half the sectors at 5.9 dB failed that way (section
-8.2). The stronger gains and the refinement on window 3 remove most of these
+8.2). The stronger gains and the refinement on the gap tone remove most of these
 slips. Without the detector offset, a frequency error below about -0.1% after
 the refinement still ran away at the top zone, because early outputs met the
 weak side of the S-curve. With it the remaining slips come from either sign of
@@ -425,21 +530,24 @@ output. The bench's channel is symmetric, so it runs with a
 The table gives, over seeds 1 to 4 with the reset gains, the preamble
 or resync field bit at which the load takes effect, the RMS error over bits
 112 to 143 of the same field (the end of the preamble and SM1, or early data),
-and the RMS error over the data field. The test fails if the load lands at bit
-112 or later (bit 80 for a continuation) or if the data field RMS reaches the
-target of 0.05 bit.
+the RMS error over the data field, and the largest frequency error of the loop
+after the load and after the refinement. The test fails if the load lands at
+bit 112 or later (bit 80 for a continuation) or if the data field RMS reaches
+the target of 0.05 bit.
 
-=========== ======= ============== ================ ================
-Samples/bit Offset  Load at bit    Bits 112 to 143  Data field RMS
-=========== ======= ============== ================ ================
-2.000       +0.2 %  103 to 105     0.003 to 0.011   0.005 to 0.006
-2.000       -0.2 %  105 to 106     0.001 to 0.011   0.006
-1.143       +0.2 %  102 to 104     0.004 to 0.036   0.007 to 0.009
-1.143       -0.2 %  104 to 105     0.005 to 0.015   0.009
-1.500       +0.1 %  101 to 103     0.004 to 0.009   0.005 to 0.007
-1.143 cont. -0.2 %  61             0.020 to 0.035   0.007 to 0.009
-2.000 cont. +0.2 %  54             0.005 to 0.057   0.005 to 0.007
-=========== ======= ============== ================ ================
+=========== ======= ============ ============== ============== ========== ==========
+Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Frequency
+                                 143 RMS        RMS            error,     error,
+                                                               load       refined
+=========== ======= ============ ============== ============== ========== ==========
+2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.004 %
+2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004          0.011 %    0.010 %
+1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.006 0.035 %    0.014 %
+1.143       -0.2 %  104 to 105   0.005 to 0.015 0.005 to 0.006 0.007 %    0.009 %
+1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004 to 0.005 0.004 %    0.007 %
+1.143 cont. -0.2 %  61           0.019 to 0.034 0.005 to 0.006 0.001 %    n/a
+2.000 cont. +0.2 %  54           0.002 to 0.009 0.004 to 0.005 0.001 %    n/a
+=========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
 
@@ -463,8 +571,10 @@ measured with the same plant and method before the change, with the residual
 error then taken about a fixed lock point, so it is left out.
 
 The designs in the table below are the earlier one, gains of 8 and 17 with
-window 3 and a detector offset of 0, the same with the offset of 48, and the
-present loop with the step sum and two gears at its reset values.
+window 3 and a detector offset of 0, the same with the offset of 48, the loop
+with the step sum and two gears at its reset values, and the present design,
+which adds the five-window line of section 5.2 and the interpolator of
+section 4.
 
 ======= ======= ========= =========== ============= ============ ===========
 Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
@@ -482,10 +592,14 @@ Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
 0       -0.2 %  offset 48 0           0             0.045 %      0.033 bit
 7       +0.2 %  offset 48 1           0             0.055 %      0.046 bit
 7       -0.2 %  offset 48 3           0             0.051 %      0.045 bit
-0       +0.2 %  present   0           0             0.046 %      0.026 bit
-0       -0.2 %  present   0           0             0.045 %      0.026 bit
-7       +0.2 %  present   1           0             0.054 %      0.030 bit
-7       -0.2 %  present   1           0             0.051 %      0.029 bit
+0       +0.2 %  step sum  0           0             0.046 %      0.026 bit
+0       -0.2 %  step sum  0           0             0.045 %      0.026 bit
+7       +0.2 %  step sum  1           0             0.054 %      0.030 bit
+7       -0.2 %  step sum  1           0             0.051 %      0.029 bit
+0       +0.2 %  present   0           0             0.042 %      0.026 bit
+0       -0.2 %  present   0           0             0.042 %      0.026 bit
+7       +0.2 %  present   1           0             0.044 %      0.027 bit
+7       -0.2 %  present   1           0             0.042 %      0.027 bit
 ======= ======= ========= =========== ============= ============ ===========
 
 With the earlier design 408 of the 414 slips began in the first 2,000 data
@@ -494,20 +608,48 @@ two-window estimate, and most ran on to hundreds of bits. No sector lost its
 data start. Every ``cycle_slip`` flag was a real slip, and 7 of the 414
 slipped sectors slipped back before the postamble and were not flagged.
 In the later rows the frequency error is the one after the refinement on
-window 3. With an offset of 0 the 16 slips at the top zone all began in the
+the gap tone. With an offset of 0 the 16 slips at the top zone all began in the
 first 2,000 data bits and were all flagged. Fifteen of them were in sectors
 whose refined frequency error lay below about -0.1%, where the loop's hold
 range on early outputs ends, and these ran on by 350 to 470 bits by the
 postamble.
 With the offset of 48 the four slips at the top zone also begin in the first
 2,000 data bits, at refined frequency errors from -0.11% to +0.13%, end 1 to 4
-bits away, and are all flagged. With the present loop the two slips at the
+bits away, and are all flagged. With the step sum the two slips at the
 top zone are flagged and begin in the first 2,000 data bits.
+With the present design the line cuts the refined frequency error at the top
+zone by about 18%. Its two slips at the top zone begin at data bits 325 and
+404, at refined frequency errors of +0.09% and +0.11%, in the tail of the
+estimate, and are flagged. At 5.9 dB the slips are too few to tell the last
+two designs apart.
 
 8.3 Interpolator
 ----------------
 
-The interpolator alone is measured by ``make test-itr_interp_band`` with
-full-scale tones at random positions. Its worst error is 0.045 at 0.125 fs,
-0.055 at 0.25 fs and 0.270 at 0.4375 fs (half the bit rate at 1.143 samples per
-bit), of the amplitude.
+The interpolator alone is measured by ``make test-itr_interp_band``. The bench
+drives tones of amplitude 100 LSB, rounded to 8 bits, with random base samples
+from -2 to 7, random fractions, random output counts and one input word in 16
+marked invalid. It compares every output that counts with its own model of the
+arithmetic of section 4.2, which must agree exactly, and with the ideal tone at
+the output position. A run of full-range random samples then drives the output
+into saturation, where only the exact comparison applies. The test fails on any
+difference from the model, or when the worst error at a tone exceeds the table's
+worst error of section 4.1 plus 0.02 for the 8-bit input and output and the
+floors of the datapath.
+
+The table below gives the errors of the amplitude over seeds 1 to 4, with about
+10,000 outputs a tone and seed. Every output agreed with the bench's model.
+
+=============== ============== ============== ========
+Frequency (fs)  Worst error    RMS error      Limit
+=============== ============== ============== ========
+0.10            0.014 to 0.016 0.005          0.026
+0.20            0.022 to 0.026 0.009 to 0.011 0.039
+0.30            0.021 to 0.027 0.009 to 0.012 0.040
+0.35            0.035 to 0.041 0.015 to 0.017 0.052
+0.40            0.028 to 0.035 0.014 to 0.015 0.048
+0.4375          0.039 to 0.044 0.018 to 0.022 0.058
+=============== ============== ============== ========
+
+The eight-tap cubic interpolator that this design replaced gave 0.270 at
+0.4375 fs on the bench of that time.
