@@ -54,9 +54,10 @@ Port                Dir   Type                         Description
 ``o_filling``       out   logic                        a sample array is being filled
 ``o_fill_rows``     out   [ROW_W-1:0]                  rows written to that array
 ``o_read_idle``     out   logic                        gate low and no sector before the end of its data
+``o_boundary``      out   logic                        sector boundary of the parameter banks
 =================== ===== ============================ ================================================
 
-All outputs are driven from flops.
+All outputs but ``o_boundary`` are driven from flops.
 
 3. Mode sequencer
 =================
@@ -257,6 +258,13 @@ sector pending a continuation is ignored.
 ``o_read_idle`` is high when the gate is low, the mode is ``MODE_IDLE``, no
 fragment waits for its delayed rise, and no sector is between its delayed rise
 and its last event.
+
+``o_boundary`` marks the sector boundaries at which flw_regs copies a bank. It
+is high in cycle ``g`` of a rise with ``i_frag.cont`` low, and in every cycle
+in which the conditions of ``o_read_idle`` hold, with the gate of that cycle
+rather than of the one before. It is formed from ``i_read_gate`` without a
+register, so that the copy takes place at the edge that first samples the gate
+at its new level, and it is never high together with ``o_announce``.
 
 6. Reset
 ========

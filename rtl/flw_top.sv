@@ -79,6 +79,7 @@ module flw_top
   logic                       announce;
   frag_t                      announce_frag;
   logic                       read_idle;
+  logic                       boundary;
   logic                       deliver_valid;
   status_t                    deliver_status;
   logic                       wst_valid;
@@ -120,12 +121,11 @@ module flw_top
       .o_target_switch (target_switch),
       .i_eq_active     (eq_active),
       .i_target_active (target_active),
-      .o_pred_snap     (pred_snap),
-      .o_limit_snap    (limit_snap),
+      .o_pred_active   (pred_snap),
+      .o_limit_active  (limit_snap),
       .o_stat_clear    (stat_clear),
       .o_vga_load      (vga_load),
-      .i_announce      (announce),
-      .i_read_idle     (read_idle),
+      .i_boundary      (boundary),
       .i_deliver_valid (deliver_valid),
       .i_deliver_status(deliver_status),
       .i_wst_valid     (wst_valid),
@@ -373,7 +373,8 @@ module flw_top
       .o_sample_req   (fe_sample_req),
       .o_filling      (filling),
       .o_fill_rows    (fill_rows),
-      .o_read_idle    (read_idle)
+      .o_read_idle    (read_idle),
+      .o_boundary     (boundary)
   );
 
   flw_sched u_sched (

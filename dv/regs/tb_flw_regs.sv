@@ -29,15 +29,14 @@ module tb_flw_regs;
   logic                            target_switch;
   eq_set_t                         eq_active;
   target_t                         target_active;
-  predictor_set_t                  pred_snap;
-  limit_set_t                      limit_snap;
+  predictor_set_t                  pred_active;
+  limit_set_t                      limit_active;
   logic                            stat_clear;
   logic                            vga_load;
   int                              vga_loads;
   logic           [           7:0] vga_load_value;
 
-  logic                            announce = 1'b0;
-  logic                            read_idle = 1'b0;
+  logic                            boundary = 1'b0;
   logic                            deliver_valid = 1'b0;
   status_t                         deliver_status = '0;
   logic                            wst_valid = 1'b0;
@@ -110,12 +109,11 @@ module tb_flw_regs;
       .o_target_switch (target_switch),
       .i_eq_active     (eq_active),
       .i_target_active (target_active),
-      .o_pred_snap     (pred_snap),
-      .o_limit_snap    (limit_snap),
+      .o_pred_active   (pred_active),
+      .o_limit_active  (limit_active),
       .o_stat_clear    (stat_clear),
       .o_vga_load      (vga_load),
-      .i_announce      (announce),
-      .i_read_idle     (read_idle),
+      .i_boundary      (boundary),
       .i_deliver_valid (deliver_valid),
       .i_deliver_status(deliver_status),
       .i_wst_valid     (wst_valid),
@@ -354,12 +352,14 @@ module tb_flw_regs;
     expect_reg(12'h00C, 32'h0000_000A);
     expect_reg(12'h124, 32'h0000_010A);
     @(negedge clk);
-    announce = 1'b1;
+    boundary = 1'b1;
     #0.1;
-    check(limit_snap == limit_set_t'({4'd4, 6'd5, 7'd17}),
-          "snapshot sees the copied limits in the boundary cycle");
+    check(limit_active == limit_set_t'({4'd3, 6'd10, 7'd30}),
+          "active limits kept up to the edge that ends the boundary cycle");
     @(negedge clk);
-    announce = 1'b0;
+    boundary = 1'b0;
+    check(limit_active == limit_set_t'({4'd4, 6'd5, 7'd17}),
+          "active limits copied at the edge that ends the boundary cycle");
     expect_reg(12'h00C, 32'h0000_0000);
     expect_reg(12'h124, 32'h0000_2233);
     expect_reg(12'h1C4, 32'h0011_0504);
@@ -374,12 +374,12 @@ module tb_flw_regs;
     pwdata = 32'h0000_4455;
     pstrb  = 4'hF;
     @(negedge clk);
-    penable   = 1'b1;
-    read_idle = 1'b1;
+    penable  = 1'b1;
+    boundary = 1'b1;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
-    read_idle = 1'b0;
+    boundary = 1'b0;
     expect_reg(12'h124, 32'h0000_2233);
     expect_reg(12'h120, 32'h0000_4455);
 

@@ -60,6 +60,8 @@ module tb_flw_sync;
   logic filling;
   logic [ROW_W-1:0] fill_rows;
   logic read_idle;
+  logic boundary;
+  logic boundary_r;
 
   flw_sync #(
       .TRACK_DELAY(TRACK_DELAY)
@@ -84,8 +86,12 @@ module tb_flw_sync;
       .o_sample_req   (sample_req),
       .o_filling      (filling),
       .o_fill_rows    (fill_rows),
-      .o_read_idle    (read_idle)
+      .o_read_idle    (read_idle),
+      .o_boundary     (boundary)
   );
+
+  // Boundary of the cycle that an edge ends
+  always @(posedge clk) boundary_r <= boundary;
 
   // ===========================================================================
   // Sector content
@@ -347,6 +353,8 @@ module tb_flw_sync;
       end
       if (age == 1) begin
         if (announce != !frag.cont) fail("announce pulse missing or extra");
+        if (announce && !boundary_r) fail("no boundary in the announcement cycle");
+        if (boundary) fail("boundary in the cycle after a rise");
         if (announce && (announce_frag != frag)) fail("announced descriptor differs");
       end
     end
@@ -603,7 +611,7 @@ module tb_flw_sync;
       fail($sformatf("%0d of %0d sectors reported", sector_seen, sectors.size()));
     if (announced != expected_announces)
       fail($sformatf("%0d announcements, expected %0d", announced, expected_announces));
-    if (!read_idle) fail("not idle at the end");
+    if (!read_idle || !boundary) fail("not idle at the end");
     $display("%s: %0d sectors, %0d events (%0d starts, %0d ends)", test_name, sectors.size(),
              events, start_events, end_events);
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -33,15 +33,14 @@ module flw_regs
     input  eq_set_t i_eq_active,
     input  target_t i_target_active,
 
-    // Values a sector announced in this cycle takes
-    output predictor_set_t o_pred_snap,
-    output limit_set_t     o_limit_snap,
+    // Active sets, which a sector takes in the cycle after its announcement
+    output predictor_set_t o_pred_active,
+    output limit_set_t     o_limit_active,
     output logic           o_stat_clear,
     output logic           o_vga_load,
 
-    // Sector boundaries
-    input logic i_announce,
-    input logic i_read_idle,
+    // Sector boundary
+    input logic i_boundary,
 
     // Events and statistics
     input logic                      i_deliver_valid,
@@ -226,14 +225,12 @@ module flw_regs
   limit_set_t                 limit_active_r;
   logic           [BANKS-1:0] pending_r;
   logic           [BANKS-1:0] pending_set;
-  logic                       boundary;
   logic           [BANKS-1:0] apply;
 
-  assign boundary = i_announce || i_read_idle;
   assign pending_set = (wr_en && is_addr(
       addr_r, REG_BANK_SWITCH
   )) ? (i_pwdata[BANKS-1:0] & {BANKS{i_pstrb[0]}}) : '0;
-  assign apply = boundary ? pending_r : '0;
+  assign apply = i_boundary ? pending_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,10 +300,8 @@ module flw_regs
   assign o_target_bank   = target_bank_r;
   assign o_eq_switch     = apply[BANK_EQ];
   assign o_target_switch = apply[BANK_TGT];
-
-  // A sector announced in a boundary cycle already sees the copied set
-  assign o_pred_snap     = apply[BANK_PRED] ? pred_shadow_r : pred_active_r;
-  assign o_limit_snap    = apply[BANK_LIM] ? limit_shadow_r : limit_active_r;
+  assign o_pred_active   = pred_active_r;
+  assign o_limit_active  = limit_active_r;
 
   // ===========================================================================
   // Statistics
@@ -672,6 +667,6 @@ module flw_regs
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
   a_pending_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (boundary && !pending_set[BANK_LIM] && pending_r[BANK_LIM]) |=> !pending_r[BANK_LIM]);
+    (i_boundary && !pending_set[BANK_LIM] && pending_r[BANK_LIM]) |=> !pending_r[BANK_LIM]);
 
 endmodule

@@ -29,7 +29,8 @@ module flw_sync
     output sample_req_t             o_sample_req,
     output logic                    o_filling,
     output logic        [ROW_W-1:0] o_fill_rows,
-    output logic                    o_read_idle
+    output logic                    o_read_idle,
+    output logic                    o_boundary
 );
 
   // ===========================================================================
@@ -248,16 +249,28 @@ module flw_sync
       .o_idle      (capture_idle)
   );
 
+  // ===========================================================================
+  // Sector boundaries
+  // ===========================================================================
+
+  logic read_idle;
   logic read_idle_r;
+
+  assign read_idle = !i_read_gate && (mode_nxt == MODE_IDLE) && !fifo_valid && !rise_r
+                   && capture_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_idle_r <= 1'b0;
     end else begin
-      read_idle_r <= !i_read_gate && (mode_nxt == MODE_IDLE) && !fifo_valid && !rise_r
-                   && capture_idle;
+      read_idle_r <= read_idle;
     end
   end
+
+  // The boundary is taken straight from the gate, so that a bank copy lands
+  // at the edge that first samples the gate at its new level. The registered
+  // announcement comes one cycle later, when the copy is already done.
+  assign o_boundary      = (rise && !i_frag.cont) || read_idle;
 
   assign o_mode          = mode_r;
   assign o_hold          = hold_r;
@@ -280,5 +293,9 @@ module flw_sync
 
   a_announce_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) announce_r |=> !announce_r);
+
+  // The scheduler takes a sector's sets in the cycle after its boundary
+  a_no_boundary_at_announce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) announce_r |-> !o_boundary);
 
 endmodule
