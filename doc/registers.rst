@@ -73,8 +73,9 @@ clears them, ``LAST_MSE``, ``LAST_ITERS`` and ``STATUS.ITR_ERROR`` at once, so
 that a read set up in the cycle after the access phase of the write already
 returns zero. The sector counters, ``LAST_ITERS`` and ``ITER_TOTAL`` include a
 delivered packet in a read set up in the third cycle after the edge at which its
-last beat is accepted, or later. ``CNT_LOST`` includes a lost sector from the third cycle after its
-announcement, which is the cycle after the gate is first seen high.
+last beat is accepted, or later. ``CNT_LOST`` includes a lost sector in a read
+set up in the third cycle after the edge that first samples its read gate high,
+or later.
 
 The event of a delivered packet is the edge at which its last beat is
 accepted, and that of a lost sector is its announcement cycle. A clear and an

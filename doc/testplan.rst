@@ -552,9 +552,12 @@ delivered clean or corrected carries the written payload.
        marks, a sector is lost at each edge from two before to two after
        the edge that ends the access phase of a ``STAT_CLEAR`` write.
        ``CNT_LOST`` must read zero after the losses before that edge and one
-       after the others. ``STATUS`` keeps a depth of eight, ``IRQ.LOST`` is
-       set, and once the stream runs the queued sectors leave in order and
-       the next sector carries ``lost_before``.
+       after the others. Two more sectors are lost with a read of
+       ``CNT_LOST`` set up in the second and then in the third cycle after
+       the edge that first samples the gate high, and only the later read
+       must include the loss. ``STATUS`` keeps a depth of eight,
+       ``IRQ.LOST`` is set, and once the stream runs the queued sectors
+       leave in order and the next sector carries ``lost_before``.
    * - ``top_case_shadow_copy``
      - Three sectors at 24 dB, each with a switch of the limits requested at
        data bit 12,000 and the gate held 600 bits past the postamble, so
@@ -1019,7 +1022,8 @@ test is listed under Not yet covered.
      - ``top_case_meet``
    * - Unlisted address and write to a read-only register
      - ``top_case_meet``
-   * - Lost sector around the access phase of a ``STAT_CLEAR`` write
+   * - Lost sector around the access phase of a ``STAT_CLEAR`` write, and
+       the first read that includes it
      - ``top_case_lost_clear``
    * - Shadow register written in the cycle in which its bank is copied
      - ``top_case_shadow_copy``

@@ -291,12 +291,13 @@ endtask
 // =============================================================================
 
 // Sets the read gate so that the edge that first samples the new level lies
-// `offset` edges after the edge that ends the access phase of an APB write.
+// `offset` edges after the edge that ends the access phase of an APB access.
 // With `first` not negative the gate moves where wait_field would move it
-// for a field that starts at that track bit. Returns the offset seen and the
-// time of the gate edge.
-task automatic gate_at_write(bit level, int offset, logic [11:0] address, logic [31:0] data,
-                             real first, output int seen, output longint gate_time);
+// for a field that starts at that track bit. Returns the offset seen, the
+// time of the gate edge and the data read.
+task automatic gate_at_access(bit level, int offset, bit write, logic [11:0] address,
+                              logic [31:0] data, real first, output int seen,
+                              output longint gate_time, output logic [31:0] rdata);
   int     write_delay = (offset < -1) ? -1 - offset : 0;
   int     gate_delay = offset + 1 + write_delay;
   longint write_edge = -1;
@@ -310,9 +311,11 @@ task automatic gate_at_write(bit level, int offset, logic [11:0] address, logic 
   end
   fork
     begin
+      bit slverr;
       repeat (write_delay) @(negedge clk);
-      apb.write(address, data);
+      apb.access(write, address, data, write ? 4'hF : 4'h0, rdata, slverr);
       write_edge = $time;
+      if (slverr) fail($sformatf("PSLVERR on %03h", address));
     end
     begin
       repeat (gate_delay) @(negedge clk);
@@ -323,6 +326,13 @@ task automatic gate_at_write(bit level, int offset, logic [11:0] address, logic 
   join
   seen = int'((gate_edge - write_edge) / CLOCK_PERIOD);
   gate_time = gate_edge;
+endtask
+
+task automatic gate_at_write(bit level, int offset, logic [11:0] address, logic [31:0] data,
+                             real first, output int seen, output longint gate_time);
+  logic [31:0] rdata;
+
+  gate_at_access(level, offset, 1'b1, address, data, first, seen, gate_time, rdata);
 endtask
 
 // Edge of a bank copy, which sets IRQ.BANK for the next cycle, found from
@@ -356,9 +366,12 @@ endfunction
 // With the output stalled and eight sectors queued, a sector is lost at each
 // edge from two before to two after the edge that ends the access phase of a
 // STAT_CLEAR write. A loss before that edge is cleared, and one at it or
-// later is counted.
+// later is counted. Then CNT_LOST is read with its setup phase in the second
+// and then in the third cycle after a loss, and only the later read includes
+// it.
 task automatic test_case_lost_clear();
   int          offsets[5] = '{-2, -1, 0, 1, 2};
+  int          read_offsets[2] = '{-3, -4};
   logic [31:0] value;
   int          seen;
   longint      rise_time;
@@ -387,6 +400,29 @@ task automatic test_case_lost_clear();
     check_register(REG_CNT_LOST, 32'(seen >= 0),
                    $sformatf("CNT_LOST, sector lost %0d edges after the edge that ends the STAT_CLEAR access phase",
                              seen));
+  end
+
+  // First read that includes a loss
+  foreach (read_offsets[i]) begin
+    logic [31:0] count_before;
+
+    read_register(REG_CNT_LOST, count_before);
+    tb.frag_tag  <= 8'h68 + 8'(i);
+    tb.frag_lba  <= LBA_W'(i);
+    tb.frag_cont <= 1'b0;
+    tb.frag_len  <= '0;
+    gate_at_access(1'b1, read_offsets[i], 1'b0, REG_CNT_LOST, '0, -1.0, seen, rise_time, value);
+    wait_cycles(12);
+    tb.read_gate <= 1'b0;
+    wait_cycles(20);
+    if (seen != read_offsets[i]) begin
+      fail($sformatf("read planned to end %0d edges after the loss, placed at %0d",
+                     -read_offsets[i], -seen));
+    end
+    if (value != count_before + 32'(seen <= -4)) begin
+      fail($sformatf("CNT_LOST %0d read with its setup phase %0d cycles after the loss, %0d before it",
+                     value, -seen - 1, count_before));
+    end
   end
   apb.read(REG_STATUS, value);
   if (value[7:4] != 4'd8) fail($sformatf("STATUS %08h after the losses, expected depth 8", value));

@@ -334,7 +334,9 @@ module flw_regs
   assign o_vga_load = vga_load_r;
 
   // Events and the clear are registered together, so that a clear and an
-  // event of one cycle still meet, and the counters start from flops
+  // event of one cycle still meet, and the counters start from flops. A lost
+  // sector is not, because the scheduler reports it two cycles after its
+  // announcement, where a packet comes one cycle after its last beat.
   logic           stat_clear_r;
   logic           deliver_valid_r;
   result_e        deliver_result_r;
@@ -343,7 +345,6 @@ module flw_regs
   logic           deliver_overrun_r;
   logic    [ 2:0] deliver_passes_r;
   logic    [ 6:0] deliver_iterations_r;
-  logic           lost_r;
   logic           itr_error_event_r;
   logic           det_busy_r;
   logic           ldpc_busy_r;
@@ -355,7 +356,6 @@ module flw_regs
     if (!i_rst_n) begin
       stat_clear_r      <= 1'b0;
       deliver_valid_r   <= 1'b0;
-      lost_r            <= 1'b0;
       itr_error_event_r <= 1'b0;
       det_busy_r        <= 1'b0;
       ldpc_busy_r       <= 1'b0;
@@ -364,7 +364,6 @@ module flw_regs
     end else begin
       stat_clear_r      <= stat_clear;
       deliver_valid_r   <= i_deliver_valid;
-      lost_r            <= i_lost;
       itr_error_event_r <= i_itr_error;
       det_busy_r        <= i_det_busy && count_en_r;
       ldpc_busy_r       <= i_ldpc_busy && count_en_r;
@@ -430,7 +429,7 @@ module flw_regs
         count_r[CNT_LAST_ITER] <= {21'd0, deliver_passes_r, 1'b0, deliver_iterations_r};
         count_r[CNT_ITER_SUM]  <= count_r[CNT_ITER_SUM] + {25'd0, deliver_iterations_r};
       end
-      if (lost_r) count_r[CNT_LOST] <= count_r[CNT_LOST] + 32'd1;
+      if (i_lost) count_r[CNT_LOST] <= count_r[CNT_LOST] + 32'd1;
       if (det_busy_r) count_r[CNT_DET_BUSY] <= count_r[CNT_DET_BUSY] + 32'd1;
       if (ldpc_busy_r) count_r[CNT_LDPC_BUSY] <= count_r[CNT_LDPC_BUSY] + 32'd1;
       if (cycle_r) cycles_r <= cycles_r + 32'd1;
@@ -485,7 +484,7 @@ module flw_regs
     irq_set[IRQ_FAILED]  = deliver_failed;
     irq_set[IRQ_NO_SYNC] = deliver_valid_r && deliver_no_sync_r;
     irq_set[IRQ_OVERRUN] = deliver_valid_r && deliver_overrun_r;
-    irq_set[IRQ_LOST]    = lost_r;
+    irq_set[IRQ_LOST]    = i_lost;
     irq_set[IRQ_WRITE]   = i_wst_valid && (i_wst_code != WST_OK);
     irq_set[IRQ_ITR]     = i_itr_error;
     irq_set[IRQ_SERVO]   = i_servo_valid;

@@ -198,7 +198,6 @@ weakness, with its reason. The failing tests are listed in
 - Up to about 0.16 unit of a thermal-asperity pop is left to the slow baseline loop when the guard ends.
 - Both thermal-asperity pops of `top_case_ta_preamble` clip the ADC, so the popped sectors usually fail; a weaker pop did not raise the flag, and no test shows a sector decoding under a flagged pop over its preamble.
 - Coverage: the CRC-64 matrix functions run only while the simulator builds its model, so `flw_crc64` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected.
-- A sector lost at the edge before the one that ends the access phase of a `STAT_CLEAR` write is counted after the clear, where the register section clears it, because the loss reaches the counters one edge later than a delivered packet, so `top_case_lost_clear` fails. The register section says that `CNT_LOST` includes a lost sector from the third cycle after its announcement and calls that the cycle after the gate is first seen high, which is another cycle, and no test checks either.
 - The detector's acquisition recursion forms its branch costs without noise prediction, with the mean of the pattern scales and no bias (detector section), which took the unit from 122,904 to 94,682 um2. Its output is bit-identical to the full form at the reset predictor, bias and scale settings that every test and error-rate run uses. Its effect with programmed predictors, and under strongly pattern-dependent media noise, has not been measured by a committed run.
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - The interpolator loses about 4% of a constant input at mid fractions, because the rounded Farrow coefficient rows do not sum exactly; a design with exact row sums raised the error at 0.1 of the sample rate from 0.033 to 0.048 and was not taken.
