@@ -99,7 +99,7 @@ it is 5.7 dB, from the zone-7 point of 5.20 dB (`make errate`).
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines (3,996 of 4,064) and 98.6% of branches (1,443 of 1,464) over 168 seed runs; all 76 cover properties hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all six pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound (queue of 4, 3 slots) unbounded by induction, and two cover tasks; the scheduler's proof took 332 s beside the test jobs | `make formal` |
 | One top-level test on the block's synthesized netlist | passes | `top_readback` seed 1 passed on 1,397,687 cells in 339 s | `make gls` |
-| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met with 132 ps to spare, 269,817 um2, 1,193,306 cells, before the `VGA_INIT` load was added | `make synth-flw_top` |
+| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | missed by 9 ps: met with 116 ps to spare, 269,668 um2, 1,191,169 cells, the latest path inside a CORDIC stage of the interpolator's acquisition; the tree before the bank boundary was taken from the read gate gave 128 ps on the same kind of path | `make synth-flw_top` |
 
 Cell area per unit from `make synth-UNIT` (for example `make synth-flw_det`).
 Synthesis aims at the clock period less the 125 ps that layout is expected
@@ -115,8 +115,8 @@ area. Units not changed since the previous table keep its figures.
 | `flw_wr` | 4,132 | 29,315 | 461 ps |
 | `flw_eq` | 3,410 | 23,963 | 126 ps |
 | `flw_sched` | 3,393 | 23,544 | 201 ps |
-| `flw_regs` | 1,596 | 11,341 | 705 ps |
-| `flw_sync` | 1,296 | 8,776 | 831 ps |
+| `flw_regs` | 1,549 | 10,835 | 703 ps |
+| `flw_sync` | 1,296 | 8,767 | 716 ps |
 | `flw_fmt` | 685 | 5,270 | 862 ps |
 | `flw_servo` | 567 | 3,942 | 427 ps |
 | `flw_fe` | 460 | 3,405 | 273 ps |
@@ -138,8 +138,8 @@ against its RTL with `make equiv-UNIT EQUIV_ROUTED=1`.
 | `flw_fe` | 3,701 | 0 | 386.2 | 40.7 | 1,209.6 | 33.1 | equivalent |
 | `flw_servo` | 4,352 | 0 | 855.4 | 34.6 | 1,708.3 | 21.9 | equivalent, in one step (26 s) and module by module |
 | `flw_fmt` | 5,960 | 0 | 1,619.1 | 56.9 | 1,814.0 | 33.5 | equivalent |
-| `flw_sync` | 11,051 | 0 | 909.7 | 54.9 | 1,475.8 | 23.1 | equivalent |
-| `flw_regs` | 13,198 | 0 | 968.1 | 34.2 | 1,304.9 | 27.4 | equivalent |
+| `flw_sync` | 11,074 | 0 | 909.6 | 53.6 | 1,321.1 | 23.1 | equivalent |
+| `flw_regs` | 12,599 | 0 | 997.1 | 35.0 | 1,297.4 | 27.4 | equivalent |
 | `flw_eq` | 26,343 | 0 | 555.9 | 53.9 | 1,297.9 | 24.4 | equivalent |
 | `flw_sched` | 26,087 | 0 | 1,039.2 | 63.6 | 1,531.8 | 27.1 | equivalent |
 | `flw_wr` | 30,793 | 0 | 972.4 | 46.8 | 1,332.2 | 28.8 | equivalent |
