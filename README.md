@@ -189,6 +189,7 @@ weakness, with its reason. The failing tests are listed in
 - The detector is 94,682 um2 against an aim of 90,000 (`make synth-flw_det`), after two attempts. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
+- The whole block's synthesis estimate has 116 ps to spare, 9 ps short of the 125 ps margin (`make synth-flw_top`). Its latest path lies inside a CORDIC stage of the interpolator's acquisition, where the tree before the bank boundary change gave 128 ps, so the figure moves with how synthesis builds that stage rather than with the changed units.
 - The `VGA_INIT` field of `FE_CFG` has no effect of its own: the VGA code takes its reset constant 0x80 in reset, because the register bank takes its reset values at the same edge, and the field's own reset value is the same 0x80.
 - Place and route: the whole block has not been laid out, the decoder's group bank only at half its rows, and the decoder's control pipeline and message routing (12,366 cells) not at all. The synthesis tool reads the port delays' register reference only as the clock itself. The bank's layout needed 10 um halos around its register-file macros to clear router violations at their pins, which a 64-row trial did not clear.
 - Equivalence: the routed `flw_itr` with x fully checked gave no answer within 5,066 s of a 5,400 s run, which is a failure, and it is proved only with x as don't-care. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines apart.
