@@ -33,15 +33,14 @@ module flw_regs
     input  eq_set_t i_eq_active,
     input  target_t i_target_active,
 
-    // Values a sector announced in this cycle takes
-    output predictor_set_t o_pred_snap,
-    output limit_set_t     o_limit_snap,
+    // Active sets, which a sector takes in the cycle after its announcement
+    output predictor_set_t o_pred_active,
+    output limit_set_t     o_limit_active,
     output logic           o_stat_clear,
     output logic           o_vga_load,
 
-    // Sector boundaries
-    input logic i_announce,
-    input logic i_read_idle,
+    // Sector boundary
+    input logic i_boundary,
 
     // Events and statistics
     input logic                      i_deliver_valid,
@@ -226,14 +225,12 @@ module flw_regs
   limit_set_t                 limit_active_r;
   logic           [BANKS-1:0] pending_r;
   logic           [BANKS-1:0] pending_set;
-  logic                       boundary;
   logic           [BANKS-1:0] apply;
 
-  assign boundary = i_announce || i_read_idle;
   assign pending_set = (wr_en && is_addr(
       addr_r, REG_BANK_SWITCH
   )) ? (i_pwdata[BANKS-1:0] & {BANKS{i_pstrb[0]}}) : '0;
-  assign apply = boundary ? pending_r : '0;
+  assign apply = i_boundary ? pending_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,10 +300,8 @@ module flw_regs
   assign o_target_bank   = target_bank_r;
   assign o_eq_switch     = apply[BANK_EQ];
   assign o_target_switch = apply[BANK_TGT];
-
-  // A sector announced in a boundary cycle already sees the copied set
-  assign o_pred_snap     = apply[BANK_PRED] ? pred_shadow_r : pred_active_r;
-  assign o_limit_snap    = apply[BANK_LIM] ? limit_shadow_r : limit_active_r;
+  assign o_pred_active   = pred_active_r;
+  assign o_limit_active  = limit_active_r;
 
   // ===========================================================================
   // Statistics
@@ -339,7 +334,9 @@ module flw_regs
   assign o_vga_load = vga_load_r;
 
   // Events and the clear are registered together, so that a clear and an
-  // event of one cycle still meet, and the counters start from flops
+  // event of one cycle still meet, and the counters start from flops. A lost
+  // sector is not, because the scheduler reports it two cycles after its
+  // announcement, where a packet comes one cycle after its last beat.
   logic           stat_clear_r;
   logic           deliver_valid_r;
   result_e        deliver_result_r;
@@ -348,7 +345,6 @@ module flw_regs
   logic           deliver_overrun_r;
   logic    [ 2:0] deliver_passes_r;
   logic    [ 6:0] deliver_iterations_r;
-  logic           lost_r;
   logic           itr_error_event_r;
   logic           det_busy_r;
   logic           ldpc_busy_r;
@@ -360,7 +356,6 @@ module flw_regs
     if (!i_rst_n) begin
       stat_clear_r      <= 1'b0;
       deliver_valid_r   <= 1'b0;
-      lost_r            <= 1'b0;
       itr_error_event_r <= 1'b0;
       det_busy_r        <= 1'b0;
       ldpc_busy_r       <= 1'b0;
@@ -369,7 +364,6 @@ module flw_regs
     end else begin
       stat_clear_r      <= stat_clear;
       deliver_valid_r   <= i_deliver_valid;
-      lost_r            <= i_lost;
       itr_error_event_r <= i_itr_error;
       det_busy_r        <= i_det_busy && count_en_r;
       ldpc_busy_r       <= i_ldpc_busy && count_en_r;
@@ -435,7 +429,7 @@ module flw_regs
         count_r[CNT_LAST_ITER] <= {21'd0, deliver_passes_r, 1'b0, deliver_iterations_r};
         count_r[CNT_ITER_SUM]  <= count_r[CNT_ITER_SUM] + {25'd0, deliver_iterations_r};
       end
-      if (lost_r) count_r[CNT_LOST] <= count_r[CNT_LOST] + 32'd1;
+      if (i_lost) count_r[CNT_LOST] <= count_r[CNT_LOST] + 32'd1;
       if (det_busy_r) count_r[CNT_DET_BUSY] <= count_r[CNT_DET_BUSY] + 32'd1;
       if (ldpc_busy_r) count_r[CNT_LDPC_BUSY] <= count_r[CNT_LDPC_BUSY] + 32'd1;
       if (cycle_r) cycles_r <= cycles_r + 32'd1;
@@ -490,7 +484,7 @@ module flw_regs
     irq_set[IRQ_FAILED]  = deliver_failed;
     irq_set[IRQ_NO_SYNC] = deliver_valid_r && deliver_no_sync_r;
     irq_set[IRQ_OVERRUN] = deliver_valid_r && deliver_overrun_r;
-    irq_set[IRQ_LOST]    = lost_r;
+    irq_set[IRQ_LOST]    = i_lost;
     irq_set[IRQ_WRITE]   = i_wst_valid && (i_wst_code != WST_OK);
     irq_set[IRQ_ITR]     = i_itr_error;
     irq_set[IRQ_SERVO]   = i_servo_valid;
@@ -672,6 +666,6 @@ module flw_regs
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
   a_pending_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (boundary && !pending_set[BANK_LIM] && pending_r[BANK_LIM]) |=> !pending_r[BANK_LIM]);
+    (i_boundary && !pending_set[BANK_LIM] && pending_r[BANK_LIM]) |=> !pending_r[BANK_LIM]);
 
 endmodule

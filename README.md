@@ -99,7 +99,7 @@ it is 5.7 dB, from the zone-7 point of 5.20 dB (`make errate`).
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines (3,996 of 4,064) and 98.6% of branches (1,443 of 1,464) over 168 seed runs; all 76 cover properties hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all six pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound (queue of 4, 3 slots) unbounded by induction, and two cover tasks; the scheduler's proof took 332 s beside the test jobs | `make formal` |
 | One top-level test on the block's synthesized netlist | passes | `top_readback` seed 1 passed on 1,397,687 cells in 339 s | `make gls` |
-| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met with 132 ps to spare, 269,817 um2, 1,193,306 cells, before the `VGA_INIT` load was added | `make synth-flw_top` |
+| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | missed by 9 ps: met with 116 ps to spare, 269,668 um2, 1,191,169 cells, the latest path inside a CORDIC stage of the interpolator's acquisition; the tree before the bank boundary was taken from the read gate gave 128 ps on the same kind of path | `make synth-flw_top` |
 
 Cell area per unit from `make synth-UNIT` (for example `make synth-flw_det`).
 Synthesis aims at the clock period less the 125 ps that layout is expected
@@ -115,8 +115,8 @@ area. Units not changed since the previous table keep its figures.
 | `flw_wr` | 4,132 | 29,315 | 461 ps |
 | `flw_eq` | 3,410 | 23,963 | 126 ps |
 | `flw_sched` | 3,393 | 23,544 | 201 ps |
-| `flw_regs` | 1,596 | 11,341 | 705 ps |
-| `flw_sync` | 1,296 | 8,776 | 831 ps |
+| `flw_regs` | 1,549 | 10,835 | 703 ps |
+| `flw_sync` | 1,296 | 8,767 | 716 ps |
 | `flw_fmt` | 685 | 5,270 | 862 ps |
 | `flw_servo` | 567 | 3,942 | 427 ps |
 | `flw_fe` | 460 | 3,405 | 273 ps |
@@ -138,8 +138,8 @@ against its RTL with `make equiv-UNIT EQUIV_ROUTED=1`.
 | `flw_fe` | 3,701 | 0 | 386.2 | 40.7 | 1,209.6 | 33.1 | equivalent |
 | `flw_servo` | 4,352 | 0 | 855.4 | 34.6 | 1,708.3 | 21.9 | equivalent, in one step (26 s) and module by module |
 | `flw_fmt` | 5,960 | 0 | 1,619.1 | 56.9 | 1,814.0 | 33.5 | equivalent |
-| `flw_sync` | 11,051 | 0 | 909.7 | 54.9 | 1,475.8 | 23.1 | equivalent |
-| `flw_regs` | 13,198 | 0 | 968.1 | 34.2 | 1,304.9 | 27.4 | equivalent |
+| `flw_sync` | 11,074 | 0 | 909.6 | 53.6 | 1,321.1 | 23.1 | equivalent |
+| `flw_regs` | 12,599 | 0 | 997.1 | 35.0 | 1,297.4 | 27.4 | equivalent |
 | `flw_eq` | 26,343 | 0 | 555.9 | 53.9 | 1,297.9 | 24.4 | equivalent |
 | `flw_sched` | 26,087 | 0 | 1,039.2 | 63.6 | 1,531.8 | 27.1 | equivalent |
 | `flw_wr` | 30,793 | 0 | 972.4 | 46.8 | 1,332.2 | 28.8 | equivalent |
@@ -189,6 +189,7 @@ weakness, with its reason. The failing tests are listed in
 - The detector is 94,682 um2 against an aim of 90,000 (`make synth-flw_det`), after two attempts. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
+- The whole block's synthesis estimate has 116 ps to spare, 9 ps short of the 125 ps margin (`make synth-flw_top`). Its latest path lies inside a CORDIC stage of the interpolator's acquisition, where the tree before the bank boundary change gave 128 ps, so the figure moves with how synthesis builds that stage rather than with the changed units.
 - The `VGA_INIT` field of `FE_CFG` has no effect of its own: the VGA code takes its reset constant 0x80 in reset, because the register bank takes its reset values at the same edge, and the field's own reset value is the same 0x80.
 - Place and route: the whole block has not been laid out, the decoder's group bank only at half its rows, and the decoder's control pipeline and message routing (12,366 cells) not at all. The synthesis tool reads the port delays' register reference only as the clock itself. The bank's layout needed 10 um halos around its register-file macros to clear router violations at their pins, which a 64-row trial did not clear.
 - Equivalence: the routed `flw_itr` with x fully checked gave no answer within 5,066 s of a 5,400 s run, which is a failure, and it is proved only with x as don't-care. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines apart.
@@ -198,7 +199,6 @@ weakness, with its reason. The failing tests are listed in
 - Up to about 0.16 unit of a thermal-asperity pop is left to the slow baseline loop when the guard ends.
 - Both thermal-asperity pops of `top_case_ta_preamble` clip the ADC, so the popped sectors usually fail; a weaker pop did not raise the flag, and no test shows a sector decoding under a flagged pop over its preamble.
 - Coverage: the CRC-64 matrix functions run only while the simulator builds its model, so `flw_crc64` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected.
-- In three rules of the register section the block acts on the read gate one edge later than the rule, so `top_case_lost_clear`, `top_case_shadow_copy` and `top_case_bank_announce` fail. A sector lost at the edge before the one that ends the access phase of a `STAT_CLEAR` write is counted after the clear instead of cleared. After a data field the bank copy comes one edge after the edge that first samples the gate low, so a shadow register written at that edge is copied with its new value. A switch written in the announcement cycle is copied at the next edge, and the sector takes the new limits instead of keeping the old ones until the boundary after its data field. At the block's own copy edge a shadow write waits for the next switch, as the rule asks. The register section says that `CNT_LOST` includes a lost sector from the third cycle after its announcement and calls that the cycle after the gate is first seen high, which is another cycle, and no test checks either.
 - The detector's acquisition recursion forms its branch costs without noise prediction, with the mean of the pattern scales and no bias (detector section), which took the unit from 122,904 to 94,682 um2. Its output is bit-identical to the full form at the reset predictor, bias and scale settings that every test and error-rate run uses. Its effect with programmed predictors, and under strongly pattern-dependent media noise, has not been measured by a committed run.
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - The interpolator loses about 4% of a constant input at mid fractions, because the rounded Farrow coefficient rows do not sum exactly; a design with exact row sums raised the error at 0.1 of the sample rate from 0.033 to 0.048 and was not taken.
