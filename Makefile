@@ -46,7 +46,7 @@ $(VENV)/installed: requirements.txt
 	  -r requirements.txt
 	@touch $@
 
-code-gen code-check model-tables model-tables-check model-float-check errate errate-bitrate \
+code-gen code-check model-tables model-tables-check model-float-check errate errate-bitrate errate-budget \
   sram mutants: | $(PYTHON_ENV)
 
 # =============================================================================

@@ -8,9 +8,7 @@
 #include <string.h>
 
 #include "flw_model.h"
-#ifndef FLW_FLOAT
 #include "flw_rfe.h"
-#endif
 
 #define PW50_DEFAULT 1.0
 #define PI           3.141592653589793
@@ -49,6 +47,11 @@
 
 enum { PATH_BITRATE, PATH_IDEAL, PATH_FRONTEND };
 
+/* Point of the front-end chain whose samples the detector gets */
+enum { TAP_HEAD, TAP_ADC, TAP_FE, TAP_ITR, TAP_EQ, TAP_COUNT };
+
+static const char *const TAP_NAMES[TAP_COUNT] = {"head", "adc", "fe", "itr", "eq"};
+
 typedef struct {
   double pw50;
   double snr_db;
@@ -66,6 +69,7 @@ typedef struct {
   int max_failures;
   int known_timing;
   double phase;
+  int tap;
   uint64_t seed;
 } options_t;
 
@@ -79,7 +83,8 @@ static void usage(const char *name)
           "usage: %s --snr DB [--path bitrate|ideal|frontend] [--sectors N] [--seed S]\n"
           "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
           "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
-          "          [--max-failures N] [--timing loop|known] [--phase BITS]\n",
+          "          [--max-failures N] [--timing loop|known] [--phase BITS]\n"
+          "          [--tap head|adc|fe|itr|eq]\n",
           name);
   exit(2);
 }
@@ -102,6 +107,7 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->max_failures = -1;
   opt->known_timing = 0;
   opt->phase = 0.5;
+  opt->tap = TAP_EQ;
   opt->seed = 1;
 
   for (int i = 1; i < argc; i++) {
@@ -141,6 +147,12 @@ static void parse(int argc, char **argv, options_t *opt)
       opt->known_timing = !strcmp(value, "known");
     } else if (!strcmp(argv[i - 1], "--phase")) {
       opt->phase = atof(value);
+    } else if (!strcmp(argv[i - 1], "--tap")) {
+      opt->tap = TAP_COUNT;
+      for (int t = 0; t < TAP_COUNT; t++) {
+        if (!strcmp(value, TAP_NAMES[t])) opt->tap = t;
+      }
+      if (opt->tap == TAP_COUNT) usage(argv[0]);
     } else if (!strcmp(argv[i - 1], "--pw50")) {
       opt->pw50 = atof(value);
     } else if (!strcmp(argv[i - 1], "--path")) {
@@ -158,15 +170,10 @@ static void parse(int argc, char **argv, options_t *opt)
     }
   }
   if (isnan(opt->snr_db) || opt->sectors <= 0 || opt->passes <= 0 || opt->zone < 0
-      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15) {
+      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15
+      || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND)) {
     usage(argv[0]);
   }
-#ifdef FLW_FLOAT
-  if (opt->path == PATH_FRONTEND) {
-    fprintf(stderr, "the front end has no floating-point model\n");
-    exit(2);
-  }
-#endif
 }
 
 /* ============================================================================
@@ -243,6 +250,17 @@ static int reset_taps(int taps[FLW_EQ_TAPS])
   return main_index;
 }
 
+/* Detector sample of a value at eight per NRZ unit */
+static flw_sample_t to_sample(double y)
+{
+#ifdef FLW_FLOAT
+  return (flw_sample_t)y;
+#else
+  y = floor(y + 0.5);
+  return (flw_sample_t)(y > 31 ? 31 : (y < -32 ? -32 : y));
+#endif
+}
+
 static void det_cfg_reset(const options_t *opt, flw_det_cfg_t *cfg)
 {
   memset(cfg, 0, sizeof(*cfg));
@@ -288,13 +306,7 @@ static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bi
     for (int i = 0; i < FLW_EQ_TAPS; i++) {
       y += taps[i] / 64.0 * centre[k + delay - i + FLW_EQ_TAPS];
     }
-    y *= 8.0 * gain;
-#ifdef FLW_FLOAT
-    sector->samples[k] = (flw_sample_t)y;
-#else
-    y = floor(y + 0.5);
-    sector->samples[k] = (flw_sample_t)(y > 31 ? 31 : (y < -32 ? -32 : y));
-#endif
+    sector->samples[k] = to_sample(y * (8.0 * gain));
   }
   flw_track_free(&track);
 
@@ -308,10 +320,140 @@ static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bi
   sector->has_data = 1;
 }
 
-#ifndef FLW_FLOAT
-/* Edges from an ADC word to the interpolator's word of the same samples */
+/* Edges from an ADC word to the interpolator's word of the same samples, and
+ * to the front end's output of them */
 #define FE_LAG      20
 #define FE_LAG_RING 32
+#define FE_LATENCY  2
+
+/* Samples of one read at the taps of the chain, sample n of the ADC at track
+ * position first + n step */
+#define TAP_SAMPLES   (1 << 17)
+#define INTERP_LOBES  32
+#define ALIGN_SAMPLES 512
+
+typedef struct {
+  double first;
+  double step;
+  int count;
+  double head[TAP_SAMPLES];  /* read head, NRZ units */
+  double adc[TAP_SAMPLES];   /* ADC code over the VGA gain, NRZ units */
+  double fe[TAP_SAMPLES];    /* front-end output */
+  int outputs;
+  double itr[TAP_SAMPLES];   /* interpolator outputs in stream order */
+} taps_t;
+
+static taps_t tap;
+
+static void record_taps(const flw_rfe_t *rfe)
+{
+  int64_t word = flw_rfe_edges(rfe) - 1 - FE_LATENCY;
+
+  if (word >= 0 && flw_rfe_probe(rfe, FLW_PROBE_FE_VALID, 0)
+      && FLW_LANES * (word + 1) <= TAP_SAMPLES) {
+    for (int i = 0; i < FLW_LANES; i++) {
+      tap.fe[FLW_LANES * word + i] = flw_rfe_probe(rfe, FLW_PROBE_FE_SAMPLE, i);
+    }
+  }
+  if (flw_rfe_probe(rfe, FLW_PROBE_ITR_VALID, 0) && tap.outputs + FLW_LANES <= TAP_SAMPLES) {
+    for (int i = 0; i < FLW_LANES; i++) {
+      tap.itr[tap.outputs++] = flw_rfe_probe(rfe, FLW_PROBE_ITR_SAMPLE, i);
+    }
+  }
+}
+
+/* Band-limited interpolation at track position t: a sinc over INTERP_LOBES
+ * samples either side, Lanczos-windowed */
+static double interpolate(const double *x, double t)
+{
+  double u = (t - tap.first) / tap.step;
+  long centre = (long)floor(u);
+  double sum = 0.0;
+
+  for (long n = centre - INTERP_LOBES + 1; n <= centre + INTERP_LOBES; n++) {
+    double d = (u - (double)n) * PI;
+    if (n < 0 || n >= tap.count) continue;
+    sum += x[n] * (d == 0.0 ? 1.0 : sin(d) * sin(d / INTERP_LOBES) / (d * d / INTERP_LOBES));
+  }
+  return sum;
+}
+
+/* Stream index of the interpolator output at the first data bit: the offset
+ * at which the outputs best match the band-limited interpolation of the same
+ * front-end samples */
+static int itr_alignment(const options_t *opt)
+{
+  static double reference[ALIGN_SAMPLES];
+  double best = -1.0;
+  int offset = -1;
+
+  for (int k = 0; k < ALIGN_SAMPLES; k++) {
+    reference[k] = interpolate(tap.fe, DATA_OFFSET + k + opt->phase);
+  }
+  for (int o = 0; o + ALIGN_SAMPLES <= tap.outputs; o++) {
+    double product = 0.0;
+    double power = 0.0;
+    for (int k = 0; k < ALIGN_SAMPLES; k++) {
+      product += tap.itr[o + k] * reference[k];
+      power += tap.itr[o + k] * tap.itr[o + k];
+    }
+    if (power > 0.0 && product / sqrt(power) > best) {
+      best = product / sqrt(power);
+      offset = o;
+    }
+  }
+  return offset;
+}
+
+/* Data field of a tap before the equalizer, through the reset taps in
+ * floating point. The head and ADC taps are scaled by the least-squares fit
+ * of the equalized samples to the target's values of the written bits, as a
+ * converged gain loop would; the front-end and interpolator taps keep the
+ * gain that the front-end loops set. */
+static void tap_sector(const options_t *opt, sector_t *sector)
+{
+  static double input[FLW_N_BITS + 2 * FLW_EQ_TAPS];
+  static double output[FLW_N_BITS];
+  const double *source = opt->tap == TAP_HEAD ? tap.head : (opt->tap == TAP_ADC ? tap.adc : tap.fe);
+  int taps[FLW_EQ_TAPS];
+  int delay = reset_taps(taps);
+  int first = opt->tap == TAP_ITR ? itr_alignment(opt) : 0;
+  double scale = 0.25;
+
+  for (int m = 0; m < FLW_N_BITS + 2 * FLW_EQ_TAPS; m++) {
+    int index = first + m - FLW_EQ_TAPS;
+    if (opt->tap != TAP_ITR) {
+      input[m] = interpolate(source, DATA_OFFSET + m - FLW_EQ_TAPS + opt->phase);
+    } else {
+      input[m] = first >= 0 && index >= 0 && index < tap.outputs ? tap.itr[index] : 0.0;
+    }
+  }
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    output[k] = 0.0;
+    for (int i = 0; i < FLW_EQ_TAPS; i++) {
+      output[k] += taps[i] / 64.0 * input[k + delay - i + FLW_EQ_TAPS];
+    }
+  }
+
+  if (opt->tap == TAP_HEAD || opt->tap == TAP_ADC) {
+    double product = 0.0;
+    double power = 0.0;
+    for (int k = 2; k < FLW_N_BITS; k++) {
+      double target = 8.0
+                      * ((2.0 * sector->codeword[k] - 1.0)
+                         + sector->cfg.g1 / 32.0 * (2.0 * sector->codeword[k - 1] - 1.0)
+                         + sector->cfg.g2 / 32.0 * (2.0 * sector->codeword[k - 2] - 1.0));
+      product += output[k] * target;
+      power += target * target;
+    }
+    scale = power / product;
+  }
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    sector->samples[k] = to_sample(output[k] * scale);
+  }
+  sector->has_data = first >= 0;
+  sector->cfg.erase_len = 0;
+}
 
 /* First data bit of a 256-bit window in which more than a quarter of the
  * sample signs disagree with the bits, as a slip gives, or -1 */
@@ -380,6 +522,10 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   /* The preamble reaches the ADC port in the cycle after the gate rises,
    * within 4 bits */
   position = preamble - 300.0 - (flw_rng_next(rng) >> 11) / 9007199254740992.0;
+  tap.first = position;
+  tap.step = step;
+  tap.count = 0;
+  tap.outputs = 0;
   gate_rise = preamble - 4.0
               + (flw_rng_next(rng) >> 11) / 9007199254740992.0 * (8.0 - 8.0 * step);
   while (position < gate_fall + DRAIN_BITS) {
@@ -397,17 +543,26 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
       flw_rfe_itr_force(rfe, llround((wanted - base) / step * 4194304.0), true_freq);
     }
     for (int i = 0; i < FLW_LANES; i++) {
-      double amplified = gain * flw_track_read(&track, position);
+      double head = flw_track_read(&track, position);
+      double amplified = gain * head;
       double value = amplified + boost * (amplified - previous);
       previous = amplified;
       value = floor(16.0 * value + 0.5);
       adc[i] = value > 31 ? 31 : (value < -32 ? -32 : (int)value);
+      if (tap.count < TAP_SAMPLES) {
+        tap.head[tap.count] = head;
+        tap.adc[tap.count] = adc[i] / (16.0 * gain);
+        tap.count++;
+      }
       position += step;
     }
     flw_rfe_edge(rfe, adc, gate, 0, 0, 0, 0);
+    record_taps(rfe);
     while (flw_rfe_pop_row(rfe, &row)) {
       if (row.row == rows && rows < ROWS) {
-        memcpy(&sector->samples[FLW_ROW_SAMPLES * rows], row.sample, FLW_ROW_SAMPLES);
+        for (int j = 0; j < FLW_ROW_SAMPLES; j++) {
+          sector->samples[FLW_ROW_SAMPLES * rows + j] = row.sample[j];
+        }
         rows++;
       }
     }
@@ -422,16 +577,18 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
     }
   }
   flw_track_free(&track);
+  if (opt->tap != TAP_EQ) {
+    tap_sector(opt, sector);
+  }
   sector->wrong_window = first_wrong_window(sector);
   if (opt->trace) {
     fprintf(stderr, "offset %+.5f rows %d ends %d slip %d vga %d first wrong window %d\n", offset,
             rows, ends, sector->slip, flw_rfe_vga(rfe), first_wrong_window(sector));
   }
-  if (rows != ROWS || ends != 1) {
+  if (opt->tap == TAP_EQ && (rows != ROWS || ends != 1)) {
     sector->has_data = 0;
   }
 }
-#endif
 
 /* Codeword and samples of sector index, with the detector settings */
 static void make_sector(const options_t *opt, int index, sector_t *sector)
@@ -465,12 +622,10 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
     exit(1);
   }
   build_track(&rng, sector->codeword, bits);
-#ifndef FLW_FLOAT
   if (opt->path == PATH_FRONTEND) {
     frontend_sector(opt, &rng, bits, sector);
     return;
   }
-#endif
   ideal_sector(opt, &rng, bits, sector);
   sector->slip = 0;
   sector->wrong_window = -1;
@@ -840,6 +995,8 @@ int main(int argc, char **argv)
   printf("-%s", path_names[opt.path]);
   if (opt.path == PATH_FRONTEND) {
     printf("-zone%d", opt.zone);
+    if (opt.tap != TAP_EQ) printf("-%s", TAP_NAMES[opt.tap]);
+    if (opt.known_timing) printf("-known");
   }
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
          " forced %d slips %d no_data %d k_dec %d slip_failures %d\n",

@@ -28,8 +28,29 @@ ERRATE_KDEC_SNR      ?= 2.7
 ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
+# Error-rate budget, stage by stage. Stages 1 to 6 run alone on
+# BUDGET_SECTORS a point, stages 7 and 8 on ERRATE_SECTORS.
+BUDGET_SECTORS ?= 1500
+BUDGET_ZONES   ?= 0 7
+BUDGET_PHASE   ?= 0.37
+BUDGET_SNRS_1  ?= 2.6 2.65 2.7 2.75
+BUDGET_SNRS_2_0 ?= 2.6 2.7 2.8
+BUDGET_SNRS_2_7 ?= 3.1 3.2 3.3
+BUDGET_SNRS_3_0 ?= 2.7 2.8 2.9
+BUDGET_SNRS_3_7 ?= 3.8 3.9 4.0
+BUDGET_SNRS_4_0 ?= 2.7 2.8 2.9
+BUDGET_SNRS_4_7 ?= 3.8 3.9 4.0
+BUDGET_SNRS_5_0 ?= 2.7 2.8 2.9
+BUDGET_SNRS_5_7 ?= 3.9 4.0 4.1
+BUDGET_SNRS_6_0 ?= 2.8 2.9 3.0
+BUDGET_SNRS_6_7 ?= 4.0 4.1 4.2
+BUDGET_SNRS_7_0 ?= 3.8 4.1 4.4
+BUDGET_SNRS_7_7 ?= 4.9 5.15 5.4
+BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
+BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
+
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
-        errate errate-bitrate errate-kdec model-eq-loops
+        errate errate-bitrate errate-kdec errate-budget model-eq-loops
 
 # ============================================================================
 # Builds
@@ -39,9 +60,9 @@ $(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c mo
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
 
-$(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS)
+$(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_errate.c $(MODEL_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
 
 $(MODEL_BUILD)/model_test_fixed: model/flw_model_test.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
@@ -79,6 +100,8 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	$(MODEL_BUILD)/rfe_test
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
+	$(foreach zone,0 7,$(foreach stage,2 3 4 5 6 7 8, \
+	  $(call budget_run,$(stage),$(zone)) --snr 30 --sectors 2 --max-failures 0$(newline)))
 
 # Rewrites the committed C header of the code tables
 model-tables:
@@ -150,6 +173,51 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	    "$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_BITRATE_ARGS)"))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-bitrate \
 	  --float float-bitrate $(MODEL_BUILD)/errate_bitrate.txt
+
+# ============================================================================
+# Error-rate budget
+# ============================================================================
+
+# From the float reference to the bit-exact chain one stage at a time, zones
+# 0 and 7, outside CI. Stages 2 to 7 read the track through the front-end
+# model and hand the samples at one point of it (--tap) to the floating-point
+# equalizer, detector and decoder of stage 1. Up to stage 6 the interpolator
+# is held at the true timing, at the bit centre for stage 2, where the reset
+# equalizer was designed, and at BUDGET_PHASE after that.
+define newline
+
+
+endef
+
+BUDGET_FLOAT := $(MODEL_BUILD)/errate_float --passes 1 --round-iters 50 --total-iters 50
+BUDGET_KNOWN := --timing known --phase $(BUDGET_PHASE)
+
+budget_run = $(strip \
+  $(if $(filter 1,$(1)),$(BUDGET_FLOAT) --path ideal) \
+  $(if $(filter 2,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap head --timing known --phase 0.5) \
+  $(if $(filter 3,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap adc $(BUDGET_KNOWN)) \
+  $(if $(filter 4,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap fe $(BUDGET_KNOWN)) \
+  $(if $(filter 5,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap itr $(BUDGET_KNOWN)) \
+  $(if $(filter 6,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) $(BUDGET_KNOWN)) \
+  $(if $(filter 7,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2)) \
+  $(if $(filter 8,$(1)),$(MODEL_BUILD)/errate_fixed --path frontend --zone $(2) --load 1))
+budget_sectors = $(if $(filter 7 8,$(1)),$(ERRATE_SECTORS),$(BUDGET_SECTORS))
+budget_points  = $(foreach snr,$(BUDGET_SNRS_$(1)$(if $(2),_$(2))), \
+  "$(call budget_run,$(1),$(2)) --snr $(snr) --sectors $(call budget_sectors,$(1)) --seed $(ERRATE_SEED)")
+
+errate-budget: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
+	$(call errate_runs,$(MODEL_BUILD)/errate_budget.txt,$(call budget_points,1) \
+	  $(foreach zone,$(BUDGET_ZONES),$(foreach stage,2 3 4 5 6 7 8,$(call budget_points,$(stage),$(zone)))))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(BUDGET_ZONES) \
+	  --row "1 float, ideal bit-centre samples" float-ideal \
+	  --row "2 ADC-rate samples, ideal interpolation" float-frontend-zone{zone}-head-known \
+	  --row "3 plus CTLE and 6-bit ADC" float-frontend-zone{zone}-adc-known \
+	  --row "4 plus offset, baseline and gain loops" float-frontend-zone{zone}-fe-known \
+	  --row "5 plus Farrow interpolator" float-frontend-zone{zone}-itr-known \
+	  --row "6 plus equalizer and slicer" float-frontend-zone{zone}-known \
+	  --row "7 plus acquisition and tracking" float-frontend-zone{zone} \
+	  --row "8 plus detector and decoder" fixed-frontend-zone{zone} \
+	  $(MODEL_BUILD)/errate_budget.txt
 
 # Share of the decoder extrinsic on later passes, float model, same sectors
 errate-kdec: $(MODEL_BUILD)/errate_float

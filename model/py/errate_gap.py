@@ -3,13 +3,17 @@
 # errate_gap.py : SNR gap of two models at a sector failure rate
 # =============================================================================
 """Read the error-rate runner's lines and report the SNR of two models at the
-target sector failure rate and their gap.
+target sector failure rate and their gap, or of the stages of a budget.
 
 The SNR is interpolated linearly in log10 of the failure rate between the two
 points that bracket the target. The same interpolation through the 95% Wilson
 bounds of each point's rate gives the interval of the crossing. A model
 without a bracket, a point with no failure on its low side, or a line that
 does not parse fails the run.
+
+With --row the runs are a budget: each row names a stage and its model, with
+{zone} standing for the zone, and the table gives every row's SNR in each of
+--zones, its step from the row above and its gap to the first row.
 """
 
 import argparse
@@ -54,21 +58,13 @@ def bounds(points, target):
     return first, last
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("results")
-    parser.add_argument("--fixed", required=True, help="model name of the fixed-point runs")
-    parser.add_argument("--float", required=True, dest="floating",
-                        help="model name of the floating-point runs")
-    parser.add_argument("--target", type=float, default=1e-2)
-    parser.add_argument("--limit", type=float, default=0.3)
-    args = parser.parse_args()
-
-    names = (args.fixed, args.floating)
+def read_points(path, names):
+    """Points of each named model, their trailing fields, and whether every
+    line parsed"""
     points = {name: [] for name in names}
     extra = {name: {} for name in names}
     ok = True
-    with open(args.results) as handle:
+    with open(path) as handle:
         for line in handle:
             match = LINE.match(line.strip())
             if not match:
@@ -81,7 +77,11 @@ def main():
             snr, sectors, failures = float(match.group(2)), int(match.group(3)), int(match.group(4))
             points[name].append((snr, failures, sectors))
             extra[name][snr] = f"it {match.group(6)}" + match.group(7).replace("mean_", " ")
+    return points, extra, ok
 
+
+def crossings_of(names, points, extra, target):
+    """Crossing of each model with a bracket, after printing its points"""
     for name in names:
         print(f"{name}:")
         print(f"  {'SNR dB':>7s} {'sectors':>8s} {'failed':>7s} {'SFR':>8s} {'95% interval':>19s}")
@@ -93,17 +93,71 @@ def main():
     crossings = {}
     for name in names:
         ordered = sorted(points[name])
-        value, problem = crossing([(s, f / n) for s, f, n in ordered], args.target)
+        value, problem = crossing([(s, f / n) for s, f, n in ordered], target)
         if problem:
             print(f"{name}: {problem}")
-            ok = False
             continue
         crossings[name] = value
-        first, last = bounds(ordered, args.target)
+        first, last = bounds(ordered, target)
         interval = (f", 95% interval {first:.2f} to {last:.2f} dB"
                     if first is not None and last is not None else ", 95% interval open")
-        print(f"{name}: SFR {args.target:g} at {value:.2f} dB{interval}")
+        print(f"{name}: SFR {target:g} at {value:.2f} dB{interval}")
+    return crossings
+
+
+def budget(args):
+    """Table of the budget rows, zone by zone"""
+    names = [[model.format(zone=zone) for zone in args.zones] for _, model in args.row]
+    unique = sorted({name for row in names for name in row})
+    points, extra, ok = read_points(args.results, unique)
+    crossings = crossings_of(unique, points, extra, args.target)
+    ok = ok and len(crossings) == len(unique)
+
+    zones = " | ".join(f"zone {zone}" for zone in args.zones)
+    print(f"\n| Stage | {zones} | Step loss | Cumulative gap |")
+    print("|---|" + "---|" * len(args.zones) + "---|---|")
+    for index, (label, _) in enumerate(args.row):
+        cells = []
+        steps = []
+        gaps = []
+        for column in range(len(args.zones)):
+            value = crossings.get(names[index][column])
+            above = crossings.get(names[index - 1][column]) if index > 0 else None
+            first = crossings.get(names[0][column])
+            cells.append(f"{value:.2f} dB" if value is not None else "none")
+            if index > 0:
+                steps.append(f"{value - above:+.2f}" if None not in (value, above) else "none")
+                gaps.append(f"{value - first:.2f}" if None not in (value, first) else "none")
+        step = " / ".join(steps) if steps else ""
+        gap = " / ".join(gaps) if gaps else ""
+        print(f"| {label} | " + " | ".join(cells) + f" | {step} | {gap} |")
+    if len(args.zones) > 1 and len(args.row) > 1:
+        print(f"Step loss and cumulative gap in dB, zones {' / '.join(args.zones)}")
     if not ok:
+        sys.exit(1)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("results")
+    parser.add_argument("--fixed", help="model name of the fixed-point runs")
+    parser.add_argument("--float", dest="floating", help="model name of the floating-point runs")
+    parser.add_argument("--row", nargs=2, action="append", metavar=("LABEL", "MODEL"),
+                        help="budget stage and its model name, {zone} for the zone")
+    parser.add_argument("--zones", nargs="+", default=["7"])
+    parser.add_argument("--target", type=float, default=1e-2)
+    parser.add_argument("--limit", type=float, default=0.3)
+    args = parser.parse_args()
+
+    if args.row:
+        budget(args)
+        return
+    if not args.fixed or not args.floating:
+        parser.error("--fixed and --float, or --row, are required")
+    names = (args.fixed, args.floating)
+    points, extra, ok = read_points(args.results, names)
+    crossings = crossings_of(names, points, extra, args.target)
+    if not ok or len(crossings) != len(names):
         sys.exit(1)
     gap = crossings[args.fixed] - crossings[args.floating]
     verdict = "met" if gap <= args.limit else "NOT met"
