@@ -197,6 +197,72 @@ all but one with a slip. Timing recovery thus cost about 1.8 dB in zone 0 and
 with them. In zone 7 the front end costs about 1.4 dB more even with known
 timing.
 
+Loss budget
+-----------
+
+``make errate-budget`` splits the gap between the two models into stages,
+each of which adds one part of the fixed-point chain to the stage above it,
+and gives the SNR of a sector failure rate of 1e-2 of every stage in zones 0
+and 7. From stage 2 to stage 7 the runner reads the track of each sector at
+the ADC instants of the zone, with the random phase and frequency offset of
+the fixed-point runs, through the front-end model, and takes the samples at
+one point of that chain (``--tap``). The rest of the read path is floating
+point, as in the floating-point model. Samples taken before the interpolator
+are brought to the bit cells by a band-limited interpolator, a sinc over 32
+samples either side with a Lanczos window. Samples taken before the equalizer
+pass the reset equalizer without rounding. The detector runs on the reset
+target with one pass and 50 decoder iterations, each sector alone.
+
+The front-end model runs in every stage, so its loops always act on its own
+fixed-point samples and on the slicer's decisions, and a stage only decides
+which samples reach the detector. Up to stage 6 the interpolator is held at
+the known timing, at the bit centre in stage 2, where the reset equalizer was
+designed, and 0.37 bit after the start of the bit cell from stage 3 on
+(``BUDGET_PHASE``), where the CTLE has moved the best phase. In stages 2 and 3
+the equalized samples are scaled by their least-squares fit to the target's
+values of the written bits, as a settled gain loop would scale them. From
+stage 4 on they keep the gain that the loops set. Up to stage 5 the data
+field is placed by its position on the track, so the sync marks count from
+stage 6 on. The stages are listed in the table below.
+
+.. list-table:: Stages of the loss budget
+   :header-rows: 1
+   :widths: 8 64 28
+
+   * - Stage
+     - Samples that reach the floating-point path
+     - Runner
+   * - 1
+     - Track at the bit centres, the floating-point model above
+     - ``--path ideal``
+   * - 2
+     - Read head at the ADC instants, before the VGA
+     - ``--tap head``
+   * - 3
+     - ADC codes divided by the VGA gain, with the CTLE and the 6-bit
+       quantization and clipping at the gain that the loops set
+     - ``--tap adc``
+   * - 4
+     - Front-end output, after the fixed-point offset, baseline and gain loops
+     - ``--tap fe``
+   * - 5
+     - Interpolator outputs, aligned to the data field by their best match to
+       the interpolation of stage 4
+     - ``--tap itr``
+   * - 6
+     - Equalizer outputs of 6 bits as the sync unit places them in the
+       sector buffer's rows
+     - ``--tap eq``
+   * - 7
+     - The same with the timing loop's acquisition and tracking
+     - ``--timing loop``
+   * - 8
+     - Fixed-point detector and decoder of ``make errate``, three passes, 10
+       iterations a round and 30 a sector, sectors back to back
+     - fixed-point build
+
+The budget runs the reset equalizer only. Adapted taps are not part of it.
+
 Timing
 ------
 

@@ -56,7 +56,7 @@ make -k -j$(nproc) PYTHON=build/venv/bin/python lint test elab coverage formal m
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv`, each on a copy of the tree, killed by its test or proved equivalent |
 | `synth`, `synth-UNIT` | synthesis of every unit and of the block, or of one, at the slow ASAP7 corner, with area, cells and slack |
 | `load-long`, `sweep-long` | 200 back-to-back sectors, and 50 sectors at each zone extreme and offset sign (outside CI; `top_load` and `top_sweep` are their short versions) |
-| `errate`, `errate-bitrate`, `errate-kdec` | sector failure rate of the fixed-point C model through its front end against the float model, the same on bit-rate samples, and the sweep of the decoder extrinsic share (outside CI; a short run of both models is in `test`) |
+| `errate`, `errate-bitrate`, `errate-kdec`, `errate-budget` | sector failure rate of the fixed-point C model through its front end against the float model, the same on bit-rate samples, the sweep of the decoder extrinsic share, and the loss budget from the float model to the fixed point one stage at a time (outside CI; a short run of both models and of every budget stage is in `test`) |
 | `model-rfe-slip`, `model-rfe-scurve`, `model-eq-loops` | cycle slips of the front-end model counted against the written bits, 200 sectors a zone and offset sign; the timing detector's S-curve with the loop held open; sectors read through the front-end model with fixed and then adapting taps (outside CI) |
 | `pnr`, `pnr-UNIT`, `equiv`, `equiv-UNIT` | place and route and equivalence, unit by unit (outside CI) |
 | `xsim-props`, `gls`, `xsim-netlist` | the proved properties in the four-state simulator, one top-level test on the block's netlist, and the netlist from unknown state through reset (outside CI) |
