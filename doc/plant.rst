@@ -263,6 +263,74 @@ stage 6 on. The stages are listed in the table below.
 
 The budget runs the reset equalizer only. Adapted taps are not part of it.
 
+The table below gives the budget measured by ``make errate-budget`` with seed
+1, 600 sectors a point for stages 1 to 6 and 3,000 for stages 7 and 8. Stage 1
+does not depend on the zone. The step is taken from the stage above and the gap
+from stage 1, both in dB and zone 0 first. Where the 95% interval of a stage
+from 1 to 6 closes, it lies within 0.05 dB of the point. The intervals of
+stages 7 and 8 reach past their outer points, because the slips of timing
+recovery set their failure rate, and it falls only by about half from 3.7 to
+4.3 dB in zone 0.
+
+.. list-table:: Loss budget at a sector failure rate of 1e-2
+   :header-rows: 1
+   :widths: 40 12 12 18 18
+
+   * - Stage
+     - Zone 0
+     - Zone 7
+     - Step
+     - Gap to stage 1
+   * - 1 Floating point at the bit centres
+     - 2.70 dB
+     - 2.70 dB
+     -
+     -
+   * - 2 Read head at the ADC instants
+     - 2.69 dB
+     - 3.42 dB
+     - -0.01 / +0.72
+     - -0.01 / 0.72
+   * - 3 CTLE and 6-bit ADC
+     - 2.74 dB
+     - 3.99 dB
+     - +0.05 / +0.57
+     - 0.04 / 1.29
+   * - 4 Offset, baseline and gain loops
+     - 2.84 dB
+     - 4.09 dB
+     - +0.09 / +0.10
+     - 0.14 / 1.39
+   * - 5 Farrow interpolator
+     - 2.87 dB
+     - 4.14 dB
+     - +0.03 / +0.05
+     - 0.17 / 1.44
+   * - 6 Equalizer rounding and sync marks
+     - 2.91 dB
+     - 4.17 dB
+     - +0.05 / +0.03
+     - 0.21 / 1.47
+   * - 7 Acquisition and tracking
+     - 4.11 dB
+     - 5.22 dB
+     - +1.19 / +1.05
+     - 1.41 / 2.52
+   * - 8 Fixed-point detector and decoder, back to back
+     - 4.11 dB
+     - 5.20 dB
+     - 0.00 / -0.02
+     - 1.41 / 2.50
+
+Timing recovery takes 1.19 dB of the 1.41 dB gap in zone 0 and 1.05 dB of the
+2.50 dB gap in zone 7, and nearly every sector that stage 7 fails has slipped
+(``slip_failures`` of the runner's line). In zone 0 stages 7 and 8 fail the
+same number of sectors at 4.0 and 4.3 dB. In zone 7 the ADC rate of 1.14
+samples a bit costs 0.72 dB even with a band-limited interpolator, and the
+CTLE and the ADC cost 0.57 dB more. The Farrow interpolator, the front-end
+loops, the equalizer's rounding and the fixed-point detector and decoder cost
+0.10 dB or less each.
+
 Timing
 ------
 

@@ -30,22 +30,22 @@ ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 3
 
 # Error-rate budget, stage by stage. Stages 1 to 6 run alone on
 # BUDGET_SECTORS a point, stages 7 and 8 on ERRATE_SECTORS.
-BUDGET_SECTORS ?= 1500
-BUDGET_ZONES   ?= 0 7
-BUDGET_PHASE   ?= 0.37
-BUDGET_SNRS_1  ?= 2.6 2.65 2.7 2.75
-BUDGET_SNRS_2_0 ?= 2.6 2.7 2.8
-BUDGET_SNRS_2_7 ?= 3.1 3.2 3.3
-BUDGET_SNRS_3_0 ?= 2.7 2.8 2.9
-BUDGET_SNRS_3_7 ?= 3.8 3.9 4.0
-BUDGET_SNRS_4_0 ?= 2.7 2.8 2.9
-BUDGET_SNRS_4_7 ?= 3.8 3.9 4.0
-BUDGET_SNRS_5_0 ?= 2.7 2.8 2.9
-BUDGET_SNRS_5_7 ?= 3.9 4.0 4.1
-BUDGET_SNRS_6_0 ?= 2.8 2.9 3.0
-BUDGET_SNRS_6_7 ?= 4.0 4.1 4.2
-BUDGET_SNRS_7_0 ?= 3.8 4.1 4.4
-BUDGET_SNRS_7_7 ?= 4.9 5.15 5.4
+BUDGET_SECTORS  ?= 600
+BUDGET_ZONES    ?= 0 7
+BUDGET_PHASE    ?= 0.37
+BUDGET_SNRS_1   ?= 2.65 2.7 2.72 2.75
+BUDGET_SNRS_2_0 ?= 2.65 2.7 2.72 2.75
+BUDGET_SNRS_2_7 ?= 3.2 3.35 3.4 3.44 3.47 3.52
+BUDGET_SNRS_3_0 ?= 2.68 2.72 2.76
+BUDGET_SNRS_3_7 ?= 3.96 4.0 4.04
+BUDGET_SNRS_4_0 ?= 2.81 2.85 2.89
+BUDGET_SNRS_4_7 ?= 4.01 4.05 4.09
+BUDGET_SNRS_5_0 ?= 2.84 2.92
+BUDGET_SNRS_5_7 ?= 4.03 4.11 4.15 4.18
+BUDGET_SNRS_6_0 ?= 2.85 2.89 2.92 2.95
+BUDGET_SNRS_6_7 ?= 4.05 4.15 4.19 4.23
+BUDGET_SNRS_7_0 ?= 3.7 4.0 4.3
+BUDGET_SNRS_7_7 ?= 4.7 5.0 5.3
 BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
 BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
 
@@ -183,14 +183,19 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 # model and hand the samples at one point of it (--tap) to the floating-point
 # equalizer, detector and decoder of stage 1. Up to stage 6 the interpolator
 # is held at the true timing, at the bit centre for stage 2, where the reset
-# equalizer was designed, and at BUDGET_PHASE after that.
+# equalizer was designed, and at BUDGET_PHASE after that. The stages take
+# the float model at the bit centres (1), the read head at the ADC instants
+# (2), the ADC codes over the VGA gain (3), the front end's output (4), the
+# interpolator's outputs (5), the equalizer's rows (6), the same with the
+# timing loop (7), and the fixed point of make errate (8).
+BUDGET_FLOAT := $(MODEL_BUILD)/errate_float --passes 1 --round-iters 50 --total-iters 50
+BUDGET_KNOWN := --timing known --phase $(BUDGET_PHASE)
+
+# Ends a recipe line made by foreach
 define newline
 
 
 endef
-
-BUDGET_FLOAT := $(MODEL_BUILD)/errate_float --passes 1 --round-iters 50 --total-iters 50
-BUDGET_KNOWN := --timing known --phase $(BUDGET_PHASE)
 
 budget_run = $(strip \
   $(if $(filter 1,$(1)),$(BUDGET_FLOAT) --path ideal) \
@@ -209,14 +214,14 @@ errate-budget: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	$(call errate_runs,$(MODEL_BUILD)/errate_budget.txt,$(call budget_points,1) \
 	  $(foreach zone,$(BUDGET_ZONES),$(foreach stage,2 3 4 5 6 7 8,$(call budget_points,$(stage),$(zone)))))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(BUDGET_ZONES) \
-	  --row "1 float, ideal bit-centre samples" float-ideal \
-	  --row "2 ADC-rate samples, ideal interpolation" float-frontend-zone{zone}-head-known \
-	  --row "3 plus CTLE and 6-bit ADC" float-frontend-zone{zone}-adc-known \
-	  --row "4 plus offset, baseline and gain loops" float-frontend-zone{zone}-fe-known \
-	  --row "5 plus Farrow interpolator" float-frontend-zone{zone}-itr-known \
-	  --row "6 plus equalizer and slicer" float-frontend-zone{zone}-known \
-	  --row "7 plus acquisition and tracking" float-frontend-zone{zone} \
-	  --row "8 plus detector and decoder" fixed-frontend-zone{zone} \
+	  --row "1 floating point at the bit centres" float-ideal \
+	  --row "2 read head at the ADC instants" float-frontend-zone{zone}-head-known \
+	  --row "3 CTLE and 6-bit ADC" float-frontend-zone{zone}-adc-known \
+	  --row "4 offset, baseline and gain loops" float-frontend-zone{zone}-fe-known \
+	  --row "5 Farrow interpolator" float-frontend-zone{zone}-itr-known \
+	  --row "6 equalizer rounding and sync marks" float-frontend-zone{zone}-known \
+	  --row "7 acquisition and tracking" float-frontend-zone{zone} \
+	  --row "8 fixed-point detector and decoder, back to back" fixed-frontend-zone{zone} \
 	  $(MODEL_BUILD)/errate_budget.txt
 
 # Share of the decoder extrinsic on later passes, float model, same sectors
