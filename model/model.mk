@@ -28,8 +28,29 @@ ERRATE_KDEC_SNR      ?= 2.7
 ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
+# Error-rate budget, stage by stage. Stages 1 to 6 run alone on
+# BUDGET_SECTORS a point, stages 7 and 8 on ERRATE_SECTORS.
+BUDGET_SECTORS  ?= 600
+BUDGET_ZONES    ?= 0 7
+BUDGET_PHASE    ?= 0.37
+BUDGET_SNRS_1   ?= 2.65 2.7 2.72 2.75
+BUDGET_SNRS_2_0 ?= 2.65 2.7 2.72 2.75
+BUDGET_SNRS_2_7 ?= 3.2 3.35 3.4 3.44 3.47 3.52
+BUDGET_SNRS_3_0 ?= 2.68 2.72 2.76
+BUDGET_SNRS_3_7 ?= 3.96 4.0 4.04
+BUDGET_SNRS_4_0 ?= 2.81 2.85 2.89
+BUDGET_SNRS_4_7 ?= 4.01 4.05 4.09
+BUDGET_SNRS_5_0 ?= 2.84 2.92
+BUDGET_SNRS_5_7 ?= 4.03 4.11 4.15 4.18
+BUDGET_SNRS_6_0 ?= 2.85 2.89 2.92 2.95
+BUDGET_SNRS_6_7 ?= 4.05 4.15 4.19 4.23
+BUDGET_SNRS_7_0 ?= 3.7 4.0 4.3
+BUDGET_SNRS_7_7 ?= 4.7 5.0 5.3
+BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
+BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
+
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
-        errate errate-bitrate errate-kdec model-eq-loops
+        errate errate-bitrate errate-kdec errate-budget model-eq-loops
 
 # ============================================================================
 # Builds
@@ -39,9 +60,9 @@ $(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c mo
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
 
-$(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS)
+$(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_errate.c $(MODEL_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
 
 $(MODEL_BUILD)/model_test_fixed: model/flw_model_test.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
@@ -79,6 +100,8 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	$(MODEL_BUILD)/rfe_test
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
+	$(foreach zone,0 7,$(foreach stage,2 3 4 5 6 7 8, \
+	  $(call budget_run,$(stage),$(zone)) --snr 30 --sectors 2 --max-failures 0$(newline)))
 
 # Rewrites the committed C header of the code tables
 model-tables:
@@ -150,6 +173,56 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	    "$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_BITRATE_ARGS)"))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-bitrate \
 	  --float float-bitrate $(MODEL_BUILD)/errate_bitrate.txt
+
+# ============================================================================
+# Error-rate budget
+# ============================================================================
+
+# From the float reference to the bit-exact chain one stage at a time, zones
+# 0 and 7, outside CI. Stages 2 to 7 read the track through the front-end
+# model and hand the samples at one point of it (--tap) to the floating-point
+# equalizer, detector and decoder of stage 1. Up to stage 6 the interpolator
+# is held at the true timing, at the bit centre for stage 2, where the reset
+# equalizer was designed, and at BUDGET_PHASE after that. The stages take
+# the float model at the bit centres (1), the read head at the ADC instants
+# (2), the ADC codes over the VGA gain (3), the front end's output (4), the
+# interpolator's outputs (5), the equalizer's rows (6), the same with the
+# timing loop (7), and the fixed point of make errate (8).
+BUDGET_FLOAT := $(MODEL_BUILD)/errate_float --passes 1 --round-iters 50 --total-iters 50
+BUDGET_KNOWN := --timing known --phase $(BUDGET_PHASE)
+
+# Ends a recipe line made by foreach
+define newline
+
+
+endef
+
+budget_run = $(strip \
+  $(if $(filter 1,$(1)),$(BUDGET_FLOAT) --path ideal) \
+  $(if $(filter 2,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap head --timing known --phase 0.5) \
+  $(if $(filter 3,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap adc $(BUDGET_KNOWN)) \
+  $(if $(filter 4,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap fe $(BUDGET_KNOWN)) \
+  $(if $(filter 5,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap itr $(BUDGET_KNOWN)) \
+  $(if $(filter 6,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) $(BUDGET_KNOWN)) \
+  $(if $(filter 7,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2)) \
+  $(if $(filter 8,$(1)),$(MODEL_BUILD)/errate_fixed --path frontend --zone $(2) --load 1))
+budget_sectors = $(if $(filter 7 8,$(1)),$(ERRATE_SECTORS),$(BUDGET_SECTORS))
+budget_points  = $(foreach snr,$(BUDGET_SNRS_$(1)$(if $(2),_$(2))), \
+  "$(call budget_run,$(1),$(2)) --snr $(snr) --sectors $(call budget_sectors,$(1)) --seed $(ERRATE_SEED)")
+
+errate-budget: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
+	$(call errate_runs,$(MODEL_BUILD)/errate_budget.txt,$(call budget_points,1) \
+	  $(foreach zone,$(BUDGET_ZONES),$(foreach stage,2 3 4 5 6 7 8,$(call budget_points,$(stage),$(zone)))))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(BUDGET_ZONES) \
+	  --row "1 floating point at the bit centres" float-ideal \
+	  --row "2 read head at the ADC instants" float-frontend-zone{zone}-head-known \
+	  --row "3 CTLE and 6-bit ADC" float-frontend-zone{zone}-adc-known \
+	  --row "4 offset, baseline and gain loops" float-frontend-zone{zone}-fe-known \
+	  --row "5 Farrow interpolator" float-frontend-zone{zone}-itr-known \
+	  --row "6 equalizer rounding and sync marks" float-frontend-zone{zone}-known \
+	  --row "7 acquisition and tracking" float-frontend-zone{zone} \
+	  --row "8 fixed-point detector and decoder, back to back" fixed-frontend-zone{zone} \
+	  $(MODEL_BUILD)/errate_budget.txt
 
 # Share of the decoder extrinsic on later passes, float model, same sectors
 errate-kdec: $(MODEL_BUILD)/errate_float
