@@ -916,14 +916,19 @@ task automatic test_case_offset();
   end
 endtask
 
-// Sectors read 1% off frequency in each direction, in zone 0, where the loop
-// range is 0.78%. The sticky error is cleared before each sector, so that a
-// range error in any sector raises IRQ.ITR.
+// Sectors read 2% off frequency in each direction, in zone 0, where the loop
+// range is 0.78%, so the needed frequency word lies about 2.5 times as far off
+// as the clamp allows. The error is raised by a tracking update that crosses
+// the clamp, which no offset forces in a given sector, so the error must fire
+// at least once in the run and its reporting is checked after every sector.
+// The sticky error is cleared before each sector, so that a range error in any
+// sector raises IRQ.ITR.
 task automatic test_case_range();
-  flw_tb_sector sectors[$];
-  real          offsets[2] = '{0.01, -0.01};
-  int           fired[2] = '{0, 0};
-  localparam int PER_SIGN = 3;
+  localparam int  PER_SIGN = 3;
+  localparam real OFFSET   = 0.02;
+  flw_tb_sector   sectors[$];
+  real            offsets[2] = '{OFFSET, -OFFSET};
+  int             fired[2] = '{0, 0};
 
   case_setup(0, 24.0, 0.0);
   for (int i = 0; i < 2 * PER_SIGN; i++) sectors.push_back(new_sector());
@@ -993,10 +998,10 @@ task automatic test_case_range();
     end
   end
   check_delivery_order();
-  $display("range error in %0d of %0d sectors at +1%% and %0d of %0d at -1%%", fired[0], PER_SIGN,
-           fired[1], PER_SIGN);
+  $display("range error in %0d of %0d sectors at %0.3f and %0d of %0d at %0.3f", fired[0],
+           PER_SIGN, offsets[0], fired[1], PER_SIGN, offsets[1]);
   if (fired[0] + fired[1] == 0) begin
-    fail("no range error at 1% off frequency, so IRQ.ITR was not exercised");
+    fail("no range error at either offset, so IRQ.ITR was not exercised");
   end
 endtask
 
