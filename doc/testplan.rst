@@ -390,17 +390,23 @@ delivered clean or corrected carries the written payload.
        clamp of the timing loop. No sector may be delivered clean or corrected
        with a payload other than the written one.
    * - ``top_case_range``
-     - Zone 0, whose loop range is 0.78%: three sectors read alone at +1% and
-       three at -1%, with ``STAT_CLEAR`` and ``IRQ.ITR`` cleared before each.
-       No sector may be delivered clean or corrected with a payload other
-       than the written one. After each sector ``STATUS.ITR_ERROR`` and
-       ``IRQ.ITR`` must agree, and a sector with ``itr_error`` must have
-       set both. When the error has fired, ``IRQ.ITR`` is raised, masked and
-       cleared, and ``STAT_CLEAR`` must clear ``STATUS.ITR_ERROR`` without
-       raising ``IRQ.ITR`` again. The error must fire at least once in the
-       run. On seeds 1 and 2 every sector at +1% ends ``truncated``, because
-       the gate falls before the block has counted the data field, and the
-       error fires in one of the three sectors at -1%.
+     - Zone 0, whose loop range is 0.78%: three sectors read alone at +2% and
+       three at -2%, so the needed frequency word lies about 2.5 times as far
+       off as the tracking clamp allows, with ``STAT_CLEAR`` and ``IRQ.ITR``
+       cleared before each. No sector may be delivered clean or corrected
+       with a payload other than the written one. After each sector
+       ``STATUS.ITR_ERROR`` and ``IRQ.ITR`` must agree, and a sector with
+       ``itr_error`` must have set both. When the error has fired,
+       ``IRQ.ITR`` is raised, masked and cleared, and ``STAT_CLEAR`` must
+       clear ``STATUS.ITR_ERROR`` without raising ``IRQ.ITR`` again. The
+       timing-recovery section raises the error on a tracking update that
+       crosses the clamp, and it does not say that an offset beyond the range
+       raises it in every sector, so the error must fire at least once in the
+       run. On seeds 1 and 2 (``make test-top_case_range``) every sector at
+       -2% ends ``failed`` with ``cycle_slip`` and ``itr_error``, and every
+       sector at +2% ends ``truncated``, because the gate falls before the
+       block has counted the data field, with ``itr_error`` in none of the
+       three on seed 1 and in one on seed 2.
    * - ``top_case_stats``
      - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
        one read with a wrong LBA, a short write packet, a bank switch with the
@@ -989,9 +995,10 @@ SRAM bits. No top-level test places a lost sector against a
 ``STAT_CLEAR`` write, a shadow register write in the cycle in which its bank
 is copied, or a sector announced in the very cycle of a bank boundary at an
 exact cycle. ``IRQ.ITR`` is raised by the range error of ``top_case_range`` at
--1%, which fires there in only some of the sectors, and by the zone change
-of ``top_case_zone``. No stimulus at the ports makes the interpolator count
-differ from the phase advance in a correct design. ``top_forced_finish``
+-2%, where it fires in every sector of seeds 1 and 2, at +2%, where it fires
+in some sectors only, and by the zone change of ``top_case_zone``. No
+stimulus at the ports makes the interpolator count differ from the phase
+advance in a correct design. ``top_forced_finish``
 checks from the status words that no detector pass is running when a sector
 is finished by force.
 

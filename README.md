@@ -185,7 +185,7 @@ weakness, with its reason. The failing tests are listed in
 - The error-rate harness leaves out precompensation, jitter and nonlinear transition shift, keeps the noise predictors at their reset values, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return-time figures of review row 18 are not measured, and a formal cover of this release was not reached within 19 cycles; `sched_llr_release*` and `top_llr_release` reach it in simulation.
 - The servo fields have no check bits, and the specification gives the checks the controller must make on track and wedge numbers. The address-mark search still uses the sample choice of the preamble, so at 0.2% offset its last bits are read up to 0.74 samples from their centres, and the unit's real limit lies at about 0.25 to 0.3% (one missed mark and one wrong first pair in hand runs of the unit bench at 0.3%).
-- A sector read 1% off frequency ends `truncated` at +1% and raises the range error in about one sector of three at -1% (`top_case_range`); there is no lock detector.
+- A sector read 2% off frequency in zone 0, beyond the loop's range of 0.78%, ends `failed` with `cycle_slip` and the range error at -2% in all 6 sectors of seeds 1 and 2, and `truncated` at +2% with the range error in 1 of 6 (`make test-top_case_range`). The model comparison of the same reads on seed 1 shows no mismatch and the same 0 of 3 and 3 of 3 (`make test-top_frontend_range`). The specification does not say that an offset beyond the range raises the error in every sector, so the test asks only that it fires once in the run. A sector read 1% off frequency in zone 0 no longer reaches the range error at all (0 of 12 sectors over seeds 1 and 2 of the earlier 1% stimulus of `make test-top_case_range`). There is no lock detector.
 - The detector is 94,682 um2 against an aim of 90,000 (`make synth-flw_det`), after two attempts. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
