@@ -41,6 +41,10 @@ module tb_flw_sched;
   int max_easy_starved = -1;
   int max_llr_releases = -1;
   int min_saturated = 0;
+  int llr_stall = 0;
+  int stop_cycles = -1;
+  int output_cycles = 0;
+  int min_candidate_releases = 0;
   string test_name = "sched";
 
   // ===========================================================================
@@ -191,10 +195,13 @@ module tb_flw_sched;
     outcome_e outcome;
     bit lost_before;
     sync_event_t last_event;
+    bit captured;
+    bit released;
   } expected_t;
 
   expected_t expected[$];
   int det_starts[int];
+  int det_dones[int];
   int rounds[int];
   int iter_sum[int];
   bit last_sz[int];
@@ -266,6 +273,270 @@ module tb_flw_sched;
       if (history[i].tag != tag) kept.push_back(history[i]);
     end
     history = kept;
+  endfunction
+
+  // ===========================================================================
+  // Return of the LLR array
+  // ===========================================================================
+
+  // Every release for an LLR array, with the capture under pressure, the
+  // delivery that frees the oldest sector's array and the candidate's fate
+  typedef struct {
+    int     oldest;
+    int     candidate;
+    int     capture;
+    longint release_cycle;
+    int     release_row;
+    int     max_row;
+    bit     stalled;
+    bit     freed;
+    longint free_cycle;
+    int     free_row;
+    bit     started;
+    longint start_cycle;
+    int     start_row;
+    bit     candidate_released;
+    int     candidate_release_row;
+    bit     capture_over;
+  } llr_return_t;
+
+  llr_return_t llr_returns[$];
+  int capture_id = 0;
+  longint llr_stall_until = 0;
+
+  // A release at the release row takes the oldest sector that still holds its
+  // sample array after its capture
+  function automatic bit holds_sample(expected_t entry);
+    int tag = entry.tag;
+    int dones = det_dones.exists(tag) ? det_dones[tag] : 0;
+    int used = iter_sum.exists(tag) ? iter_sum[tag] : 0;
+    if (!entry.captured || entry.released || (entry.outcome != OUT_NORMAL)) return 1'b0;
+    if (dones >= pass_limit_of(tag)) return 1'b0;
+    if (last_sz.exists(tag) && last_sz[tag]) return 1'b0;
+    return !rounds.exists(tag) || (used < total_of(tag));
+  endfunction
+
+  function automatic int find_candidate();
+    foreach (expected[i]) begin
+      if (holds_sample(expected[i])) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void open_llr_return(int oldest);
+    llr_return_t entry;
+    int index = find_candidate();
+    entry               = '{default: 0};
+    entry.oldest        = oldest;
+    entry.candidate     = -1;
+    entry.capture       = capture_id;
+    entry.release_cycle = cycle;
+    entry.release_row   = int'(fill_rows);
+    entry.max_row       = int'(fill_rows);
+    entry.stalled       = llr_stall > 0;
+    entry.free_row      = -1;
+    entry.start_row     = -1;
+    if (index < 1) begin
+      fail($sformatf("tag %0d released for an LLR array with no candidate behind it", oldest));
+    end else begin
+      entry.candidate = expected[index].tag;
+      if (det_starts.exists(entry.candidate)) begin
+        fail($sformatf(
+             "tag %0d released for an LLR array while candidate %0d had a pass",
+             oldest,
+             entry.candidate
+             ));
+      end
+    end
+    expected[0].released = 1'b1;
+    if (llr_stall > 0) llr_stall_until = cycle + longint'(llr_stall);
+    llr_returns.push_back(entry);
+  endfunction
+
+  function automatic void mark_release_row_release();
+    int index = find_candidate();
+    if (index < 0) return;
+    expected[index].released = 1'b1;
+    foreach (llr_returns[i]) begin
+      if ((llr_returns[i].candidate == expected[index].tag) && !llr_returns[i].started
+          && !llr_returns[i].candidate_released) begin
+        llr_returns[i].candidate_released    = 1'b1;
+        llr_returns[i].candidate_release_row = int'(fill_rows);
+      end
+    end
+  endfunction
+
+  function automatic void note_first_pass(int tag, longint at, int rows, int capture);
+    foreach (llr_returns[i]) begin
+      if ((llr_returns[i].candidate != tag) || llr_returns[i].started) continue;
+      llr_returns[i].started     = 1'b1;
+      llr_returns[i].start_cycle = at;
+      llr_returns[i].start_row   = (capture == llr_returns[i].capture) ? rows : -1;
+    end
+  endfunction
+
+  function automatic void note_delivery_done(int tag);
+    foreach (llr_returns[i]) begin
+      if ((llr_returns[i].oldest != tag) || llr_returns[i].freed) continue;
+      llr_returns[i].freed      = 1'b1;
+      llr_returns[i].free_cycle = cycle;
+      if (filling && (capture_id == llr_returns[i].capture))
+        llr_returns[i].free_row = int'(fill_rows);
+    end
+  endfunction
+
+  // A candidate that reaches the release row is released there even after a
+  // release for an LLR array
+  function automatic void track_llr_returns();
+    foreach (llr_returns[i]) begin
+      if (llr_returns[i].capture_over) continue;
+      if (filling && (capture_id == llr_returns[i].capture)) begin
+        llr_returns[i].max_row = int'(fill_rows);
+      end else begin
+        llr_returns[i].capture_over = 1'b1;
+        if (!llr_returns[i].started && !llr_returns[i].candidate_released
+            && (llr_returns[i].max_row >= release_row)) begin
+          fail($sformatf(
+               "candidate %0d reached release row %0d with no release",
+               llr_returns[i].candidate,
+               release_row
+               ));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_candidate_delivery(fmt_cmd_t cmd);
+    foreach (llr_returns[i]) begin
+      if ((llr_returns[i].candidate != int'(cmd.tag)) || !llr_returns[i].candidate_released)
+        continue;
+      if (!cmd.status.forced || cmd.has_data) begin
+        fail($sformatf(
+             "candidate %0d released at the release row delivered forced %0b, data %0b",
+             cmd.tag,
+             cmd.status.forced,
+             cmd.has_data
+             ));
+      end
+    end
+  endfunction
+
+  // The candidate's pass must start before the last-pass row of the capture
+  // that the release served, unless the output stream was held after it
+  function automatic void report_llr_returns();
+    int freed = 0;
+    int started = 0;
+    int released = 0;
+    int row_count = 0;
+    int start_count = 0;
+    longint cycles_min = 0;
+    longint cycles_max = 0;
+    int rows_min = 0;
+    int rows_max = 0;
+    int start_min = 0;
+    int start_max = 0;
+    int release_max = 0;
+    int wait_count = 0;
+    int short_captures = 0;
+    int released_min = 0;
+    int released_max = 0;
+    longint wait_min = 0;
+    longint wait_max = 0;
+    foreach (llr_returns[i]) begin
+      llr_return_t entry = llr_returns[i];
+      if (!entry.freed) fail($sformatf("LLR array of tag %0d never returned", entry.oldest));
+      if (!entry.started && !entry.candidate_released)
+        fail($sformatf("candidate %0d neither started nor released", entry.candidate));
+      if (!entry.stalled && !((entry.start_row >= 0) ? (entry.start_row < last_pass_row) :
+          (entry.started && (entry.max_row < last_pass_row)))) begin
+        fail($sformatf(
+             "candidate %0d of the release of tag %0d did not start before last-pass row %0d",
+             entry.candidate,
+             entry.oldest,
+             last_pass_row
+             ));
+      end
+      if (entry.freed) begin
+        longint span = entry.free_cycle - entry.release_cycle;
+        if ((freed == 0) || (span < cycles_min)) cycles_min = span;
+        if ((freed == 0) || (span > cycles_max)) cycles_max = span;
+        freed++;
+      end
+      if (entry.free_row >= 0) begin
+        int rows = entry.free_row - entry.release_row;
+        if ((row_count == 0) || (rows < rows_min)) rows_min = rows;
+        if ((row_count == 0) || (rows > rows_max)) rows_max = rows;
+        row_count++;
+      end
+      if (entry.started) started++;
+      if (entry.started && entry.freed) begin
+        longint span = entry.start_cycle - entry.free_cycle;
+        if ((wait_count == 0) || (span < wait_min)) wait_min = span;
+        if ((wait_count == 0) || (span > wait_max)) wait_max = span;
+        wait_count++;
+      end
+      if (entry.start_row >= 0) begin
+        if ((start_count == 0) || (entry.start_row < start_min)) start_min = entry.start_row;
+        if ((start_count == 0) || (entry.start_row > start_max)) start_max = entry.start_row;
+        start_count++;
+      end
+      if (entry.candidate_released) begin
+        if ((released == 0) || (entry.candidate_release_row < released_min))
+          released_min = entry.candidate_release_row;
+        if ((released == 0) || (entry.candidate_release_row > released_max))
+          released_max = entry.candidate_release_row;
+        released++;
+      end
+      if (!entry.candidate_released && (entry.start_row < 0) && (entry.max_row < release_row))
+        short_captures++;
+      if (entry.release_row > release_max) release_max = entry.release_row;
+    end
+    if (llr_returns.size() == 0) begin
+      $display("%s: no release for an LLR array", test_name);
+    end else begin
+      $display(
+          "%s: %0d releases for an LLR array at rows 0 to %0d, array back after %0d to %0d cycles",
+          test_name, llr_returns.size(), release_max, cycles_min, cycles_max);
+      if (row_count != 0)
+        $display(
+            "%s: array back after %0d to %0d rows in %0d of the captures, return rows %0d",
+            test_name,
+            rows_min,
+            rows_max,
+            row_count,
+            LLR_RETURN_ROWS
+        );
+      $display("%s: %0d candidates started, %0d to %0d cycles after the return", test_name,
+               started, wait_min, wait_max);
+      if (start_count != 0)
+        $display(
+            "%s: candidate's pass at rows %0d to %0d in %0d of the captures, last-pass row %0d",
+            test_name,
+            start_min,
+            start_max,
+            start_count,
+            last_pass_row
+        );
+      if (released != 0)
+        $display(
+            "%s: %0d candidates released at rows %0d to %0d, release row %0d",
+            test_name,
+            released,
+            released_min,
+            released_max,
+            release_row
+        );
+      else $display("%s: no candidate released at release row %0d", test_name, release_row);
+      $display("%s: %0d captures ended before the release row with the candidate waiting",
+               test_name, short_captures);
+    end
+    if (released < min_candidate_releases) begin
+      fail($sformatf(
+           "%0d candidates released at the release row after a release for an LLR array, at least %0d wanted",
+           released,
+           min_candidate_releases
+           ));
+    end
   endfunction
 
   // Release rules of the scheduler section, checked on a forced delivery. An
@@ -386,10 +657,13 @@ module tb_flw_sched;
                  "tag %0d released for an LLR array at row %0d", expected[0].tag, fill_rows));
           end
           llr_release_cycle[expected[0].tag] = cycle;
+          open_llr_return(expected[0].tag);
         end else begin
           forced_cycles.push_back(cycle);
+          mark_release_row_release();
         end
       end
+      track_llr_returns();
     end
   end
 
@@ -457,8 +731,11 @@ module tb_flw_sched;
             entry.outcome = (roll < 8) ? OUT_NO_SYNC : ((roll < 16) ? OUT_TRUNCATED : OUT_NORMAL);
             entry.lost_before = lost_pending;
             entry.last_event = '0;
+            entry.captured = 1'b0;
+            entry.released = 1'b0;
             lost_pending = 1'b0;
             det_starts.delete(next_tag);
+            det_dones.delete(next_tag);
             rounds.delete(next_tag);
             iter_sum.delete(next_tag);
             last_sz.delete(next_tag);
@@ -496,6 +773,7 @@ module tb_flw_sched;
             sync_event.kind     <= SYNC_EVT_DATA_START;
             sync_event.frag.tag <= TAG_W'(sy_tag);
             filling             <= 1'b1;
+            capture_id          <= capture_id + 1;
             fill_rows           <= '0;
             sy_row              <= 0;
             sy_rows_target      <= (sy_outcome == OUT_TRUNCATED) ? $urandom_range(0, 143) : 144;
@@ -555,7 +833,10 @@ module tb_flw_sched;
 
   function automatic void set_event(int tag, sync_event_t value);
     foreach (expected[i]) begin
-      if (expected[i].tag == tag) expected[i].last_event = value;
+      if (expected[i].tag == tag) begin
+        expected[i].last_event = value;
+        expected[i].captured   = 1'b1;
+      end
     end
   endfunction
 
@@ -580,6 +861,8 @@ module tb_flw_sched;
   bit dt_later;
   bit dt_stop_seen;
   longint dt_start_cycle;
+  int dt_start_rows;
+  int dt_start_capture;
 
   always @(negedge clk) begin
     det_done <= 1'b0;
@@ -600,9 +883,11 @@ module tb_flw_sched;
         DT_IDLE: begin
           dt_stop_seen <= 1'b0;
           if (det_start) begin
-            dt_later       <= det_cmd.later;
-            dt_start_cycle <= cycle;
-            dt_state       <= DT_READ;
+            dt_later         <= det_cmd.later;
+            dt_start_cycle   <= cycle;
+            dt_start_rows    <= filling ? int'(fill_rows) : -1;
+            dt_start_capture <= capture_id;
+            dt_state         <= DT_READ;
           end
         end
         DT_READ: begin
@@ -629,6 +914,8 @@ module tb_flw_sched;
             end
             det_starts[tag] = det_starts.exists(tag) ? det_starts[tag] + 1 : 1;
             record(tag, EV_DET_START, 0, dt_start_cycle);
+            if (det_starts[tag] == 1)
+              note_first_pass(tag, dt_start_cycle, dt_start_rows, dt_start_capture);
             dt_count <= $urandom_range(det_min, det_max);
             dt_state <= DT_RUN;
           end
@@ -658,6 +945,7 @@ module tb_flw_sched;
           end else begin
             det_done <= 1'b1;
             record(dt_tag, EV_DET_DONE, 0);
+            det_dones[dt_tag] = det_dones.exists(dt_tag) ? det_dones[dt_tag] + 1 : 1;
             dt_state <= DT_IDLE;
           end
         end
@@ -757,7 +1045,10 @@ module tb_flw_sched;
         end
         LD_RUN: begin
           if (ld_count > 0) begin
-            ld_count <= ld_count - 1;
+            // A stopped round ends at its next layer boundary
+            if (ldpc_stop && (stop_cycles >= 0) && (ld_count > stop_cycles))
+              ld_count <= stop_cycles;
+            else ld_count <= ld_count - 1;
           end else if ((ld_converge && ($urandom_range(
                   3
               ) == 0)) || (ld_iters == ld_limit) || ld_stop_seen) begin
@@ -775,7 +1066,7 @@ module tb_flw_sched;
           ldpc_llr_req.wr_data     <= llr_pattern(ld_tag, DECODER_MARK);
           ld_row                   <= ld_row + 1;
           if (ld_row == LLR_ROWS_USED - 1) begin
-            ld_count <= BUF_READ_LATENCY;
+            ld_count <= BUF_READ_LATENCY + output_cycles;
             ld_state <= LD_DRAIN;
           end
         end
@@ -828,7 +1119,8 @@ module tb_flw_sched;
     fmt_done <= 1'b0;
     fmt_llr_req.rd_en <= 1'b0;
     fmt_llr_req.wr_en <= 1'b0;
-    stalled = (stall_at >= 0) && (cycle >= longint'(stall_at)) && (cycle < longint'(stall_at) + longint'(stall_len));
+    stalled = ((stall_at >= 0) && (cycle >= longint'(stall_at))
+               && (cycle < longint'(stall_at) + longint'(stall_len))) || (cycle < llr_stall_until);
     if (!rst_n) begin
       fm_state  <= FM_IDLE;
       fmt_ready <= 1'b0;
@@ -878,6 +1170,7 @@ module tb_flw_sched;
           end else begin
             fmt_done <= 1'b1;
             fm_state <= FM_IDLE;
+            note_delivery_done(int'(fm_cmd.tag));
           end
         end
         default: begin
@@ -958,6 +1251,7 @@ module tb_flw_sched;
         int iters;
         passes = det_starts.exists(tag) ? det_starts[tag] : 0;
         iters  = iter_sum.exists(tag) ? iter_sum[tag] : 0;
+        check_candidate_delivery(cmd);
         if (status.forced) begin
           if (llr_release_cycle.exists(tag)) begin
             check_release(cmd, llr_release_cycle[tag], 1'b1);
@@ -1039,6 +1333,10 @@ module tb_flw_sched;
     void'($value$plusargs("BANK_ROUND=%d", bank_round));
     void'($value$plusargs("BANK_TOTAL=%d", bank_total));
     void'($value$plusargs("MIN_SATURATED=%d", min_saturated));
+    void'($value$plusargs("LLR_STALL=%d", llr_stall));
+    void'($value$plusargs("STOP_CYCLES=%d", stop_cycles));
+    void'($value$plusargs("OUTPUT_CYCLES=%d", output_cycles));
+    void'($value$plusargs("MIN_CANDIDATE_RELEASES=%d", min_candidate_releases));
     void'($value$plusargs("TEST=%s", test_name));
     pred_snap = '0;
     for (int p = 0; p < PATTERNS; p++) begin
@@ -1054,6 +1352,8 @@ module tb_flw_sched;
       rst_n = 1'b0;
       repeat (3) @(negedge clk);
       det_starts.delete();
+      det_dones.delete();
+      llr_returns.delete();
       rounds.delete();
       iter_sum.delete();
       last_sz.delete();
@@ -1091,6 +1391,7 @@ module tb_flw_sched;
     end
     if ((forced_cycles.size() != 0) || (llr_release_cycle.size() != 0))
       fail("release with no forced delivery");
+    report_llr_returns();
     if (llr_releases < min_llr_releases) begin
       fail($sformatf(
            "%0d sectors released for an LLR array, at least %0d wanted",

@@ -4,7 +4,8 @@
 
 SCHED_TESTS := sched_random sched_stall sched_forced sched_reset sched_release_wait \
                sched_llr_release sched_llr_release_row0 sched_llr_release_late \
-               sched_llr_release_bank sched_limits sched_passes
+               sched_llr_release_bank sched_llr_release_stall \
+               sched_llr_release_timed sched_limits sched_passes
 TESTS       += $(SCHED_TESTS)
 
 # One build serves every test of this bench
@@ -52,6 +53,14 @@ sched_llr_release_late_ARGS  := +TEST=sched_llr_release_late $(SCHED_LLR_ARGS) +
                                 +RELEASE_ROW=140 +MAX_LLR_RELEASES=0
 sched_llr_release_late_SEEDS := 1 2
 
+# The output stream held for 600 cycles after every release for an LLR
+# array, so that the array comes back past the release row and the candidate
+# is released there all the same
+sched_llr_release_stall_ARGS  := +TEST=sched_llr_release_stall $(SCHED_LLR_ARGS) +LAST_PASS_ROW=80 \
+                                 +RELEASE_ROW=140 +LLR_STALL=600 +MIN_LLR_RELEASES=3 \
+                                 +MIN_CANDIDATE_RELEASES=3
+sched_llr_release_stall_SEEDS := 1 2 3
+
 # Every sixth sector takes a bank of 2 passes, 10 round and 20 total
 # iterations, and the one-pass sector behind it never converges, so that the
 # oldest sector can wait for the decoder behind a younger round
@@ -59,6 +68,20 @@ sched_llr_release_bank_ARGS  := +TEST=sched_llr_release_bank $(SCHED_LLR_ARGS) +
                                 +BANK_EVERY=6 +BANK_PASSES=2 +BANK_ROUND=10 +BANK_TOTAL=20 \
                                 +LAST_PASS_ROW=80 +RELEASE_ROW=140
 sched_llr_release_bank_SEEDS := 1 2 3
+
+# Back-to-back sectors at 2.8 Gb/s (a row every 37 cycles) with the reset
+# rows, a pass of 2,420 and an iteration of 432 cycles, a stopped round that
+# ends within 40 cycles, the decoder's output pass of 160 cycles and a packet
+# acknowledged about 1,062 cycles after its start, to measure the return time
+# of the LLR array
+SCHED_TIMED_ARGS := +SECTORS=60 +PASSES=1 +ROUND=60 +TOTAL=60 +ITER_CYCLES=432 +DET_MIN=2420 \
+                    +DET_MAX=2420 +FMT_MIN=1055 +FMT_MAX=1055 +STOP_CYCLES=40 \
+                    +OUTPUT_CYCLES=160 +CONVERGE=100 +ROW_GAP=37 +HARD_EVERY=6 \
+                    +LAST_PASS_ROW=58 +RELEASE_ROW=140
+
+sched_llr_release_timed_ARGS  := +TEST=sched_llr_release_timed $(SCHED_TIMED_ARGS) \
+                                 +MIN_LLR_RELEASES=3 +MAX_EASY_STARVED=0
+sched_llr_release_timed_SEEDS := 1 2 3
 
 # Limits of zero, which act as one pass and one iteration
 sched_limits_ARGS  := +TEST=sched_limits +SECTORS=100 +PASSES=0 +ROUND=0 +TOTAL=0
