@@ -299,8 +299,17 @@ so these are not listed as faults. The cases below are faults.
      - Low (specification)
      - The figures are corrected (scheduler, section 5.2). They stay below
        the reset last-pass row of 58.
-     - Not yet measured. ``sched_llr_release`` counts the releases but does
-       not check the row at which the candidate's pass starts
+     - ``sched_llr_release_timed`` (stand-ins at the timing of the section's
+       case, seeds 1 to 3) measures 24 such releases, all in a round, at rows
+       0 and 1. The array is free 1,240 to 1,274 cycles (33 to 34 rows) after
+       the release, and the candidate starts its pass 2 cycles later, at row
+       34 or 35, below the last-pass row of 58
+       (``make test-sched_llr_release_timed``). A release in ``WAIT_LDPC``,
+       the upper end of 1,650 cycles, is not reached at this timing. Every
+       ``sched_llr_release*`` test fails when a candidate whose output stream
+       was not held does not start its pass before the last-pass row. In
+       ``sched_llr_release``, with a row every 3 cycles, the passes start at
+       rows 16 to 43 against 80 (``make test-sched_llr_release``)
    * - 19
      - The rule stays due until the last-pass row, whatever time is left for
        the array to come back. In the section's own case (2.8 Gb/s back to
@@ -372,5 +381,11 @@ so these are not listed as faults. The cases below are faults.
        release row, the two releases can no longer meet at all, and the
        interface says so.
      - ``sched_llr_release_row0`` (release row 0, no release for an LLR array
-       allowed). That the release at the release row still comes after one
-       for an LLR array was read from the RTL, and no test checks it
+       allowed) and ``sched_llr_release_stall``, which holds the output
+       stream for 600 cycles after every release for an LLR array. On seeds
+       1 to 3 it makes 51 such releases at rows 0 and 1, and 46 of the
+       candidates are released at row 140 and delivered forced without data.
+       The other 5 captures end before the release row
+       (``make test-sched_llr_release_stall``). The bench fails when a
+       candidate reaches the release row after such a release and is not
+       released there

@@ -288,9 +288,13 @@ The unit bench attributes a release before the release row to this rule,
 checks that it took the oldest undelivered sector in ``WAIT_LDPC`` or
 ``LDPC`` after its last pass, at most two rows past the end of the window,
 that a sector released in ``WAIT_LDPC`` starts its round within four cycles,
-and checks the outcome against the table of section 5.1. The tests below
-run one pass per sector with long rounds on a sector in six, which never
-converges.
+and checks the outcome against the table of section 5.1. For every such
+release it records the delivery that frees the array and the row at which
+the candidate's first pass starts, and it requires that pass to start before
+the last-pass row, or, when the output stream was held after the release,
+the candidate to be released once the capture reaches the release row. The
+tests below run one pass per sector with long rounds on a sector in six,
+which never converges.
 
 =================================== =================================================================
 Test                                Setting and requirement
@@ -303,6 +307,12 @@ Test                                Setting and requirement
 ``sched_llr_release_bank``          every sixth sector takes 2 passes, 10 round and 20 total
                                     iterations and converges in its second round at the earliest,
                                     and the one-pass sector behind it never converges
+``sched_llr_release_stall``         the output stream held for 600 cycles after every release for
+                                    an LLR array, at least three candidates released at the
+                                    release row
+``sched_llr_release_timed``         the engine timing of the case above with the reset rows, at
+                                    least three releases for an LLR array and no other sector
+                                    released before its first pass
 =================================== =================================================================
 
 6. Status
