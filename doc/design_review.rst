@@ -300,8 +300,8 @@ so these are not listed as faults. The cases below are faults.
      - The figures are corrected (scheduler, section 5.2). They stay below
        the reset last-pass row of 58.
      - ``sched_llr_release_timed`` (stand-ins at the timing of the section's
-       case, seeds 1 to 3) measures 24 such releases, all in a round, at rows
-       0 and 1. The array is free 1,240 to 1,274 cycles (33 to 34 rows) after
+       case, seeds 1 to 3) measures 24 such releases, all in a round, at row
+       1. The array is free 1,240 to 1,274 cycles (33 to 34 rows) after
        the release, and the candidate starts its pass 2 cycles later, at row
        34 or 35, below the last-pass row of 58
        (``make test-sched_llr_release_timed``). A release in ``WAIT_LDPC``,
@@ -383,7 +383,7 @@ so these are not listed as faults. The cases below are faults.
      - ``sched_llr_release_row0`` (release row 0, no release for an LLR array
        allowed) and ``sched_llr_release_stall``, which holds the output
        stream for 600 cycles after every release for an LLR array. On seeds
-       1 to 3 it makes 51 such releases at rows 0 and 1, and 46 of the
+       1 to 3 it makes 51 such releases at row 1, and 46 of the
        candidates are released at row 140 and delivered forced without data.
        The other 5 captures end before the release row
        (``make test-sched_llr_release_stall``). The bench fails when a

@@ -421,27 +421,31 @@ module tb_flw_sched;
     end
   endfunction
 
+  // Smallest and largest of a set of figures
+  typedef struct {
+    int     count;
+    longint low;
+    longint high;
+  } spread_t;
+
+  function automatic spread_t widen(spread_t spread, longint value);
+    if ((spread.count == 0) || (value < spread.low)) spread.low = value;
+    if ((spread.count == 0) || (value > spread.high)) spread.high = value;
+    spread.count++;
+    return spread;
+  endfunction
+
   // The candidate's pass must start before the last-pass row of the capture
   // that the release served, unless the output stream was held after it
   function automatic void report_llr_returns();
-    int freed = 0;
+    spread_t cycles = '{default: 0};
+    spread_t rows = '{default: 0};
+    spread_t waits = '{default: 0};
+    spread_t starts = '{default: 0};
+    spread_t releases = '{default: 0};
+    spread_t candidates = '{default: 0};
     int started = 0;
-    int released = 0;
-    int row_count = 0;
-    int start_count = 0;
-    longint cycles_min = 0;
-    longint cycles_max = 0;
-    int rows_min = 0;
-    int rows_max = 0;
-    int start_min = 0;
-    int start_max = 0;
-    int release_max = 0;
-    int wait_count = 0;
     int short_captures = 0;
-    int released_min = 0;
-    int released_max = 0;
-    longint wait_min = 0;
-    longint wait_max = 0;
     foreach (llr_returns[i]) begin
       llr_return_t entry = llr_returns[i];
       if (!entry.freed) fail($sformatf("LLR array of tag %0d never returned", entry.oldest));
@@ -456,84 +460,59 @@ module tb_flw_sched;
              last_pass_row
              ));
       end
-      if (entry.freed) begin
-        longint span = entry.free_cycle - entry.release_cycle;
-        if ((freed == 0) || (span < cycles_min)) cycles_min = span;
-        if ((freed == 0) || (span > cycles_max)) cycles_max = span;
-        freed++;
-      end
-      if (entry.free_row >= 0) begin
-        int rows = entry.free_row - entry.release_row;
-        if ((row_count == 0) || (rows < rows_min)) rows_min = rows;
-        if ((row_count == 0) || (rows > rows_max)) rows_max = rows;
-        row_count++;
-      end
+      releases = widen(releases, entry.release_row);
+      if (entry.freed) cycles = widen(cycles, entry.free_cycle - entry.release_cycle);
+      if (entry.free_row >= 0) rows = widen(rows, entry.free_row - entry.release_row);
       if (entry.started) started++;
-      if (entry.started && entry.freed) begin
-        longint span = entry.start_cycle - entry.free_cycle;
-        if ((wait_count == 0) || (span < wait_min)) wait_min = span;
-        if ((wait_count == 0) || (span > wait_max)) wait_max = span;
-        wait_count++;
-      end
-      if (entry.start_row >= 0) begin
-        if ((start_count == 0) || (entry.start_row < start_min)) start_min = entry.start_row;
-        if ((start_count == 0) || (entry.start_row > start_max)) start_max = entry.start_row;
-        start_count++;
-      end
-      if (entry.candidate_released) begin
-        if ((released == 0) || (entry.candidate_release_row < released_min))
-          released_min = entry.candidate_release_row;
-        if ((released == 0) || (entry.candidate_release_row > released_max))
-          released_max = entry.candidate_release_row;
-        released++;
-      end
+      if (entry.started && entry.freed) waits = widen(waits, entry.start_cycle - entry.free_cycle);
+      if (entry.start_row >= 0) starts = widen(starts, entry.start_row);
+      if (entry.candidate_released) candidates = widen(candidates, entry.candidate_release_row);
       if (!entry.candidate_released && (entry.start_row < 0) && (entry.max_row < release_row))
         short_captures++;
-      if (entry.release_row > release_max) release_max = entry.release_row;
     end
     if (llr_returns.size() == 0) begin
       $display("%s: no release for an LLR array", test_name);
     end else begin
       $display(
-          "%s: %0d releases for an LLR array at rows 0 to %0d, array back after %0d to %0d cycles",
-          test_name, llr_returns.size(), release_max, cycles_min, cycles_max);
-      if (row_count != 0)
+          "%s: %0d releases for an LLR array at rows %0d to %0d, array back after %0d to %0d cycles",
+          test_name, llr_returns.size(), releases.low, releases.high, cycles.low, cycles.high);
+      if (rows.count != 0)
         $display(
             "%s: array back after %0d to %0d rows in %0d of the captures, return rows %0d",
             test_name,
-            rows_min,
-            rows_max,
-            row_count,
+            rows.low,
+            rows.high,
+            rows.count,
             LLR_RETURN_ROWS
         );
       $display("%s: %0d candidates started, %0d to %0d cycles after the return", test_name,
-               started, wait_min, wait_max);
-      if (start_count != 0)
+               started, waits.low, waits.high);
+      if (starts.count != 0)
         $display(
             "%s: candidate's pass at rows %0d to %0d in %0d of the captures, last-pass row %0d",
             test_name,
-            start_min,
-            start_max,
-            start_count,
+            starts.low,
+            starts.high,
+            starts.count,
             last_pass_row
         );
-      if (released != 0)
+      if (candidates.count != 0)
         $display(
             "%s: %0d candidates released at rows %0d to %0d, release row %0d",
             test_name,
-            released,
-            released_min,
-            released_max,
+            candidates.count,
+            candidates.low,
+            candidates.high,
             release_row
         );
       else $display("%s: no candidate released at release row %0d", test_name, release_row);
       $display("%s: %0d captures ended before the release row with the candidate waiting",
                test_name, short_captures);
     end
-    if (released < min_candidate_releases) begin
+    if (candidates.count < min_candidate_releases) begin
       fail($sformatf(
            "%0d candidates released at the release row after a release for an LLR array, at least %0d wanted",
-           released,
+           candidates.count,
            min_candidate_releases
            ));
     end
