@@ -896,7 +896,7 @@ unless the table gives registers, and each register delays by one cycle.
        the boundary)
      - flw_eq ``i_load_taps``, ``i_load_target``, with the copied sets on
        ``i_bank_taps``, ``i_bank_target``
-     - 24 registers (``EQ_LOAD_DELAY``, which is ``FE_LATENCY`` +
+     - 26 registers (``EQ_LOAD_DELAY``, which is ``FE_LATENCY`` +
        ``ITR_LATENCY`` + 2)
    * - flw_fe ``o_sample``, ``o_valid``
      - flw_itr ``i_sample``, ``i_valid``
@@ -930,7 +930,7 @@ unless the table gives registers, and each register delays by one cycle.
      - flw_itr ``i_error_clear``
      - direct, in the access phase of the write
 
-``flw_top`` gives flw_sync ``TRACK_DELAY`` = 30, which is ``EQ_LOAD_DELAY`` +
+``flw_top`` gives flw_sync ``TRACK_DELAY`` = 32, which is ``EQ_LOAD_DELAY`` +
 ``EQ_LATENCY`` + 2. The sector buffer is the
 instance ``u_buf`` of ``flw_top``.
 

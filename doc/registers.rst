@@ -51,7 +51,7 @@ from the boundary cycle on with the loaded ones. ``EQ_ACTIVE`` and
 ``TARGET_ACTIVE`` show the loaded values once the load has reached the
 equalizer, a fixed number of cycles after the boundary that equals the
 latency of the samples from the ADC port to the equalizer (``EQ_LOAD_DELAY``
-of ``flw_top``, 27 cycles). The detector takes the target that the equalizer
+of ``flw_top``, 26 cycles). The detector takes the target that the equalizer
 held at the end of the sector's data field, as the equalizer section states.
 
 A request written while a sector is between its announcement and the end of

@@ -234,7 +234,7 @@ wedge never adapt the coefficients.
 
 A high ``i_load_taps`` at an edge loads the 16 tap accumulators from
 ``i_bank_taps``, and a high ``i_load_target`` loads ``G_1`` and ``G_2`` from
-``i_bank_target`` (section 6.1). They are raised ``EQ_LOAD_DELAY`` (24) cycles
+``i_bank_target`` (section 6.1). They are raised ``EQ_LOAD_DELAY`` (26) cycles
 after the cycle in which flw_regs applies a bank switch at a sector boundary,
 which is the latency of the samples from the ADC port to ``i_word``, so the
 previous sector's last samples are still equalized with the old set. A word

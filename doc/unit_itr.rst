@@ -32,7 +32,7 @@ the detector output sets where on the bit the loop locks. In a hold the
 accumulator runs free at the last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
-``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 20 exported by
+``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 22 exported by
 ``flw_itr_pkg``. The top level derives the delay of the sync unit's capture
 side from it.
 
@@ -92,10 +92,10 @@ following edge lies on sample 0 of the word sampled at the delayed entry edge.
 The count invariant is checked in two ways. The accumulator flags an error when
 ``q_8 < 8`` (an output would be lost) or ``q_0 < -2`` (an output below the
 interpolator window). The running count of placed outputs, modulo 256, is
-compared after edge t+3 with eight times the words sent plus the gearbox fill,
+compared after edge t+5 with eight times the words sent plus the gearbox fill,
 where t is the edge that placed them. A sample on ``i_sample`` at edge t
-therefore leaves on ``o_word`` after edge t+20 at the earliest, 16 cycles for
-the delay line and 4 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
+therefore leaves on ``o_word`` after edge t+22 at the earliest, 16 cycles for
+the delay line and 6 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
 ``i_error_clear``, and a concurrent assertion fires on it.
 
 4. Interpolator
@@ -192,18 +192,19 @@ or less and gives 0 otherwise.
 The stages are given below for the positions registered at edge t, which
 belong to the input word sampled at edge t-1. The sub-filter values are formed
 from the input words alone, so their stage runs beside the accumulator and adds
-nothing to the delay of the timing loop. Two Horner steps are taken in each of
-the next two stages.
+nothing to the delay of the timing loop. Each of the four stages after it takes
+one Horner step, and the last one also rounds the output.
 
 =========== ================================================================
 Edge        Step
 =========== ================================================================
 t           ``v_j(s)`` of lanes 0 to 7 of the word sampled at t-1 registered,
             and those of lanes 6 and 7 of the word sampled at t-2 kept
-t+1         values of each output's base sample selected, ``u_3`` formed,
-            ``u_2`` registered
-t+2         ``u_1`` and ``y`` formed, ``out`` registered
-t+3         outputs appended in the gearbox, word registered
+t+1         values of each output's base sample selected, ``u_3`` registered
+t+2         ``u_2`` registered
+t+3         ``u_1`` registered
+t+4         ``out`` registered
+t+5         outputs appended in the gearbox, word registered
 =========== ================================================================
 
 The gearbox appends the outputs of each cycle in order behind the samples it
@@ -432,7 +433,7 @@ cycle before E + 4 (sampled at E + 4)
 
 where ``freq`` is ``i_freq``. ``Z b 2^7`` is the phase error in samples (22
 fraction bits) for a detector slope of 512 per bit. ``S`` is the sum of the
-tracking steps ``D`` written at the ``PREDICT_LAG`` = 16 edges before E + 3,
+tracking steps ``D`` written at the ``PREDICT_LAG`` = 18 edges before E + 3,
 with a zero for every edge without a tracking write (a load or refinement step
 does not count). These steps were placed after the outputs that ``Z`` was
 taken from, so ``e`` is the error that remains to be corrected. Taking them
@@ -450,8 +451,8 @@ value, so the accumulator runs free. An undelayed ``MODE_IDLE`` stops the
 acquisition.
 
 From the accumulator's output to the next ``D`` the loop has a delay of about
-16 cycles (interpolator, gearbox, flw_eq and the stages above), which is 64
-bits at 2.0 samples per bit and 112 bits at 1.143. Without the step sum
+18 cycles (interpolator, gearbox, flw_eq and the stages above), which is 72
+bits at 2.0 samples per bit and 126 bits at 1.143. Without the step sum
 ``S`` the strongest gains the top zone took with that delay were a proportional
 gain of ``Z b 2^2`` and an integral gain of ``Z b 2^-7``, which the reset
 shifts double. The first gear pulls in the frequency error left by the

@@ -21,8 +21,8 @@ the ``eq_word_t`` input. A shorter delay cuts off the last words of a fragment,
 and a longer one arms the mark search after SM1 has passed at the top zone.
 The top level sets it two cycles above that latency, which it sums from the
 ``FE_LATENCY``, ``ITR_LATENCY`` and ``EQ_LATENCY`` constants of the unit
-packages plus one edge at each of the two hand-offs (28 cycles, so
-``TRACK_DELAY`` = 30).
+packages plus one edge at each of the two hand-offs (30 cycles, so
+``TRACK_DELAY`` = 32).
 
 2. Ports
 ========
