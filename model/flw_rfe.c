@@ -105,7 +105,7 @@ static const uint16_t MARK_POST = 0x9075;
 #define ACQ_END_LAG 26  /* bits from the middle of window 2 to that of window 5 */
 #define ACQ_WINDOWS 5
 #define GAIN_SHIFT 7
-#define PREDICT_LAG 16  /* edges from a phase step to the detector output that shows it */
+#define PREDICT_LAG 18  /* edges from a phase step to the detector output that shows it */
 #define GEAR_WORDS 256  /* tracking updates after a load in the first gear */
 
 typedef struct {
@@ -408,7 +408,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memcpy(cfg->taps, taps, sizeof(taps));
   cfg->g1 = 10;
   cfg->g2 = 1;
-  cfg->track_delay = 30;
+  cfg->track_delay = 32;
   cfg->data_lag = 3;
 }
 
@@ -789,9 +789,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   next->placed = itr->placed + n;
   next->cum[t & (HIST - 1)] = next->placed;
 
-  /* Interpolator, outputs enter the gearbox three edges later */
+  /* Interpolator, outputs enter the gearbox five edges later */
   {
-    itr_out_t *out = &next->pipe[(t + 3) & (PIPE - 1)];
+    itr_out_t *out = &next->pipe[(t + 5) & (PIPE - 1)];
     out->count = 0;
     if (older->valid && before->valid && now->valid) {
       int window[3 * FLW_LANES];
