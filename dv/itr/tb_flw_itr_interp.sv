@@ -12,7 +12,7 @@ module tb_flw_itr_interp;
   localparam real TWO_PI = 6.283185307179586;
   localparam int WORDS = 3000;
   localparam int NOISE_WORDS = 4000;
-  localparam int LATENCY = 1;  // input cycles from the select to the output
+  localparam int LATENCY = 3;  // input cycles from the select to the output
   localparam int WATCHDOG_CYCLES = 40000;
   localparam int FIRST_BASE = -2;
   localparam int BASES = 10;

@@ -13,7 +13,7 @@ localparam int LMS_WRITE_MAX = 31;
 localparam int LMS_HOLD_TAIL = 64;
 
 // Delay of the equalizer and target loads after a sector boundary
-localparam int EQ_LOAD_DELAY = 24;
+localparam int EQ_LOAD_DELAY = 26;
 
 function automatic eq_set_t eq_set_of(logic [31:0] words[4]);
   eq_set_t set;

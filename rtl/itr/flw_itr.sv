@@ -35,7 +35,7 @@ module flw_itr
   } acq_state_e;
 
   localparam int unsigned WIDE_W = 40;
-  localparam int unsigned PIPE_DELAY = 2;
+  localparam int unsigned PIPE_DELAY = 4;
   localparam int unsigned MIDDLE_W = 10;
   localparam int unsigned LOOKAHEAD = 5;  // counts placed up to the first shifted output
   localparam int unsigned REFINE_LOOKAHEAD = 6;  // the same for the refinement, one step longer

@@ -129,7 +129,7 @@ module flw_itr_interp
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: base sample select and the first two Horner steps
+  // Stage 1: base sample select and first Horner step
   // ---------------------------------------------------------------------------
 
   // Select m + 2: the kept lanes of the older word, then the current word.
@@ -143,42 +143,59 @@ module flw_itr_interp
   end
 
   value_t [LANES-1:0][ORDER:0] chosen;
-  fraction_t [LANES-1:0] t;
-  wide_t [LANES-1:0] u3_wide;
-  wide_t [LANES-1:0] u2_wide;
-  value_t [LANES-1:0] u2_1_r;
-  value_t [LANES-1:0][1:0] pending_1_r;
+  value_t [LANES-1:0] u3_1_r;
+  value_t [LANES-1:0][2:0] pending_1_r;
   fraction_t [LANES-1:0] t_1_r;
+  wide_t [LANES-1:0] u3_wide;
   logic [COUNT_W-1:0] count_1_r;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       chosen[k]  = candidate[i_select[k]];
-      t[k]       = centre(i_mu[k]);
-      u3_wide[k] = add(chosen[k][3], scale(chosen[k][4], t[k]));
-      u2_wide[k] = add(chosen[k][2], scale(value_t'(u3_wide[k]), t[k]));
+      u3_wide[k] = add(chosen[k][3], scale(chosen[k][4], centre(i_mu[k])));
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
-      u2_1_r[k]      <= value_t'(u2_wide[k]);
-      pending_1_r[k] <= chosen[k][1:0];
-      t_1_r[k]       <= t[k];
+      u3_1_r[k] <= value_t'(u3_wide[k]);
+      pending_1_r[k] <= chosen[k][2:0];
+      t_1_r[k] <= centre(i_mu[k]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: last two Horner steps and output rounding
+  // Stages 2 to 4: Horner steps and output rounding
   // ---------------------------------------------------------------------------
 
+  value_t [LANES-1:0] u2_2_r;
+  value_t [LANES-1:0][1:0] pending_2_r;
+  fraction_t [LANES-1:0] t_2_r;
+  value_t [LANES-1:0] u1_3_r;
+  value_t [LANES-1:0] v0_3_r;
+  fraction_t [LANES-1:0] t_3_r;
+  wide_t [LANES-1:0] u2_wide;
   wide_t [LANES-1:0] u1_wide;
   wide_t [LANES-1:0] y_wide;
+  logic [COUNT_W-1:0] count_2_r;
+  logic [COUNT_W-1:0] count_3_r;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      u1_wide[k] = add(pending_1_r[k][1], scale(u2_1_r[k], t_1_r[k]));
-      y_wide[k]  = add(pending_1_r[k][0], scale(value_t'(u1_wide[k]), t_1_r[k]));
+      u2_wide[k] = add(pending_1_r[k][2], scale(u3_1_r[k], t_1_r[k]));
+      u1_wide[k] = add(pending_2_r[k][1], scale(u2_2_r[k], t_2_r[k]));
+      y_wide[k]  = add(v0_3_r[k], scale(u1_3_r[k], t_3_r[k]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      u2_2_r[k] <= value_t'(u2_wide[k]);
+      pending_2_r[k] <= pending_1_r[k][1:0];
+      t_2_r[k] <= t_1_r[k];
+      u1_3_r[k] <= value_t'(u1_wide[k]);
+      v0_3_r[k] <= pending_2_r[k][0];
+      t_3_r[k] <= t_2_r[k];
     end
   end
 
@@ -199,10 +216,14 @@ module flw_itr_interp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_1_r <= '0;
+      count_2_r <= '0;
+      count_3_r <= '0;
       o_count   <= '0;
     end else begin
       count_1_r <= (&word_valid_r) ? i_count : '0;
-      o_count   <= count_1_r;
+      count_2_r <= count_1_r;
+      count_3_r <= count_2_r;
+      o_count   <= count_3_r;
     end
   end
 
@@ -242,9 +263,9 @@ module flw_itr_interp
 
   assign selects_ok = !(&word_valid_r) || selects_in_range(i_select, i_count);
   assign u3_ok      = !(&word_valid_r) || lanes_fit(u3_wide, i_count);
-  assign u2_ok      = !(&word_valid_r) || lanes_fit(u2_wide, i_count);
-  assign u1_ok      = lanes_fit(u1_wide, count_1_r);
-  assign y_ok       = lanes_fit(y_wide, count_1_r);
+  assign u2_ok      = lanes_fit(u2_wide, count_1_r);
+  assign u1_ok      = lanes_fit(u1_wide, count_2_r);
+  assign y_ok       = lanes_fit(y_wide, count_3_r);
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= COUNT_W'(LANES));

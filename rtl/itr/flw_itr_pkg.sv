@@ -26,7 +26,7 @@ package flw_itr_pkg;
   // ===========================================================================
 
   localparam int unsigned SAMPLE_DELAY = 16;  // cycles from i_sample to the interpolator
-  localparam int unsigned ITR_LATENCY = SAMPLE_DELAY + 4;  // i_sample to o_word, cycles
+  localparam int unsigned ITR_LATENCY = SAMPLE_DELAY + 6;  // i_sample to o_word, cycles
   localparam int unsigned ACQ_LEN = 32;  // bits per DFT window
   localparam int unsigned ACQ_LEN_SHIFT = $clog2(ACQ_LEN);
   localparam int unsigned ACQ_SPAN = 64;  // bits from window 1 to window 2
@@ -67,7 +67,7 @@ package flw_itr_pkg;
   localparam int unsigned FREQ_RANGE = 1 << 16;
   localparam int unsigned DELTA_MAX = 1 << 21;
   localparam int unsigned DELTA_W = 23;  // tracking phase step, within DELTA_MAX
-  localparam int unsigned PREDICT_LAG = 16;  // cycles from a phase step to Z
+  localparam int unsigned PREDICT_LAG = 18;  // cycles from a phase step to Z
   localparam int unsigned STEP_SUM_W = DELTA_W + $clog2(PREDICT_LAG);
   localparam int unsigned GEAR_WORDS = 256;  // tracking updates in the first gear
   localparam int unsigned GEAR_W = $clog2(GEAR_WORDS + 1);
