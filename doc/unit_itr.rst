@@ -541,13 +541,13 @@ Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Freque
                                  143 RMS        RMS            error,     error,
                                                                load       refined
 =========== ======= ============ ============== ============== ========== ==========
-2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.004 %
-2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004          0.011 %    0.010 %
-1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.006 0.035 %    0.014 %
-1.143       -0.2 %  104 to 105   0.005 to 0.015 0.005 to 0.006 0.007 %    0.009 %
+2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.009 %
+2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004 to 0.006 0.011 %    0.017 %
+1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.008 0.035 %    0.014 %
+1.143       -0.2 %  104 to 105   0.005 to 0.015 0.006 to 0.007 0.007 %    0.009 %
 1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004 to 0.005 0.004 %    0.007 %
-1.143 cont. -0.2 %  61           0.019 to 0.034 0.005 to 0.006 0.001 %    n/a
-2.000 cont. +0.2 %  54           0.002 to 0.009 0.004 to 0.005 0.001 %    n/a
+1.143 cont. -0.2 %  61           0.020 to 0.035 0.005 to 0.006 0.001 %    n/a
+2.000 cont. +0.2 %  54           0.004 to 0.032 0.004 to 0.005 0.001 %    n/a
 =========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
@@ -645,11 +645,11 @@ The table below gives the errors of the amplitude over seeds 1 to 4, with about
 Frequency (fs)  Worst error    RMS error      Limit
 =============== ============== ============== ========
 0.10            0.014 to 0.016 0.005          0.026
-0.20            0.022 to 0.026 0.009 to 0.011 0.039
-0.30            0.021 to 0.027 0.009 to 0.012 0.040
-0.35            0.035 to 0.041 0.015 to 0.017 0.052
-0.40            0.028 to 0.035 0.014 to 0.015 0.048
-0.4375          0.039 to 0.044 0.018 to 0.022 0.058
+0.20            0.022 to 0.029 0.009 to 0.011 0.039
+0.30            0.024 to 0.029 0.009 to 0.011 0.040
+0.35            0.037 to 0.040 0.016 to 0.017 0.052
+0.40            0.030 to 0.035 0.013 to 0.015 0.048
+0.4375          0.044 to 0.048 0.018 to 0.023 0.058
 =============== ============== ============== ========
 
 The eight-tap cubic interpolator that this design replaced gave 0.270 at
