@@ -598,9 +598,9 @@ Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
 7       +0.2 %  step sum  1           0             0.054 %      0.030 bit
 7       -0.2 %  step sum  1           0             0.051 %      0.029 bit
 0       +0.2 %  present   0           0             0.042 %      0.026 bit
-0       -0.2 %  present   0           0             0.042 %      0.026 bit
-7       +0.2 %  present   1           0             0.044 %      0.027 bit
-7       -0.2 %  present   1           0             0.042 %      0.027 bit
+0       -0.2 %  present   0           0             0.043 %      0.026 bit
+7       +0.2 %  present   2           0             0.044 %      0.028 bit
+7       -0.2 %  present   1           0             0.042 %      0.028 bit
 ======= ======= ========= =========== ============= ============ ===========
 
 With the earlier design 408 of the 414 slips began in the first 2,000 data
@@ -619,10 +619,11 @@ With the offset of 48 the four slips at the top zone also begin in the first
 bits away, and are all flagged. With the step sum the two slips at the
 top zone are flagged and begin in the first 2,000 data bits.
 With the present design the line cuts the refined frequency error at the top
-zone by about 18%. Its two slips at the top zone begin at data bits 325 and
-404, at refined frequency errors of +0.09% and +0.11%, in the tail of the
-estimate, and are flagged. At 5.9 dB the slips are too few to tell the last
-two designs apart.
+zone by about 18%. Its three slips at the top zone begin at data bits 257, 425
+and 518, at refined frequency errors of +0.11%, +0.09% and +0.16%, in the tail
+of the estimate. The first two are flagged, and the third slipped back before
+the postamble and was not flagged. At 5.9 dB the slips are too few to tell the
+last two designs apart.
 
 8.3 Interpolator
 ----------------
