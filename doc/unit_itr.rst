@@ -32,7 +32,7 @@ the detector output sets where on the bit the loop locks. In a hold the
 accumulator runs free at the last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
-``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 20 exported by
+``ITR_LATENCY`` at the earliest, with ``ITR_LATENCY`` = 22 exported by
 ``flw_itr_pkg``. The top level derives the delay of the sync unit's capture
 side from it.
 
@@ -92,10 +92,10 @@ following edge lies on sample 0 of the word sampled at the delayed entry edge.
 The count invariant is checked in two ways. The accumulator flags an error when
 ``q_8 < 8`` (an output would be lost) or ``q_0 < -2`` (an output below the
 interpolator window). The running count of placed outputs, modulo 256, is
-compared after edge t+3 with eight times the words sent plus the gearbox fill,
+compared after edge t+5 with eight times the words sent plus the gearbox fill,
 where t is the edge that placed them. A sample on ``i_sample`` at edge t
-therefore leaves on ``o_word`` after edge t+20 at the earliest, 16 cycles for
-the delay line and 4 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
+therefore leaves on ``o_word`` after edge t+22 at the earliest, 16 cycles for
+the delay line and 6 for the accumulator, interpolator and gearbox. Either error sets ``o_error`` until
 ``i_error_clear``, and a concurrent assertion fires on it.
 
 4. Interpolator
@@ -192,18 +192,19 @@ or less and gives 0 otherwise.
 The stages are given below for the positions registered at edge t, which
 belong to the input word sampled at edge t-1. The sub-filter values are formed
 from the input words alone, so their stage runs beside the accumulator and adds
-nothing to the delay of the timing loop. Two Horner steps are taken in each of
-the next two stages.
+nothing to the delay of the timing loop. Each of the four stages after it takes
+one Horner step, and the last one also rounds the output.
 
 =========== ================================================================
 Edge        Step
 =========== ================================================================
 t           ``v_j(s)`` of lanes 0 to 7 of the word sampled at t-1 registered,
             and those of lanes 6 and 7 of the word sampled at t-2 kept
-t+1         values of each output's base sample selected, ``u_3`` formed,
-            ``u_2`` registered
-t+2         ``u_1`` and ``y`` formed, ``out`` registered
-t+3         outputs appended in the gearbox, word registered
+t+1         values of each output's base sample selected, ``u_3`` registered
+t+2         ``u_2`` registered
+t+3         ``u_1`` registered
+t+4         ``out`` registered
+t+5         outputs appended in the gearbox, word registered
 =========== ================================================================
 
 The gearbox appends the outputs of each cycle in order behind the samples it
@@ -432,7 +433,7 @@ cycle before E + 4 (sampled at E + 4)
 
 where ``freq`` is ``i_freq``. ``Z b 2^7`` is the phase error in samples (22
 fraction bits) for a detector slope of 512 per bit. ``S`` is the sum of the
-tracking steps ``D`` written at the ``PREDICT_LAG`` = 16 edges before E + 3,
+tracking steps ``D`` written at the ``PREDICT_LAG`` = 18 edges before E + 3,
 with a zero for every edge without a tracking write (a load or refinement step
 does not count). These steps were placed after the outputs that ``Z`` was
 taken from, so ``e`` is the error that remains to be corrected. Taking them
@@ -450,8 +451,8 @@ value, so the accumulator runs free. An undelayed ``MODE_IDLE`` stops the
 acquisition.
 
 From the accumulator's output to the next ``D`` the loop has a delay of about
-16 cycles (interpolator, gearbox, flw_eq and the stages above), which is 64
-bits at 2.0 samples per bit and 112 bits at 1.143. Without the step sum
+18 cycles (interpolator, gearbox, flw_eq and the stages above), which is 72
+bits at 2.0 samples per bit and 126 bits at 1.143. Without the step sum
 ``S`` the strongest gains the top zone took with that delay were a proportional
 gain of ``Z b 2^2`` and an integral gain of ``Z b 2^-7``, which the reset
 shifts double. The first gear pulls in the frequency error left by the
@@ -540,13 +541,13 @@ Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Freque
                                  143 RMS        RMS            error,     error,
                                                                load       refined
 =========== ======= ============ ============== ============== ========== ==========
-2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.004 %
-2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004          0.011 %    0.010 %
-1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.006 0.035 %    0.014 %
-1.143       -0.2 %  104 to 105   0.005 to 0.015 0.005 to 0.006 0.007 %    0.009 %
+2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.009 %
+2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004 to 0.006 0.011 %    0.017 %
+1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.008 0.035 %    0.014 %
+1.143       -0.2 %  104 to 105   0.005 to 0.015 0.006 to 0.007 0.007 %    0.009 %
 1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004 to 0.005 0.004 %    0.007 %
-1.143 cont. -0.2 %  61           0.019 to 0.034 0.005 to 0.006 0.001 %    n/a
-2.000 cont. +0.2 %  54           0.002 to 0.009 0.004 to 0.005 0.001 %    n/a
+1.143 cont. -0.2 %  61           0.020 to 0.035 0.005 to 0.006 0.001 %    n/a
+2.000 cont. +0.2 %  54           0.004 to 0.032 0.004 to 0.005 0.001 %    n/a
 =========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
@@ -597,9 +598,9 @@ Zone    Offset  Design    Slipped     Flag without  Frequency    Residual
 7       +0.2 %  step sum  1           0             0.054 %      0.030 bit
 7       -0.2 %  step sum  1           0             0.051 %      0.029 bit
 0       +0.2 %  present   0           0             0.042 %      0.026 bit
-0       -0.2 %  present   0           0             0.042 %      0.026 bit
-7       +0.2 %  present   1           0             0.044 %      0.027 bit
-7       -0.2 %  present   1           0             0.042 %      0.027 bit
+0       -0.2 %  present   0           0             0.043 %      0.026 bit
+7       +0.2 %  present   2           0             0.044 %      0.028 bit
+7       -0.2 %  present   1           0             0.042 %      0.028 bit
 ======= ======= ========= =========== ============= ============ ===========
 
 With the earlier design 408 of the 414 slips began in the first 2,000 data
@@ -618,10 +619,11 @@ With the offset of 48 the four slips at the top zone also begin in the first
 bits away, and are all flagged. With the step sum the two slips at the
 top zone are flagged and begin in the first 2,000 data bits.
 With the present design the line cuts the refined frequency error at the top
-zone by about 18%. Its two slips at the top zone begin at data bits 325 and
-404, at refined frequency errors of +0.09% and +0.11%, in the tail of the
-estimate, and are flagged. At 5.9 dB the slips are too few to tell the last
-two designs apart.
+zone by about 18%. Its three slips at the top zone begin at data bits 257, 425
+and 518, at refined frequency errors of +0.11%, +0.09% and +0.16%, in the tail
+of the estimate. The first two are flagged, and the third slipped back before
+the postamble and was not flagged. At 5.9 dB the slips are too few to tell the
+last two designs apart.
 
 8.3 Interpolator
 ----------------
@@ -644,11 +646,11 @@ The table below gives the errors of the amplitude over seeds 1 to 4, with about
 Frequency (fs)  Worst error    RMS error      Limit
 =============== ============== ============== ========
 0.10            0.014 to 0.016 0.005          0.026
-0.20            0.022 to 0.026 0.009 to 0.011 0.039
-0.30            0.021 to 0.027 0.009 to 0.012 0.040
-0.35            0.035 to 0.041 0.015 to 0.017 0.052
-0.40            0.028 to 0.035 0.014 to 0.015 0.048
-0.4375          0.039 to 0.044 0.018 to 0.022 0.058
+0.20            0.022 to 0.029 0.009 to 0.011 0.039
+0.30            0.024 to 0.029 0.009 to 0.011 0.040
+0.35            0.037 to 0.040 0.016 to 0.017 0.052
+0.40            0.030 to 0.035 0.013 to 0.015 0.048
+0.4375          0.044 to 0.048 0.018 to 0.023 0.058
 =============== ============== ============== ========
 
 The eight-tap cubic interpolator that this design replaced gave 0.270 at
