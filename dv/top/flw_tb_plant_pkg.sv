@@ -16,8 +16,8 @@ package flw_tb_plant_pkg;
 
   // 0.5 dB above the SNR of the plant description at which the fixed-point C
   // model, read through its front end at zone 7, fails one sector in a
-  // hundred. That point is 4.46 dB (make errate).
-  localparam real OPERATING_SNR_DB = 4.96;
+  // hundred. That point is 4.56 dB (make errate).
+  localparam real OPERATING_SNR_DB = 5.06;
   // Noise of the earlier read-back runs, which took the SNR on the transition
   localparam real HIGH_SNR_DB = 17.8;
   localparam int NOISE_LOBES = 8;
