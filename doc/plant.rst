@@ -122,23 +122,18 @@ centres, where the reset equalizer was designed, and runs that equalizer,
 the detector and 50 decoder iterations in floating point.
 
 The table below gives the SNR of a sector failure rate of 1e-2 for each model,
-with the 95% interval of the crossing. The first line comes from the
-fixed-point runs of ``make errate ERRATE_FIXED_SNRS="4.9 5.15 5.4"`` with the
-tracking loop of the timing-recovery section (step sum and two gears), the
-third from ``make errate`` (points at 2.6 to 2.75 dB) and the zone 0 line from
-the fixed-point runs of ``make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="4 4.3
-4.6"``, all at 3,000 sectors a point and seed 1. The zone 7 interval reaches
-past its highest point and the zone 0 interval below its lowest. The zone 7 and
-zone 0 points of the new tracking loop, and the runs with known timing below,
-were made before the front end held its offset loop with the read gate low and
-before the detector's acquisition branch costs changed, and have not been
-repeated since. Before the step sum and the gears the first line was 5.53 dB
-(5.29 to 5.98 dB), and before the detector offset 7.13 dB (6.88 to 7.40 dB).
-Zone 0 was 5.00 dB (4.73 to 5.33 dB) before the detector offset. The
-floating-point model does not run the front end, so neither change moves its
-line. The two fixed-point lines were measured with the reset share of the
-decoder extrinsic of 1/8. The last two lines use the C model's bit-rate plant
-above, without the front end and the equalizer, and were measured with ``make
+with the 95% interval of the crossing, at 3,000 sectors a point and seed 1
+unless a line says otherwise. The two fixed-point lines are measured on the
+timing recovery of the timing-recovery section (14-tap quartic interpolator
+and the refinement on five preamble and gap-tone windows) by ``make errate
+ERRATE_FIXED_SNRS="4.4 4.5 4.6 4.7" ERRATE_FLOAT_SNRS=`` and ``make errate
+ERRATE_ZONE=0 ERRATE_FIXED_SNRS="3.2 3.4 3.6 3.9" ERRATE_FLOAT_SNRS=``. Their
+intervals reach past the highest point, because above the crossing the
+failures are slips and their rate falls slowly. The floating-point line is
+that of ``make errate`` with points at 2.6 to 2.75 dB. It was not run again
+with the new timing recovery, because the floating-point model does not run
+the front end. The last two lines use the C model's bit-rate plant above,
+without the front end and the equalizer, and were measured with ``make
 errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
 
 .. list-table:: Sector failure rate of 1e-2
@@ -149,11 +144,11 @@ errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
      - SNR
      - 95% interval
    * - Fixed point through the front end, zone 7, back to back
-     - 5.21 dB
-     - 4.95 dB to past 5.40 dB
+     - 4.56 dB
+     - 4.48 dB to past 4.70 dB
    * - Fixed point through the front end, zone 0, back to back
-     - 4.24 dB
-     - below 4.00 to 4.52 dB
+     - 3.69 dB
+     - 3.47 dB to past 3.90 dB
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB
      - 2.70 to 2.72 dB
@@ -165,36 +160,25 @@ errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
      - 5.34 dB
      - 5.31 to 5.40 dB
 
-The operating SNR is 5.7 dB, 0.5 dB above the first line's value rounded to
-a tenth of a decibel. The testbench names it ``OPERATING_SNR_DB``, and the
-top-level read-back and load tests run there. At the top level, 200
-back-to-back sectors read there failed one sector, which slipped (``make
-load-long``, seed 1). Before the detector offset, the runner's sector trace
-(``--trace 1``) showed that in the zone 7 runs every failed sector was
-flagged ``cycle_slip`` and released by force, and at most two slipped sectors
-a point still decoded. In zone 0 every failed
-sector but one was flagged ``cycle_slip`` and none was released by force.
-With the offset, a 1,000-sector run at 5.5 dB in zone 7 (seed 1) with the
-trace shows all 12 failed sectors flagged ``cycle_slip`` and released by
-force, and two more slipped sectors that still decoded. With the step sum
-and the gears every failed sector of the three zone 7 points was flagged
-``cycle_slip`` or showed a slip in its samples (``slip_failures`` of the
-runner's line). The point is therefore still set by timing recovery and not by
-the detector and decoder.
+In zone 7 the four points failed 80, 33, 28 and 24 sectors of 3,000 at 4.4,
+4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped
+(``slip_failures`` of the runner's line). In zone 0 they failed 59, 44, 35
+and 21 at 3.2, 3.4, 3.6 and 3.9 dB, of which 51, 37, 34 and 20 had slipped.
+The previous timing recovery (eight-tap cubic interpolator and a refinement on
+the gap tone alone) crossed at 5.20 dB in zone 7 and 4.11 dB in zone 0 with
+the same runner.
 
-The runner's known timing (``--timing known --phase 0.37``) places every output
-after the acquisition load 0.37 bit after the start of its bit cell at the true
-frequency, the best phase of a sweep from 0.2 to 0.5 bit in zone 7 at 4.5 dB.
-With it the fixed point through the front end, back to back, fails 1e-2 between
-4.2 and 4.4 dB in zone 7 (253 and 0 of 600 sectors) and between 2.8 and 3.0 dB
-in zone 0 (305 and 1 of 600). The fixed point on the floating-point model's
-samples (``--path ideal --load 1``) crosses between 2.8 and 3.0 dB (90 and 0 of
-600). These runs are seed 1 at 600 sectors a point. With the tracking loop of
-the detector offset and no step sum, zone 0 failed 6 of 600 sectors at 4.75 dB,
-all but one with a slip. Timing recovery thus cost about 1.8 dB in zone 0 and
-1.2 dB in zone 7 before the step sum and the gears, and about 1.3 and 0.9 dB
-with them. In zone 7 the front end costs about 1.4 dB more even with known
-timing.
+The operating SNR is 5.06 dB, 0.5 dB above the zone 7 line. The testbench
+names it ``OPERATING_SNR_DB``, and the top-level read-back and load tests run
+there.
+
+The runner's known timing (``--timing known --phase P``) places every output
+after the acquisition load P bit after the start of its bit cell at the true
+frequency. With it the fixed point through the front end fails 1e-2 at about
+4.3 dB in zone 7 at phases of 0.36 to 0.39 (1,000 sectors a point, runs of
+the runner by hand on the two-stage form of the interpolator, not a make
+target), so timing recovery now costs about 0.2 to 0.3 dB there. The loss budget
+below gives the rest.
 
 Loss budget
 -----------
@@ -321,14 +305,24 @@ recovery set their failure rate, and it falls only by about half from 3.7 to
      - 0.00 / -0.02
      - 1.41 / 2.50
 
-Timing recovery takes 1.19 dB of the 1.41 dB gap in zone 0 and 1.05 dB of the
+The budget was measured on the previous timing recovery, and ``make
+errate-budget`` has not been run again on the present one, whose stage 8 is
+the fixed-point lines of the error-rate table above (3.69 and 4.56 dB). Stages 1
+to 4 do not depend on timing recovery. On the previous timing recovery, timing
+recovery took 1.19 dB of the 1.41 dB gap in zone 0 and 1.05 dB of the
 2.50 dB gap in zone 7, and nearly every sector that stage 7 fails has slipped
 (``slip_failures`` of the runner's line). In zone 0 stages 7 and 8 fail the
 same number of sectors at 4.0 and 4.3 dB. In zone 7 the ADC rate of 1.14
 samples a bit costs 0.72 dB even with a band-limited interpolator, and the
-CTLE and the ADC cost 0.57 dB more. The Farrow interpolator, the front-end
-loops, the equalizer's rounding and the fixed-point detector and decoder cost
-0.10 dB or less each.
+CTLE and the ADC cost 0.57 dB more. With a CTLE code of 0 the zone 7 samples
+at the ADC cross at about 3.43 dB, so quantization and clipping cost about
+0.01 dB and the 0.57 dB come from the reset CTLE code of 6 with the reset
+equalizer (runs of the runner by hand, 600 sectors a point). Code 0 is no
+remedy as it stands, because the bit-exact chain then failed 119 of 3,000
+sectors at 4.9 dB, 101 of them without data, against 46 with code 6. The
+Farrow interpolator (the previous, eight-tap cubic one), the front-end loops,
+the equalizer's rounding and the fixed-point detector and decoder cost 0.10 dB
+or less each.
 
 Timing
 ------
