@@ -303,7 +303,7 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        runs 50 sectors at each of the four points.
 
 The long runs gave the results below on seed 1, ``make load-long`` at the
-operating SNR of 5.7 dB and ``make sweep-long`` at the earlier 7.6 dB.
+operating SNR of 5.06 dB and ``make sweep-long`` at the earlier 7.6 dB.
 
 .. list-table:: Results of the long runs
    :header-rows: 1
@@ -312,16 +312,11 @@ operating SNR of 5.7 dB and ``make sweep-long`` at the earlier 7.6 dB.
    * - Run
      - Result
    * - ``make load-long``, 200 sectors at zone 7
-     - 200 delivered exactly once and in order, 199 corrected with the
-       payload as written and one failed (sector 11, flagged ``cycle_slip``
-       and released by force after two passes and 20 iterations), within
-       the two that the 1e-2 point allows. 1.00 passes and 3.62 iterations
-       a sector on average (3 to 20). Decoder occupancy 28.3%
-       (``LDPC_BUSY`` 301,828 of 1,067,759 cycles), detector 45.6%
-       (``DET_BUSY`` 486,420). The run took 580 s. On seed 2 (``make
-       seeds-top_load_long SEEDS=2``, -0.03% offset) all 200 were corrected
-       with no flag, in 3.46 iterations a sector on average (3 to 5), with
-       decoder occupancy 27.2% and detector 45.4%, in 304 s.
+     - 200 delivered exactly once and in order, all corrected with the
+       payload as written, none flagged ``cycle_slip`` and none released by
+       force. 1.00 passes and 4.55 iterations a sector on average (4 to 6).
+       Decoder occupancy 35.9% (``LDPC_BUSY`` 383,064 of 1,068,173 cycles),
+       detector 45.3% (``DET_BUSY`` 484,000). The run took 295 s.
    * - ``make sweep-long``, 50 sectors at each point
      - Stopped after its first point. Zone 0 at +0.2%: 50 delivered, all
        corrected, none flagged, 2.00 iterations on average. Its short
