@@ -16,18 +16,20 @@ Before design work the plan was read against the requirements alone, and
 concrete cases were worked through it step by step. Each finding below came
 with such a failing case, and each was fixed in the plan before the RTL was
 written.
-The last column names the test or run that covers the case, or says plainly
-that it is not yet written.
+The fifth column names the test or run that covers the case, and the last
+gives its result at release 1.0, from the release's run of ``make test`` and
+from the runs it names.
 
 .. list-table:: Review findings
    :header-rows: 1
-   :widths: 4 36 10 30 20
+   :widths: 4 30 8 26 18 14
 
    * - #
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result at release 1.0
    * - 1
      - Back-to-back sectors at 2.8 Gb/s need 16,448 cycles from arrival to
        the end of delivery, but a slot must be free after 15,888, so every
@@ -39,6 +41,9 @@ that it is not yet written.
        ownership); ``top_load`` (20 back-to-back sectors at 2.8 Gb/s) and
        ``make load-long`` (200 sectors), which report passes, iterations,
        forced finishes and decoder occupancy
+     - All pass in ``make test``. ``make load-long`` at 5.06 dB: 200 sectors
+       corrected, none forced, 1.00 passes and 4.55 iterations a sector,
+       decoder occupancy 35.9%
    * - 2
      - The output pass needs three layers' check state per column while only
        two read copies existed, so it took 211 to 290 cycles, or a third copy
@@ -48,6 +53,7 @@ that it is not yet written.
        circulant of a column per group, and three 1R1W banks.
      - ``code-check`` (group rule); ``ldpc_decode`` and ``model_ldpc``
        (output pass at one column per cycle, bit-exact)
+     - All pass in ``make test``; H has rank 3,072 and the group rule holds
    * - 3
      - On a later pass engine 1 overwrites the first window of its segment long
        before engine 0's last warm-up reads it as a-priori.
@@ -56,6 +62,7 @@ that it is not yet written.
        start.
      - ``det_unit`` and ``model_det``, later passes at all seven segment
        boundaries, bit-exact against the C model
+     - Both pass, bit-exact at every segment boundary
    * - 4
      - A host stall mid-sector, resumed after the next write gate, made the
        next sector from two packets' halves with a valid CRC, so wrong data
@@ -69,6 +76,7 @@ that it is not yet written.
        reset starts the next announced sector's packet); ``top_case_restart``
        (a sector restarted with ``i_frag_cont`` low ends the split sector in
        progress with ``GATE_DROP``)
+     - All three pass
    * - 5
      - Convergence seen at the end of layer 11 while layer 0 of the next
        iteration had already written new edge signs, so the output pass mixed
@@ -76,6 +84,7 @@ that it is not yet written.
      - High
      - The decoder stops only at a layer boundary.
      - ``ldpc_decode`` and ``ldpc_control``, convergence on layer 11
+     - Both pass
    * - 6
      - A thermal-asperity pop trained gain, timing and adaptation on saturated
        samples and the erasure started late.
@@ -99,6 +108,8 @@ that it is not yet written.
        ``top_case_slip`` (postamble one bit early after a deleted bit,
        inverted, one bit late with the data intact, and cut by the gate,
        each flagged ``cycle_slip``)
+     - All pass; the popped sectors of ``top_case_ta_preamble`` usually fail,
+       as the known issues say
    * - 7
      - Feedback acquisition cannot lock within an 18-cycle preamble at the top
        zone.
@@ -111,6 +122,10 @@ that it is not yet written.
        through the plant at 17.8 dB, every sector held lock;
        ``top_readback_operating`` seeds 1 to 3 at the operating SNR, every
        sector with the right LBA corrected
+     - All pass; loads at preamble bits 101 to 106 and resync bits 54 and 61,
+       data field RMS 0.4% to 0.8% of a bit (``make seeds-itr_acquisition
+       SEEDS="1 2 3 4"``); 12 of 12 sectors with the right LBA corrected at
+       5.06 dB
    * - 8
      - A forced release stopping a second pass halfway delivers raw detector
        decisions.
@@ -127,12 +142,15 @@ that it is not yet written.
        forced after decoder rounds show as many passes as rounds, so no pass
        ran at their release). The payload of a forced sector is not compared
        with the C model at the top level
+     - All pass
    * - 9
      - A two-level four-way compare tree in the radix-4 ACS misses 2.5 ns.
      - Medium
      - Six parallel comparisons and a one-hot select.
      - ``make synth-flw_det``: met with 131 ps to spare by the synthesis
        estimate, the four worst paths in the branch metrics
+     - ``make synth-flw_det``: met with 131 ps to spare; ``make
+       synth-flw_top``: 129 ps, the latest path in the timing acquisition
    * - 10
      - Output stream stalled across many sectors overflows the sequence
        queue.
@@ -143,6 +161,7 @@ that it is not yet written.
        with ``CNT_LOST`` and ``IRQ.LOST``, the queued ones delivered once and
        in order after the stall); ``top_case_stats`` (nine sectors
        announced with the output stalled)
+     - All three pass
    * - 11
      - A forced detector stop hands its array over while window writes are
        still queued.
@@ -153,6 +172,8 @@ that it is not yet written.
        ``sched_*`` test; ``make formal``: the buffer routes every access to
        the slot its unit owned, and the scheduler changes an owner only at an
        acknowledgement (both unbounded)
+     - No ownership assertion fired in any run; all eight proofs of ``make
+       formal`` pass, the scheduler's at 4 and at 8 entries
 
 Second review
 =============
@@ -161,13 +182,14 @@ A second reading of the plan found the cases below.
 
 .. list-table:: Second-review cases
    :header-rows: 1
-   :widths: 4 36 10 30 20
+   :widths: 4 30 8 26 18 14
 
    * - #
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result at release 1.0
    * - 12
      - Back-to-back writes: the host sends the next packet at once after the
        previous one, before its write gate rises, and the plan discarded it as
@@ -176,6 +198,7 @@ A second reading of the plan found the cases below.
      - The first beat of a packet waits under backpressure until a sector is
        announced, and only then is its tag compared.
      - ``wr_unit`` back-to-back case with packets ahead of their gates
+     - Passes
    * - 13
      - A sector forced out while waiting for its first detector pass owns no
        LLR array, yet it would be delivered as a data packet.
@@ -184,6 +207,7 @@ A second reading of the plan found the cases below.
        holds is freed.
      - ``sched_forced`` and ``sched_release_wait``; ``top_case_pressure``
        through the plant (passes, seed 1)
+     - All pass
    * - 14
      - Each decoder round starts cold, and a later detector pass writes zeros
        over an erasure span, so the progress of earlier rounds is lost.
@@ -192,6 +216,8 @@ A second reading of the plan found the cases below.
        stored decoder extrinsic, inside erasure spans too.
      - ``det_unit`` later pass; the scale (reset 1/8) gave the fewest
        failures of the float model at its 1e-2 point in ``make errate-kdec``
+     - ``det_unit`` passes; ``make errate-kdec`` was not run again at this
+       release
    * - 15
      - A four-tap cubic interpolator has a gain of 0.29 at half the bit rate
        at the top zone, varying from bit to bit, and a floating-point
@@ -203,6 +229,10 @@ A second reading of the plan found the cases below.
        for the four-tap cubic); ``make errate`` compares the fixed-point model
        through the front end with a float model on ideal bit-centre samples,
        and the gap there is set by timing slips, not yet by the interpolator
+     - ``itr_interp_band`` passes at 0.044 to 0.048 at 0.4375 of the sample
+       rate (seeds 1 to 4); the previous interpolator cost 0.05 dB in zone 7 in
+       ``make errate-budget``, and the fixed point is 1.85 dB from the float
+       model in zone 7 (``make errate``), set by the analog front end and slips
 
 Detector window store
 =====================
@@ -217,13 +247,14 @@ below are faults of the section's timing at the seam between windows.
 
 .. list-table:: Window-store cases
    :header-rows: 1
-   :widths: 4 36 10 30 20
+   :widths: 4 30 8 26 18 14
 
    * - #
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result at release 1.0
    * - 16
      - The backward recursion over window w takes pair 31 in the cycle that
        the backward-stack entry of pair 0 of window w + 1 is pushed. The
@@ -242,6 +273,7 @@ below are faults of the section's timing at the seam between windows.
        and 3.3). The RTL already ran so and is unchanged.
      - ``det_unit`` pass length of 2,420 cycles and field comparison of
        every window (seeds 1 to 3)
+     - Passes
    * - 17
      - The backward recursion over window 71 takes the samples of its pair 31
        (bits 4,608e + 4,606 and 4,607) from the backward-stack entry of pair
@@ -260,6 +292,7 @@ below are faults of the section's timing at the seam between windows.
      - ``det_unit``, which compares every field, the last two bits of every
        segment included, with a model written from the arithmetic section
        (seeds 1 to 3)
+     - Passes
 
 Release for an LLR array
 ========================
@@ -281,13 +314,14 @@ so these are not listed as faults. The cases below are faults.
 
 .. list-table:: Release cases
    :header-rows: 1
-   :widths: 4 36 10 30 20
+   :widths: 4 30 8 26 18 14
 
    * - #
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result at release 1.0
    * - 18
      - The budget for the return of the LLR array left out the decoder's
        output pass (about 160 cycles after the last layer) and the
@@ -310,6 +344,8 @@ so these are not listed as faults. The cases below are faults.
        was not held does not start its pass before the last-pass row. In
        ``sched_llr_release``, with a row every 3 cycles, the passes start at
        rows 16 to 43 against 80 (``make test-sched_llr_release``)
+     - ``sched_llr_release_timed`` passes: array free 1,240 to 1,274 cycles
+       after the release, the candidate's pass at row 34 or 35
    * - 19
      - The rule stays due until the last-pass row, whatever time is left for
        the array to come back. In the section's own case (2.8 Gb/s back to
@@ -333,6 +369,7 @@ so these are not listed as faults. The cases below are faults.
      - ``sched_llr_release_late`` (last-pass row 30, no such release allowed)
        and the row check of every such release in the unit bench, which fails
        on the rule before the fix. A release row of 20 is not run
+     - Passes
    * - 20
      - The rule takes an oldest sector in ``WAIT_LDPC`` whose single round
        cannot start, because the decoder runs a younger sector's last round.
@@ -363,6 +400,7 @@ so these are not listed as faults. The cases below are faults.
        iterations, the next one never converging), which requires the round
        of an oldest sector released in ``WAIT_LDPC`` to start within four
        cycles. It fails on all three seeds before the fix
+     - Passes
    * - 21
      - With a release row of 0 both releases fall due in the first cycle of
        the capture. The interface said that the oldest sector is released
@@ -389,3 +427,4 @@ so these are not listed as faults. The cases below are faults.
        (``make test-sched_llr_release_stall``). The bench fails when a
        candidate reaches the release row after such a release and is not
        released there
+     - ``sched_llr_release_row0`` and ``sched_llr_release_stall`` pass

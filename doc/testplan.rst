@@ -677,9 +677,9 @@ The coverage counters about double the run time of the RTL (``det_unit``
 seed 1 took 1.9 to 2.1 times as long as with a plain build, both run side by
 side), which costs less than building and running every bench twice.
 
-Over the 168 seed runs of ``make test``, ``make coverage`` gave 98.3% of the
-lines (3,996 of 4,064) and 98.6% of the branches (1,443 of 1,464) over
-``rtl/``, and all 76 cover properties were hit.
+Over the 180 seed runs of ``make test`` of release 1.0, ``make coverage``
+gave 98.4% of the lines (4,055 of 4,121) and 98.6% of the branches (1,452 of
+1,472) over ``rtl/``, and all 76 cover properties were hit.
 
 Cover points
 ============

@@ -102,7 +102,7 @@ it is 5.06 dB, from the zone-7 point of 4.56 dB (`make errate`).
 | 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged `cycle_slip` or released by force; 1.00 detector passes and 4.55 iterations a sector on average (4 to 6); decoder occupancy 35.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 5.06 dB, 295 s) | `make load-long` |
 | Thermal-asperity pop of four units mid-sector | span covers the pop, loops held, next sectors unharmed | flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2) | `make seeds-top_case_ta SEEDS="1 2 3 4 5 6 7 8"`, `make test-top_adapt_ta` |
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
-| Line and branch coverage of `rtl/` | 90% each | 98.3% of lines (3,996 of 4,064) and 98.6% of branches (1,443 of 1,464) over 168 seed runs; all 76 cover properties hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (4,055 of 4,121) and 98.6% of branches (1,452 of 1,472) over 180 seed runs; all 76 cover properties hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the 8-entry scheduler proof took 255 s and the whole target 9 min 53 s with one job at a load of 10 to 17 | `make formal` |
 | One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset | passes; every control output known after reset | `top_readback` seed 1 passed on the 1,201,931-cell netlist in 178 s; every control output known after reset | `make gls`, `make xsim-netlist` |
 | Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met with 129 ps to spare, 271,175 um2, 1,201,931 cells, the latest path inside a CORDIC stage of the interpolator's acquisition | `make synth-flw_top` |
@@ -214,4 +214,4 @@ weakness, with its reason. The failing tests are listed in
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (`make model-eq-loops EQ_LOOPS_SECTORS=40`). `flw_eq` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
-- CI time: the aim of ten minutes on 8 cores is not met. The last full `.ci/run` on a clean clone with an empty ccache took 30 minutes (1,799 s wall-clock, 131 CPU-minutes) on 8 cores, while error-rate, layout and simulation runs shared the machine at a load of 12 to 20, and its mutant proofs then failed on an environment setting that has since been removed (two proofs rerun alone pass). With the test, mutant and proof jobs using nearly all of their CPU time, the floor on 8 idle cores is about 16.5 minutes, and a 2-core machine is estimated at 65 to 72 minutes, inside the 120-minute limit but not timed. Every bench is built with coverage counters, which about double the run time of the RTL; the top bench's runs are about 50 CPU-minutes and the mutants 35 to 40.
+- CI time: the aim of ten minutes on 8 cores is not met. `.ci/run` on a clean clone of this release, with an empty ccache and an empty HOME, took 13.4 minutes (805 s) on the 8-core machine with nothing else running: lint and elaboration clean, 180 test runs passed, coverage met, 8 proofs passed, and of the mutants 35 killed, 2 proved equivalent and 1 waived. A 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
