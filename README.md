@@ -96,7 +96,7 @@ it is 5.06 dB, from the zone-7 point of 4.56 dB (`make errate`).
 | Cycle slips of the front-end model at 5.9 dB, 200 sectors for each zone extreme and offset sign | none | none of 200 in zone 0 at either sign; 2 of 200 in zone 7 at +0.2% (one flagged, one that slipped back before the postamble) and 1 at -0.2%, flagged; refined frequency error 0.042% to 0.044% RMS; residual timing error of the unslipped sectors 0.026 to 0.028 bit RMS | `make model-rfe-slip` |
 | Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 101 to 106; on a continuation's 64-bit resync field bits 54 and 61 (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Residual timing error | under 5% RMS of a bit | 0.4% to 0.8% over the data field; 0.1% to 3.6% over the end of the preamble and SM1, and up to 3.5% over bits 112 to 143 from the start of a continuation's resync field, which are early data (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
-| Interpolator error at 0.4375 of the sample rate | a few percent (timing-recovery section) | 0.044 to 0.048 of the amplitude, every output equal to the bench's model of the arithmetic (seeds 1 to 4); 0.038 for the rounded table over all fractions; the eight-tap cubic it replaced gave 0.270 | `make seeds-itr_interp_band SEEDS="1 2 3 4"`, `make farrow-gen` |
+| Interpolator error at 0.4375 of the sample rate | | 0.044 to 0.048 of the amplitude, every output equal to the bench's model of the arithmetic (seeds 1 to 4); 0.038 for the rounded table over all fractions; the eight-tap cubic it replaced gave 0.270 | `make seeds-itr_interp_band SEEDS="1 2 3 4"`, `make farrow-gen` |
 | Sectors written and read back through the plant at 17.8 dB, PW50/T 1.0, random phase and up to +-0.2% offset | every sector as written | 28 of 28 clean with the written payload; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7) | `make test-top_readback` |
 | Sectors read back at the operating SNR | every sector that decodes as written | 12 of 12 corrected with the written payload; the 3 read with a wrong LBA failed on the CRC (seeds 1 to 3, 5.06 dB) | `make test-top_readback_operating` |
 | 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged `cycle_slip` or released by force; 1.00 detector passes and 4.55 iterations a sector on average (4 to 6); decoder occupancy 35.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 5.06 dB, 295 s) | `make load-long` |
