@@ -275,7 +275,7 @@ module flw_itr
   assign since_middle_refine = since_start + (MIDDLE_W + 3)'(REFINE_LOOKAHEAD * phase_count);
   assign drift_phase = drift_r * since_middle_r;
   assign span_middle = resync_r ? MIDDLE_W'(RESYNC_SPAN + RESYNC_LEN / 2)
-                               : MIDDLE_W'(ACQ_SPAN + ACQ_LEN / 2);
+                               : MIDDLE_W'(ACQ_MIDDLE);
   assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
   assign acq_refine = (acq_state_r == ACQ_REFINE) && grid_armed_r;
 

@@ -31,18 +31,22 @@ package flw_itr_pkg;
   localparam int unsigned ACQ_LEN_SHIFT = $clog2(ACQ_LEN);
   localparam int unsigned ACQ_SPAN = 64;  // bits from window 1 to window 2
   localparam int unsigned ACQ_SPAN_SHIFT = $clog2(ACQ_SPAN);
+  localparam int unsigned ACQ_MIDDLE = ACQ_SPAN + ACQ_LEN / 2;  // bits from window 1 to the middle of window 2
   localparam int unsigned RESYNC_LEN = 16;  // bits per DFT window on a resync field
   localparam int unsigned RESYNC_SPAN = 32;  // bits from window 1 to window 2 there
   localparam int unsigned RESYNC_SPAN_SHIFT = $clog2(RESYNC_SPAN);
   localparam int unsigned ACQ_GAP = 144;  // bits from window 1 to window 3 on the gap tone
   localparam int unsigned ACQ_GAP_LEN = 20;  // bits of window 3
-  localparam int unsigned ACQ_GAP_LAG = 74;  // bits from the middle of window 2 to that of window 3
   localparam int unsigned ACQ_FILL = 32;  // bits from window 1 to window 4
   localparam int unsigned ACQ_FILL_LEN = 32;  // bits of window 4
   localparam int unsigned ACQ_TAIL = 96;  // bits from window 1 to window 5
   localparam int unsigned ACQ_TAIL_LEN = 20;  // bits of window 5
-  localparam int ACQ_FILL_LAG = -32;  // bits from the middle of window 2 to that of window 4
-  localparam int ACQ_TAIL_LAG = 26;  // bits from the middle of window 2 to that of window 5
+
+  // Bits from the middle of window 2 to the middles of windows 3, 4 and 5
+  localparam int ACQ_GAP_LAG = int'(ACQ_GAP + ACQ_GAP_LEN / 2) - int'(ACQ_MIDDLE);
+  localparam int ACQ_FILL_LAG = int'(ACQ_FILL + ACQ_FILL_LEN / 2) - int'(ACQ_MIDDLE);
+  localparam int ACQ_TAIL_LAG = int'(ACQ_TAIL + ACQ_TAIL_LEN / 2) - int'(ACQ_MIDDLE);
+
   localparam int unsigned ACQ_CNT_W = 10;
   localparam int unsigned RECIP_FRAC = 20;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;  // bits per sample, Q1.20
