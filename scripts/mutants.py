@@ -5,6 +5,7 @@
 """Draw and run deliberate test bugs (mutants) on a copy of the tree.
 
   mutants.py draw UNIT COUNT TEST   append COUNT rows for rtl/UNIT/*.sv
+      [--module NAME]               ... or for rtl/UNIT/NAME.sv alone
   mutants.py run [-j N] [ID ...]    apply each row to a copy and run its test
   mutants.py one ID FILE            run one row and write its verdict to FILE
   mutants.py report FILE ...        summarize the verdict files of `one`
@@ -75,10 +76,10 @@ OPERATORS = [
 ]
 
 
-def candidates(unit):
-    """Lines of the unit's RTL that one operator can change."""
+def candidates(unit, module=None):
+    """Lines of the unit's RTL, or of one module of it, that one operator can change."""
     found = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for path in sorted((ROOT / "rtl" / unit).glob(f"{module or '*'}.sv")):
         in_assertion = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if in_assertion or ASSERTION.search(text):
@@ -139,14 +140,16 @@ def read_table():
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates(args.unit) if (c[0], str(c[1])) not in taken]
-    control = shuffled([c for c in pool if c[3] == "control"], args.unit)
-    data = shuffled([c for c in pool if c[3] == "data"], args.unit)
+    pool = [c for c in candidates(args.unit, args.module) if (c[0], str(c[1])) not in taken]
+    source = args.module or args.unit
+    control = shuffled([c for c in pool if c[3] == "control"], source)
+    data = shuffled([c for c in pool if c[3] == "data"], source)
     half = min(len(control), (args.count + 1) // 2)
     picked = control[:half] + data[: args.count - half]
     picked += control[half : half + args.count - len(picked)]
     if len(picked) < args.count:
-        sys.exit(f"draw: only {len(picked)} candidate lines in rtl/{args.unit}")
+        where = f"rtl/{args.unit}/{args.module}.sv" if args.module else f"rtl/{args.unit}"
+        sys.exit(f"draw: only {len(picked)} candidate lines in {where}")
 
     # Numbers continue from the highest id of the unit, so that a row taken
     # out of the table never has its id given again
@@ -323,6 +326,7 @@ def main():
     p_draw.add_argument("unit")
     p_draw.add_argument("count", type=int)
     p_draw.add_argument("test")
+    p_draw.add_argument("--module", help="draw from rtl/UNIT/MODULE.sv only")
     p_run = sub.add_parser("run")
     p_run.add_argument("-j", "--jobs", type=int, default=2)
     p_run.add_argument("ids", nargs="*")
