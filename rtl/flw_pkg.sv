@@ -203,6 +203,14 @@ package flw_pkg;
     predictor_t [PATTERNS-1:0] pattern;
   } predictor_set_t;
 
+  // Predictor training, TRAIN_CTRL
+  typedef struct packed {
+    logic [ROW_W-1:0] rows;      // rows per training pass as written
+    logic [3:0]       var_step;
+    logic [3:0]       tap_step;
+    logic             enable;
+  } train_cfg_t;
+
   typedef struct packed {
     logic [3:0] passes;          // detector passes per sector
     logic [5:0] round_iters;     // decoder iterations per round
@@ -271,6 +279,8 @@ package flw_pkg;
   } erasure_t;
 
   typedef struct packed {
+    logic                 train;      // training pass, reads only
+    logic [ROW_W-1:0]     train_rows; // rows 0 to train_rows - 1, 1 to 144
     logic                 later;      // a-priori from the decoder form
     erasure_t             erasure;
     target_t              target;
