@@ -647,6 +647,79 @@ The case can be told from the packet alone. A forced status-only packet with
 with a payload was never stopped in a pass, so its payload holds the decisions
 of its last decoder round.
 
+Predictor training
+------------------
+
+While ``TRAIN_CTRL.EN`` is set, the detector trains a working set of the 16
+noise predictors on sectors that the decoder has corrected, and the trained
+set is written into the active predictor set at sector boundaries. The
+arithmetic of the trainer is given in the detector unit section and the
+choice of sectors in the scheduler unit section.
+
+A sector is trained on when its last decoder round ends with zero syndrome
+while ``EN`` is set, the detector is idle, no other sector waits for a
+detector pass and the pressure condition of the forced release does not
+hold, that is, no newer sector is being captured into the last free sample
+array. A sector whose last detector pass used up the pass limit has given up
+its samples by then and is not trained on either. The training pass reads the
+first ``TRAIN_CTRL.ROWS`` rows of the sector's samples and decoded bits, and
+the sector is then delivered with the packet and status word that it would
+have without training. A sector that ends with zero syndrome while ``EN`` is
+set and is not trained on is skipped. ``TRAIN_PASSES`` and ``TRAIN_SKIPPED``
+count the two cases, and a failed sector counts in neither. When the pressure
+condition comes up during a training pass, the pass ends at its next row and
+the updates already made stand. A training pass delays the delivery of its
+sector, and of the sectors queued behind it, by at most its own length.
+
+The working set is loaded from the active predictor set at reset, in the
+cycle after a predictor bank switch and in the cycle after the access phase
+of a write that sets ``EN`` from 0 to 1. A load drops the updates that have
+not been written back. The first sector boundary after the end of a training
+pass writes the trained set into ``PRED_ACTIVE`` when ``EN`` is set in the
+boundary cycle, and drops it otherwise. A sector uses the predictor set that
+was active in its announcement cycle (see Sector sequence), so a trained set
+is used from the first sector announced at its boundary or later, and never
+inside a sector. Clearing ``EN`` stops new training passes, and a training
+pass that is running then runs to its end without a write-back.
+
+Events that meet in one cycle, or on one register, are resolved as the table
+below gives. The boundary is the sector boundary of Parameter banks, and a
+write acts in the cycle of its access phase.
+
+.. list-table:: Predictor training events in one cycle
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events
+     - Outcome
+   * - A predictor bank switch and a write-back at the same boundary
+     - The shadow set is copied and the trained set is dropped. The working
+       set is loaded from the copied set in the next cycle, and
+       ``IRQ_STATUS.BANK`` is set.
+   * - A write-back, and a write that clears ``EN`` at the boundary
+     - The write-back is made, because ``EN`` is taken as it is in the
+       boundary cycle. No training pass starts after the write.
+   * - A write that sets ``EN`` from 0 to 1 at the boundary, with a
+       training pass ended before it
+     - No write-back at that boundary. The working set is loaded in the next
+       cycle from the active set as the boundary left it.
+   * - A write that sets ``EN`` from 0 to 1, and a predictor bank switch at
+       the same boundary
+     - One load, from the copied shadow set, in the next cycle.
+   * - A training pass that ends in the boundary cycle
+     - Its updates are written at the next boundary.
+   * - An APB read of ``PRED_ACTIVE`` whose setup phase is in the boundary
+       cycle of a write-back
+     - The read returns the value before the write-back. A read set up in the
+       next cycle or later returns the trained value.
+   * - A write of ``BANK_SWITCH`` bit 2 at the boundary of a write-back
+     - The write-back is made. The switch is applied at the next boundary,
+       where it wins over any write-back due there.
+   * - A reset during a training pass or with a write-back due
+     - Both are dropped. The working set and ``PRED_ACTIVE`` take the reset
+       predictors, and ``TRAIN_CTRL``, ``TRAIN_PASSES`` and
+       ``TRAIN_SKIPPED`` their reset values.
+
 Reset
 =====
 
@@ -754,6 +827,11 @@ The outcome of each error and special case is given below.
      - oldest sector in the queue, in its last decoder round, finished by
        force with the decisions of that round and delivered with ``forced``,
        ``IRQ.FORCED`` (see Forced release)
+   * - A newer sector captured into the last free sample array during a
+       training pass
+     - the training pass ends at its next row with its updates, and the
+       trained sector is delivered as without training (see Predictor
+       training)
    * - Bank switch requested mid-sector
      - the sector keeps the old sets, and the next sector announced takes the
        new ones (see Parameter banks)

@@ -64,14 +64,32 @@ the switch in ``BANK_SWITCH``, in the active registers and in
 ``iterations`` status fields of each sector and in ``LAST_ITERS`` and
 ``ITER_TOTAL``. No counter counts switches.
 
+Predictor training
+------------------
+
+``TRAIN_CTRL`` controls the training of the noise predictors on corrected
+sectors. ``EN`` enables the training passes and the write-back of the trained
+set. ``TAP_STEP`` and ``VAR_STEP`` are the step sizes of the tap update and of
+the variance average, as the detector section defines them. ``ROWS`` is the
+number of rows read by a training pass, where 0 acts as 1 and values above
+144 act as 144. The scheduler reads ``EN`` and ``ROWS`` when it chooses a
+sector, so a write of ``ROWS`` acts from the next training pass.
+
+The trained set is written into ``PRED_ACTIVE`` at the first sector boundary
+after a training pass, as Predictor training in the read path gives. A
+write-back is not a bank switch, so it leaves ``BANK_SWITCH``,
+``IRQ_STATUS.BANK`` and ``PRED_SHADOW`` unchanged and gives no interrupt.
+Software can read the trained set from ``PRED_ACTIVE``, store it per zone and
+load it back through ``PRED_SHADOW`` and a predictor bank switch.
+
 Statistics
 ----------
 
-The counters (``CNT_*``, ``DET_BUSY``, ``LDPC_BUSY``, ``ITER_TOTAL`` and
-``CYCLES``) are 32 bits wide and wrap. Writing one to bit 0 of ``STAT_CLEAR``
-clears them, ``LAST_MSE``, ``LAST_ITERS`` and ``STATUS.ITR_ERROR`` at once, so
-that a read set up in the cycle after the access phase of the write already
-returns zero. The sector counters, ``LAST_ITERS`` and ``ITER_TOTAL`` include a
+The counters (``CNT_*``, ``DET_BUSY``, ``LDPC_BUSY``, ``ITER_TOTAL``,
+``CYCLES``, ``TRAIN_PASSES`` and ``TRAIN_SKIPPED``) are 32 bits wide and
+wrap. Writing one to bit 0 of ``STAT_CLEAR`` clears them, ``LAST_MSE``,
+``LAST_ITERS`` and ``STATUS.ITR_ERROR`` at once, so that a read set up in the
+cycle after the access phase of the write already returns zero. The sector counters, ``LAST_ITERS`` and ``ITER_TOTAL`` include a
 delivered packet in a read set up in the third cycle after the edge at which its
 last beat is accepted, or later. ``CNT_LOST`` includes a lost sector in a read
 set up in the third cycle after the edge that first samples its read gate high,
@@ -87,6 +105,14 @@ event meet as follows:
 * a packet accepted at that edge or later is counted after the clear;
 * a sector lost in a cycle before the access phase is cleared, and one lost in
   the access phase or later is counted.
+
+The event of a training pass or of a skipped sector is the cycle in which the
+decoder acknowledges the sector's last round (scheduler, section 6.1). An
+event in the access phase of the ``STAT_CLEAR`` write or before it is
+cleared, and one in a later cycle is counted. ``TRAIN_PASSES`` and
+``TRAIN_SKIPPED`` include an event in a read set up in the second cycle after
+it, or later. ``DET_BUSY`` counts the cycles of training passes as well as
+those of detector passes.
 
 ``CYCLES``, ``DET_BUSY`` and ``LDPC_BUSY`` measure the occupancy of the
 detector and the decoder. They advance only while ``STAT_CTRL.COUNT`` is set,
@@ -247,6 +273,12 @@ The map is given below. Reset values are hexadecimal.
      - RW
      - 00321030
      - thermal-asperity threshold and guards
+   * - 03C
+     - ``TRAIN_CTRL``
+     - RW
+     - 000806A0
+     - 0 ``EN``, 7:4 ``TAP_STEP``, 11:8 ``VAR_STEP``, 23:16 ``ROWS``
+       (predictor training)
    * - 040 + 8z
      - ``ZONE_FREQ[z]``
      - RW
@@ -294,7 +326,8 @@ The map is given below. Reset values are hexadecimal.
      - ``PRED_ACTIVE[p]``
      - RO
      - as shadow
-     - active predictors
+     - active predictors, written by a predictor bank switch and by the
+       write-back of the trained set
    * - 1C0
      - ``LIMIT_SHADOW``
      - RW
@@ -365,8 +398,8 @@ The map is given below. Reset values are hexadecimal.
      - ``STAT_CLEAR``
      - WO
      - 00000000
-     - writing one to bit 0 clears the counters at 200 to 228, ``CYCLES``
-       and ``STATUS.ITR_ERROR``
+     - writing one to bit 0 clears the counters at 200 to 228, ``CYCLES``,
+       ``TRAIN_PASSES``, ``TRAIN_SKIPPED`` and ``STATUS.ITR_ERROR``
    * - 230
      - ``STAT_CTRL``
      - RW
@@ -377,6 +410,17 @@ The map is given below. Reset values are hexadecimal.
      - RO
      - 00000000
      - clock cycles counted while ``STAT_CTRL.COUNT`` is set
+   * - 238
+     - ``TRAIN_PASSES``
+     - RO
+     - 00000000
+     - training passes started
+   * - 23C
+     - ``TRAIN_SKIPPED``
+     - RO
+     - 00000000
+     - sectors finished with zero syndrome while ``TRAIN_CTRL.EN`` was set
+       and not trained on
    * - 240
      - ``WR_LAST``
      - RO

@@ -17,6 +17,11 @@ when it reaches a limit of its snapshot. The detector and the decoder each
 serve the oldest sector that is ready for them, so two sectors can be in
 process at once. Delivery follows the queue order exactly.
 
+While predictor training is enabled, a sector that the decoder finishes with
+zero syndrome can be given one training pass on the detector before its
+sample array is freed (section 6). The training pass reads the sector's
+arrays and changes neither them nor the sector's status.
+
 2. Ports
 ========
 
@@ -39,6 +44,7 @@ Port                   Dir   Type                         Description
 ``i_limit_snap``       in    ``limit_set_t``              limits a sector announced now takes
 ``i_last_pass_row``    in    [ROW_W-1:0]                  ``ZONE_CTRL`` last-pass row
 ``i_release_row``      in    [ROW_W-1:0]                  ``ZONE_CTRL`` release row
+``i_train_cfg``        in    ``train_cfg_t``              ``TRAIN_CTRL``, enable and rows per pass
 ``o_sample_owner``     out   ``sample_owner_e [SLOTS]``   owner table toward flw_buf
 ``o_llr_owner``        out   ``llr_owner_e [SLOTS]``      owner table toward flw_buf
 ``o_det_start``        out   logic                        start a pass, one cycle
@@ -56,6 +62,8 @@ Port                   Dir   Type                         Description
 ``i_fmt_done``         in    logic                        delivery done, the acknowledgement
 ``o_lost``             out   logic                        a sector was lost, one cycle
 ``o_forced``           out   logic                        a sector was finished by force, one cycle
+``o_train_pass``       out   logic                        a training pass was started, one cycle
+``o_train_skip``       out   logic                        a training candidate was skipped, one cycle
 ``o_queue_depth``      out   [3:0]                        sectors in the queue
 ``o_busy``             out   logic                        the queue is not empty
 ====================== ===== ============================ ===========================================
@@ -85,6 +93,7 @@ State          Meaning
 ``CAPTURE``    owns a sample array that flw_sync fills
 ``WAIT_DET``   owns a sample array, waiting for the detector
 ``DET``        detector pass running
+``TRAIN``      training pass running
 ``WAIT_LDPC``  waiting for the decoder
 ``LDPC``       decoder round running
 ``DONE``       finished, waiting for older sectors and the formatter
@@ -101,10 +110,12 @@ moves the entry to ``DONE`` as a status-only sector.
 ----------
 
 The sample array of a sector is owned by flw_sync during capture, by the
-detector during a pass and by flw_sched in between. It is freed when the
-sector is finished, when a pass ends that used up the pass limit, or by a
-forced release. The LLR array is taken at the start of the first pass (the free
-one of the lowest slot number) and freed when the delivery is acknowledged, or
+detector during a pass or a training pass and by flw_sched in between. It is
+freed when the sector is finished, when a pass ends that used up the pass
+limit, or by a forced release. A sector that is given a training pass keeps
+it until the training pass ends. The LLR array is taken at the start of the
+first pass (the free one of the lowest slot number), is owned by the detector
+during a training pass, and is freed when the delivery is acknowledged, or
 when a sector is finished by force before its first decoder round or during a
 detector pass.
 
@@ -173,6 +184,9 @@ Candidate state Release
 ``WAIT_LDPC``   sample array freed; one round of exactly one iteration, then finished
 ``LDPC``        sample array freed, ``o_ldpc_stop``; finished at ``i_ldpc_done``
 =============== ==========================================================================
+
+A candidate in ``TRAIN`` is not released. Its training pass is stopped by
+the pressure condition (section 6.3) and frees the sample array when it ends.
 
 A stopped pass has rewritten only part of the LLR array, which then holds
 detector values in some windows and the last decoder decisions in the others.
@@ -315,7 +329,75 @@ Test                                Setting and requirement
                                     released before its first pass
 =================================== =================================================================
 
-6. Status
+6. Training pass
+================
+
+6.1 Choice of sectors
+---------------------
+
+A sector is a training candidate when the decoder acknowledges a round of it
+that ends with ``syndrome_zero`` while ``i_train_cfg.enable`` is high. Such a
+round finishes the sector (section 4.1). In the cycle of the acknowledgement
+the candidate is given a training pass when all of the following hold, each
+taken from the registers of that cycle:
+
+* the sector owns its sample array and has not been released by force;
+* the detector is idle, with no pass running and none acknowledged in the
+  cycle;
+* no other sector is in ``WAIT_DET``, whether or not it could start a pass;
+* the pressure condition of section 5.1 does not hold.
+
+Otherwise the candidate is skipped. It frees its sample array and moves to
+``DONE`` as it would without training, and ``o_train_skip`` is given for one
+cycle. ``o_train_pass`` is given for one cycle with the start of every
+training pass. A sector whose last round does not end with zero syndrome, or
+that is finished while the enable is low, is neither trained on nor skipped.
+
+A sector gives up its sample array when a pass ends that uses up the pass
+limit (section 3.2), before its last round is known to converge. Such a
+sector is skipped, so with a pass limit of one every candidate is skipped.
+
+6.2 The pass
+------------
+
+The training pass starts in the cycle after the acknowledgement, with
+``o_det_start`` as for a pass. The entry moves to ``TRAIN`` and the detector
+takes its sample array and its LLR array. The command has ``train`` set,
+``later`` set, the erasure span, target and predictors of the entry, and
+``train_rows`` equal to ``i_train_cfg.rows``, where 0 acts as 1 and values
+above 144 act as 144. The detector reads rows 0 to ``train_rows`` - 1 of both
+arrays and writes neither (detector section). The pass is not counted in
+``passes``.
+
+At ``i_det_done`` the sample array is freed, the LLR array returns to
+flw_sched and the entry moves to ``DONE``. It is then delivered in queue order
+with the decisions and status of its last round.
+
+6.3 Stop by pressure
+--------------------
+
+While an entry is in ``TRAIN``, the first cycle in which the registered
+pressure condition holds gives ``o_det_stop``, once per training pass. The
+detector ends the pass at its next row boundary and acknowledges it. The
+updates already made stand, and the sector is finished as in section 6.2,
+neither forced nor failed. A training pass that is running when the enable
+goes low runs to its end.
+
+The release of section 5.1 waits while its candidate is in ``TRAIN``, and
+the candidate after the training pass is the oldest sector that still holds
+a sample array. The release of section 5.2 takes only an oldest entry in
+``WAIT_LDPC`` or ``LDPC``, never one in ``TRAIN``.
+
+6.4 Delay
+---------
+
+A trained sector is delivered after its training pass, so training delays
+its delivery by at most the length of the pass, which the detector section
+gives for the rows per pass. Sectors behind it in the queue wait for it as
+they wait for any older sector. A sector whose data field ends during the
+pass waits for the detector until the pass ends.
+
+7. Status
 =========
 
 The status word of each sector is assembled from the entry as listed below.
@@ -335,7 +417,7 @@ event flags         flw_sync, ``forced`` and ``lost_before`` from flw_sched
 ``changed``         ``changed`` of the last round, saturated at 255
 =================== =====================================================================
 
-7. Properties
+8. Properties
 =============
 
 The properties below are asserted in the RTL, each as a concurrent assertion
@@ -354,6 +436,16 @@ and as an immediate assertion of the same expression for the formal proof.
   candidate waits for an LLR array and the return rows fit below both rows.
   In ``WAIT_LDPC`` it finds the decoder idle, and no round starts in its
   cycle.
+* An entry in ``TRAIN`` owns its sample array and its LLR array through the
+  detector, and the detector runs its training pass.
+* A training pass starts only on a sector whose last round ended with zero
+  syndrome, with the enable high, the detector idle, no sector in
+  ``WAIT_DET`` and the pressure condition clear.
+* Every training candidate is given exactly one training pass or one skip,
+  and a trained sector is delivered once, after its training pass has been
+  acknowledged.
+* A training pass is stopped only under the pressure condition, and at most
+  once.
 
 ``make formal-sched8`` proves these properties, with the handshake and release
 assertions of the unit and the delivery, handover and release properties
@@ -367,8 +459,9 @@ decoder results free. The proofs are unbounded, by k-induction at a depth of
 states, the owners and the engines together. At either depth the cover task
 reaches a delivery finished by force in 12 cycles.
 
-8. Reset
+9. Reset
 ========
 
-Reset empties the queue, frees every array and clears the lost flag. No start
+Reset empties the queue, frees every array and clears the lost flag. A
+training pass in progress is dropped without its acknowledgement. No start
 pulse is given in the cycle after reset is released.

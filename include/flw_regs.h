@@ -20,6 +20,7 @@
 #define FLW_DET_CFG             0x030u
 #define FLW_LDPC_CFG            0x034u
 #define FLW_TA_CFG              0x038u
+#define FLW_TRAIN_CTRL          0x03Cu
 #define FLW_ZONE_FREQ(z)        (0x040u + 8u * (z))
 #define FLW_ZONE_CTRL(z)        (0x044u + 8u * (z))
 #define FLW_ZONE_PRECOMP(z)     (0x080u + 4u * (z))
@@ -45,6 +46,8 @@
 #define FLW_STAT_CLEAR          0x22Cu
 #define FLW_STAT_CTRL           0x230u
 #define FLW_CYCLES              0x234u
+#define FLW_TRAIN_PASSES        0x238u
+#define FLW_TRAIN_SKIPPED       0x23Cu
 #define FLW_WR_LAST             0x240u
 #define FLW_CNT_WRITTEN         0x244u
 #define FLW_SERVO_CFG           0x300u
@@ -109,6 +112,15 @@
 #define FLW_DET_AP_SCALE_MASK   0x00003F00u
 #define FLW_DET_K_DEC_SHIFT     16
 #define FLW_DET_K_DEC_MASK      0x000F0000u
+
+/* TRAIN_CTRL */
+#define FLW_TRAIN_EN            (1u << 0)
+#define FLW_TRAIN_TAP_STEP_SHIFT 4
+#define FLW_TRAIN_TAP_STEP_MASK 0x000000F0u
+#define FLW_TRAIN_VAR_STEP_SHIFT 8
+#define FLW_TRAIN_VAR_STEP_MASK 0x00000F00u
+#define FLW_TRAIN_ROWS_SHIFT    16
+#define FLW_TRAIN_ROWS_MASK     0x00FF0000u
 
 /* LDPC_CFG */
 #define FLW_LDPC_ALPHA_MASK     0x00000007u
