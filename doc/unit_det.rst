@@ -13,7 +13,10 @@ Detector (flw_det)
 flw_det is a max-log-MAP detector on a 16-state trellis with pattern-dependent
 noise prediction. It reads the equalized samples of one sample array and, on a
 later pass, the decoder's extrinsic values from the sector's LLR array, and
-writes one channel-form LLR field per bit back into the same LLR array.
+writes one channel-form LLR field per bit back into the same LLR array. On a
+training pass it reads the samples and decoded bits of a corrected sector and
+adapts a working set of noise predictors by LMS, which the register block
+writes into the active predictor set (section 2.7).
 
 Eight engines run in lockstep. Engine e (0 to 7) owns the contiguous segment
 of bits 4,608e to 4,608e + 4,607 (block columns 18e to 18e + 17). Each engine
@@ -55,6 +58,7 @@ Forward stack      8         32      20      two samples and two a-priori values
 Backward stack     8         32      20      two samples and two a-priori values
 Next-segment copy  8         1       256     a-priori values of the next segment
 Window output      8         2       320     assembly and hold of one window
+Trainer set        1         16      66      working predictor set (section 2.7)
 ================== ========= ======= ======= ===========================================
 
 The forward metrics hold 57,344 bits of SRAM in all.
@@ -254,6 +258,124 @@ Inside the erasure span a first pass therefore writes magnitude 0 with the
 detector's own decision, and a later pass writes the scaled decoder extrinsic
 alone.
 
+2.7 Predictor training
+----------------------
+
+The trainer adapts a working set of the 16 predictors to the noise of
+decoded sectors by LMS, and hands the set in register form to the register
+block. It sees the bits of a training pass (section 3.4) one per cycle, in
+bit order, and makes at most one update per bit. The working set of pattern
+p is listed in the table below.
+
+========== ======= ============================ =====================================
+Field      Width   Content                      Register value
+========== ======= ============================ =====================================
+T1(p)      16      tap P1, signed, 2^-14 units  ``p1`` = T1(p) >> 8
+T2(p)      16      tap P2, signed, 2^-14 units  ``p2`` = T2(p) >> 8
+V(p)       17      variance, 2^-11 NRZ^2 units  none
+S(p)       8       scale, unsigned Q2.6         ``inv_scale`` = S(p)
+W(p)       8       bias, unsigned               ``bias`` = W(p)
+F(p)       1       V(p) not formed since load   none
+========== ======= ============================ =====================================
+
+A load sets, for every pattern, T1(p) = 256 P1 + 128 and T2(p) = 256 P2 + 128
+from the taps of the loaded set, so that the register taps read back
+unchanged and are always the working taps rounded to nearest. S(p) and W(p)
+take the loaded scale and bias and F(p) is set. While F(p) is set the
+variance of pattern p is taken as R(S(p)), where R(0) = 129,032 and, for
+S = 1 to 255,
+
+   R(S) = min(floor((2^23 + S^2) / (2 S^2)), 129,032),
+
+which is 2^22 / S^2 rounded to nearest. R(64) is 1,024 (0.5 NRZ^2).
+
+Bit k of a training pass has the sample y(k) and the decoded bit b(k), which
+is bit 4 of its LLR field. Its noise sample, in 1/32 units with I of section
+2.2 under the pass's target, is
+
+   n(k) = sat(4 y(k) - I(b(k), b(k-1), b(k-2)), -128, 127).
+
+A noise sample is used only by the trained bits k to k + 2, so no bit before
+bit 0 is ever needed.
+
+Bit k is trained when k is 4 or more and none of the bits k - 4 to k lies in
+the erasure span. The first four bits of the sector and the first four bits
+after the span lack the predecessors that the noise samples need and are
+skipped, and so is every bit of the span. A trained bit k with pattern
+p = {b(k), b(k-1), b(k-2), b(k-3)} (b(k) in bit 3, the pattern B[4:1] of
+section 2.1) is processed in the steps below.
+
+#. The prediction uses the register taps Q1 = T1(p) >> 8 and Q2 = T2(p) >> 8
+   as they stand after the updates of the trained bits up to k - 2. The update
+   of bit k - 1 is still in the pipeline and is not seen here.
+#. E = 64 n(k) + Q1 n(k-1) + Q2 n(k-2), in 1/2,048 units, and
+   e = sat(E >> 7, -128, 127), in 1/16 units. While no noise sample
+   saturates, E equals 4 F(p) - C(B) of section 2.2 for the branch of the
+   decoded bits, so e is the detector's whitened error w.
+#. T1(p) = sat(T1(p) - rnd(e n(k-1), TAP_STEP), -32,768, 32,767) and
+   T2(p) = sat(T2(p) - rnd(e n(k-2), TAP_STEP), -32,768, 32,767), where
+   rnd(x, s) = (x + 2^(s-1)) >> s for s > 0 and rnd(x, 0) = x. This is
+   P = P - mu e n with mu = 2^-(TAP_STEP + 5).
+#. With a = min(abs(e), 127) and V0 = R(S(p)) when F(p) is set and V(p)
+   otherwise, V(p) = V0 + rnd(8 a^2 - V0, VAR_STEP) and F(p) is cleared. The
+   average of the squared error has the weight 2^-VAR_STEP and stays within
+   0 to 129,032 without saturation.
+#. S(p) and W(p) are taken from the new V(p). When V(p) is below 64,
+   S(p) = 255 and W(p) = 0. Otherwise, with the leading one of V(p) at bit x
+   (6 to 16) and m the four bits below it (bits x - 1 to x - 4), S(p) and
+   W(p) are the entries (x, m) of the tables below.
+
+Steps 3 to 5 start from the values that the update of the previous trained
+bit of the same pattern left, however close it came, so no update is lost.
+Only the prediction of step 1 lags, by one bit.
+
+The tables are generated by ``scripts/gen_train_tables.py``, which also
+writes them into the RTL package ``flw_det_train_pkg``. Entry (x, m) is taken
+at the centre of its interval, Vc = 2^x (1 + (m + 0.5) / 16), with
+S = min(round(2,048 / sqrt(Vc)), 255), the square root of the inverse
+variance in the form of section 2.2, and W = round(8 ln(Vc / 64)), the
+log-variance term of the cost, which is zero at the smallest variance that
+the scale can hold. The scale is given in the first table and the bias in
+the second, with x by row and m by column.
+
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+x         0     1     2     3     4     5     6     7     8     9    10    11    12    13    14    15
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+6       252   245   238   232   226   221   216   211   207   203   199   195   192   189   185   182
+7       178   173   168   164   160   156   153   149   146   143   141   138   136   133   131   129
+8       126   122   119   116   113   110   108   106   103   101    99    98    96    94    93    91
+9        89    87    84    82    80    78    76    75    73    72    70    69    68    67    66    65
+10       63    61    60    58    57    55    54    53    52    51    50    49    48    47    46    46
+11       45    43    42    41    40    39    38    37    37    36    35    35    34    33    33    32
+12       32    31    30    29    28    28    27    26    26    25    25    24    24    24    23    23
+13       22    22    21    20    20    20    19    19    18    18    18    17    17    17    16    16
+14       16    15    15    14    14    14    13    13    13    13    12    12    12    12    12    11
+15       11    11    11    10    10    10    10     9     9     9     9     9     8     8     8     8
+16        8     8     7     7     7     7     7     7     6     6     6     6     6     6     6     6
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+x         0     1     2     3     4     5     6     7     8     9    10    11    12    13    14    15
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+6         0     1     1     2     2     2     3     3     3     4     4     4     5     5     5     5
+7         6     6     7     7     8     8     8     9     9     9    10    10    10    10    11    11
+8        11    12    12    13    13    13    14    14    14    15    15    15    16    16    16    17
+9        17    17    18    18    19    19    19    20    20    20    21    21    21    22    22    22
+10       22    23    23    24    24    25    25    25    26    26    26    27    27    27    27    28
+11       28    28    29    29    30    30    30    31    31    31    32    32    32    33    33    33
+12       34    34    34    35    35    36    36    36    37    37    37    38    38    38    38    39
+13       39    40    40    40    41    41    42    42    42    43    43    43    43    44    44    44
+14       45    45    46    46    46    47    47    47    48    48    48    49    49    49    50    50
+15       50    51    51    51    52    52    53    53    53    54    54    54    55    55    55    55
+16       56    56    57    57    57    58    58    59    59    59    59    60    60    60    61    61
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+The working set is loaded from ``i_pred_active`` in every cycle in which
+``i_train_load`` is high. A load in a training pass, from the cycle after its
+``i_start`` to its ``o_done``, ends its updates. Updates still in the
+pipeline are dropped, and no later bit of the pass is trained on. A load in
+the cycle of ``i_start`` comes before the pass.
+
 3. Interfaces
 =============
 
@@ -280,10 +402,17 @@ Port                 Dir    Type or width       Description
 ``i_sample_rdata``   in     1,536               row data, ``BUF_READ_LATENCY`` after the read
 ``o_llr_req``        out    ``llr_req_t``       LLR array reads and quarter writes
 ``i_llr_rdata``      in     1,280               row data, ``BUF_READ_LATENCY`` after the read
+``i_train_cfg``      in     ``train_cfg_t``     ``TAP_STEP`` and ``VAR_STEP``, other fields unused
+``i_pred_active``    in     ``predictor_set_t`` active predictor set, loaded on ``i_train_load``
+``i_train_load``     in     1                   load the working set
+``i_train_taken``    in     1                   the trained set was taken at a boundary
+``o_train_pending``  out    1                   trained updates wait for a write-back
+``o_train_set``      out    ``predictor_set_t`` the working set in register form
 ==================== ====== =================== ==============================================
 
-The scale inputs are sampled with ``i_start`` and hold for the pass. Every
-output is a function of flops only.
+The scale inputs are sampled with ``i_start`` and hold for the pass, and so
+are the step sizes of ``i_train_cfg`` for a training pass. Every output is a
+function of flops only.
 
 3.2 Array accesses
 ------------------
@@ -332,6 +461,37 @@ of section 2.6, and every other field keeps its old content. ``i_start`` must no
 asserted while ``o_busy`` is high. ``o_busy`` counted over cycles gives the
 ``DET_BUSY`` statistic.
 
+3.4 Training pass
+-----------------
+
+A pass whose command has ``train`` set is a training pass. It reads rows 0 to
+R - 1 of both arrays, where R is ``train_rows`` (1 to 144), and writes
+nothing. Of the command it uses only the target and the erasure span. With
+``i_start`` in cycle 0, row j is read in cycle 1 + 256 j, on the sample port
+and on the LLR port with all four quarters. The read data hold until the next
+read returns (see the sector buffer specification, section 3.1), and the
+trainer takes field i of the row in cycle 4 + 256 j + i. ``o_busy`` is high
+from cycle 1, and ``o_done`` is asserted in cycle 256 R + 8, after the last
+update has been written. A training pass of 8 rows lasts 2,056 cycles and one
+of 144 rows 36,872 cycles.
+
+``i_stop`` in cycle c of a training pass, while ``o_busy`` is high, leaves the
+rows read in cycles up to c, so the pass reads R' = min(R, floor((c - 1) / 256)
++ 1) rows and ends in cycle 256 R' + 8, as a pass of R' rows would. Every bit
+of those rows is processed. ``o_done`` thus follows ``i_stop`` by 8 to 263
+cycles. A stop in the cycle of ``o_done`` or after the last row read has no
+effect.
+
+``o_train_pending`` rises in the cycle after ``o_done`` of a training pass
+that made at least one update and had no load from the cycle after its
+``i_start`` to its ``o_done``. It falls in the cycle after a cycle with
+``i_train_taken`` or ``i_train_load`` high. From the cycle after ``i_start``
+of a training pass to its ``o_done``, ``o_train_pending`` is held low, so
+that a write-back never takes a set that a pass is changing. The pending
+updates of an earlier pass are then written after the running one.
+``o_train_set`` is the working set in register form (section 2.7), and it
+changes only in a training pass and at a load.
+
 4. Registers
 ============
 
@@ -345,6 +505,17 @@ Bits    Name       Reset   Content
 7:0     K_EXT      0x08    output scale of the extrinsic, unsigned Q2.6
 13:8    K_AP       8       a-priori scale, metric units per decoder LLR unit
 19:16   K_DEC      1       share of the decoder extrinsic, unsigned, eighths
+======= ========== ======= ===================================================
+
+The step sizes of the trainer are fields of ``TRAIN_CTRL``, given below. A
+write acts from the next training pass, because they are sampled with its
+``i_start``.
+
+======= ========== ======= ===================================================
+Bits    Name       Reset   Content
+======= ========== ======= ===================================================
+7:4     TAP_STEP   4       tap step, mu = 2^-(TAP_STEP + 5)
+11:8    VAR_STEP   8       weight of the variance average, 2^-VAR_STEP
 ======= ========== ======= ===================================================
 
 5. Verification
