@@ -9,6 +9,7 @@
 
 #include "flw_model.h"
 #include "flw_rfe.h"
+#include "flw_train.h"
 
 #define PW50_DEFAULT 1.0
 #define PI           3.141592653589793
@@ -37,6 +38,10 @@
 #define RESET_TOTAL     30
 #define LAST_PASS_ROW   58
 #define RELEASE_ROW     140
+
+/* Training sectors are drawn apart from the counted ones, so that runs with
+ * and without training count the same sectors */
+#define TRAIN_INDEX_BASE (1 << 24)
 
 /* Unit timing in cycles */
 #define DET_PASS_CYCLES 2420
@@ -70,6 +75,9 @@ typedef struct {
   int known_timing;
   double phase;
   int tap;
+  double jitter;
+  int train_sectors;
+  flw_train_cfg_t train;
   uint64_t seed;
 } options_t;
 
@@ -84,7 +92,8 @@ static void usage(const char *name)
           "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
           "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
           "          [--max-failures N] [--timing loop|known] [--phase BITS]\n"
-          "          [--tap head|adc|fe|itr|eq]\n",
+          "          [--tap head|adc|fe|itr|eq] [--jitter-share S]\n"
+          "          [--train-sectors N] [--train-rows R] [--tap-step M] [--var-step M]\n",
           name);
   exit(2);
 }
@@ -108,6 +117,9 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->known_timing = 0;
   opt->phase = 0.5;
   opt->tap = TAP_EQ;
+  opt->jitter = 0.0;
+  opt->train_sectors = 0;
+  flw_train_default_cfg(&opt->train);
   opt->seed = 1;
 
   for (int i = 1; i < argc; i++) {
@@ -145,6 +157,16 @@ static void parse(int argc, char **argv, options_t *opt)
     } else if (!strcmp(argv[i - 1], "--timing")) {
       if (strcmp(value, "loop") && strcmp(value, "known")) usage(argv[0]);
       opt->known_timing = !strcmp(value, "known");
+    } else if (!strcmp(argv[i - 1], "--jitter-share")) {
+      opt->jitter = atof(value);
+    } else if (!strcmp(argv[i - 1], "--train-sectors")) {
+      opt->train_sectors = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--train-rows")) {
+      opt->train.rows = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--tap-step")) {
+      opt->train.tap_step = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--var-step")) {
+      opt->train.var_step = atoi(value);
     } else if (!strcmp(argv[i - 1], "--phase")) {
       opt->phase = atof(value);
     } else if (!strcmp(argv[i - 1], "--tap")) {
@@ -171,7 +193,9 @@ static void parse(int argc, char **argv, options_t *opt)
   }
   if (isnan(opt->snr_db) || opt->sectors <= 0 || opt->passes <= 0 || opt->zone < 0
       || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15
-      || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND)) {
+      || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND) || opt->jitter < 0.0
+      || opt->jitter >= 1.0 || (opt->jitter > 0.0 && opt->path == PATH_BITRATE)
+      || opt->train_sectors < 0) {
     usage(argv[0]);
   }
 }
@@ -194,6 +218,19 @@ static double pulse(double t, double pw50)
 {
   double c = 2.0 * sqrt(log(2.0)) / pw50;
   return (erf(c * t) - erf(c * (t - 1.0))) / 2.0;
+}
+
+/* The SNR counts the noise power at the bit centres, and the jitter share of
+ * it moves from the AWGN to the transitions */
+static double track_sigma(const options_t *opt)
+{
+  return flw_plant_main_tap(opt->pw50) * flw_plant_sigma(opt->snr_db) * sqrt(1.0 - opt->jitter);
+}
+
+static double jitter_rms(const options_t *opt)
+{
+  double sigma = flw_plant_main_tap(opt->pw50) * flw_plant_sigma(opt->snr_db);
+  return sigma * sqrt(opt->jitter / flw_plant_jitter_gain(opt->pw50));
 }
 
 static void push_pattern(uint8_t *bits, int *count, unsigned pattern, int width)
@@ -293,8 +330,9 @@ static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bi
     power += (taps[i] / 64.0) * (taps[i] / 64.0);
   }
   gain = 1.0 / cursor;
-  sigma = flw_plant_main_tap(opt->pw50) * flw_plant_sigma(opt->snr_db);
-  if (flw_track_init(&track, bits, TRACK_BITS, opt->pw50, sigma, rng) != 0) {
+  sigma = track_sigma(opt);
+  if (flw_track_init(&track, bits, TRACK_BITS, opt->pw50, sigma, rng) != 0
+      || (opt->jitter > 0.0 && flw_track_jitter(&track, jitter_rms(opt), rng) != 0)) {
     fprintf(stderr, "out of memory\n");
     exit(1);
   }
@@ -312,7 +350,7 @@ static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bi
 
   /* Whitening gain matched to the equalized noise */
   det_cfg_reset(opt, &sector->cfg);
-  sigma_out = sigma * gain * sqrt(power);
+  sigma_out = sigma / sqrt(1.0 - opt->jitter) * gain * sqrt(power);
   scale = (int)floor(64.0 / (sigma_out * sqrt(2.0)) + 0.5);
   for (int p = 0; p < FLW_PATTERNS; p++) {
     sector->cfg.scale[p] = scale > 255 ? 255 : scale;
@@ -503,10 +541,8 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   if (rfe == NULL) {
     rfe = flw_rfe_new();
   }
-  if (rfe == NULL || flw_track_init(&track, bits, TRACK_BITS, opt->pw50,
-                                    flw_plant_main_tap(opt->pw50)
-                                        * flw_plant_sigma(opt->snr_db),
-                                    rng) != 0) {
+  if (rfe == NULL || flw_track_init(&track, bits, TRACK_BITS, opt->pw50, track_sigma(opt), rng) != 0
+      || (opt->jitter > 0.0 && flw_track_jitter(&track, jitter_rms(opt), rng) != 0)) {
     fprintf(stderr, "out of memory\n");
     exit(1);
   }
@@ -591,7 +627,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
 }
 
 /* Codeword and samples of sector index, with the detector settings */
-static void make_sector(const options_t *opt, int index, sector_t *sector)
+static void draw_sector(const options_t *opt, int index, sector_t *sector)
 {
   static uint8_t payload[FLW_PAYLOAD_BYTES];
   static uint8_t bits[TRACK_BITS];
@@ -629,6 +665,21 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
   ideal_sector(opt, &rng, bits, sector);
   sector->slip = 0;
   sector->wrong_window = -1;
+}
+
+/* Predictor set written back by training, taken by every later sector */
+static int trained;
+static flw_det_cfg_t trained_set;
+
+static void make_sector(const options_t *opt, int index, sector_t *sector)
+{
+  draw_sector(opt, index, sector);
+  if (trained) {
+    memcpy(sector->cfg.p1, trained_set.p1, sizeof(trained_set.p1));
+    memcpy(sector->cfg.p2, trained_set.p2, sizeof(trained_set.p2));
+    memcpy(sector->cfg.scale, trained_set.scale, sizeof(trained_set.scale));
+    memcpy(sector->cfg.bias, trained_set.bias, sizeof(trained_set.bias));
+  }
 }
 
 static int hard_bit(flw_field_t field)
@@ -722,6 +773,67 @@ static void run_alone(const options_t *opt, tally_t *tally)
     }
     count_sector(tally, &sector, syndrome_zero, passes, used, 0);
   }
+}
+
+/* ============================================================================
+ * Training
+ * ========================================================================== */
+
+/* Training sectors are read alone, and every one that ends with zero
+ * syndrome trains the working set, which is written back before the next.
+ * The set is then frozen for the counted sectors. */
+static void run_training(const options_t *opt)
+{
+#ifdef FLW_FLOAT
+  (void)opt;
+  fprintf(stderr, "training runs in the fixed-point build only\n");
+  exit(2);
+#else
+  static sector_t sector;
+  static uint8_t decided[FLW_N_BITS];
+  flw_train_t train;
+  int passes_trained = 0;
+
+  make_sector(opt, TRAIN_INDEX_BASE, &sector);
+  flw_train_load(&train, &sector.cfg);
+  for (int s = 0; s < opt->train_sectors; s++) {
+    int used = 0;
+    int syndrome_zero = 0;
+    int last_pass = 0;
+
+    make_sector(opt, TRAIN_INDEX_BASE + s, &sector);
+    memset(sector.llr, 0, sizeof(sector.llr));
+    for (int pass = 0; sector.has_data && pass < opt->passes && !syndrome_zero; pass++) {
+      flw_ldpc_result_t result;
+      int limit = opt->round_iters < opt->total_iters - used ? opt->round_iters
+                                                               : opt->total_iters - used;
+      sector.cfg.later = pass > 0;
+      flw_det_pass(&sector.cfg, sector.samples, sector.llr);
+      flw_ldpc_round(limit < 1 ? 1 : limit, opt->alpha, 0, sector.llr, &result);
+      used += result.iterations;
+      syndrome_zero = result.syndrome_zero;
+      last_pass = pass + 1 == opt->passes;
+      if (used >= opt->total_iters) break;
+    }
+
+    /* As in the block, a sector that used its last pass has given up its
+     * sample array and is not trained on */
+    if (!syndrome_zero || last_pass) continue;
+
+    for (int k = 0; k < FLW_N_BITS; k++) decided[k] = (uint8_t)hard_bit(sector.llr[k]);
+    flw_train_pass(&train, &opt->train, &sector.cfg, sector.samples, decided, -1);
+    flw_train_result(&train, &trained_set);
+    trained = 1;
+    passes_trained++;
+  }
+  if (opt->trace) {
+    fprintf(stderr, "trained on %d of %d sectors\n", passes_trained, opt->train_sectors);
+    for (int p = 0; p < FLW_PATTERNS; p++) {
+      fprintf(stderr, "pattern %2d: p1 %4d p2 %4d scale %3d bias %3d\n", p, trained_set.p1[p],
+              trained_set.p2[p], trained_set.scale[p], trained_set.bias[p]);
+    }
+  }
+#endif
 }
 
 /* ============================================================================
@@ -982,6 +1094,9 @@ int main(int argc, char **argv)
     fprintf(stderr, "code tables do not load\n");
     return 1;
   }
+  if (opt.train_sectors > 0) {
+    run_training(&opt);
+  }
   if (opt.load) {
     run_load(&opt, &tally);
   } else {
@@ -998,6 +1113,8 @@ int main(int argc, char **argv)
     if (opt.tap != TAP_EQ) printf("-%s", TAP_NAMES[opt.tap]);
     if (opt.known_timing) printf("-known");
   }
+  if (opt.jitter > 0.0) printf("-jitter");
+  if (opt.train_sectors > 0) printf("-trained");
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
          " forced %d slips %d no_data %d k_dec %d slip_failures %d\n",
          opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,

@@ -196,15 +196,21 @@ typedef struct {
   int count;
   double pw50;
   double *noise;
+  double *shift;  /* transition shift of each cell, NULL without jitter */
 } flw_track_t;
 
 int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw50, double sigma,
                    flw_rng_t *rng);
+/* Gaussian shift of rms jitter (bit periods) for every transition */
+int flw_track_jitter(flw_track_t *track, double jitter, flw_rng_t *rng);
 void flw_track_free(flw_track_t *track);
 double flw_track_read(const flw_track_t *track, double t);
 
 /* Main tap h(0) of the bit response, the signal of the SNR */
 double flw_plant_main_tap(double pw50);
+
+/* Noise power at the bit centres per unit of jitter variance, random data */
+double flw_plant_jitter_gain(double pw50);
 
 /* Track of the testbench's media read through its analog front end: erf
  * transitions with precompensation, jitter and NLTS, noise band-limited to

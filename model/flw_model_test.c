@@ -2,10 +2,13 @@
  * flw_model_test.c : known-answer and round-trip checks of the model
  * ========================================================================== */
 
+#include <math.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "flw_model.h"
+#include "flw_train.h"
 
 static int failures;
 
@@ -22,6 +25,89 @@ static int field_hard(flw_field_t field)
 #else
   return (field >> 4) & 1;
 #endif
+}
+
+/* Written bits and samples of first-order autoregressive noise,
+ * n(k) = a n(k-1) + w(k), on the target 1 + g1 D + g2 D^2 */
+static void ar_sector(flw_rng_t *rng, double a, double sigma, int g1, int g2, uint8_t bits[],
+                      int8_t samples[])
+{
+  double previous = 0.0;
+
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    bits[k] = (uint8_t)(flw_rng_next(rng) & 1);
+  }
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    double ideal = (2.0 * bits[k] - 1.0) + g1 / 32.0 * (k >= 1 ? 2.0 * bits[k - 1] - 1.0 : -1.0)
+                   + g2 / 32.0 * (k >= 2 ? 2.0 * bits[k - 2] - 1.0 : -1.0);
+    double noise = a * previous + sigma * flw_rng_gauss(rng);
+    double y = floor(8.0 * (ideal + noise) + 0.5);
+    previous = noise;
+    samples[k] = (int8_t)(y > 31 ? 31 : (y < -32 ? -32 : y));
+  }
+}
+
+/* LMS from the reset predictors on AR noise of a = 0.5. The best predictor
+ * would be P1 = -0.5 (-32) and P2 = 0, but the rounding of the samples moves
+ * the least-squares fit of these samples to P1 = -31.3 and P2 = -0.6. At a
+ * step of 2^-7 the taps then wander by about 1.2 register steps. */
+static void check_trainer(void)
+{
+  static uint8_t bits[FLW_N_BITS];
+  static int8_t samples[FLW_N_BITS];
+  flw_det_cfg_t active;
+  flw_det_cfg_t snapshot;
+  flw_train_cfg_t cfg;
+  flw_train_t train;
+  flw_rng_t rng;
+  double sigma = 0.3;
+  double variance = sigma * sigma + 1.0 / (12.0 * 64.0) * (1.0 + 0.25);
+  int expected_scale = (int)floor(2048.0 / sqrt(2048.0 * variance) + 0.5);
+  int scale, bias, taps_ok = 1, scale_ok = 1;
+  long updates;
+
+  check("trainer: R(64) = 1,024, R(0) = R(1) = 129,032, R(255) = 65",
+        flw_train_variance_of(64) == 1024 && flw_train_variance_of(0) == 129032
+            && flw_train_variance_of(1) == 129032 && flw_train_variance_of(255) == 65);
+  flw_train_scale_bias(1024, &scale, &bias);
+  check("trainer: variance 1,024 gives scale 63, bias 22", scale == 63 && bias == 22);
+  flw_train_scale_bias(63, &scale, &bias);
+  check("trainer: variance below 64 gives scale 255, bias 0", scale == 255 && bias == 0);
+
+  memset(&active, 0, sizeof(active));
+  memset(&snapshot, 0, sizeof(snapshot));
+  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  snapshot.g1 = 10;
+  snapshot.g2 = 1;
+  flw_train_default_cfg(&cfg);
+  cfg.rows = 144;
+  cfg.tap_step = 2;
+  flw_rng_seed(&rng, 5);
+  flw_train_load(&train, &active);
+  flw_train_result(&train, &active);
+  check("trainer: a load reads back the loaded set",
+        active.p1[3] == 0 && active.p2[3] == 0 && active.scale[3] == 64 && active.bias[3] == 0);
+
+  for (int pass = 0; pass < 6; pass++) {
+    ar_sector(&rng, 0.5, sigma, snapshot.g1, snapshot.g2, bits, samples);
+    flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  }
+  flw_train_result(&train, &active);
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    taps_ok &= abs(active.p1[p] + 31) <= 4 && abs(active.p2[p] + 1) <= 4;
+    scale_ok &= abs(active.scale[p] - expected_scale) <= expected_scale / 10;
+  }
+  check("trainer: six passes reach P1 = -31 and P2 = -1 within 4", taps_ok);
+  check("trainer: scale within 10% of the noise's", scale_ok && train.pending);
+
+  updates = flw_train_pass(&train, &cfg, &snapshot, samples, bits, 3);
+  check("trainer: a pass stopped after 3 rows makes 764 updates", updates == 3 * 256 - 4);
+  snapshot.erase_start = 300;
+  snapshot.erase_len = 100;
+  updates = flw_train_pass(&train, &cfg, &snapshot, samples, bits, 3);
+  check("trainer: an erasure of 100 bits skips 104 more", updates == 3 * 256 - 4 - 104);
+  flw_train_load(&train, &active);
+  check("trainer: a load drops the pending updates", !train.pending && train.fresh[0]);
 }
 
 int main(void)
@@ -119,6 +205,8 @@ int main(void)
     ok &= out.q[7] == 0 && out.y[7] == 1;
     check("equalizer pass-through, rounding and saturation", ok);
   }
+
+  check_trainer();
 
   printf("%d failed\n", failures);
   return failures != 0;

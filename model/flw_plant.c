@@ -138,6 +138,7 @@ int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw
   track->bits = bits;
   track->count = count;
   track->pw50 = pw50;
+  track->shift = NULL;
   track->noise = (double *)malloc((size_t)(count + 2 * FLW_TRACK_LEAD) * sizeof(double));
   if (track->noise == NULL) {
     return -1;
@@ -148,10 +149,28 @@ int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw
   return 0;
 }
 
+int flw_track_jitter(flw_track_t *track, double jitter, flw_rng_t *rng)
+{
+  track->shift = (double *)calloc((size_t)track->count + 1, sizeof(double));
+  if (track->shift == NULL) {
+    return -1;
+  }
+  for (int k = 0; k <= track->count; k++) {
+    int now = k < track->count ? track->bits[k] : 0;
+    int before = k > 0 ? track->bits[k - 1] : 0;
+    if (now != before) {
+      track->shift[k] = jitter * flw_rng_gauss(rng);
+    }
+  }
+  return 0;
+}
+
 void flw_track_free(flw_track_t *track)
 {
   free(track->noise);
+  free(track->shift);
   track->noise = NULL;
+  track->shift = NULL;
 }
 
 static double magnetization(const flw_track_t *track, long k)
@@ -170,7 +189,8 @@ double flw_track_read(const flw_track_t *track, double t)
   for (long k = center - window; k <= center + window; k++) {
     double step = (magnetization(track, k) - magnetization(track, k - 1)) / 2.0;
     if (step != 0.0) {
-      value += step * (1.0 + erf(scale * (t - (double)k)));
+      double shift = track->shift != NULL && k >= 0 && k <= track->count ? track->shift[k] : 0.0;
+      value += step * (1.0 + erf(scale * (t - (double)k - shift)));
     }
   }
 
@@ -193,6 +213,22 @@ double flw_track_read(const flw_track_t *track, double t)
 double flw_plant_main_tap(double pw50)
 {
   return pulse(0.0, pw50);
+}
+
+/* Each transition moves the two bit-centre samples beside it and the two
+ * beyond, by the erf slope at their distance, and random data has a
+ * transition at a boundary half of the time */
+double flw_plant_jitter_gain(double pw50)
+{
+  double c = 2.0 * sqrt(log(2.0)) / pw50;
+  double sum = 0.0;
+
+  for (int m = 0; m < PULSE_SPAN; m++) {
+    double d = m + 0.5;
+    double slope = 2.0 * c / sqrt(PI) * exp(-c * c * d * d);
+    sum += 2.0 * slope * slope;
+  }
+  return 0.5 * sum;
 }
 
 /* ============================================================================

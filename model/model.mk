@@ -9,8 +9,8 @@ MODEL_CC     ?= gcc
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra
 
 MODEL_SRC  := model/flw_det.c model/flw_ldpc.c model/flw_fmt.c model/flw_plant.c \
-              model/flw_code.c model/flw_crc.c model/flw_encoder.c model/flw_eq.c
-MODEL_DEPS := $(MODEL_SRC) model/flw_model.h model/flw_code_tables.h
+              model/flw_code.c model/flw_crc.c model/flw_encoder.c model/flw_eq.c model/flw_train.c
+MODEL_DEPS := $(MODEL_SRC) model/flw_model.h model/flw_code_tables.h model/flw_train.h
 
 # Error-rate runs, SNR in dB of the plant description
 ERRATE_SECTORS       ?= 3000
@@ -50,7 +50,7 @@ BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
 BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
 
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
-        errate errate-bitrate errate-kdec errate-budget model-eq-loops
+        errate errate-bitrate errate-kdec errate-budget errate-train model-eq-loops
 
 # ============================================================================
 # Builds
@@ -100,6 +100,8 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	$(MODEL_BUILD)/rfe_test
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
+	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 2 --max-failures 0 \
+	  --train-sectors 2 --jitter-share 0.5
 	$(foreach zone,0 7,$(foreach stage,2 3 4 5 6 7 8, \
 	  $(call budget_run,$(stage),$(zone)) --snr 30 --sectors 2 --max-failures 0$(newline)))
 
@@ -173,6 +175,39 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	    "$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_BITRATE_ARGS)"))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-bitrate \
 	  --float float-bitrate $(MODEL_BUILD)/errate_bitrate.txt
+
+# ============================================================================
+# Trained predictors
+# ============================================================================
+
+# Trained against reset predictors in zones 0 and 7, on the AWGN plant and on
+# a plant that moves half of the noise power into transition jitter, outside
+# CI. The trained runs first train on TRAIN_SECTORS sectors of their own and
+# then count the same sectors as the reset runs.
+TRAIN_SECTORS       ?= 20
+TRAIN_ARGS          ?= --train-rows 144 --tap-step 2 --var-step 8
+TRAIN_JITTER_SHARE  ?= 0.5
+TRAIN_ERRATE_ARGS   ?= --path frontend --load 1
+TRAIN_SNRS_0        ?= 3.2 3.6 4.0
+TRAIN_SNRS_7        ?= 4.2 4.5 4.8
+TRAIN_JITTER_SNRS_0 ?= 5.0 5.5 6.0
+TRAIN_JITTER_SNRS_7 ?= 6.0 6.5 7.0
+
+train_points = $(foreach snr,$(TRAIN_$(if $(2),JITTER_)SNRS_$(1)), \
+  "$(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(snr) --sectors $(ERRATE_SECTORS) \
+   --seed $(ERRATE_SEED) $(if $(2),--jitter-share $(TRAIN_JITTER_SHARE))" \
+  "$(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(snr) --sectors $(ERRATE_SECTORS) \
+   --seed $(ERRATE_SEED) $(if $(2),--jitter-share $(TRAIN_JITTER_SHARE)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS)")
+
+errate-train: $(MODEL_BUILD)/errate_fixed
+	$(call errate_runs,$(MODEL_BUILD)/errate_train.txt,\
+	  $(foreach zone,0 7,$(call train_points,$(zone)) $(call train_points,$(zone),jitter)))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 0 7 \
+	  --row "reset predictors, AWGN" fixed-frontend-zone{zone} \
+	  --row "trained predictors, AWGN" fixed-frontend-zone{zone}-trained \
+	  --row "reset predictors, jitter" fixed-frontend-zone{zone}-jitter \
+	  --row "trained predictors, jitter" fixed-frontend-zone{zone}-jitter-trained \
+	  $(MODEL_BUILD)/errate_train.txt
 
 # ============================================================================
 # Error-rate budget
