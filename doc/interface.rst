@@ -708,6 +708,17 @@ write acts in the cycle of its access phase.
      - One load, from the copied shadow set, in the next cycle.
    * - A training pass that ends in the boundary cycle
      - Its updates are written at the next boundary.
+   * - A boundary during a training pass, with the updates of an earlier
+       pass not yet written
+     - No write-back. All the updates are written at the first boundary after
+       the pass.
+   * - A load (a predictor bank switch, or a write that sets ``EN``) during
+       a training pass
+     - The pass ends its updates, runs to its end and is not written back.
+   * - A training pass that ends in the boundary cycle of a predictor bank
+       switch, with the next cycle a boundary too
+     - No write-back in the next cycle, which is the cycle of the load. The
+       load drops the updates of the pass.
    * - An APB read of ``PRED_ACTIVE`` whose setup phase is in the boundary
        cycle of a write-back
      - The read returns the value before the write-back. A read set up in the

@@ -33,6 +33,15 @@ module tb_flw_regs;
   limit_set_t                      limit_active;
   logic                            stat_clear;
   logic                            vga_load;
+  train_cfg_t                      train_cfg;
+  logic                            train_load;
+  logic                            train_taken;
+  logic                            train_pending = 1'b0;
+  predictor_set_t                  train_set = '0;
+  logic                            train_pass = 1'b0;
+  logic                            train_skip = 1'b0;
+  int                              train_loads;
+  int                              train_takes;
   int                              vga_loads;
   logic           [           7:0] vga_load_value;
 
@@ -84,6 +93,12 @@ module tb_flw_regs;
     end
   end
 
+  // Loads and takes of the training working set, counted at the edges
+  always @(posedge clk) begin
+    if (rst_n && train_load) train_loads++;
+    if (rst_n && train_taken) train_takes++;
+  end
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) $fatal(1, "watchdog: bench hung");
@@ -114,6 +129,13 @@ module tb_flw_regs;
       .o_stat_clear    (stat_clear),
       .o_vga_load      (vga_load),
       .i_boundary      (boundary),
+      .o_train_cfg     (train_cfg),
+      .o_train_load    (train_load),
+      .o_train_taken   (train_taken),
+      .i_train_pending (train_pending),
+      .i_train_set     (train_set),
+      .i_train_pass    (train_pass),
+      .i_train_skip    (train_skip),
       .i_deliver_valid (deliver_valid),
       .i_deliver_status(deliver_status),
       .i_wst_valid     (wst_valid),
@@ -226,6 +248,7 @@ module tb_flw_regs;
 
     repeat (4) @(negedge clk);
     check(!pready, "ready in reset");
+    check(train_load, "training load not high in reset");
     rst_n = 1'b1;
 
     // Reset values of the register map, the first access in the first cycle
@@ -243,6 +266,10 @@ module tb_flw_regs;
     expect_reg(12'h030, 32'h0001_0808);
     expect_reg(12'h034, 32'h0000_0006);
     expect_reg(12'h038, 32'h0032_1030);
+    expect_reg(12'h03C, 32'h0008_0840);
+    expect_reg(12'h238, 32'h0000_0000);
+    expect_reg(12'h23C, 32'h0000_0000);
+    check(!train_load, "training load after reset without a cause");
     for (int z = 0; z < ZONES; z++) begin
       expect_reg(12'(12'h040 + 8 * z), zone_freq_reset(z));
       expect_reg(12'(12'h044 + 8 * z), 32'h008C_3A06);
@@ -534,6 +561,284 @@ module tb_flw_regs;
     expect_reg(12'h31C, 32'h0000_FFF0);
     expect_reg(12'h320, 32'h0001_0001);
 
+    // ===========================================================================
+    // Predictor training
+    // ===========================================================================
+
+    // TRAIN_CTRL fields and their mask
+    write_reg(12'h010, 32'h0000_07FF);
+    write_reg(12'h03C, 32'hFFFF_FFFE);
+    expect_reg(12'h03C, 32'h00FF_0FF0);
+    check(
+        !train_cfg.enable && (train_cfg.tap_step == 4'hF) && (train_cfg.var_step == 4'hF)
+          && (train_cfg.rows == 8'hFF),
+        "TRAIN_CTRL fields reach the detector");
+    write_reg(12'h03C, 32'h0008_0840);
+    @(negedge clk);
+    check((train_cfg.tap_step == 4'h4) && (train_cfg.var_step == 4'h8) && (train_cfg.rows == 8'd8),
+          "TRAIN_CTRL reset fields");
+
+    // One load in the cycle after a write that sets EN, none for a write
+    // that keeps it set
+    train_loads = 0;
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h03C;
+    pwdata = 32'h0008_0841;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    check(!train_load, "load in the access phase of the enable write");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    check(train_load && train_cfg.enable, "load with the enable set in the cycle after the write");
+    @(negedge clk);
+    check(!train_load, "load longer than one cycle");
+    write_reg(12'h03C, 32'h0008_0841);
+    repeat (2) @(negedge clk);
+    check(train_loads == 1, $sformatf("%0d loads for one enable", train_loads));
+
+    // Write-back at a boundary, with a read of the active set set up in the
+    // boundary cycle and one in the cycle after
+    begin
+      predictor_set_t trained;
+      logic [31:0] old_value;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set   = trained;
+      old_value   = 32'h0040_0000;
+      train_takes = 0;
+      @(negedge clk);
+      train_pending = 1'b1;
+      boundary      = 1'b1;
+      psel          = 1'b1;
+      pwrite        = 1'b0;
+      paddr         = 12'h180 + 12'(4 * 5);
+      pstrb         = 4'h0;
+      #0.1;
+      check(train_taken, "taken not high at a boundary with a set pending");
+      @(negedge clk);
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      penable       = 1'b1;
+      check(prdata == old_value, $sformatf(
+            "read set up in the write-back cycle gives %08h, expected %08h", prdata, old_value));
+      check(pred_active == trained, "trained set not written at the boundary");
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      expect_reg(12'h180 + 12'(4 * 5), trained.pattern[5]);
+      for (int p = 0; p < PATTERNS; p++) begin
+        expect_reg(12'(12'h180 + 4 * p), trained.pattern[p]);
+        expect_reg(12'(12'h140 + 4 * p), 32'h0040_0000);
+      end
+      expect_reg(12'h00C, 32'h0000_0000);
+      expect_reg(12'h010, 32'h0000_0000);
+      check(train_takes == 1, $sformatf("%0d takes for one write-back", train_takes));
+      check(train_loads == 1, "a write-back loaded the working set");
+    end
+
+    // A predictor bank switch at the same boundary wins, takes the pending set
+    // away and loads the working set in the next cycle
+    begin
+      predictor_set_t trained;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set = trained;
+      write_reg(12'h140, 32'h1122_3344);
+      write_reg(12'h00C, 32'h0000_0004);
+      train_loads = 0;
+      train_takes = 0;
+      @(negedge clk);
+      train_pending = 1'b1;
+      boundary = 1'b1;
+      #0.1;
+      check(train_taken, "taken not high when the bank switch wins");
+      @(negedge clk);
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      check(train_load, "no load in the cycle after a predictor switch");
+      @(negedge clk);
+      expect_reg(12'h180, 32'h1122_3344);
+      for (int p = 1; p < PATTERNS; p++) expect_reg(12'(12'h180 + 4 * p), 32'h0040_0000);
+      check((train_loads == 1) && (train_takes == 1), $sformatf(
+            "%0d loads and %0d takes at a switch over a write-back", train_loads, train_takes));
+      expect_reg(12'h010, 32'h0000_0400);
+      write_reg(12'h010, 32'h0000_0400);
+    end
+
+    // A set that turns pending in the load cycle after a switch, which is a
+    // boundary too, is neither written nor taken
+    begin
+      predictor_set_t trained;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set = trained;
+      write_reg(12'h148, 32'h0102_0304);
+      write_reg(12'h00C, 32'h0000_0004);
+      train_takes = 0;
+      @(negedge clk);
+      boundary = 1'b1;
+      @(negedge clk);
+      train_pending = 1'b1;
+      #0.1;
+      check(train_load && !train_taken, "taken in the load cycle after a switch");
+      @(negedge clk);
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      check(pred_active.pattern[2] == 32'h0102_0304, "trained set written in a load cycle");
+      check(train_takes == 0, "a take in a load cycle");
+      write_reg(12'h010, 32'h0000_0400);
+      write_reg(12'h148, 32'h0040_0000);
+    end
+
+    // A write that clears EN in the boundary cycle: the write-back is made
+    begin
+      predictor_set_t trained;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set = trained;
+      @(negedge clk);
+      psel   = 1'b1;
+      pwrite = 1'b1;
+      paddr  = 12'h03C;
+      pwdata = 32'h0008_0840;
+      pstrb  = 4'hF;
+      @(negedge clk);
+      penable       = 1'b1;
+      boundary      = 1'b1;
+      train_pending = 1'b1;
+      @(negedge clk);
+      psel          = 1'b0;
+      penable       = 1'b0;
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      check(pred_active == trained, "write-back lost to a write clearing EN in its cycle");
+      check(!train_cfg.enable, "EN still set after the write");
+    end
+
+    // With EN clear a boundary drops the pending set, and taken still clears it
+    begin
+      predictor_set_t kept;
+      predictor_set_t trained;
+      kept = pred_active;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set   = trained;
+      train_takes = 0;
+      @(negedge clk);
+      boundary = 1'b1;
+      train_pending = 1'b1;
+      @(negedge clk);
+      boundary = 1'b0;
+      train_pending = 1'b0;
+      check(pred_active == kept, "write-back made with EN clear");
+      check(train_takes == 1, "no take at a boundary with EN clear");
+    end
+
+    // A write that sets EN in the boundary cycle, with a set pending and a
+    // predictor switch there: no write-back, one load of the copied set
+    begin
+      predictor_set_t trained;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set = trained;
+      write_reg(12'h140, 32'h0040_0000);
+      write_reg(12'h00C, 32'h0000_0004);
+      train_loads = 0;
+      @(negedge clk);
+      psel   = 1'b1;
+      pwrite = 1'b1;
+      paddr  = 12'h03C;
+      pwdata = 32'h0008_0841;
+      pstrb  = 4'hF;
+      @(negedge clk);
+      penable       = 1'b1;
+      boundary      = 1'b1;
+      train_pending = 1'b1;
+      @(negedge clk);
+      psel          = 1'b0;
+      penable       = 1'b0;
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      check(train_load && (pred_active == {PATTERNS{32'h0040_0000}}),
+            "load of the copied set in the cycle after an enable write at a switch");
+      @(negedge clk);
+      check(train_loads == 1, $sformatf("%0d loads for an enable write at a switch", train_loads));
+      write_reg(12'h010, 32'h0000_0400);
+    end
+
+    // A predictor switch written in the boundary cycle of a write-back is
+    // applied at the next boundary and wins there
+    begin
+      predictor_set_t trained;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set = trained;
+      write_reg(12'h144, 32'h5566_7788);
+      @(negedge clk);
+      psel   = 1'b1;
+      pwrite = 1'b1;
+      paddr  = 12'h00C;
+      pwdata = 32'h0000_0004;
+      pstrb  = 4'hF;
+      @(negedge clk);
+      penable       = 1'b1;
+      boundary      = 1'b1;
+      train_pending = 1'b1;
+      @(negedge clk);
+      psel          = 1'b0;
+      penable       = 1'b0;
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      check(pred_active == trained, "write-back lost to a switch written in its cycle");
+      expect_reg(12'h00C, 32'h0000_0004);
+      @(negedge clk);
+      boundary      = 1'b1;
+      train_pending = 1'b1;
+      @(negedge clk);
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      expect_reg(12'h184, 32'h5566_7788);
+      expect_reg(12'h180, 32'h0040_0000);
+      write_reg(12'h010, 32'h0000_0400);
+      write_reg(12'h144, 32'h0040_0000);
+    end
+
+    // Training counters: the scheduler's pulse follows the decision by one
+    // cycle, so a pulse in the cycle after the clear's access phase is
+    // cleared and one a cycle later is counted
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      train_pass = 1'b1;
+      train_skip = (n != 0);
+    end
+    @(negedge clk);
+    train_pass = 1'b0;
+    train_skip = 1'b0;
+    @(negedge clk);
+    expect_reg(12'h238, 32'd3);
+    expect_reg(12'h23C, 32'd2);
+    start_clear();
+    @(negedge clk);
+    psel       = 1'b0;
+    penable    = 1'b0;
+    train_pass = 1'b1;
+    @(negedge clk);
+    train_pass = 1'b0;
+    train_skip = 1'b1;
+    @(negedge clk);
+    train_skip = 1'b0;
+    psel       = 1'b1;
+    pwrite     = 1'b0;
+    paddr      = 12'h23C;
+    @(negedge clk);
+    penable = 1'b1;
+    check(prdata == 32'd1, $sformatf("TRAIN_SKIPPED %0d in the second cycle after a skip", prdata));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg(12'h238, 32'd0);
+    expect_clear_read(12'h23C, 1'b0, "TRAIN_SKIPPED");
+    write_reg(12'h03C, 32'h0008_0840);
+    write_reg(12'h010, 32'h0000_07FF);
+    expect_reg(12'h010, 32'h0000_0000);
+
     // Reset in mid-traffic, then an access in the first cycle after it
     @(negedge clk);
     psel   = 1'b1;
@@ -551,6 +856,8 @@ module tb_flw_regs;
     rst_n = 1'b1;
     expect_reg(12'h034, 32'h0000_0006);
     expect_reg(12'h124, 32'h0000_010A);
+    expect_reg(12'h03C, 32'h0008_0840);
+    expect_reg(12'h184, 32'h0040_0000);
     value = 32'h0;
     expect_reg(12'h010, value);
     expect_reg(12'h230, 32'h0000_0001);

@@ -42,6 +42,15 @@ module flw_regs
     // Sector boundary
     input logic i_boundary,
 
+    // Predictor training
+    output train_cfg_t     o_train_cfg,
+    output logic           o_train_load,
+    output logic           o_train_taken,
+    input  logic           i_train_pending,
+    input  predictor_set_t i_train_set,
+    input  logic           i_train_pass,
+    input  logic           i_train_skip,
+
     // Events and statistics
     input logic                      i_deliver_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -164,10 +173,12 @@ module flw_regs
   logic [   ZONES-1:0][31:0] zone_ctrl_r;
   logic [   ZONES-1:0][15:0] zone_precomp_r;
   logic [IRQ_BITS-1:0]       irq_enable_r;
+  logic [        31:0]       train_ctrl_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl_r       <= '0;
+      train_ctrl_r <= TRAIN_CTRL_RESET;
       sync_cfg_r   <= SYNC_CFG_RESET;
       fe_cfg_r     <= FE_CFG_RESET;
       itr_cfg_r    <= ITR_CFG_RESET;
@@ -194,6 +205,9 @@ module flw_regs
       if (is_addr(addr_r, REG_LDPC_CFG)) ldpc_cfg_r <= merge(ldpc_cfg_r, i_pwdata, wmask);
       if (is_addr(addr_r, REG_TA_CFG)) ta_cfg_r <= merge(ta_cfg_r, i_pwdata, wmask);
       if (is_addr(addr_r, REG_SERVO_CFG)) servo_cfg_r <= merge(servo_cfg_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_TRAIN_CTRL)) begin
+        train_ctrl_r <= merge(train_ctrl_r, i_pwdata, wmask) & TRAIN_CTRL_MASK;
+      end
       if (is_addr(addr_r, REG_IRQ_ENABLE)) begin
         irq_enable_r <= merge({21'd0, irq_enable_r}, i_pwdata, wmask) [IRQ_BITS-1:0];
       end
@@ -226,11 +240,52 @@ module flw_regs
   logic           [BANKS-1:0] pending_r;
   logic           [BANKS-1:0] pending_set;
   logic           [BANKS-1:0] apply;
+  logic                       write_back;
 
   assign pending_set = (wr_en && is_addr(
       addr_r, REG_BANK_SWITCH
   )) ? (i_pwdata[BANKS-1:0] & {BANKS{i_pstrb[0]}}) : '0;
   assign apply = i_boundary ? pending_r : '0;
+
+  // ===========================================================================
+  // Predictor training
+  // ===========================================================================
+
+  logic train_enable_set;
+  logic train_load_r;
+
+  // A bank switch at the boundary wins over the trained set, and the enable
+  // is taken as it stands in the boundary cycle. A set that turns pending in
+  // the cycle of a load was trained before the load, so it is neither written
+  // nor taken there, and the load clears it in the detector.
+  assign write_back = i_boundary && i_train_pending && !train_load_r && train_ctrl_r[0]
+                    && !apply[BANK_PRED];
+  assign o_train_taken = i_boundary && i_train_pending && !train_load_r;
+
+  assign train_enable_set = wr_en && is_addr(
+      addr_r, REG_TRAIN_CTRL
+  ) && i_pstrb[0] && i_pwdata[0] && !train_ctrl_r[0];
+
+  // The load comes in the cycle after the switch or the write, when the
+  // active set and the enable hold their new values. It is high in reset, so
+  // that the working set takes the reset predictors at the edge ending it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_load_r <= 1'b1;
+    end else begin
+      train_load_r <= apply[BANK_PRED] || train_enable_set;
+    end
+  end
+
+  assign o_train_load = train_load_r;
+
+  always_comb begin
+    o_train_cfg          = '0;
+    o_train_cfg.enable   = train_ctrl_r[0];
+    o_train_cfg.tap_step = train_ctrl_r[7:4];
+    o_train_cfg.var_step = train_ctrl_r[11:8];
+    o_train_cfg.rows     = train_ctrl_r[16+:ROW_W];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,7 +344,11 @@ module flw_regs
     end else begin
       if (apply[BANK_EQ]) eq_bank_r <= eq_shadow_r;
       if (apply[BANK_TGT]) target_bank_r <= target_shadow_r;
-      if (apply[BANK_PRED]) pred_active_r <= pred_shadow_r;
+      if (apply[BANK_PRED]) begin
+        pred_active_r <= pred_shadow_r;
+      end else if (write_back) begin
+        pred_active_r <= i_train_set;
+      end
       if (apply[BANK_LIM]) limit_active_r <= limit_shadow_r;
     end
   end
@@ -313,6 +372,8 @@ module flw_regs
   logic [        31:0]       wr_last_r;
   logic [        31:0]       written_r;
   logic                      itr_error_r;
+  logic [        31:0]       train_passes_r;
+  logic [        31:0]       train_skipped_r;
   logic                      stat_clear;
   logic                      deliver_data;
   logic                      deliver_failed;
@@ -387,13 +448,17 @@ module flw_regs
   logic [COUNTERS-1:0][31:0] count_read;
   logic [        31:0]       cycles_read;
   logic                      itr_error_read;
+  logic [        31:0]       train_passes_read;
+  logic [        31:0]       train_skipped_read;
 
-  assign count_read     = stat_clear_r ? '0 : count_r;
-  assign cycles_read    = stat_clear_r ? '0 : cycles_r;
-  assign itr_error_read = itr_error_r && !stat_clear_r;
+  assign train_passes_read  = stat_clear_r ? '0 : train_passes_r;
+  assign train_skipped_read = stat_clear_r ? '0 : train_skipped_r;
+  assign count_read         = stat_clear_r ? '0 : count_r;
+  assign cycles_read        = stat_clear_r ? '0 : cycles_r;
+  assign itr_error_read     = itr_error_r && !stat_clear_r;
 
-  assign deliver_data   = deliver_valid_r && (deliver_result_r != RESULT_NO_DATA);
-  assign deliver_failed = deliver_valid_r && (deliver_result_r == RESULT_FAILED);
+  assign deliver_data       = deliver_valid_r && (deliver_result_r != RESULT_NO_DATA);
+  assign deliver_failed     = deliver_valid_r && (deliver_result_r == RESULT_FAILED);
 
   // Occupancy window
   always_ff @(posedge i_clk) begin
@@ -435,6 +500,18 @@ module flw_regs
       if (cycle_r) cycles_r <= cycles_r + 32'd1;
       if (mse_valid_r) count_r[CNT_LAST_MSE] <= mse_r;
       if (itr_error_event_r) itr_error_r <= 1'b1;
+    end
+  end
+
+  // The scheduler's pulses come one cycle after the decoder acknowledgement
+  // that decides them, so an event in the access phase of a clear is cleared
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || stat_clear_r) begin
+      train_passes_r  <= '0;
+      train_skipped_r <= '0;
+    end else begin
+      if (i_train_pass) train_passes_r <= train_passes_r + 32'd1;
+      if (i_train_skip) train_skipped_r <= train_skipped_r + 32'd1;
     end
   end
 
@@ -547,6 +624,9 @@ module flw_regs
       REG_DET_CFG: prdata_nxt = det_cfg_r;
       REG_LDPC_CFG: prdata_nxt = ldpc_cfg_r;
       REG_TA_CFG: prdata_nxt = ta_cfg_r;
+      REG_TRAIN_CTRL: prdata_nxt = train_ctrl_r;
+      REG_TRAIN_PASSES: prdata_nxt = train_passes_read;
+      REG_TRAIN_SKIPPED: prdata_nxt = train_skipped_read;
       REG_TARGET_SHADOW: prdata_nxt = {16'd0, target_shadow_r};
       REG_TARGET_ACTIVE: prdata_nxt = {16'd0, i_target_active};
       REG_LIMIT_SHADOW:
@@ -664,6 +744,25 @@ module flw_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
   a_error_only_with_ready :
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+  // The trained set never lands with a predictor switch, and the detector
+  // is told at every boundary that finds a set pending
+  a_write_back_loses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_back && apply[BANK_PRED]));
+  a_write_back_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_back |-> o_train_taken);
+  a_write_back_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_back |=> o_pred_active == $past(
+      i_train_set
+  ));
+  a_train_load_after_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply[BANK_PRED] |=> o_train_load);
+  a_train_load_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_train_load |-> $past(
+      apply[BANK_PRED] || train_enable_set || !i_rst_n
+  ));
+  a_train_ctrl_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (train_ctrl_r & ~TRAIN_CTRL_MASK) == '0);
+
   a_pending_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_boundary && !pending_set[BANK_LIM] && pending_r[BANK_LIM]) |=> !pending_r[BANK_LIM]);

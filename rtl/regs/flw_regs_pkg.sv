@@ -27,6 +27,7 @@ package flw_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DET_CFG       = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_LDPC_CFG      = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_TA_CFG        = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_TRAIN_CTRL    = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_ZONE_BASE     = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_PRECOMP_BASE  = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_EQ_SHADOW     = 12'h100;
@@ -41,6 +42,8 @@ package flw_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_CLEAR    = 12'h22C;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_CTRL     = 12'h230;
   localparam logic [APB_ADDR_W-1:0] REG_CYCLES        = 12'h234;
+  localparam logic [APB_ADDR_W-1:0] REG_TRAIN_PASSES  = 12'h238;
+  localparam logic [APB_ADDR_W-1:0] REG_TRAIN_SKIPPED = 12'h23C;
   localparam logic [APB_ADDR_W-1:0] REG_WR_LAST       = 12'h240;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_WRITTEN   = 12'h244;
   localparam logic [APB_ADDR_W-1:0] REG_SERVO_CFG     = 12'h300;
@@ -57,6 +60,8 @@ package flw_regs_pkg;
   localparam logic [31:0] ZONE_CTRL_RESET   = 32'h008C_3A06;
   localparam logic [15:0] PRECOMP_RESET     = 16'h0220;
   localparam logic [31:0] LIMIT_RESET       = 32'h001E_0A03;
+  localparam logic [31:0] TRAIN_CTRL_RESET  = 32'h0008_0840;
+  localparam logic [31:0] TRAIN_CTRL_MASK   = 32'h00FF_0FF1;
 
   // Unit words whose fields are given in the unit sections
   localparam logic [31:0] FE_CFG_RESET      = 32'h1279_1580;
