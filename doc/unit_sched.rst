@@ -44,7 +44,8 @@ Port                   Dir   Type                         Description
 ``i_limit_snap``       in    ``limit_set_t``              limits a sector announced now takes
 ``i_last_pass_row``    in    [ROW_W-1:0]                  ``ZONE_CTRL`` last-pass row
 ``i_release_row``      in    [ROW_W-1:0]                  ``ZONE_CTRL`` release row
-``i_train_cfg``        in    ``train_cfg_t``              ``TRAIN_CTRL``, enable and rows per pass
+``i_train_en``         in    logic                        ``TRAIN_CTRL.EN``
+``i_train_rows``       in    [ROW_W-1:0]                  ``TRAIN_CTRL.ROWS``, rows per training pass
 ``o_sample_owner``     out   ``sample_owner_e [SLOTS]``   owner table toward flw_buf
 ``o_llr_owner``        out   ``llr_owner_e [SLOTS]``      owner table toward flw_buf
 ``o_det_start``        out   logic                        start a pass, one cycle
@@ -336,7 +337,7 @@ Test                                Setting and requirement
 ---------------------
 
 A sector is a training candidate when the decoder acknowledges a round of it
-that ends with ``syndrome_zero`` while ``i_train_cfg.enable`` is high. Such a
+that ends with ``syndrome_zero`` while ``i_train_en`` is high. Such a
 round finishes the sector (section 4.1). In the cycle of the acknowledgement
 the candidate is given a training pass when all of the following hold, each
 taken from the registers of that cycle:
@@ -364,7 +365,7 @@ The training pass starts in the cycle after the acknowledgement, with
 ``o_det_start`` as for a pass. The entry moves to ``TRAIN`` and the detector
 takes its sample array and its LLR array. The command has ``train`` set,
 ``later`` set, the erasure span, target and predictors of the entry, and
-``train_rows`` equal to ``i_train_cfg.rows``, where 0 acts as 1 and values
+``train_rows`` equal to ``i_train_rows``, where 0 acts as 1 and values
 above 144 act as 144. The detector reads rows 0 to ``train_rows`` - 1 of both
 arrays and writes neither (detector section). The pass is not counted in
 ``passes``.

@@ -20,7 +20,9 @@ module fv_flw_sched
     input logic         [ROW_W-1:0] i_fill_rows,
     input logic         [ROW_W-1:0] i_last_pass_row,
     input logic         [ROW_W-1:0] i_release_row,
-    input limit_set_t               i_limit_snap
+    input limit_set_t               i_limit_snap,
+    input logic                     i_train_en,
+    input logic         [ROW_W-1:0] i_train_rows
 );
 
   localparam int unsigned STOP_BOUND = 4;
@@ -45,6 +47,8 @@ module fv_flw_sched
   fmt_cmd_t fmt_cmd;
   logic lost;
   logic forced;
+  logic train_pass;
+  logic train_skip;
   logic [3:0] queue_depth;
   logic busy;
   logic capturing_r;
@@ -80,6 +84,8 @@ module fv_flw_sched
       .i_limit_snap   (i_limit_snap),
       .i_last_pass_row(i_last_pass_row),
       .i_release_row  (i_release_row),
+      .i_train_en     (i_train_en),
+      .i_train_rows   (i_train_rows),
       .o_sample_owner (sample_owner),
       .o_llr_owner    (llr_owner),
       .o_det_start    (det_start),
@@ -97,6 +103,8 @@ module fv_flw_sched
       .i_fmt_done     (i_fmt_done),
       .o_lost         (lost),
       .o_forced       (forced),
+      .o_train_pass   (train_pass),
+      .o_train_skip   (train_skip),
       .o_queue_depth  (queue_depth),
       .o_busy         (busy)
   );
@@ -199,6 +207,7 @@ module fv_flw_sched
   logic inv_env;
   logic inv_info;
   logic inv_tracker;
+  logic inv_train;
 
   always_comb begin
     int det_entries;
@@ -231,7 +240,7 @@ module fv_flw_sched
       live = COUNT_W'(offset) < u_sched.count_r;
       uncaptured = live && (COUNT_W'(offset) >= captured);
       inv_live = inv_live && (live == (entry.state != ENTRY_EMPTY))
-               && (!live || (entry.state <= ENTRY_DELIVER));
+               && (!live || (entry.state <= ENTRY_TRAIN));
       inv_capture = inv_capture
                   && (uncaptured == ((entry.state == ENTRY_ANNOUNCED)
                                      || (entry.state == ENTRY_CAPTURE)))
@@ -240,13 +249,14 @@ module fv_flw_sched
                   && (!entry.has_llr || (entry.llr_slot < SLOT_W'(SLOTS)))
                   && (!entry.had_round || ((entry.has_llr || !entry.has_data) && (entry.passes != '0)))
                   && (entry.forced == entry.last_round) && (!entry.one_iteration || entry.forced)
-                  && (!entry.stop_pending || (entry.state == ENTRY_DET));
+                  && (!entry.stop_pending || (entry.state == ENTRY_DET)
+                      || (entry.state == ENTRY_TRAIN));
       // A sample array is given up early only when no further pass may start
       if (((entry.state == ENTRY_WAIT_LDPC) || (entry.state == ENTRY_LDPC)) && !entry.has_sample) begin
         inv_entries = inv_entries && (entry.last_round || (entry.passes >= ((
             u_sched.info_r[position].limits.passes == '0) ? 4'd1 : u_sched.info_r[position].limits.passes)));
       end
-      det_entries += int'(entry.state == ENTRY_DET);
+      det_entries += int'((entry.state == ENTRY_DET) || (entry.state == ENTRY_TRAIN));
       ldpc_entries += int'(entry.state == ENTRY_LDPC);
       unique case (entry.state)
         ENTRY_EMPTY: inv_entries = inv_entries && (entry == '0);
@@ -271,6 +281,12 @@ module fv_flw_sched
         ENTRY_DET:
         inv_entries = inv_entries && entry.has_sample && entry.has_llr && entry.has_data
                     && (entry.stop_pending == entry.forced) && (entry.passes != '0)
+                    && u_sched.det_busy_r && (u_sched.det_entry_r == index)
+                    && (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_DET)
+                    && (u_sched.llr_owner_r[entry.llr_slot] == LLR_DET);
+        ENTRY_TRAIN:
+        inv_entries = inv_entries && entry.has_sample && entry.has_llr && entry.has_data
+                    && entry.had_round && !entry.forced && (entry.passes != '0)
                     && u_sched.det_busy_r && (u_sched.det_entry_r == index)
                     && (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_DET)
                     && (u_sched.llr_owner_r[entry.llr_slot] == LLR_DET);
@@ -364,6 +380,27 @@ module fv_flw_sched
             && (capture_tag_r == announce_tag_r - TAG_W'(pending_r));
   end
 
+  // The training pass as the bound properties see it at the ports
+  always_comb begin
+    logic train_entry;
+    logic train_start;
+    train_entry = u_sched.ctrl_r[u_sched.det_entry_r].state == ENTRY_TRAIN;
+    train_start = u_sched.det_start_r && u_sched.det_cmd_r.train;
+    inv_train = (u_sched.u_props.pressure_r == u_sched.pressure_r)
+              && (u_sched.u_props.training_r
+                  == (u_sched.det_busy_r && !u_sched.det_start_r && train_entry))
+              && (!(u_sched.det_stop_r && train_entry) || u_sched.u_props.pressure_r2)
+              && (!train_start
+                  || (u_sched.u_props.train_candidate_r && !u_sched.u_props.pressure_r2
+                      && u_sched.det_cmd_r.later && (u_sched.det_cmd_r.train_rows != '0)
+                      && (u_sched.det_cmd_r.train_rows <= ROW_W'(COLUMNS))))
+              && ((u_sched.train_pass_r || u_sched.train_skip_r)
+                  == u_sched.u_props.train_candidate_r)
+              && !(u_sched.train_pass_r && u_sched.train_skip_r)
+              && (u_sched.train_pass_r == train_start)
+              && (!u_sched.det_start_r || (u_sched.det_cmd_r.train == train_entry));
+  end
+
   f_inv_live :
   assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_live);
   f_inv_capture :
@@ -376,6 +413,8 @@ module fv_flw_sched
   assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_info);
   f_inv_tracker :
   assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_tracker);
+  f_inv_train :
+  assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_train);
   f_inv_env :
   assert property (@(posedge i_clk) !i_rst_n || initial_r || inv_env);
 `endif

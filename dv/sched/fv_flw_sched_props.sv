@@ -20,9 +20,15 @@ module fv_flw_sched_props
     input sample_owner_e [SLOTS-1:0] o_sample_owner,
     input llr_owner_e    [SLOTS-1:0] o_llr_owner,
     input logic                      o_det_start,
+    input det_cmd_t                  o_det_cmd,
+    input logic                      o_det_stop,
     input logic                      i_det_done,
     input logic                      o_ldpc_start,
     input logic                      i_ldpc_done,
+    input ldpc_result_t              i_ldpc_result,
+    input logic                      i_train_en,
+    input logic                      o_train_pass,
+    input logic                      o_train_skip,
     input logic                      o_fmt_start,
     input fmt_cmd_t                  o_fmt_cmd,
     input logic                      i_fmt_done,
@@ -212,9 +218,56 @@ module fv_flw_sched_props
   end
 
   // ===========================================================================
+  // Training passes
+  // ===========================================================================
+
+  // A candidate is a round that ends with zero syndrome while training is
+  // enabled. The scheduler answers it in the next cycle with a training pass
+  // or a skip, and stops a training pass only under the pressure seen two
+  // cycles before the stop.
+  logic train_candidate_r;
+  logic training_r;
+  logic pressure;
+  logic pressure_r;
+  logic pressure_r2;
+  logic train_seen_r;
+
+  assign pressure = !o_array_free && i_filling;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_candidate_r <= 1'b0;
+      training_r        <= 1'b0;
+      pressure_r        <= 1'b0;
+      pressure_r2       <= 1'b0;
+    end else begin
+      train_candidate_r <= i_ldpc_done && i_ldpc_result.syndrome_zero && i_train_en;
+      pressure_r        <= pressure;
+      pressure_r2       <= pressure_r;
+      if (o_det_start) begin
+        training_r <= o_det_cmd.train;
+      end else if (i_det_done) begin
+        training_r <= 1'b0;
+      end
+    end
+  end
+
+  // A training pass of any sector started while one was tracked
+  always_ff @(posedge i_clk) begin
+    if (!tracking_r) begin
+      train_seen_r <= 1'b0;
+    end else if (o_det_start && o_det_cmd.train) begin
+      train_seen_r <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  logic rule_train_order;
+  logic rule_train_answer;
+  logic rule_train_stop;
   logic rule_order;
   logic rule_lost;
   logic rule_status;
@@ -261,6 +314,14 @@ module fv_flw_sched_props
     end
 
     rule_release = release_wait_r <= WAIT_W'(RELEASE_BOUND);
+
+    rule_train_order = !(o_det_start && o_det_cmd.train)
+                     || (train_candidate_r && !pressure_r2 && (o_det_cmd.train_rows != '0)
+                         && (o_det_cmd.train_rows <= ROW_W'(COLUMNS)) && o_det_cmd.later);
+    rule_train_answer = !(o_train_pass && o_train_skip)
+                      && ((o_train_pass || o_train_skip) == train_candidate_r)
+                      && (o_train_pass == (o_det_start && o_det_cmd.train));
+    rule_train_stop = !(o_det_stop && training_r) || pressure_r2;
   end
 
   // Reached in the cover task of the proof
@@ -270,6 +331,10 @@ module fv_flw_sched_props
   cover property (@(posedge i_clk) i_rst_n && tracked_delivery && lost_before_r);
   c_release_wait :
   cover property (@(posedge i_clk) i_rst_n && (release_wait_r == WAIT_W'(2)) && !release_hit);
+  c_delivery_after_training :
+  cover property (@(posedge i_clk) i_rst_n && tracked_delivery && train_seen_r);
+  c_train_stopped :
+  cover property (@(posedge i_clk) i_rst_n && o_det_stop && training_r);
 
 `ifndef FORMAL
   a_order :
@@ -290,6 +355,15 @@ module fv_flw_sched_props
   a_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_hit [* RELEASE_BOUND] |=> !release_hit);
+
+  a_train_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_train_order);
+
+  a_train_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_train_answer);
+
+  a_train_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_train_stop);
 `else
   f_order :
   assert property (@(posedge i_clk) !i_rst_n || rule_order);
@@ -303,6 +377,12 @@ module fv_flw_sched_props
   assert property (@(posedge i_clk) !i_rst_n || rule_handover);
   f_release :
   assert property (@(posedge i_clk) !i_rst_n || rule_release);
+  f_train_order :
+  assert property (@(posedge i_clk) !i_rst_n || rule_train_order);
+  f_train_answer :
+  assert property (@(posedge i_clk) !i_rst_n || rule_train_answer);
+  f_train_stop :
+  assert property (@(posedge i_clk) !i_rst_n || rule_train_stop);
 `endif
 
 endmodule

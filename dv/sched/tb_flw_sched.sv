@@ -45,6 +45,7 @@ module tb_flw_sched;
   int stop_cycles = -1;
   int output_cycles = 0;
   int min_candidate_releases = 0;
+  int train_rows = 8;
   string test_name = "sched";
 
   // ===========================================================================
@@ -91,6 +92,9 @@ module tb_flw_sched;
   logic fmt_done;
   logic lost;
   logic forced;
+  logic train_en = 1'b0;
+  logic train_pass;
+  logic train_skip;
   logic [3:0] queue_depth;
   logic busy;
 
@@ -119,6 +123,8 @@ module tb_flw_sched;
       .i_limit_snap   (limit_snap),
       .i_last_pass_row(ROW_W'(last_pass_row)),
       .i_release_row  (ROW_W'(release_row)),
+      .i_train_en     (train_en),
+      .i_train_rows   (ROW_W'(train_rows)),
       .o_sample_owner (sample_owner),
       .o_llr_owner    (llr_owner),
       .o_det_start    (det_start),
@@ -136,6 +142,8 @@ module tb_flw_sched;
       .i_fmt_done     (fmt_done),
       .o_lost         (lost),
       .o_forced       (forced),
+      .o_train_pass   (train_pass),
+      .o_train_skip   (train_skip),
       .o_queue_depth  (queue_depth),
       .o_busy         (busy)
   );

@@ -22,6 +22,8 @@ module flw_sched
     input  limit_set_t                 i_limit_snap,
     input  logic           [ROW_W-1:0] i_last_pass_row,
     input  logic           [ROW_W-1:0] i_release_row,
+    input  logic                       i_train_en,
+    input  logic           [ROW_W-1:0] i_train_rows,
     output sample_owner_e  [SLOTS-1:0] o_sample_owner,
     output llr_owner_e     [SLOTS-1:0] o_llr_owner,
     output logic                       o_det_start,
@@ -39,6 +41,8 @@ module flw_sched
     input  logic                       i_fmt_done,
     output logic                       o_lost,
     output logic                       o_forced,
+    output logic                       o_train_pass,
+    output logic                       o_train_skip,
     output logic           [      3:0] o_queue_depth,
     output logic                       o_busy
 );
@@ -174,7 +178,7 @@ module flw_sched
   // of the entry, so that it does not wait for the other updates of the cycle,
   // and the candidate is kept out of both picks while it is due.
   assign release_due = release_hit_r && candidate_valid_r && ctrl_r[candidate_r].has_sample
-                     && !ctrl_r[candidate_r].forced;
+                     && !ctrl_r[candidate_r].forced && (ctrl_r[candidate_r].state != ENTRY_TRAIN);
 
   // The candidate waits for its first pass and every LLR array is taken. The
   // oldest sector, still decoding without a sample array, then gives way
@@ -203,6 +207,29 @@ module flw_sched
     det_pick       = oldest(det_ready, head_r);
     ldpc_pick      = oldest(ldpc_ready, head_r);
     candidate_pick = oldest(holds_sample, head_r);
+  end
+
+  // ===========================================================================
+  // Training pass
+  // ===========================================================================
+
+  logic waiting_det;
+  logic [ROW_W-1:0] train_rows;
+
+  always_comb begin
+    waiting_det = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      waiting_det = waiting_det || (ctrl_r[i].state == ENTRY_WAIT_DET);
+    end
+  end
+
+  always_comb begin
+    train_rows = i_train_rows;
+    if (train_rows == '0) begin
+      train_rows = ROW_W'(1);
+    end else if (train_rows > ROW_W'(COLUMNS)) begin
+      train_rows = ROW_W'(COLUMNS);
+    end
   end
 
   // ===========================================================================
@@ -244,6 +271,11 @@ module flw_sched
   fmt_cmd_t fmt_cmd_nxt;
   logic lost_nxt;
   logic forced_nxt;
+  logic train_pass_nxt;
+  logic train_skip_nxt;
+  logic train_candidate;
+  logic train_start;
+  ptr_t det_source;
   logic [SLOT_W:0] sample_alloc;
   logic [SLOT_W:0] llr_alloc;
   logic [ITER_W:0] iteration_sum;
@@ -277,6 +309,11 @@ module flw_sched
     fmt_cmd_nxt      = '0;
     lost_nxt         = 1'b0;
     forced_nxt       = 1'b0;
+    train_pass_nxt   = 1'b0;
+    train_skip_nxt   = 1'b0;
+    train_candidate  = 1'b0;
+    train_start      = 1'b0;
+    det_source       = det_pick[PTR_W-1:0];
     sample_alloc     = first_free_sample(sample_owner_r);
     llr_alloc        = first_free_llr(llr_owner_r);
     iteration_sum    = '0;
@@ -347,8 +384,15 @@ module flw_sched
       index        = det_entry_r;
       det_busy_nxt = 1'b0;
       // A stopped pass leaves an array of mixed detector and decoder
-      // values, so the sector is finished without its data
-      if (ctrl_r[index].stop_pending) begin
+      // values, so the sector is finished without its data. A training pass
+      // writes nothing, so its sector keeps its data even when stopped.
+      if (ctrl_r[index].state == ENTRY_TRAIN) begin
+        ctrl_nxt[index].stop_pending                = 1'b0;
+        ctrl_nxt[index].has_sample                  = 1'b0;
+        ctrl_nxt[index].state                       = ENTRY_DONE;
+        sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
+        llr_owner_nxt[ctrl_r[index].llr_slot]       = LLR_SCHED;
+      end else if (ctrl_r[index].stop_pending) begin
         ctrl_nxt[index].stop_pending                = 1'b0;
         ctrl_nxt[index].has_sample                  = 1'b0;
         ctrl_nxt[index].has_data                    = 1'b0;
@@ -391,6 +435,23 @@ module flw_sched
           ctrl_nxt[index].has_sample = 1'b0;
           sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_FREE;
         end
+
+        // Training pass or skip
+        train_candidate = i_train_en && i_ldpc_result.syndrome_zero;
+        train_start = train_candidate && ctrl_r[index].has_sample && !ctrl_r[index].forced
+                    && !det_busy_r && !waiting_det && !pressure_r;
+        train_skip_nxt = train_candidate && !train_start;
+        if (train_start) begin
+          ctrl_nxt[index].state                       = ENTRY_TRAIN;
+          ctrl_nxt[index].has_sample                  = 1'b1;
+          sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_DET;
+          llr_owner_nxt[ctrl_r[index].llr_slot]       = LLR_DET;
+          det_busy_nxt                                = 1'b1;
+          det_entry_nxt                               = index;
+          det_start_nxt                               = 1'b1;
+          det_source                                  = index;
+          train_pass_nxt                              = 1'b1;
+        end
       end else begin
         ctrl_nxt[index].state = ENTRY_WAIT_DET;
       end
@@ -412,10 +473,24 @@ module flw_sched
         ctrl_nxt[index].llr_slot = llr_alloc[SLOT_W-1:0];
         llr_owner_nxt[llr_alloc[SLOT_W-1:0]] = LLR_DET;
       end
-      det_cmd_nxt.later      = ctrl_r[index].had_round;
-      det_cmd_nxt.erasure    = info_r[index].erasure;
-      det_cmd_nxt.target     = info_r[index].target;
-      det_cmd_nxt.predictors = pred_r[index];
+    end
+
+    // Detector command, of a pass or a training pass
+    if (det_start_nxt) begin
+      det_cmd_nxt.train      = train_start;
+      det_cmd_nxt.train_rows = train_start ? train_rows : '0;
+      det_cmd_nxt.later      = train_start || ctrl_r[det_source].had_round;
+      det_cmd_nxt.erasure    = info_r[det_source].erasure;
+      det_cmd_nxt.target     = info_r[det_source].target;
+      det_cmd_nxt.predictors = pred_r[det_source];
+    end
+
+    // Pressure ends a training pass at its next row, once
+    index = det_entry_r;
+    if (det_busy_r && !i_det_done && pressure_r && (ctrl_r[index].state == ENTRY_TRAIN)
+        && !ctrl_r[index].stop_pending) begin
+      ctrl_nxt[index].stop_pending = 1'b1;
+      det_stop_nxt                 = 1'b1;
     end
 
     // Decoder start
@@ -543,6 +618,8 @@ module flw_sched
   fmt_cmd_t fmt_cmd_r;
   logic lost_r;
   logic forced_r;
+  logic train_pass_r;
+  logic train_skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -567,6 +644,8 @@ module flw_sched
       fmt_start_r       <= 1'b0;
       lost_r            <= 1'b0;
       forced_r          <= 1'b0;
+      train_pass_r      <= 1'b0;
+      train_skip_r      <= 1'b0;
       candidate_valid_r <= 1'b0;
       candidate_r       <= '0;
       last_pass_hit_r   <= 1'b0;
@@ -599,6 +678,8 @@ module flw_sched
       fmt_start_r       <= fmt_start_nxt;
       lost_r            <= lost_nxt;
       forced_r          <= forced_nxt;
+      train_pass_r      <= train_pass_nxt;
+      train_skip_r      <= train_skip_nxt;
       candidate_valid_r <= candidate_pick[PTR_W];
       candidate_r       <= candidate_pick[PTR_W-1:0];
       last_pass_hit_r   <= !sample_free_any && i_filling && (i_fill_rows >= i_last_pass_row);
@@ -633,6 +714,8 @@ module flw_sched
   assign o_fmt_cmd      = fmt_cmd_r;
   assign o_lost         = lost_r;
   assign o_forced       = forced_r;
+  assign o_train_pass   = train_pass_r;
+  assign o_train_skip   = train_skip_r;
   assign o_queue_depth  = 4'(count_r);
   assign o_busy         = (count_r != '0);
 
@@ -648,6 +731,9 @@ module flw_sched
   logic rule_deliver_head;
   logic rule_starts_idle;
   logic rule_capture_owner;
+  logic rule_train_start;
+  logic rule_train_decided;
+  logic rule_train_stop;
 
   logic [SEQ_W-1:0] delivered_seq_r;
 
@@ -721,6 +807,12 @@ module flw_sched
             (llr_owner_of(ctrl_r[i].llr_slot) == LLR_DET) &&
             (!ctrl_r[i].has_sample || (sample_owner_of(ctrl_r[i].sample_slot) == SAMPLE_DET));
       end
+      if (ctrl_r[i].state == ENTRY_TRAIN) begin
+        rule_active_owns = rule_active_owns && ctrl_r[i].has_llr && ctrl_r[i].has_sample &&
+            (llr_owner_of(ctrl_r[i].llr_slot) == LLR_DET) &&
+            (sample_owner_of(ctrl_r[i].sample_slot) == SAMPLE_DET) && det_busy_r &&
+            (det_entry_r == PTR_W'(i)) && !ctrl_r[i].forced;
+      end
       if (ctrl_r[i].state == ENTRY_LDPC) begin
         rule_active_owns = rule_active_owns && ctrl_r[i].has_llr &&
             (llr_owner_of(ctrl_r[i].llr_slot) == LLR_LDPC);
@@ -737,6 +829,22 @@ module flw_sched
                           && (ctrl_r[head_r].state == ENTRY_DONE));
     rule_starts_idle = (!det_start_nxt || !det_busy_r) && (!ldpc_start_nxt || !ldpc_busy_r)
                      && (!fmt_start_nxt || !fmt_busy_r);
+
+    // Training pass on a converged sector, with the detector idle, no
+    // sector waiting for it and no pressure
+    rule_train_start = !(det_start_nxt && det_cmd_nxt.train)
+                     || (ldpc_busy_r && i_ldpc_done && i_ldpc_result.syndrome_zero && i_train_en
+                         && !det_busy_r && !waiting_det && !pressure_r
+                         && (det_entry_nxt == ldpc_entry_r) && ctrl_r[ldpc_entry_r].has_sample
+                         && !ctrl_r[ldpc_entry_r].forced && (det_cmd_nxt.train_rows != '0)
+                         && (det_cmd_nxt.train_rows <= ROW_W'(COLUMNS)));
+    rule_train_decided = !(train_pass_nxt && train_skip_nxt)
+                       && ((train_pass_nxt || train_skip_nxt)
+                           == (ldpc_busy_r && i_ldpc_done && i_ldpc_result.syndrome_zero
+                               && i_train_en))
+                       && (train_pass_nxt == (det_start_nxt && det_cmd_nxt.train));
+    rule_train_stop = !(det_stop_nxt && (ctrl_r[det_entry_r].state == ENTRY_TRAIN))
+                    || (pressure_r && !ctrl_r[det_entry_r].stop_pending && !i_det_done);
   end
 
   // Sequence number of the next sector to deliver
@@ -768,6 +876,20 @@ module flw_sched
 
   a_starts_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_starts_idle);
+
+  a_train_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_train_start);
+
+  a_train_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_train_decided);
+
+  a_train_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_train_stop);
+
+  // A stop reaches a training pass only after its start
+  a_train_stop_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(det_start_r && det_cmd_r.train) || !det_stop_r);
 
   a_det_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_det_done || det_busy_r);
@@ -852,6 +974,12 @@ module flw_sched
   assert property (@(posedge i_clk) !i_rst_n || rule_deliver_head);
   f_starts_idle :
   assert property (@(posedge i_clk) !i_rst_n || rule_starts_idle);
+  f_train_start :
+  assert property (@(posedge i_clk) !i_rst_n || rule_train_start);
+  f_train_decided :
+  assert property (@(posedge i_clk) !i_rst_n || rule_train_decided);
+  f_train_stop :
+  assert property (@(posedge i_clk) !i_rst_n || rule_train_stop);
   f_llr_release_target :
   assert property (@(posedge i_clk) !i_rst_n || !(release_now && !release_due)
                    || ((release_index == head_r) && !ctrl_r[head_r].has_sample && llr_starved));

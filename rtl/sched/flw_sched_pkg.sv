@@ -23,7 +23,8 @@ package flw_sched_pkg;
     ENTRY_WAIT_LDPC = 4'd5,
     ENTRY_LDPC      = 4'd6,
     ENTRY_DONE      = 4'd7,
-    ENTRY_DELIVER   = 4'd8
+    ENTRY_DELIVER   = 4'd8,
+    ENTRY_TRAIN     = 4'd9
   } entry_state_e;
 
   // Control part of a sequence entry, reset with the queue
