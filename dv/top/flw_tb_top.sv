@@ -453,6 +453,7 @@ module flw_tb_top;
   `include "flw_tb_tests_adapt.svh"
   `include "flw_tb_tests_edges.svh"
   `include "flw_tb_tests_meet.svh"
+  `include "flw_tb_tests_train.svh"
 
   // ===========================================================================
   // Cover points
@@ -505,6 +506,7 @@ module flw_tb_top;
       if (!found) run_adapt_test(test_name, found);
       if (!found) run_edges_test(test_name, found);
       if (!found) run_meet_test(test_name, found);
+      if (!found) run_train_test(test_name, found);
       if (!found) run_load_test(test_name, found);
       if (!found) run_frontend_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
