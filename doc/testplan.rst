@@ -638,6 +638,91 @@ change exactly one coefficient.
        ``TARGET_ACTIVE`` read the loaded set after the boundary, the first
        sector decodes, and ``IRQ.BANK`` is raised, masked and cleared.
 
+Predictor training tests
+========================
+
+The tests below are registered in ``dv/top/tests_train.mk``. Apart from the
+load test they put their sectors straight onto the track, as the load tests
+do, and read them at 24 dB with ``TRAIN_CTRL.ROWS`` at 8, ``TAP_STEP`` and
+``VAR_STEP`` at 15 and random predictor sets loaded through the bank. At
+24 dB these steps move neither a tap nor a variance, so a training pass
+turns the scale and bias of each pattern it touches into the table entries
+of its loaded scale's variance (detector section, Predictor training) and
+leaves the rest of the set as loaded. Each write-back is expected exactly
+from the set last loaded and the written bits of the trained rows, which
+tells which set the working set was loaded from. A held sector is one whose
+read gate stays high past its postamble until the sector ahead of it has
+been delivered, so that the first boundary after that sector's training
+pass is the gate fall, which the test places against a register access.
+
+.. list-table:: Predictor training tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_train_enable``
+     - ``EN`` clear: no pass and no write-back. ``EN`` set at data bit
+       12,000: the sector is trained from the active set and written back.
+       ``EN`` cleared at data bit 12,000: neither trained nor skipped.
+       ``EN`` cleared in a 40-row pass: the sector is delivered after the
+       pass, ``TRAIN_PASSES`` counts it and no write-back follows. ``EN`` set
+       in the boundary cycle after a pass that ended while it was clear: no
+       write-back, and the held sector is trained from the active set.
+       ``EN`` cleared in the boundary cycle of a write-back: made, and one
+       cycle earlier: dropped, and the held sector is neither trained nor
+       skipped. No write-back sets ``IRQ.BANK``.
+   * - ``top_train_bank``
+     - A predictor switch pending at the boundary of a write-back: the
+       shadow set is copied at the gate fall with ``IRQ.BANK``, and the held
+       sector is trained from it. A switch written in the boundary cycle of a
+       write-back: the write-back is made, the copy follows one edge later,
+       and a read of ``PRED_ACTIVE`` set up in that cycle returns the trained
+       value. ``PRED_SHADOW`` keeps its value and ``BANK_SWITCH`` reads zero
+       after the copy.
+   * - ``top_train_read``
+     - A read of one ``PRED_ACTIVE`` register set up from one cycle before
+       the boundary of a write-back to two cycles after it. Reads set up in
+       the boundary cycle or before return the earlier value, later ones the
+       trained value.
+   * - ``top_train_skip``
+     - A failed sector: neither counter moves and no write-back. A sector
+       read with a wrong LBA: trained, because its round ends with zero
+       syndrome. A pass limit of one: skipped. Four sectors back to back at
+       zone 7, the first spoiled with random bits and given one pass and a
+       round of 26 iterations: the second sector's round ends while the
+       fourth is captured into the last free sample array, so it is skipped,
+       and the third and fourth are trained (counter events skip, pass,
+       pass). With 34 iterations the second sector is released by force at
+       the release row and skipped when its round of one iteration converges,
+       the third is skipped and the fourth is trained.
+   * - ``top_train_erasure``
+     - With ``CTRL.TA_EN`` and ``VAR_STEP`` 12, and scales whose variances
+       lie one or two units below an edge of the tables: a sector with a pop
+       at data bit 900 to 1,400 inside 10 trained rows, a sector split by a
+       wedge after 480 to 1,600 data bits and a plain sector, each trained
+       from the same set. Each is delivered good, and its write-back equals
+       the expected set with the bits of the erasure span and the four after
+       it left out, which a bit with an error of 20 or more in 1/16 units
+       would change.
+   * - ``top_train_reset``
+     - A reset in a 144-row pass, 300 to 30,000 cycles in, with a read of
+       ``TRAIN_CTRL`` set up at the edge that ends it, and a reset with a
+       write-back due, ended with a write of ``EN`` set up at that edge. The
+       sector in the pass is not delivered, the registers hold their reset
+       values, no write-back follows, and the next sectors are delivered and
+       trained from the reset predictors.
+   * - ``top_train_load``
+     - The sectors of ``top_load`` read twice at the operating SNR, with
+       ``EN`` clear and then set at the register's steps, 12 sectors in CI
+       and 200 with ``make train-load-long``. Every sector must be delivered
+       once and in order, with the failures the 1e-2 point allows, the
+       counters must add up to the sectors with ``syndrome_zero``, and
+       ``DET_BUSY`` must cover the training passes. The test reports the
+       share of sectors trained on and the delay added to delivery, from the
+       end of the data field to the last beat, and fails when the mean delay
+       exceeds one pass and one decoder iteration.
+
 Code coverage
 =============
 
@@ -1053,6 +1138,15 @@ test is listed under Not yet covered.
      - ``top_case_shadow_copy``
    * - Sector announced in the cycle of a bank boundary
      - ``top_case_bank_announce``
+   * - Predictor training events in one cycle: a bank switch, a write of
+       ``EN`` or of ``BANK_SWITCH`` and an APB read of ``PRED_ACTIVE`` at the
+       boundary of a write-back
+     - ``top_train_enable``, ``top_train_bank``, ``top_train_read``
+   * - A sector finished with zero syndrome under the pressure condition, by
+       force or after its last pass
+     - ``top_train_skip``
+   * - Reset during a training pass or with a write-back due
+     - ``top_train_reset``
 
 Not yet covered
 ===============
@@ -1080,3 +1174,9 @@ readable still lets its sector decode. The plant reads an erased stretch of
 track as a constant level, which the offset loop ignores while the gate is
 low (front-end section, Freeze). ``top_case_reset_ports`` still starts the
 head again ahead of the sectors written after its resets.
+
+The training tests do not place a newer sector's capture into the last free
+sample array inside a training pass, so the stop of a pass by pressure is not
+checked at the top level, nor a training pass that ends in a boundary cycle,
+whose end no port shows. The load of the working set at reset cannot be told
+at the ports from the load that the first write of ``EN`` makes after it.

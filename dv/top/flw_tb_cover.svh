@@ -68,6 +68,7 @@ logic              [ 3:0] cover_servo_cases = '0;
 logic              [ 3:0] cover_servo_point = '0;
 logic                     cover_servo_mark_found = 1'b0;
 logic                     cover_reset_end_setup = 1'b0;
+logic              [31:0] cover_train_ctrl = TRAIN_CTRL_RESET;
 
 logic              [ 2:0] cover_zone;
 logic                     cover_max_offset;
@@ -224,6 +225,10 @@ always @(posedge clk) begin
   cover_reset_end_setup <= tb.rst_n && !cover_rst_previous && tb.psel && !tb.penable
                            && tb.wr_tvalid;
   cover_servo_gate_previous <= tb.servo_gate;
+
+  // Training enable as written, back to its reset value in reset
+  if (!tb.rst_n) cover_train_ctrl <= TRAIN_CTRL_RESET;
+  else if (apb_write_done && tb.paddr == REG_TRAIN_CTRL) cover_train_ctrl <= tb.pwdata;
 
   // Read fragments and servo wedges between them
   cover_read_gate_previous <= tb.read_gate;
@@ -447,3 +452,39 @@ cover property (@(posedge clk) tb.rst_n && !cover_rst_previous && all_ports_offe
                 && cover_reset_offered_edges >= 16);
 reset_end_setup_then_gates:
 cover property (@(posedge clk) cover_reset_end_setup && cover_write_rise && servo_rise);
+
+// ---------------------------------------------------------------------------
+// Predictor training
+// ---------------------------------------------------------------------------
+
+train_enabled_mid_sector:
+cover property (@(posedge clk) apb_write_done && tb.paddr == REG_TRAIN_CTRL && tb.pwdata[0]
+                && !cover_train_ctrl[0] && tb.read_gate);
+train_disabled_mid_sector:
+cover property (@(posedge clk) apb_write_done && tb.paddr == REG_TRAIN_CTRL && !tb.pwdata[0]
+                && cover_train_ctrl[0] && tb.read_gate);
+train_enable_written_at_gate_fall:
+cover property (@(posedge clk) apb_write_done && tb.paddr == REG_TRAIN_CTRL
+                && !tb.read_gate && cover_read_gate_previous);
+train_switch_written_at_gate_fall:
+cover property (@(posedge clk) apb_write_done && tb.paddr == REG_BANK_SWITCH && tb.pwdata[2]
+                && cover_train_ctrl[0] && !tb.read_gate && cover_read_gate_previous);
+train_active_read_set_up_at_gate_fall:
+cover property (@(posedge clk) tb.psel && !tb.penable && !tb.pwrite
+                && tb.paddr >= REG_PRED_ACTIVE && tb.paddr < REG_PRED_ACTIVE + 12'h40
+                && cover_train_ctrl[0] && !tb.read_gate && cover_read_gate_previous);
+train_passes_counted:
+cover property (@(posedge clk) apb_read_done && tb.paddr == REG_TRAIN_PASSES && tb.prdata != 0);
+train_skips_counted:
+cover property (@(posedge clk) apb_read_done && tb.paddr == REG_TRAIN_SKIPPED && tb.prdata != 0);
+train_good_with_ta:
+cover property (@(posedge clk) delivered && cover_good && delivered_status.ta
+                && cover_train_ctrl[0]);
+train_good_split:
+cover property (@(posedge clk) delivered && cover_good && delivered_status.split
+                && cover_train_ctrl[0]);
+train_forced_with_zero_syndrome:
+cover property (@(posedge clk) delivered && delivered_status.forced
+                && delivered_status.syndrome_zero && cover_train_ctrl[0]);
+train_reset_while_enabled:
+cover property (@(posedge clk) !tb.rst_n && cover_rst_previous && cover_train_ctrl[0]);
