@@ -105,6 +105,35 @@ that both plants put the same noise into the signal band and the testbench's
 oversampled ADC sees no noise above half the bit rate. Jitter, nonlinear
 transition shift and the analog front end are not part of the SNR.
 
+Jitter plant
+------------
+
+The error-rate runner of the C model can move a share J of the noise power
+into transition jitter (``--jitter-share J``). The SNR then still counts the
+whole noise power at the bit centres. The band-limited noise of the track is
+scaled by :math:`\sqrt{1 - J}`, and every transition of the track is shifted
+by a Gaussian value of standard deviation :math:`\sigma_j` (in bit periods),
+drawn once per transition, with
+
+.. math::
+
+   g\,\sigma_j^2 = J\,\sigma^2, \qquad
+   g = \frac{1}{2} \sum_{m=0}^{3} 2 \left(\frac{2c}{\sqrt{\pi}}
+       e^{-c^2 (m + 1/2)^2}\right)^2, \qquad c = \frac{2\sqrt{\ln 2}}{PW_{50}}
+
+where g is the mean noise power at a bit centre per unit of jitter variance
+on random data. The shift of a transition moves the readback by the slope of
+its erf, and half of the cell boundaries carry a transition. At PW50/T of
+1.0, g is 0.8825, so a share of 0.5 gives :math:`\sigma_j` = 0.185 T at
+6.0 dB and 0.165 T at 7.0 dB. The mix of ``make errate-train`` is J = 0.5.
+Samples away from the bit centres see more of the jitter, because the slope
+is steeper there, so the share at the ADC instants is larger than J.
+
+The testbench's media offers the same jitter through ``jitter_rms``, in
+addition to the noise of the SNR. The training test ``top_train_converge``
+sets 0.12 T at 14 dB, where the jitter carries 57% of the noise power at the
+bit centres by the gain above.
+
 Operating point
 ---------------
 

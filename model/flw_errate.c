@@ -66,6 +66,7 @@ typedef struct {
   int total_iters;
   int alpha;
   int k_dec;
+  int k_ext;
   int path;
   int zone;
   double offset;
@@ -90,6 +91,7 @@ static void usage(const char *name)
   fprintf(stderr,
           "usage: %s --snr DB [--path bitrate|ideal|frontend] [--sectors N] [--seed S]\n"
           "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
+          "          [--k-ext K]\n"
           "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
           "          [--max-failures N] [--timing loop|known] [--phase BITS]\n"
           "          [--tap head|adc|fe|itr|eq] [--jitter-share S]\n"
@@ -108,6 +110,7 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->total_iters = RESET_TOTAL;
   opt->alpha = RESET_ALPHA;
   opt->k_dec = RESET_K_DEC;
+  opt->k_ext = RESET_K_EXT;
   opt->path = PATH_BITRATE;
   opt->zone = 7;
   opt->offset = 0.002;
@@ -142,6 +145,8 @@ static void parse(int argc, char **argv, options_t *opt)
       opt->total_iters = atoi(value);
     } else if (!strcmp(argv[i - 1], "--alpha")) {
       opt->alpha = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--k-ext")) {
+      opt->k_ext = atoi(value);
     } else if (!strcmp(argv[i - 1], "--k-dec")) {
       opt->k_dec = atoi(value);
     } else if (!strcmp(argv[i - 1], "--zone")) {
@@ -192,7 +197,7 @@ static void parse(int argc, char **argv, options_t *opt)
     }
   }
   if (isnan(opt->snr_db) || opt->sectors <= 0 || opt->passes <= 0 || opt->zone < 0
-      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15
+      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15 || opt->k_ext < 0 || opt->k_ext > 255
       || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND) || opt->jitter < 0.0
       || opt->jitter >= 1.0 || (opt->jitter > 0.0 && opt->path == PATH_BITRATE)
       || opt->train_sectors < 0) {
@@ -306,7 +311,7 @@ static void det_cfg_reset(const options_t *opt, flw_det_cfg_t *cfg)
   for (int p = 0; p < FLW_PATTERNS; p++) {
     cfg->scale[p] = RESET_SCALE;
   }
-  cfg->k_ext = RESET_K_EXT;
+  cfg->k_ext = opt->train_sectors > 0 ? RESET_K_EXT : opt->k_ext;
   cfg->k_ap = RESET_K_AP;
   cfg->k_dec = opt->k_dec;
 }
@@ -667,7 +672,8 @@ static void draw_sector(const options_t *opt, int index, sector_t *sector)
   sector->wrong_window = -1;
 }
 
-/* Predictor set written back by training, taken by every later sector */
+/* Predictor set written back by training, taken by every later sector
+ * together with the K_EXT of the options */
 static int trained;
 static flw_det_cfg_t trained_set;
 
@@ -679,6 +685,7 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
     memcpy(sector->cfg.p2, trained_set.p2, sizeof(trained_set.p2));
     memcpy(sector->cfg.scale, trained_set.scale, sizeof(trained_set.scale));
     memcpy(sector->cfg.bias, trained_set.bias, sizeof(trained_set.bias));
+    sector->cfg.k_ext = opt->k_ext;
   }
 }
 
@@ -1115,6 +1122,7 @@ int main(int argc, char **argv)
   }
   if (opt.jitter > 0.0) printf("-jitter");
   if (opt.train_sectors > 0) printf("-trained");
+  if (opt.k_ext != RESET_K_EXT) printf("-kext%d", opt.k_ext);
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
          " forced %d slips %d no_data %d k_dec %d slip_failures %d\n",
          opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,

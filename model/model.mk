@@ -183,21 +183,25 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 # Trained against reset predictors in zones 0 and 7, on the AWGN plant and on
 # a plant that moves half of the noise power into transition jitter, outside
 # CI. The trained runs first train on TRAIN_SECTORS sectors of their own and
-# then count the same sectors as the reset runs.
+# then count the same sectors as the reset runs. The trained scales are about
+# twice the reset one, which multiplies the detector's LLRs by about four, so
+# the trained set is also run with DET_CFG.K_EXT at TRAIN_K_EXT.
 TRAIN_SECTORS       ?= 20
 TRAIN_ARGS          ?= --train-rows 144 --tap-step 2 --var-step 8
+TRAIN_K_EXT         ?= 2
 TRAIN_JITTER_SHARE  ?= 0.5
 TRAIN_ERRATE_ARGS   ?= --path frontend --load 1
-TRAIN_SNRS_0        ?= 3.2 3.6 4.0
-TRAIN_SNRS_7        ?= 4.2 4.5 4.8
-TRAIN_JITTER_SNRS_0 ?= 5.0 5.5 6.0
-TRAIN_JITTER_SNRS_7 ?= 6.0 6.5 7.0
+TRAIN_SNRS_0        ?= 3.4 3.8 4.2
+TRAIN_SNRS_7        ?= 4.3 4.6 4.9
+TRAIN_JITTER_SNRS_0 ?= 5.5 6.0 6.5
+TRAIN_JITTER_SNRS_7 ?= 6.5 7.0 7.5
 
+train_run    = $(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(2) \
+  --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(if $(3),--jitter-share $(TRAIN_JITTER_SHARE))
 train_points = $(foreach snr,$(TRAIN_$(if $(2),JITTER_)SNRS_$(1)), \
-  "$(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(snr) --sectors $(ERRATE_SECTORS) \
-   --seed $(ERRATE_SEED) $(if $(2),--jitter-share $(TRAIN_JITTER_SHARE))" \
-  "$(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(snr) --sectors $(ERRATE_SECTORS) \
-   --seed $(ERRATE_SEED) $(if $(2),--jitter-share $(TRAIN_JITTER_SHARE)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS)")
+  "$(call train_run,$(1),$(snr),$(2))" \
+  "$(call train_run,$(1),$(snr),$(2)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS)" \
+  "$(call train_run,$(1),$(snr),$(2)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT)")
 
 errate-train: $(MODEL_BUILD)/errate_fixed
 	$(call errate_runs,$(MODEL_BUILD)/errate_train.txt,\
@@ -205,8 +209,10 @@ errate-train: $(MODEL_BUILD)/errate_fixed
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 0 7 \
 	  --row "reset predictors, AWGN" fixed-frontend-zone{zone} \
 	  --row "trained predictors, AWGN" fixed-frontend-zone{zone}-trained \
+	  --row "trained predictors and K_EXT, AWGN" fixed-frontend-zone{zone}-trained-kext$(TRAIN_K_EXT) \
 	  --row "reset predictors, jitter" fixed-frontend-zone{zone}-jitter \
 	  --row "trained predictors, jitter" fixed-frontend-zone{zone}-jitter-trained \
+	  --row "trained predictors and K_EXT, jitter" fixed-frontend-zone{zone}-jitter-trained-kext$(TRAIN_K_EXT) \
 	  $(MODEL_BUILD)/errate_train.txt
 
 # ============================================================================
