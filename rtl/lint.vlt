@@ -24,6 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_store.sv" -match "*i_sched*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_window.sv" -match "*i_sched*"
 // Each branch-metric unit reads only the constants of its own cost form
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_bm.sv" -match "*i_param*"
+// The trainer reads only the step sizes of the training configuration
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_train.sv" -match "*i_cfg*"
 
 // Acquisition-done and forced strobes are observed by the unit benches only
 lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv"

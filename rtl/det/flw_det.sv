@@ -19,7 +19,15 @@ module flw_det
     output sample_req_t                    o_sample_req,
     input  logic        [SAMPLE_ROW_W-1:0] i_sample_rdata,
     output llr_req_t                       o_llr_req,
-    input  logic        [   LLR_ROW_W-1:0] i_llr_rdata
+    input  logic        [   LLR_ROW_W-1:0] i_llr_rdata,
+
+    // Predictor training
+    input  train_cfg_t     i_train_cfg,
+    input  predictor_set_t i_pred_active,
+    input  logic           i_train_load,
+    input  logic           i_train_taken,
+    output logic           o_train_pending,
+    output predictor_set_t o_train_set
 );
 
   // ===========================================================================
@@ -41,6 +49,10 @@ module flw_det
   det_sched_t sched;
   det_capture_t capture;
   logic [ENGINES-1:0][LLR_QUARTER_W-1:0] engine_window;
+  logic train_start;
+  logic train_active;
+  logic train_done;
+  train_field_t train_field;
 
   flw_det_pass u_pass (
       .i_clk          (i_clk),
@@ -71,7 +83,11 @@ module flw_det
       .o_erase_end    (erase_end),
       .o_sched        (sched),
       .o_capture      (capture),
-      .i_engine_window(engine_window)
+      .i_engine_window(engine_window),
+      .o_train_start  (train_start),
+      .o_train_active (train_active),
+      .o_train_done   (train_done),
+      .o_train_field  (train_field)
   );
 
   // ===========================================================================
@@ -130,6 +146,26 @@ module flw_det
         .o_window     (engine_window[e])
     );
   end
+
+  // ===========================================================================
+  // Predictor trainer
+  // ===========================================================================
+
+  flw_det_train u_train (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (train_start),
+      .i_active     (train_active),
+      .i_done       (train_done),
+      .i_cfg        (i_train_cfg),
+      .i_target     (target),
+      .i_field      (train_field),
+      .i_pred_active(i_pred_active),
+      .i_load       (i_train_load),
+      .i_taken      (i_train_taken),
+      .o_pending    (o_train_pending),
+      .o_set        (o_train_set)
+  );
 
   // ===========================================================================
   // Assertions

@@ -38,12 +38,20 @@ module flw_det_pass
     // Engines
     output det_sched_t                                    o_sched,
     output det_capture_t                                  o_capture,
-    input  logic         [ENGINES-1:0][LLR_QUARTER_W-1:0] i_engine_window
+    input  logic         [ENGINES-1:0][LLR_QUARTER_W-1:0] i_engine_window,
+
+    // Trainer
+    output logic         o_train_start,
+    output logic         o_train_active,
+    output logic         o_train_done,
+    output train_field_t o_train_field
 );
 
   localparam int unsigned LAST_WRITE_TICK = (PERIOD_LAST - PERIOD_FIRST) * PAIRS
                                           + WR_CYCLE + ENGINES - 1;
   localparam int unsigned DONE_TICK = LAST_WRITE_TICK + BUF_READ_LATENCY;
+  localparam int unsigned FIELD_W = $clog2(TRAIN_ROW_CYCLES);
+  localparam int unsigned TRAIN_DONE_TICK = TRAIN_FIELD_CYCLE + TRAIN_LATENCY - 2;
 
   // ===========================================================================
   // Control
@@ -57,19 +65,46 @@ module flw_det_pass
   logic [1:0] drain_nxt;
   logic done_nxt;
   logic stop;
+  logic [ROW_W-1:0] limit_r;
+  logic [ROW_W-1:0] limit_nxt;
+  logic [ROW_W-1:0] row_next_r;
+  logic [ROW_W-1:0] row_next_nxt;
+  logic train_read;
 
   assign stop = i_stop && (state_r == DET_RUN) && (tick_r < TICK_W'(LAST_WRITE_TICK));
 
+  // A training pass reads row j in cycle 1 + 256 j after its start, and a
+  // stop keeps the rows already on the port
   always_comb begin
-    state_nxt = state_r;
-    tick_nxt  = tick_r;
-    drain_nxt = drain_r;
-    done_nxt  = 1'b0;
+    state_nxt    = state_r;
+    tick_nxt     = tick_r;
+    drain_nxt    = drain_r;
+    done_nxt     = 1'b0;
+    limit_nxt    = limit_r;
+    row_next_nxt = row_next_r;
+    train_read   = 1'b0;
     case (state_r)
       DET_IDLE: begin
         if (i_start) begin
-          state_nxt = DET_RUN;
+          state_nxt = i_cmd.train ? DET_TRAIN : DET_RUN;
           tick_nxt  = '0;
+          if (i_cmd.train) begin
+            train_read   = 1'b1;
+            limit_nxt    = i_cmd.train_rows;
+            row_next_nxt = ROW_W'(1);
+          end
+        end
+      end
+      DET_TRAIN: begin
+        tick_nxt = tick_r + 1'b1;
+        if (i_stop) begin
+          limit_nxt = row_next_r;
+        end else if ((tick_r[FIELD_W-1:0] == '1) && (row_next_r < limit_r)) begin
+          train_read   = 1'b1;
+          row_next_nxt = row_next_r + 1'b1;
+        end
+        if (tick_r == {limit_r, FIELD_W'(TRAIN_DONE_TICK)}) begin
+          done_nxt = 1'b1;
         end
       end
       DET_RUN: begin
@@ -98,15 +133,19 @@ module flw_det_pass
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= DET_IDLE;
-      tick_r  <= '0;
-      drain_r <= '0;
-      o_done  <= 1'b0;
+      state_r    <= DET_IDLE;
+      tick_r     <= '0;
+      drain_r    <= '0;
+      o_done     <= 1'b0;
+      limit_r    <= '0;
+      row_next_r <= '0;
     end else begin
-      state_r <= state_nxt;
-      tick_r  <= tick_nxt;
-      drain_r <= drain_nxt;
-      o_done  <= done_nxt;
+      state_r    <= state_nxt;
+      tick_r     <= tick_nxt;
+      drain_r    <= drain_nxt;
+      o_done     <= done_nxt;
+      limit_r    <= limit_nxt;
+      row_next_r <= row_next_nxt;
     end
   end
 
@@ -129,7 +168,10 @@ module flw_det_pass
   logic [SPAN_W-1:0] erase_end_r;
   logic start;
 
+  logic pass_start;
+
   assign start = i_start && (state_r == DET_IDLE);
+  assign pass_start = start && !i_cmd.train;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,7 +273,7 @@ module flw_det_pass
 
   always_comb begin
     sched_nxt = '0;
-    if (start) begin
+    if (pass_start) begin
       sched_nxt = schedule(0);
     end else if ((state_r == DET_RUN) && !stop) begin
       sched_nxt = schedule(int'(tick_r) + 1);
@@ -308,13 +350,17 @@ module flw_det_pass
 
   always_comb begin
     request_nxt = '0;
-    if (start) begin
+    if (pass_start) begin
       request_nxt = request(0, i_cmd.later);
     end else if ((state_r == DET_RUN) && !stop && (tick_r < TICK_W'(LAST_WRITE_TICK))) begin
       request_nxt = request(int'(tick_r) + 1, later_r);
     end
     row_nxt = ROW_W'(int'(request_nxt.engine) * SEG_ROWS + (int'(request_nxt.window) >>> 2));
     quarter_nxt = QUARTERS'(1) << request_nxt.window[1:0];
+    if (train_read) begin
+      row_nxt     = (state_r == DET_IDLE) ? '0 : row_next_r;
+      quarter_nxt = '1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -323,8 +369,8 @@ module flw_det_pass
       o_llr_req.rd_en <= 1'b0;
       o_llr_req.wr_en <= 1'b0;
     end else begin
-      o_sample_req.en <= request_nxt.sample_rd;
-      o_llr_req.rd_en <= request_nxt.llr_rd;
+      o_sample_req.en <= request_nxt.sample_rd || train_read;
+      o_llr_req.rd_en <= request_nxt.llr_rd || train_read;
       o_llr_req.wr_en <= request_nxt.llr_wr;
     end
   end
@@ -396,23 +442,60 @@ module flw_det_pass
   end
 
   // ===========================================================================
+  // Training fields
+  // ===========================================================================
+
+  // The read data hold until the next read returns, so field i of a row is
+  // taken straight from the port in the i-th cycle after the row arrives
+  logic [TICK_W-1:0] field_index;
+  logic field_valid;
+  train_field_t train_field_r;
+
+  assign field_index = tick_r + 1'b1 - TICK_W'(TRAIN_FIELD_CYCLE);
+  assign field_valid = (state_r == DET_TRAIN) && (tick_r >= TICK_W'(TRAIN_FIELD_CYCLE - 1))
+                     && (field_index < {limit_r, FIELD_W'(0)});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_field_r.valid <= 1'b0;
+    end else begin
+      train_field_r.valid <= field_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [FIELD_W-1:0] field;
+    field = field_index[FIELD_W-1:0];
+    train_field_r.first <= (field_index == '0);
+    train_field_r.erased <= (SPAN_W'(field_index) >= erase_start_r)
+                          && (SPAN_W'(field_index) < erase_end_r);
+    train_field_r.value <= i_llr_rdata[int'(field)*LLR_FIELD_W+LLR_MAG_W];
+    train_field_r.sample <= i_sample_rdata[int'(field)*EQ_W+:EQ_W];
+  end
+
+  assign o_train_start  = start && i_cmd.train;
+  assign o_train_active = (state_r == DET_TRAIN);
+  assign o_train_done   = o_done && (state_r == DET_TRAIN);
+  assign o_train_field  = train_field_r;
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  assign o_start       = start;
-  assign o_later       = later_r;
-  assign o_k_ap        = k_ap_r;
-  assign o_k_ext       = k_ext_r;
-  assign o_k_dec       = k_dec_r;
-  assign o_target      = target_r;
-  assign o_p1          = p1_r;
-  assign o_p2          = p2_r;
-  assign o_scale       = scale_r;
-  assign o_bias        = bias_r;
-  assign o_erase_start = erase_start_r;
-  assign o_erase_end   = erase_end_r;
-  assign o_sched       = sched_r;
-  assign o_capture     = capture;
+  assign o_start        = start;
+  assign o_later        = later_r;
+  assign o_k_ap         = k_ap_r;
+  assign o_k_ext        = k_ext_r;
+  assign o_k_dec        = k_dec_r;
+  assign o_target       = target_r;
+  assign o_p1           = p1_r;
+  assign o_p2           = p2_r;
+  assign o_scale        = scale_r;
+  assign o_bias         = bias_r;
+  assign o_erase_start  = erase_start_r;
+  assign o_erase_end    = erase_end_r;
+  assign o_sched        = sched_r;
+  assign o_capture      = capture;
 
   // ===========================================================================
   // Assertions
@@ -441,7 +524,7 @@ module flw_det_pass
   a_quarter_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_llr_req.rd_en |-> $onehot(
       o_llr_req.rd_quarters
-  )) and(o_llr_req.wr_en |-> $onehot(
+  ) || ((state_r == DET_TRAIN) && (o_llr_req.rd_quarters == '1))) and(o_llr_req.wr_en |-> $onehot(
       o_llr_req.wr_quarters
   )));
 
@@ -455,7 +538,20 @@ module flw_det_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 
   a_later_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_llr_req.rd_en |-> later_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_llr_req.rd_en |-> later_r || (state_r == DET_TRAIN));
+
+  a_train_reads_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == DET_TRAIN) |-> !o_llr_req.wr_en && (o_sample_req.en == o_llr_req.rd_en));
+
+  a_train_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_train_start |-> (int'(i_cmd.train_rows) >= 1) && (int'(i_cmd.train_rows) <= COLUMNS));
+
+  a_train_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == DET_TRAIN) |-> (sched_r == '0) && !capture.valid);
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_start, i_stop}));

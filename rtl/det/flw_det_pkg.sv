@@ -25,7 +25,7 @@ package flw_det_pkg;
   // Pass schedule: periods of PAIRS cycles, numbered from -2
   localparam int PERIOD_FIRST = -2;
   localparam int PERIOD_LAST = WINDOWS + 1;  // 73
-  localparam int TICK_W = 12;
+  localparam int TICK_W = 16;  // also counts a training pass of 144 rows
   localparam int WIN_W = 8;  // signed window number
   localparam int BM_LATENCY = 4;  // store read to ACS
   localparam int BWD_DELAY = 2;  // backward after forward
@@ -102,7 +102,8 @@ package flw_det_pkg;
   typedef enum logic [1:0] {
     DET_IDLE  = 2'd0,
     DET_RUN   = 2'd1,
-    DET_DRAIN = 2'd2
+    DET_DRAIN = 2'd2,
+    DET_TRAIN = 2'd3
   } det_state_e;
 
   // Pass schedule of one cycle, the same for every engine
@@ -145,6 +146,28 @@ package flw_det_pkg;
     logic [QUARTER_FIELDS-1:0][EQ_W-1:0]      samples;
     logic [QUARTER_FIELDS-1:0][APRIORI_W-1:0] apriori;
   } det_capture_t;
+
+  // ===========================================================================
+  // Predictor training
+  // ===========================================================================
+
+  localparam int unsigned TRAIN_ROW_CYCLES = Z;  // one bit per cycle
+  localparam int unsigned TRAIN_FIELD_CYCLE = BUF_READ_LATENCY + 1;  // first field taken
+  localparam int unsigned TRAIN_LATENCY = 4;  // field register to the last write
+  localparam int unsigned NOISE_SAMPLE_W = 8;  // noise sample, 1/32 units
+  localparam int unsigned WTAP_W = 16;  // working tap, 2^-14 units
+  localparam int unsigned WTAP_FRAC = WTAP_W - PRED_W;
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned TRAIN_RUN = 4;  // predecessors of a trained bit
+
+  // One bit of a training pass, from the pass control to the trainer
+  typedef struct packed {
+    logic    valid;
+    logic    first;   // bit 0 of the pass
+    logic    erased;
+    logic    value;   // decoded bit
+    sample_t sample;
+  } train_field_t;
 
   // ===========================================================================
   // Functions
