@@ -97,6 +97,7 @@ def package(scale, bias, variance):
 
 package flw_det_train_pkg;
 
+  // verilog_format: off
   localparam int unsigned TRAIN_VAR_W = {VAR_W};
   localparam int unsigned TRAIN_VAR_MAX = {VAR_MAX};
   localparam int unsigned TRAIN_EXP_FIRST = {EXP_FIRST};
@@ -114,6 +115,7 @@ package flw_det_train_pkg;
   localparam int unsigned TRAIN_VARIANCE[256] = '{{
 {chr(10).join(var_lines)}
   }};
+  // verilog_format: on
 
 endpackage
 """

@@ -9,6 +9,7 @@
 
 package flw_det_train_pkg;
 
+  // verilog_format: off
   localparam int unsigned TRAIN_VAR_W = 17;
   localparam int unsigned TRAIN_VAR_MAX = 129032;
   localparam int unsigned TRAIN_EXP_FIRST = 6;
@@ -77,5 +78,6 @@ package flw_det_train_pkg;
           73,     72,     72,     71,     70,     70,     69,     69,
           68,     68,     67,     67,     66,     66,     65,     65
   };
+  // verilog_format: on
 
 endpackage
