@@ -280,7 +280,8 @@ F(p)       1       V(p) not formed since load   none
 
 A load sets, for every pattern, T1(p) = 256 P1 + 128 and T2(p) = 256 P2 + 128
 from the taps of the loaded set, so that the register taps read back
-unchanged and are always the working taps rounded to nearest. S(p) and W(p)
+unchanged. The working taps thus carry an offset of half a register step,
+and the register tap T >> 8 is (T - 128) / 256 rounded to nearest. S(p) and W(p)
 take the loaded scale and bias and F(p) is set. While F(p) is set the
 variance of pattern p is taken as R(S(p)), where R(0) = 129,032 and, for
 S = 1 to 255,
@@ -551,9 +552,46 @@ targets, predictors, scales, samples and LLR contents.
        cycle after the reset
 
 Every pass also checks that ``o_busy`` covers the pass exactly and that no
-request is made while the detector is idle. The concurrent assertions of
-flw_det check that a read and a write never share a cycle, that quarter
-selects are one-hot and rows in range, that no request follows ``o_done``
-and that the branch constants are ready before the first branch metric.
-Those of each engine check that the window stores load and turn round only
-between windows.
+request is made while the detector is idle, and that detector passes leave
+the trainer's working set and ``o_train_pending`` unchanged.
+
+The training testbench (``make test-det_train``, seeds 1 to 3) runs the
+training passes listed below on random targets, step sizes and samples. It
+compares ``o_train_set`` and ``o_train_pending`` after every pass with the
+trainer of the C model over DPI and with a model of its own, which follows
+section 2.7 with plain integers and computes the tables from their formulas.
+The buffer model holds its read data until the next read returns. Every pass
+checks the rows read and their cycles, that nothing is written, the cycle of
+``o_done`` and that ``o_train_pending`` stays low during the pass.
+
+.. list-table:: Training passes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pass
+     - What it exercises
+   * - Back-to-back updates
+     - all bits one or all zero, so that every update follows one of the
+       same pattern, and bit periods of two and three bits
+   * - Passes
+     - one row to 144 rows, erasure spans at the start, inside a row, over a
+       row boundary and over the whole pass, uniform samples and a load of a
+       random set before a pass
+   * - Stop
+     - ``i_stop`` in a read cycle, in the cycle before a read, in the first
+       cycle, in mid-row, after the last read and in the cycle of ``o_done``
+   * - Load
+     - ``i_train_load`` in mid-pass, in the cycle after ``i_start`` and in
+       the cycle of ``o_done``, each of which ends the pass's updates
+   * - Reset
+     - reset in mid-pass with updates pending, and a training pass started
+       in the first cycle after the reset
+
+The concurrent assertions of flw_det check that a read and a write never
+share a cycle, that quarter selects are one-hot outside a training pass and
+rows in range, that no request follows ``o_done`` and that the branch
+constants are ready before the first branch metric. Those of each engine
+check that the window stores load and turn round only between windows.
+Those of the trainer check that it writes only in a training pass, that the
+variance stays in range, that the pipeline is empty at ``o_done`` and that
+``o_train_set`` holds still outside training passes and loads.

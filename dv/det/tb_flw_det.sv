@@ -44,6 +44,8 @@ module tb_flw_det;
   logic [SAMPLE_ROW_W-1:0] sample_rdata;
   llr_req_t llr_req;
   logic [LLR_ROW_W-1:0] llr_rdata;
+  logic train_pending;
+  predictor_set_t train_set;
 
   flw_det u_dut (
       .i_clk          (clk),
@@ -59,7 +61,13 @@ module tb_flw_det;
       .o_sample_req   (sample_req),
       .i_sample_rdata (sample_rdata),
       .o_llr_req      (llr_req),
-      .i_llr_rdata    (llr_rdata)
+      .i_llr_rdata    (llr_rdata),
+      .i_train_cfg    ('0),
+      .i_pred_active  ('0),
+      .i_train_load   (!rst_n),
+      .i_train_taken  (1'b0),
+      .o_train_pending(train_pending),
+      .o_train_set    (train_set)
   );
 
   // ===========================================================================
@@ -461,10 +469,14 @@ module tb_flw_det;
     if (busy) $error("%s: busy after done", name);
   endtask
 
-  // No request after done until the next start
+  // No request after done until the next start, and no trained set from
+  // detector passes
   always @(posedge clk) begin
     if (rst_n && !busy && (sample_req.en || llr_req.rd_en || llr_req.wr_en)) begin
       $error("request while idle");
+    end
+    if (rst_n && (train_pending || (train_set !== {PATTERNS{32'h0}}))) begin
+      $error("working predictor set changed by a detector pass");
     end
   end
 
