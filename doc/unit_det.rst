@@ -479,9 +479,9 @@ of 144 rows 36,872 cycles.
 ``i_stop`` in cycle c of a training pass, while ``o_busy`` is high, leaves the
 rows read in cycles up to c, so the pass reads R' = min(R, floor((c - 1) / 256)
 + 1) rows and ends in cycle 256 R' + 8, as a pass of R' rows would. Every bit
-of those rows is processed. ``o_done`` thus follows ``i_stop`` by 8 to 263
-cycles. A stop in the cycle of ``o_done`` or after the last row read has no
-effect.
+of those rows is processed. ``o_done`` thus follows ``i_stop`` by at most 263
+cycles, and by at least 8 when the stop shortens the pass. A stop in the
+cycle of ``o_done`` or after the last row read has no effect.
 
 ``o_train_pending`` rises in the cycle after ``o_done`` of a training pass
 that made at least one update and had no load from the cycle after its
