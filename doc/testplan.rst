@@ -699,7 +699,7 @@ pass is the gate fall, which the test places against a register access.
    * - ``top_train_erasure``
      - With ``CTRL.TA_EN`` and ``VAR_STEP`` 12, and scales whose variances
        lie one or two units below an edge of the tables: a sector with a pop
-       at data bit 900 to 1,400 inside 10 trained rows, a sector split by a
+       at data bit 900 to 1,400 inside 16 trained rows, a sector split by a
        wedge after 480 to 1,600 data bits and a plain sector, each trained
        from the same set. Each is delivered good, and its write-back equals
        the expected set with the bits of the erasure span and the four after

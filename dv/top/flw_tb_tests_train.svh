@@ -30,7 +30,7 @@ localparam int TRAIN_STILL = 15;
 // that any bit of a pop that the trainer took would change the written scale
 localparam int TRAIN_EDGE_SCALES[4] = '{74, 81, 88, 97};
 localparam int TRAIN_EDGE_VAR_STEP = 12;
-localparam int TRAIN_POP_ROWS = 10;
+localparam int TRAIN_POP_ROWS = 16;
 
 localparam real    TRAIN_SNR_DB = 24.0;
 localparam longint TRAIN_GAP_BITS = 24_000;  // head travel while the bench waits
