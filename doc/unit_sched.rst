@@ -398,6 +398,35 @@ gives for the rows per pass. Sectors behind it in the queue wait for it as
 they wait for any older sector. A sector whose data field ends during the
 pass waits for the detector until the pass ends.
 
+6.5 Unit bench
+--------------
+
+The unit bench answers a training pass by reading rows 0 to ``train_rows`` - 1
+of both arrays, one row every ``TRAIN_ROW_CYCLES`` cycles, and ends it after
+the row in progress when a stop comes. It checks that every candidate is
+answered in the next cycle with exactly one training pass or skip, that a
+training pass starts only on a converged sector that still holds its samples,
+with the detector idle, no pressure and no other sector waiting for a pass,
+that every skip has one of the reasons of section 6.1, that the rows read
+carry the sector's samples and decoded bits, that ``train_rows`` is clamped as
+section 6.2 gives, that a stop comes exactly when the pressure condition is
+first seen during a training pass and only then, and that a trained sector is
+delivered with its data after its training pass. The tests below run with
+training enabled.
+
+=============================== =====================================================================
+Test                            Setting and requirement
+=============================== =====================================================================
+``sched_train``                 6 rows per pass, at least 20 training passes and 5 skips
+``sched_train_toggle``          the enable written at random times, 0 rows acting as 1, at least
+                                10 training passes
+``sched_train_pressure``        200 rows acting as 144 against fast captures, at least 3 training
+                                passes stopped by pressure
+``sched_train_wait``            a slow formatter and long rounds, so that candidates find a sector
+                                waiting for an LLR array, at least 10 skips
+``sched_train_reset``           reset in mid-traffic with training passes running
+=============================== =====================================================================
+
 7. Status
 =========
 
@@ -449,16 +478,24 @@ and as an immediate assertion of the same expression for the formal proof.
   once.
 
 ``make formal-sched8`` proves these properties, with the handshake and release
-assertions of the unit and the delivery, handover and release properties
-bound into it, on the queue of eight entries and the three slots, and
-``make formal-sched`` proves them on a queue of four entries. The
-environment announces sectors, gives capture events only where the sequence
-allows them, answers every start once and never in its own cycle, answers a
-stop within four cycles, and leaves the rows, limits, status flags and
-decoder results free. The proofs are unbounded, by k-induction at a depth of
+assertions of the unit and the delivery, handover, release and training
+properties bound into it, on the queue of eight entries and the three slots,
+and ``make formal-sched`` proves them on a queue of four entries. The
+training properties at the ports are that a training pass starts only in the
+cycle after a candidate and without the pressure of the decision cycle, that
+every candidate is answered once, and that a training pass is stopped only
+under pressure. The environment announces sectors, gives capture events only
+where the sequence allows them, answers every start once and never in its own
+cycle, answers a stop within four cycles, and leaves the rows, limits, status
+flags, decoder results, training enable and rows per pass free. A stopped
+training pass of the detector takes 8 to 263 cycles to end (detector
+section), so the release bound of the proof holds for the four cycles of its
+environment, not for the detector's own stop time. The proofs are unbounded, by k-induction at a depth of
 10 cycles, closed by invariants that tie the queue pointers, the entry
 states, the owners and the engines together. At either depth the cover task
-reaches a delivery finished by force in 12 cycles.
+reaches a delivery finished by force in 12 cycles. At the small size it
+reaches a delivery after a training pass and a training pass stopped by
+pressure in 13 cycles (``make formal-sched_cover``).
 
 9. Reset
 ========

@@ -46,6 +46,13 @@ module tb_flw_sched;
   int output_cycles = 0;
   int min_candidate_releases = 0;
   int train_rows = 8;
+  int sector_gap = 0;
+  int train_on = 0;
+  int train_toggle = 0;
+  int train_row_cycles = 20;
+  int min_trained = 0;
+  int min_skipped = 0;
+  int min_train_stops = 0;
   string test_name = "sched";
 
   // ===========================================================================
@@ -208,6 +215,8 @@ module tb_flw_sched;
   } expected_t;
 
   expected_t expected[$];
+  longint captured_at[int];
+  longint ldpc_done_at[int];
   int det_starts[int];
   int det_dones[int];
   int rounds[int];
@@ -729,6 +738,10 @@ module tb_flw_sched;
             last_changed.delete(next_tag);
             purge_history(next_tag);
             llr_release_cycle.delete(next_tag);
+            train_start_at.delete(next_tag);
+            train_done_at.delete(next_tag);
+            captured_at.delete(next_tag);
+            ldpc_done_at.delete(next_tag);
             expected.push_back(entry);
             sy_outcome <= entry.outcome;
           end
@@ -803,7 +816,7 @@ module tb_flw_sched;
             set_event(sy_tag, value);
           end
           filling  <= 1'b0;
-          sy_count <= $urandom_range(5, 40);
+          sy_count <= $urandom_range(5, 40) + sector_gap;
           sy_state <= SY_GAP;
         end
         default: begin
@@ -825,6 +838,7 @@ module tb_flw_sched;
         expected[i].captured   = 1'b1;
       end
     end
+    captured_at[tag] = cycle;
   endfunction
 
   // ===========================================================================
@@ -842,6 +856,9 @@ module tb_flw_sched;
   } det_state_e;
 
   det_state_e dt_state;
+  bit dt_training;
+  int dt_train_rows;
+  longint dt_last_done;
   int dt_count;
   int dt_tag;
   int dt_row;
@@ -860,6 +877,8 @@ module tb_flw_sched;
     if (!rst_n) begin
       dt_state <= DT_IDLE;
       dt_stop_seen <= 1'b0;
+      dt_training <= 1'b0;
+      dt_last_done <= -10;
     end else begin
       if (det_stop) begin
         if (dt_state == DT_IDLE) fail("det stop while idle");
@@ -869,7 +888,17 @@ module tb_flw_sched;
       unique case (dt_state)
         DT_IDLE: begin
           dt_stop_seen <= 1'b0;
-          if (det_start) begin
+          if (det_start && det_cmd.train) begin
+            check_train_start(cycle - dt_last_done);
+            dt_training   <= 1'b1;
+            dt_tag        <= ldpc_done_tag;
+            dt_read_rows  <= 0;
+            dt_train_rows <= int'(det_cmd.train_rows);
+            dt_row        <= 0;
+            dt_count      <= 0;
+            dt_state      <= DT_READ;
+          end else if (det_start) begin
+            dt_training      <= 1'b0;
             dt_later         <= det_cmd.later;
             dt_start_cycle   <= cycle;
             dt_start_rows    <= filling ? int'(fill_rows) : -1;
@@ -878,13 +907,17 @@ module tb_flw_sched;
           end
         end
         DT_READ: begin
-          det_sample_req.en       <= 1'b1;
-          det_sample_req.row      <= '0;
-          det_llr_req.rd_en       <= 1'b1;
-          det_llr_req.rd_row      <= '0;
-          det_llr_req.rd_quarters <= '1;
-          dt_count                <= BUF_READ_LATENCY - 1;
-          dt_state                <= DT_WAIT_READ;
+          if (dt_training) begin
+            train_row();
+          end else begin
+            det_sample_req.en       <= 1'b1;
+            det_sample_req.row      <= '0;
+            det_llr_req.rd_en       <= 1'b1;
+            det_llr_req.rd_row      <= '0;
+            det_llr_req.rd_quarters <= '1;
+            dt_count                <= BUF_READ_LATENCY - 1;
+            dt_state                <= DT_WAIT_READ;
+          end
         end
         DT_WAIT_READ: begin
           if (dt_count > 0) begin
@@ -931,8 +964,14 @@ module tb_flw_sched;
             dt_count <= dt_count - 1;
           end else begin
             det_done <= 1'b1;
-            record(dt_tag, EV_DET_DONE, 0);
-            det_dones[dt_tag] = det_dones.exists(dt_tag) ? det_dones[dt_tag] + 1 : 1;
+            dt_last_done <= cycle;
+            if (dt_training) begin
+              train_done_at[dt_tag] = cycle;
+              train_delays = widen(train_delays, cycle - train_start_at[dt_tag]);
+            end else begin
+              record(dt_tag, EV_DET_DONE, 0);
+              det_dones[dt_tag] = det_dones.exists(dt_tag) ? det_dones[dt_tag] + 1 : 1;
+            end
             dt_state <= DT_IDLE;
           end
         end
@@ -940,6 +979,172 @@ module tb_flw_sched;
         end
       endcase
       if (det_start && (dt_state != DT_IDLE)) fail("det start while busy");
+    end
+  end
+
+  // ===========================================================================
+  // Training passes
+  // ===========================================================================
+
+  // A training pass reads rows 0 to R - 1 of both arrays, one row every
+  // train_row_cycles cycles, and writes nothing. A stop ends it after the
+  // row in progress.
+  longint train_start_at[int];
+  longint train_done_at[int];
+  int trained_count = 0;
+  int skipped_count = 0;
+  int train_stops = 0;
+  int candidates = 0;
+  int ldpc_done_tag = -1;
+  spread_t train_delays = '{default: 0};
+  int dt_read_rows;
+
+  function automatic int clamp_rows(int rows);
+    return (rows == 0) ? 1 : ((rows > 144) ? 144 : rows);
+  endfunction
+
+  // A waiting sector holds its samples after its capture and waits for a
+  // pass: its first one, or a later one after a round that did not finish it
+  function automatic bit waits_for_det(expected_t entry, longint cutoff);
+    int tag = entry.tag;
+    int passes = det_starts.exists(tag) ? det_starts[tag] : 0;
+    int done_rounds = rounds.exists(tag) ? rounds[tag] : 0;
+    if (!entry.captured || entry.released || (entry.outcome != OUT_NORMAL)) return 1'b0;
+    if (!captured_at.exists(tag) || (captured_at[tag] > cutoff)) return 1'b0;
+    if (passes == 0) return 1'b1;
+    if ((done_rounds != passes) || (ldpc_done_at[tag] > cutoff)) return 1'b0;
+    return !last_sz[tag] && (passes < pass_limit_of(
+        tag
+    )) && ((iter_sum.exists(
+        tag
+    ) ? iter_sum[tag] : 0) < total_of(
+        tag
+    ));
+  endfunction
+
+  // At the start seen by the detector, the decision was taken three cycles
+  // before: the detector was idle then and no other sector waited for it
+  function automatic void check_train_start(longint since_done);
+    int tag = ldpc_done_tag;
+    if (since_done < 3) fail($sformatf("training pass %0d cycles after a pass ended", since_done));
+    if (!last_sz.exists(tag) || !last_sz[tag])
+      fail($sformatf("training pass of tag %0d whose round did not converge", tag));
+    if (int'(det_cmd.train_rows) != clamp_rows(train_rows))
+      fail($sformatf("training pass of %0d rows for TRAIN_ROWS %0d", det_cmd.train_rows, train_rows
+           ));
+    if (!det_cmd.later) fail("training pass without the decoder form");
+    foreach (expected[i]) begin
+      if ((expected[i].tag != tag) && waits_for_det(expected[i], cycle - 4)) begin
+        fail($sformatf(
+             "training pass of tag %0d while tag %0d waits for a pass", tag, expected[i].tag));
+      end
+    end
+    if (det_starts.exists(tag) && (det_starts[tag] >= pass_limit_of(tag)))
+      fail($sformatf("training pass of tag %0d, which gave up its samples", tag));
+    if (train_start_at.exists(tag)) fail($sformatf("second training pass of tag %0d", tag));
+    train_start_at[tag] = cycle;
+    trained_count++;
+  endfunction
+
+  task automatic train_row();
+    if (dt_read_rows < dt_train_rows) begin
+      det_sample_req.en       <= 1'b1;
+      det_sample_req.row      <= ROW_W'(dt_read_rows);
+      det_llr_req.rd_en       <= 1'b1;
+      det_llr_req.rd_row      <= ROW_W'(dt_read_rows);
+      det_llr_req.rd_quarters <= '1;
+    end
+    if ((dt_count == BUF_READ_LATENCY) && (dt_read_rows < dt_train_rows)) begin
+      if (det_sample_rdata != sample_pattern(dt_tag, dt_read_rows))
+        fail($sformatf(
+             "training pass of tag %0d read a foreign sample row %0d", dt_tag, dt_read_rows));
+      if ((dt_read_rows < LLR_ROWS_USED) && (det_llr_rdata != llr_pattern(dt_tag, DECODER_MARK)))
+        fail($sformatf(
+             "training pass of tag %0d read row %0d without decoded bits", dt_tag, dt_read_rows));
+    end
+    if (dt_count + 1 >= train_row_cycles) begin
+      dt_count <= 0;
+      if ((dt_read_rows + 1 >= dt_train_rows) || dt_stop_seen || det_stop) begin
+        dt_count <= BUF_READ_LATENCY;
+        dt_state <= DT_DRAIN;
+      end else begin
+        dt_read_rows <= dt_read_rows + 1;
+      end
+    end else begin
+      dt_count <= dt_count + 1;
+    end
+  endtask
+
+  // Decisions and stops, seen at the edges the scheduler samples
+  logic   candidate_p;
+  logic   pressure_p;
+  logic   pressure_p2;
+  logic   training_p;
+  logic   train_stop_sent;
+  longint train_seen_p;
+  longint edges = 0;
+
+  always @(posedge clk) begin
+    edges <= edges + 1;
+    if (!rst_n) begin
+      candidate_p     <= 1'b0;
+      pressure_p      <= 1'b0;
+      pressure_p2     <= 1'b0;
+      training_p      <= 1'b0;
+      train_stop_sent <= 1'b0;
+    end else begin
+      candidate_p <= ldpc_done && ldpc_result.syndrome_zero && train_en;
+      pressure_p  <= !array_free && filling;
+      pressure_p2 <= pressure_p;
+      if (ldpc_done && ldpc_result.syndrome_zero && train_en) candidates++;
+      if (train_pass && train_skip) fail("training pass and skip for one candidate");
+      if ((train_pass || train_skip) != candidate_p)
+        fail("candidate not answered in the next cycle");
+      if (train_pass != (det_start && det_cmd.train)) fail("training pass without its start");
+      if (train_pass && pressure_p2) fail("training pass started under pressure");
+      if (train_skip) check_skip();
+      if (det_stop && training_p) begin
+        if (!pressure_p2) fail("training pass stopped without pressure");
+        if (train_stop_sent) fail("training pass stopped twice");
+        train_stop_sent <= 1'b1;
+        train_stops++;
+      end else if (training_p && (train_seen_p < edges) && pressure_p2 && !train_stop_sent) begin
+        fail("training pass not stopped by pressure");
+      end
+      if (det_start && det_cmd.train) begin
+        training_p      <= 1'b1;
+        train_stop_sent <= 1'b0;
+        train_seen_p    <= edges;
+      end else if (det_done) begin
+        training_p <= 1'b0;
+      end
+    end
+  end
+
+  // A skip needs one of the reasons of the scheduler section
+  function automatic void check_skip();
+    int tag = ldpc_done_tag;
+    bit reason = 1'b0;
+    skipped_count++;
+    reason = (dt_state != DT_IDLE) || det_start || pressure_p2 || (cycle - dt_last_done < 3);
+    if (det_starts.exists(tag) && (det_starts[tag] >= pass_limit_of(tag))) reason = 1'b1;
+    foreach (expected[i]) begin
+      if (expected[i].tag == tag) reason = reason || expected[i].released;
+      else reason = reason || waits_for_det(expected[i], cycle);
+    end
+    if (!reason) fail($sformatf("tag %0d skipped with no reason", tag));
+  endfunction
+
+  // Enable written at random times, as software may do in mid-sector
+  initial begin
+    void'($value$plusargs("TRAIN=%d", train_on));
+    void'($value$plusargs("TRAIN_TOGGLE=%d", train_toggle));
+    train_en = train_on != 0;
+    if (train_toggle > 0) begin
+      forever begin
+        repeat ($urandom_range(1, train_toggle)) @(negedge clk);
+        train_en = !train_en;
+      end
     end
   end
 
@@ -1074,6 +1279,8 @@ module tb_flw_sched;
             iter_sum[ld_tag] = (iter_sum.exists(ld_tag) ? iter_sum[ld_tag] : 0) + ld_iters;
             last_sz[ld_tag] = sz;
             last_changed[ld_tag] = changed;
+            ldpc_done_at[ld_tag] = cycle;
+            ldpc_done_tag = ld_tag;
             ld_state <= LD_IDLE;
           end
         end
@@ -1239,6 +1446,10 @@ module tb_flw_sched;
         passes = det_starts.exists(tag) ? det_starts[tag] : 0;
         iters  = iter_sum.exists(tag) ? iter_sum[tag] : 0;
         check_candidate_delivery(cmd);
+        if (train_start_at.exists(tag) && !train_done_at.exists(tag))
+          fail($sformatf("tag %0d delivered during its training pass", tag));
+        if (train_start_at.exists(tag) && (!cmd.has_data || status.forced))
+          fail($sformatf("trained tag %0d delivered without data or forced", tag));
         if (status.forced) begin
           if (llr_release_cycle.exists(tag)) begin
             check_release(cmd, llr_release_cycle[tag], 1'b1);
@@ -1325,6 +1536,12 @@ module tb_flw_sched;
     void'($value$plusargs("OUTPUT_CYCLES=%d", output_cycles));
     void'($value$plusargs("MIN_CANDIDATE_RELEASES=%d", min_candidate_releases));
     void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("TRAIN_ROWS=%d", train_rows));
+    void'($value$plusargs("SECTOR_GAP=%d", sector_gap));
+    void'($value$plusargs("TRAIN_ROW_CYCLES=%d", train_row_cycles));
+    void'($value$plusargs("MIN_TRAINED=%d", min_trained));
+    void'($value$plusargs("MIN_SKIPPED=%d", min_skipped));
+    void'($value$plusargs("MIN_TRAIN_STOPS=%d", min_train_stops));
     pred_snap = '0;
     for (int p = 0; p < PATTERNS; p++) begin
       pred_snap.pattern[p] = 32'($urandom);
@@ -1348,6 +1565,8 @@ module tb_flw_sched;
       history.delete();
       forced_cycles.delete();
       llr_release_cycle.delete();
+      train_start_at.delete();
+      train_done_at.delete();
       generated = 0;
       rst_n = 1'b1;
     end
@@ -1379,6 +1598,21 @@ module tb_flw_sched;
     if ((forced_cycles.size() != 0) || (llr_release_cycle.size() != 0))
       fail("release with no forced delivery");
     report_llr_returns();
+    $display("%s: %0d candidates, %0d trained, %0d skipped, %0d training passes stopped",
+             test_name, candidates, trained_count, skipped_count, train_stops);
+    if (train_delays.count != 0)
+      $display(
+          "%s: training passes of %0d to %0d cycles", test_name, train_delays.low, train_delays.high
+      );
+    if (trained_count < min_trained)
+      fail($sformatf("%0d training passes, at least %0d wanted", trained_count, min_trained));
+    if (skipped_count < min_skipped)
+      fail($sformatf("%0d skipped candidates, at least %0d wanted", skipped_count, min_skipped));
+    if (train_stops < min_train_stops)
+      fail($sformatf(
+           "%0d training passes stopped, at least %0d wanted", train_stops, min_train_stops));
+    if (candidates != trained_count + skipped_count)
+      fail($sformatf("%0d candidates, %0d answered", candidates, trained_count + skipped_count));
     if (llr_releases < min_llr_releases) begin
       fail($sformatf(
            "%0d sectors released for an LLR array, at least %0d wanted",

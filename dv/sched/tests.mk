@@ -5,7 +5,9 @@
 SCHED_TESTS := sched_random sched_stall sched_forced sched_reset sched_release_wait \
                sched_llr_release sched_llr_release_row0 sched_llr_release_late \
                sched_llr_release_bank sched_llr_release_stall \
-               sched_llr_release_timed sched_limits sched_passes
+               sched_llr_release_timed sched_limits sched_passes \
+               sched_train sched_train_toggle sched_train_pressure sched_train_reset \
+               sched_train_wait
 TESTS       += $(SCHED_TESTS)
 
 # One build serves every test of this bench
@@ -96,3 +98,35 @@ sched_passes_SEEDS := 1 2
 # Reset in mid-traffic, with an announcement in the first cycle after it
 sched_reset_ARGS  := +TEST=sched_reset +SECTORS=80 +RESET_AT=15000
 sched_reset_SEEDS := 1 2 3
+
+# Training on every converged sector that finds the detector idle, with a
+# pass limit of three so that most sectors keep their samples to the end
+sched_train_ARGS  := +TEST=sched_train +SECTORS=200 +TRAIN=1 +TRAIN_ROWS=6 +TRAIN_ROW_CYCLES=30 \
+                     +CONVERGE=70 +MIN_TRAINED=20 +MIN_SKIPPED=5
+sched_train_SEEDS := 1 2 3
+
+# The enable written at random times, and rows of 0, which act as one row
+sched_train_toggle_ARGS  := +TEST=sched_train_toggle +SECTORS=200 +TRAIN=1 +TRAIN_TOGGLE=3000 \
+                            +TRAIN_ROWS=0 +TRAIN_ROW_CYCLES=40 +CONVERGE=70 +MIN_TRAINED=10
+sched_train_toggle_SEEDS := 1 2
+
+# Long training passes of 200 rows, which act as 144, against captures one
+# row every two cycles, so that pressure stops them
+sched_train_pressure_ARGS  := +TEST=sched_train_pressure +SECTORS=150 +TRAIN=1 +TRAIN_ROWS=200 \
+                              +TRAIN_ROW_CYCLES=8 +CONVERGE=80 +ROW_GAP=2 +MIN_TRAINED=5 \
+                              +MIN_TRAIN_STOPS=3
+sched_train_pressure_SEEDS := 1 2 3
+
+# Reset in mid-traffic with training on
+sched_train_reset_ARGS  := +TEST=sched_train_reset +SECTORS=80 +RESET_AT=15000 +TRAIN=1 \
+                           +TRAIN_ROWS=4 +TRAIN_ROW_CYCLES=30 +CONVERGE=70 +MIN_TRAINED=3
+sched_train_reset_SEEDS := 1 2
+
+# A slow formatter, long rounds and gaps between sectors, so that a sector
+# waits for an LLR array without pressure when a round converges and the
+# candidate must be skipped for it
+sched_train_wait_ARGS  := +TEST=sched_train_wait +SECTORS=150 +TRAIN=1 +TRAIN_ROWS=6 \
+                          +TRAIN_ROW_CYCLES=30 +ROW_GAP=3 +CONVERGE=90 +FMT_MIN=2500 \
+                          +FMT_MAX=3500 +ITER_CYCLES=300 +SECTOR_GAP=600 +MIN_TRAINED=1 \
+                          +MIN_SKIPPED=10
+sched_train_wait_SEEDS := 1 2 3

@@ -916,9 +916,10 @@ module flw_sched
       !forced_nxt || (!(det_start_nxt && (det_entry_nxt == candidate_r))
                       && !(ldpc_start_nxt && (ldpc_entry_nxt == candidate_r))));
 
+  // A pass finds an LLR array, and a training pass brings its own
   a_det_llr_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !det_start_nxt || ctrl_r[det_pick[PTR_W-1:0]].has_llr || llr_alloc[SLOT_W]);
+      !det_start_nxt || ctrl_r[det_source].has_llr || llr_alloc[SLOT_W]);
 
   // The LLR rule releases only the oldest sector, in or waiting for its last
   // round, and only while the candidate waits for an LLR array
