@@ -493,9 +493,9 @@ section), so the release bound of the proof holds for the four cycles of its
 environment, not for the detector's own stop time. The proofs are unbounded, by k-induction at a depth of
 10 cycles, closed by invariants that tie the queue pointers, the entry
 states, the owners and the engines together. At either depth the cover task
-reaches a delivery finished by force in 12 cycles. At the small size it
-reaches a delivery after a training pass and a training pass stopped by
-pressure in 13 cycles (``make formal-sched_cover``).
+reaches a delivery finished by force in 12 cycles, and a delivery after a
+training pass and a training pass stopped by pressure in 13 cycles
+(``make formal-sched_cover`` and ``make formal-sched8_cover``).
 
 9. Reset
 ========
