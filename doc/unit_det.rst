@@ -472,9 +472,9 @@ nothing. Of the command it uses only the target and the erasure span. With
 and on the LLR port with all four quarters. The read data hold until the next
 read returns (see the sector buffer specification, section 3.1), and the
 trainer takes field i of the row in cycle 4 + 256 j + i. ``o_busy`` is high
-from cycle 1, and ``o_done`` is asserted in cycle 256 R + 8, after the last
-update has been written. A training pass of 8 rows lasts 2,056 cycles and one
-of 144 rows 36,872 cycles.
+from cycle 1. ``o_done`` is asserted in cycle 256 R + 8, and the last update
+is complete at the end of that cycle. A training pass of 8 rows lasts 2,056
+cycles and one of 144 rows 36,872 cycles.
 
 ``i_stop`` in cycle c of a training pass, while ``o_busy`` is high, leaves the
 rows read in cycles up to c, so the pass reads R' = min(R, floor((c - 1) / 256)

@@ -240,7 +240,7 @@ module flw_det_train
   end
 
   // ===========================================================================
-  // T3: tap and variance update
+  // T3: tap update and squared error
   // ===========================================================================
 
   // Round half up after an arithmetic shift right
@@ -266,16 +266,12 @@ module flw_det_train
 
   wtap_t tap1_new;
   wtap_t tap2_new;
-  logic signed [ROUND_W-1:0] var_sum;
-  logic [VAR_W-1:0] var_new;
+  logic [SQUARE_W-1:0] square;
 
   always_comb begin
     logic signed [PROD_W-1:0] gradient1;
     logic signed [PROD_W-1:0] gradient2;
     logic [WHITE_W-1:0] magnitude;
-    logic [SQUARE_W-1:0] square;
-    logic [VAR_W-1:0] var_old;
-    logic signed [ROUND_W-1:0] var_diff;
     gradient1 = s3_error_r * s3_noise1_r;
     gradient2 = s3_error_r * s3_noise2_r;
     tap1_new  = tap_update(tap1_r[s3_pattern_r], gradient1, tap_step_r);
@@ -288,14 +284,6 @@ module flw_det_train
       magnitude = WHITE_W'(s3_error_r);
     end
     square = magnitude * magnitude;
-    if (fresh_r[s3_pattern_r]) begin
-      var_old = VAR_W'(TRAIN_VARIANCE[scale_r[s3_pattern_r]]);
-    end else begin
-      var_old = var_r[s3_pattern_r];
-    end
-    var_diff = (ROUND_W'(square) <<< 3) - ROUND_W'(var_old);
-    var_sum  = ROUND_W'(var_old) + round_shift(var_diff, var_step_r);
-    var_new  = VAR_W'(var_sum);
   end
 
   assign write3 = s3_valid_r && !void_r && !i_load;
@@ -305,7 +293,7 @@ module flw_det_train
 
   logic s4_valid_r;
   pattern_t s4_pattern_r;
-  logic [VAR_W-1:0] s4_var_r;
+  logic [SQUARE_W-1:0] s4_square_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -317,12 +305,57 @@ module flw_det_train
 
   always_ff @(posedge i_clk) begin
     s4_pattern_r <= s3_pattern_r;
-    s4_var_r     <= var_new;
+    s4_square_r  <= square;
   end
 
   // ===========================================================================
-  // T4: scale and bias of the new variance
+  // T4: variance average
   // ===========================================================================
+
+  // The average reads and writes its pattern in this one stage, so it runs
+  // in bit order without forwarding
+  logic write4;
+  logic signed [ROUND_W-1:0] var_sum;
+  logic [VAR_W-1:0] var_new;
+
+  always_comb begin
+    logic [VAR_W-1:0] var_old;
+    logic signed [ROUND_W-1:0] var_diff;
+    if (fresh_r[s4_pattern_r]) begin
+      var_old = VAR_W'(TRAIN_VARIANCE[scale_r[s4_pattern_r]]);
+    end else begin
+      var_old = var_r[s4_pattern_r];
+    end
+    var_diff = (ROUND_W'(s4_square_r) <<< 3) - ROUND_W'(var_old);
+    var_sum  = ROUND_W'(var_old) + round_shift(var_diff, var_step_r);
+    var_new  = VAR_W'(var_sum);
+  end
+
+  assign write4 = s4_valid_r && !void_r && !i_load;
+
+  logic s5_valid_r;
+  pattern_t s5_pattern_r;
+  logic [VAR_W-1:0] s5_var_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= write4;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s5_pattern_r <= s4_pattern_r;
+    s5_var_r     <= var_new;
+  end
+
+  // ===========================================================================
+  // T5: scale and bias of the new variance
+  // ===========================================================================
+
+  // The last pattern of a pass takes its scale and bias at the end of the
+  // done cycle, before the pending flag can rise
 
   logic [NOISE_W-1:0] scale_new;
   logic [NOISE_W-1:0] bias_new;
@@ -335,10 +368,10 @@ module flw_det_train
     exponent = 0;
     mantissa = '0;
     for (int b = VAR_W - 1; b >= int'(TRAIN_EXP_FIRST); b--) begin
-      if (!found && s4_var_r[b]) begin
+      if (!found && s5_var_r[b]) begin
         found = 1'b1;
         exponent = EXP_W'(b - int'(TRAIN_EXP_FIRST));
-        mantissa = s4_var_r[b-1-:TRAIN_MANT_W];
+        mantissa = s5_var_r[b-1-:TRAIN_MANT_W];
       end
     end
     if (found) begin
@@ -366,14 +399,16 @@ module flw_det_train
       fresh_r <= '1;
     end else begin
       if (write3) begin
-        tap1_r[s3_pattern_r]  <= tap1_new;
-        tap2_r[s3_pattern_r]  <= tap2_new;
-        var_r[s3_pattern_r]   <= var_new;
-        fresh_r[s3_pattern_r] <= 1'b0;
+        tap1_r[s3_pattern_r] <= tap1_new;
+        tap2_r[s3_pattern_r] <= tap2_new;
       end
-      if (s4_valid_r) begin
-        scale_r[s4_pattern_r] <= scale_new;
-        bias_r[s4_pattern_r]  <= bias_new;
+      if (write4) begin
+        var_r[s4_pattern_r]   <= var_new;
+        fresh_r[s4_pattern_r] <= 1'b0;
+      end
+      if (s5_valid_r) begin
+        scale_r[s5_pattern_r] <= scale_new;
+        bias_r[s5_pattern_r]  <= bias_new;
       end
     end
   end
@@ -395,15 +430,15 @@ module flw_det_train
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_field.valid |-> i_active);
 
   a_writes_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write3 || s4_valid_r) |-> i_active);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write3 || write4 || s5_valid_r) |-> i_active);
 
   a_variance_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write3 |-> (var_sum >= 0) && (int'(var_sum) <= int'(TRAIN_VAR_MAX)));
+      write4 |-> (var_sum >= 0) && (int'(var_sum) <= int'(TRAIN_VAR_MAX)));
 
   a_table_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r && (int'(s4_var_r) >= int'(FLOOR_VAR)) |-> (scale_new != '0));
+      s5_valid_r && (int'(s5_var_r) >= int'(FLOOR_VAR)) |-> (scale_new != '0));
 
   a_taken_when_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken |-> o_pending);
