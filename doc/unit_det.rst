@@ -508,6 +508,11 @@ Bits    Name       Reset   Content
 19:16   K_DEC      1       share of the decoder extrinsic, unsigned, eighths
 ======= ========== ======= ===================================================
 
+The channel cost, and with it the extrinsic value, grows with the square of
+the predictor scales. Trained scales are usually well above the reset scale
+of 64, so K_EXT is to be lowered by about (64 / S)^2 for the mean trained
+scale S, to keep the output range that the reset predictors gave.
+
 The step sizes of the trainer are fields of ``TRAIN_CTRL``, given below. A
 write acts from the next training pass, because they are sampled with its
 ``i_start``.
