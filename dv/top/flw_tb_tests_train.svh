@@ -107,8 +107,8 @@ function automatic void train_check_tables();
   for (int x = 6; x <= 16; x++) begin
     for (int m = 0; m < 16; m++) begin
       real centre = real'(longint'(1) << x) * (1.0 + (real'(m) + 0.5) / 16.0);
-      int  scale = int'(2048.0 / $sqrt(centre) + 0.5);
-      int  bias = int'(8.0 * $ln(centre / 64.0) + 0.5);
+      int  scale = int'(2048.0 / $sqrt(centre));
+      int  bias = int'(8.0 * $ln(centre / 64.0));
 
       if (scale > 255) scale = 255;
       if (scale != TRAIN_SCALE_TABLE[x-6][m] || bias != TRAIN_BIAS_TABLE[x-6][m]) begin
