@@ -676,6 +676,7 @@ task automatic train_pressure(int iterations, string name, output flw_tb_sector 
   logic [31:0] limits = {9'h0, 7'(iterations), 2'h0, 6'(iterations), 4'h0, 4'd1};
   longint      capture_start;
   longint      capture_end;
+  bit          read_done = 1'b0;
 
   sectors.delete();
   for (int i = 0; i < 4; i++) sectors.push_back(train_place((i == 3) ? TRAIN_GAP_BITS : 64));
@@ -693,6 +694,7 @@ task automatic train_pressure(int iterations, string name, output flw_tb_sector 
       end
       capture_end = sink.cycle;
       media.reading = 1'b0;
+      read_done = 1'b1;
     end
     begin
       // Reset limits from the second sector on
@@ -704,6 +706,7 @@ task automatic train_pressure(int iterations, string name, output flw_tb_sector 
       train_poll();
     end
     begin
+      wait (read_done);
       wait_delivered(announced.size());
       wait_cycles(20);
       train_polling = 1'b0;
