@@ -3,6 +3,7 @@ rtl/flw_code_pkg.sv
 rtl/regs/flw_regs_pkg.sv
 rtl/itr/flw_farrow_pkg.sv
 rtl/det/flw_det_pkg.sv
+rtl/det/flw_det_train_pkg.sv
 rtl/eq/flw_eq_pkg.sv
 rtl/fe/flw_fe_pkg.sv
 rtl/itr/flw_itr_pkg.sv
@@ -31,6 +32,7 @@ rtl/det/flw_det_const.sv
 rtl/det/flw_det_store.sv
 rtl/det/flw_det_window.sv
 rtl/det/flw_det_engine.sv
+rtl/det/flw_det_train.sv
 rtl/det/flw_det_pass.sv
 rtl/det/flw_det_llr.sv
 rtl/eq/flw_eq_lms.sv

@@ -75,6 +75,13 @@ module flw_top
   limit_set_t                 limit_snap;
   logic                       stat_clear;
   logic                       vga_load;
+  train_cfg_t                 train_cfg;
+  logic                       train_load;
+  logic                       train_taken;
+  logic                       train_pending;
+  predictor_set_t             train_set;
+  logic                       train_pass;
+  logic                       train_skip;
 
   logic                       announce;
   frag_t                      announce_frag;
@@ -126,6 +133,13 @@ module flw_top
       .o_stat_clear    (stat_clear),
       .o_vga_load      (vga_load),
       .i_boundary      (boundary),
+      .o_train_cfg     (train_cfg),
+      .o_train_load    (train_load),
+      .o_train_taken   (train_taken),
+      .i_train_pending (train_pending),
+      .i_train_set     (train_set),
+      .i_train_pass    (train_pass),
+      .i_train_skip    (train_skip),
       .i_deliver_valid (deliver_valid),
       .i_deliver_status(deliver_status),
       .i_wst_valid     (wst_valid),
@@ -392,6 +406,8 @@ module flw_top
       .i_limit_snap   (limit_snap),
       .i_last_pass_row(cfg.last_pass_row),
       .i_release_row  (cfg.release_row),
+      .i_train_en     (train_cfg.enable),
+      .i_train_rows   (train_cfg.rows),
       .o_sample_owner (sample_owner),
       .o_llr_owner    (llr_owner),
       .o_det_start    (det_start),
@@ -409,6 +425,8 @@ module flw_top
       .i_fmt_done     (fmt_done),
       .o_lost         (lost),
       .o_forced       (),
+      .o_train_pass   (train_pass),
+      .o_train_skip   (train_skip),
       .o_queue_depth  (queue_depth),
       .o_busy         (sched_busy)
   );
@@ -447,7 +465,13 @@ module flw_top
       .o_sample_req   (det_sample_req),
       .i_sample_rdata (det_sample_rdata),
       .o_llr_req      (det_llr_req),
-      .i_llr_rdata    (det_llr_rdata)
+      .i_llr_rdata    (det_llr_rdata),
+      .i_train_cfg    (train_cfg),
+      .i_pred_active  (pred_snap),
+      .i_train_load   (train_load),
+      .i_train_taken  (train_taken),
+      .o_train_pending(train_pending),
+      .o_train_set    (train_set)
   );
 
   flw_ldpc u_ldpc (
@@ -506,5 +530,32 @@ module flw_top
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_tvalid);
   a_no_wb_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_wb_valid);
+
+  // A training pass reads its rows of both arrays and writes neither
+  logic             training_r;
+  logic [ROW_W-1:0] training_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      training_r      <= 1'b0;
+      training_rows_r <= '0;
+    end else if (det_start) begin
+      training_r      <= det_cmd.train;
+      training_rows_r <= det_cmd.train_rows;
+    end else if (det_done) begin
+      training_r <= 1'b0;
+    end
+  end
+
+  a_train_reads_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      training_r |-> !det_llr_req.wr_en && !(det_sample_req.en && det_sample_req.we));
+  a_train_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      training_r |-> (!det_sample_req.en || (det_sample_req.row < training_rows_r))
+      && (!det_llr_req.rd_en || (det_llr_req.rd_row < training_rows_r)));
+  a_train_taken_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (train_taken && !(training_r && det_done)) |=> !train_pending);
 
 endmodule
