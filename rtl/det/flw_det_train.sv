@@ -294,6 +294,22 @@ module flw_det_train
   logic s4_valid_r;
   pattern_t s4_pattern_r;
   logic [SQUARE_W-1:0] s4_square_r;
+  logic [VAR_W-1:0] s4_var_old_r;
+  logic write4;
+  logic [VAR_W-1:0] var_new;
+  logic [VAR_W-1:0] var_old;
+
+  // The average of the update one bit ahead is written at the end of this
+  // cycle, so it is forwarded here
+  always_comb begin
+    if (write4 && (s4_pattern_r == s3_pattern_r)) begin
+      var_old = var_new;
+    end else if (fresh_r[s3_pattern_r]) begin
+      var_old = VAR_W'(TRAIN_VARIANCE[scale_r[s3_pattern_r]]);
+    end else begin
+      var_old = var_r[s3_pattern_r];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -306,28 +322,19 @@ module flw_det_train
   always_ff @(posedge i_clk) begin
     s4_pattern_r <= s3_pattern_r;
     s4_square_r  <= square;
+    s4_var_old_r <= var_old;
   end
 
   // ===========================================================================
   // T4: variance average
   // ===========================================================================
 
-  // The average reads and writes its pattern in this one stage, so it runs
-  // in bit order without forwarding
-  logic write4;
   logic signed [ROUND_W-1:0] var_sum;
-  logic [VAR_W-1:0] var_new;
 
   always_comb begin
-    logic [VAR_W-1:0] var_old;
     logic signed [ROUND_W-1:0] var_diff;
-    if (fresh_r[s4_pattern_r]) begin
-      var_old = VAR_W'(TRAIN_VARIANCE[scale_r[s4_pattern_r]]);
-    end else begin
-      var_old = var_r[s4_pattern_r];
-    end
-    var_diff = (ROUND_W'(s4_square_r) <<< 3) - ROUND_W'(var_old);
-    var_sum  = ROUND_W'(var_old) + round_shift(var_diff, var_step_r);
+    var_diff = (ROUND_W'(s4_square_r) <<< 3) - ROUND_W'(s4_var_old_r);
+    var_sum  = ROUND_W'(s4_var_old_r) + round_shift(var_diff, var_step_r);
     var_new  = VAR_W'(var_sum);
   end
 
