@@ -714,7 +714,7 @@ pass is the gate fall, which the test places against a register access.
        trained from the reset predictors.
    * - ``top_train_load``
      - The sectors of ``top_load`` read twice at the operating SNR, with
-       ``EN`` clear and then set at the register's steps, 12 sectors in CI
+       ``EN`` clear and then set at the register's steps, 20 sectors in CI
        and 200 with ``make train-load-long``. Every sector must be delivered
        once and in order, with the failures the 1e-2 point allows, the
        counters must add up to the sectors with ``syndrome_zero``, and
@@ -722,6 +722,78 @@ pass is the gate fall, which the test places against a register access.
        share of sectors trained on and the delay added to delivery, from the
        end of the data field to the last beat, and fails when the mean delay
        exceeds one pass and one decoder iteration.
+
+Training against the reference model
+====================================
+
+In every test whose name begins with ``top_train``, and in any read test run
+with ``+train_compare``, a monitor at the ports of ``flw_det`` runs the C
+model's trainer on each training pass and compares its set with the block's
+at every write-back. The monitor takes the rows that the pass reads, from the
+sample and LLR requests and the data ``BUF_READ_LATENCY`` cycles later, with
+the target and erasure span of the command, the step sizes of
+``i_train_cfg`` and the rows R' that a stop leaves, and gives them to the
+model trainer of ``model/flw_train.c``. Its checks are listed in the table
+below.
+
+.. list-table:: Checks of the training monitor
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Write-back
+     - At every ``i_train_taken`` with updates pending in the model,
+       ``o_train_set`` equals the model's set in register form, pattern by
+       pattern.
+   * - Loads
+     - At every ``i_train_load``, ``i_pred_active`` equals the active set
+       that the monitor keeps: the reset predictors, the trained set after a
+       write-back with ``EN`` set in the boundary cycle, and the shadow set
+       written over APB after a predictor bank switch. A load comes in the
+       cycle after a write that sets ``EN`` from 0 to 1, and no load comes
+       without a bank switch or such a write. The model is loaded from the
+       monitor's set.
+   * - Pending
+     - ``o_train_pending`` follows the model at every edge, low during a
+       training pass.
+   * - Pass timing
+     - Row j is read in cycle 1 + 256 j of the pass on both ports, the LLR
+       read with all four quarters, nothing is written, and ``o_done`` comes
+       in cycle 256 R' + 8.
+
+The test below is registered in ``dv/top/tests_train_model.mk``.
+
+.. list-table:: Training tests against the reference model
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_train_converge``
+     - Zone 4, 14 dB and transition jitter of 0.12 T, so that the jitter
+       carries about 57% of the noise at the bit centres (plant section,
+       Jitter plant), a frequency offset within +-0.1%, and ``TRAIN_CTRL``
+       with ``EN``, ``TAP_STEP`` 2, ``VAR_STEP`` 8 and 144 rows. Eight
+       sectors are written and read one at a time from the reset
+       predictors. Each of the first six is delivered good and trained on,
+       its training pass reads exactly the rows that flw_sync wrote and the
+       written bits, and ``PRED_ACTIVE`` then reads the monitor's active
+       set. ``EN`` is cleared before the last two, which must decode with
+       the trained set in their pass commands. ``TRAIN_PASSES`` is 6 and
+       ``TRAIN_SKIPPED`` 0. The trained set is then compared, pattern by
+       pattern, with the least-squares predictors that the test computes
+       in floating point from the written bits and the sample rows of the
+       six sectors. A tap must lie within 4 x 64 sqrt(mu J / 2) register
+       steps of the fit, the LMS spread at mu = 2^-(TAP_STEP + 5) and the
+       fit's error power J, plus 64 abs(P) exp(-mu lambda N) for the slowest
+       mode after N updates of the pattern (lambda the smaller eigenvalue of
+       its noise correlation) and one step for the floor of T >> 8. The
+       variance, 2,048 J + 8/3 in the trainer's units (8/3 from the floor of
+       e to 1/16), gets 4 sqrt(w / (2 - w)) sd(8 a^2) + 3 with w =
+       2^-VAR_STEP and the spread sd of the squared error taken from the
+       fit's residuals, and the scale and bias must lie between the table
+       entries of the two ends of that interval.
 
 Code coverage
 =============
