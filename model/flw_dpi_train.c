@@ -6,6 +6,11 @@
 
 #include "flw_train.h"
 
+/* The simulator builds these files as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* Sector image of one training pass, one element per call */
 static int8_t samples[FLW_N_BITS];
 static uint8_t bits[FLW_N_BITS];
@@ -118,3 +123,7 @@ int flw_dpi_train_state(int which, int pattern)
     default: return 0;
   }
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -185,7 +185,7 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 # CI. The trained runs first train on TRAIN_SECTORS sectors of their own and
 # then count the same sectors as the reset runs. The trained scales are about
 # twice the reset one, which multiplies the detector's LLRs by about four, so
-# the trained set is also run with DET_CFG.K_EXT at TRAIN_K_EXT.
+# the trained set is run with DET_CFG.K_EXT at TRAIN_K_EXT.
 TRAIN_SECTORS       ?= 20
 TRAIN_ARGS          ?= --train-rows 144 --tap-step 2 --var-step 8
 TRAIN_K_EXT         ?= 2
@@ -200,7 +200,6 @@ train_run    = $(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --sn
   --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(if $(3),--jitter-share $(TRAIN_JITTER_SHARE))
 train_points = $(foreach snr,$(TRAIN_$(if $(2),JITTER_)SNRS_$(1)), \
   "$(call train_run,$(1),$(snr),$(2))" \
-  "$(call train_run,$(1),$(snr),$(2)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS)" \
   "$(call train_run,$(1),$(snr),$(2)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT)")
 
 errate-train: $(MODEL_BUILD)/errate_fixed
@@ -208,11 +207,9 @@ errate-train: $(MODEL_BUILD)/errate_fixed
 	  $(foreach zone,0 7,$(call train_points,$(zone)) $(call train_points,$(zone),jitter)))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 0 7 \
 	  --row "reset predictors, AWGN" fixed-frontend-zone{zone} \
-	  --row "trained predictors, AWGN" fixed-frontend-zone{zone}-trained \
-	  --row "trained predictors and K_EXT, AWGN" fixed-frontend-zone{zone}-trained-kext$(TRAIN_K_EXT) \
+	  --row "trained predictors, AWGN" fixed-frontend-zone{zone}-trained-kext$(TRAIN_K_EXT) \
 	  --row "reset predictors, jitter" fixed-frontend-zone{zone}-jitter \
-	  --row "trained predictors, jitter" fixed-frontend-zone{zone}-jitter-trained \
-	  --row "trained predictors and K_EXT, jitter" fixed-frontend-zone{zone}-jitter-trained-kext$(TRAIN_K_EXT) \
+	  --row "trained predictors, jitter" fixed-frontend-zone{zone}-jitter-trained-kext$(TRAIN_K_EXT) \
 	  $(MODEL_BUILD)/errate_train.txt
 
 # ============================================================================
