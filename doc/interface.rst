@@ -666,7 +666,11 @@ first ``TRAIN_CTRL.ROWS`` rows of the sector's samples and decoded bits, and
 the sector is then delivered with the packet and status word that it would
 have without training. A sector that ends with zero syndrome while ``EN`` is
 set and is not trained on is skipped. ``TRAIN_PASSES`` and ``TRAIN_SKIPPED``
-count the two cases, and a failed sector counts in neither. When the pressure
+count the two cases. A sector whose last round does not end with zero
+syndrome counts in neither. The CRC is checked only at delivery, so a sector
+whose round ends with zero syndrome and whose CRC then fails (for example
+one read with a wrong LBA) is a candidate like any other, and its hard
+decisions, a codeword, are trained on. When the pressure
 condition comes up during a training pass, the pass ends at its next row and
 the updates already made stand. A training pass delays the delivery of its
 sector, and of the sectors queued behind it, by at most its own length.
@@ -715,10 +719,15 @@ write acts in the cycle of its access phase.
    * - A load (a predictor bank switch, or a write that sets ``EN``) during
        a training pass
      - The pass ends its updates, runs to its end and is not written back.
-   * - A training pass that ends in the boundary cycle of a predictor bank
-       switch, with the next cycle a boundary too
-     - No write-back in the next cycle, which is the cycle of the load. The
-       load drops the updates of the pass.
+   * - A boundary in the cycle of a load, the cycle after a predictor bank
+       switch or after a write that sets ``EN``, with updates pending (for
+       example those of a training pass that ended in the boundary cycle of
+       the switch)
+     - No write-back in the load cycle. The load drops the pending updates.
+   * - A write that sets ``EN`` from 0 to 1 with its access phase in the
+       cycle before a boundary, with updates pending
+     - The boundary is the load cycle, so no write-back is made there and the
+       load drops the updates.
    * - An APB read of ``PRED_ACTIVE`` whose setup phase is in the boundary
        cycle of a write-back
      - The read returns the value before the write-back. A read set up in the

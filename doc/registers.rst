@@ -36,9 +36,11 @@ or any cycle in which the read gate is low and no sector is between its
 announcement and the end of its data field.
 
 A request written in cycle ``t`` (the access phase of the write) is applied at
-the first boundary after cycle ``t``. In the cycle after that boundary the
-``BANK_SWITCH`` bit reads zero, ``IRQ_STATUS.BANK`` is set and the predictor
-and limit sets read back the new values. A sector announced in the boundary
+the first boundary after cycle ``t``. A read whose setup phase is in the
+cycle after that boundary, or later, finds the ``BANK_SWITCH`` bit zero,
+``IRQ_STATUS.BANK`` set and the new predictor and limit sets, and a read
+whose setup phase is in the boundary cycle finds the values before the
+switch. A sector announced in the boundary
 cycle already takes the new sets, and a sector keeps the predictor and limit
 sets of its announcement cycle for all of its processing.
 

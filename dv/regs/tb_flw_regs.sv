@@ -691,6 +691,38 @@ module tb_flw_regs;
       write_reg(12'h148, 32'h0040_0000);
     end
 
+    // A write that sets EN with its access phase in the cycle before a
+    // boundary: the boundary is the load cycle, so no write-back and no take
+    begin
+      predictor_set_t kept;
+      predictor_set_t trained;
+      write_reg(12'h03C, 32'h0008_0840);
+      kept = pred_active;
+      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      train_set   = trained;
+      train_takes = 0;
+      @(negedge clk);
+      psel   = 1'b1;
+      pwrite = 1'b1;
+      paddr  = 12'h03C;
+      pwdata = 32'h0008_0841;
+      pstrb  = 4'hF;
+      @(negedge clk);
+      penable = 1'b1;
+      @(negedge clk);
+      psel          = 1'b0;
+      penable       = 1'b0;
+      boundary      = 1'b1;
+      train_pending = 1'b1;
+      #0.1;
+      check(train_load && !train_taken, "taken in the load cycle of an enable write");
+      @(negedge clk);
+      boundary      = 1'b0;
+      train_pending = 1'b0;
+      check(pred_active == kept, "trained set written in the load cycle of an enable write");
+      check(train_takes == 0, "a take in the load cycle of an enable write");
+    end
+
     // A write that clears EN in the boundary cycle: the write-back is made
     begin
       predictor_set_t trained;
