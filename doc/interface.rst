@@ -658,22 +658,22 @@ choice of sectors in the scheduler unit section.
 
 A sector is trained on when its last decoder round ends with zero syndrome
 while ``EN`` is set, the detector is idle, no other sector waits for a
-detector pass and the pressure condition of the forced release does not
-hold, that is, no newer sector is being captured into the last free sample
-array. A sector whose last detector pass used up the pass limit has given up
-its samples by then and is not trained on either. The training pass reads the
+detector pass and the pressure condition of the forced release does not hold,
+that is, no newer sector is being captured into the last free sample array. A
+sector whose last detector pass used up the pass limit has given up its
+samples by then and is not trained on either. The training pass reads the
 first ``TRAIN_CTRL.ROWS`` rows of the sector's samples and decoded bits, and
 the sector is then delivered with the packet and status word that it would
 have without training. A sector that ends with zero syndrome while ``EN`` is
 set and is not trained on is skipped. ``TRAIN_PASSES`` and ``TRAIN_SKIPPED``
-count the two cases. A sector whose last round does not end with zero
-syndrome counts in neither. The CRC is checked only at delivery, so a sector
-whose round ends with zero syndrome and whose CRC then fails (for example
-one read with a wrong LBA) is a candidate like any other, and its hard
-decisions, a codeword, are trained on. When the pressure
-condition comes up during a training pass, the pass ends at its next row and
-the updates already made stand. A training pass delays the delivery of its
-sector, and of the sectors queued behind it, by at most its own length.
+count the two cases. A sector whose last round does not end with zero syndrome
+counts in neither. The CRC is checked only at delivery, so a sector whose
+round ends with zero syndrome and whose CRC then fails (for example one read
+with a wrong LBA) is a candidate like any other, and its hard decisions, a
+codeword, are trained on. When the pressure condition comes up during a
+training pass, the pass ends at its next row and the updates already made
+stand. A training pass delays the delivery of its sector, and of the sectors
+queued behind it, by at most its own length.
 
 The working set is loaded from the active predictor set at reset, in the
 cycle after a predictor bank switch and in the cycle after the access phase
