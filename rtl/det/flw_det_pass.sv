@@ -549,6 +549,10 @@ module flw_det_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_train_start |-> (int'(i_cmd.train_rows) >= 1) && (int'(i_cmd.train_rows) <= COLUMNS));
 
+  c_train_stop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == DET_TRAIN) && i_stop && (row_next_r < limit_r));
+
   a_train_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == DET_TRAIN) |-> (sched_r == '0) && !capture.valid);

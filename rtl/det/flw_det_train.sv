@@ -254,14 +254,16 @@ module flw_det_train
   function automatic wtap_t tap_update(wtap_t tap, logic signed [PROD_W-1:0] gradient,
                                        logic [STEP_W-1:0] shift);
     logic signed [ROUND_W-1:0] moved;
+    wtap_t result;
     moved = ROUND_W'(tap) - round_shift(ROUND_W'(gradient), shift);
     if (int'(moved) > WTAP_MAX) begin
-      return wtap_t'(WTAP_MAX);
+      result = wtap_t'(WTAP_MAX);
     end else if (int'(moved) < WTAP_MIN) begin
-      return wtap_t'(WTAP_MIN);
+      result = wtap_t'(WTAP_MIN);
     end else begin
-      return wtap_t'(moved);
+      result = wtap_t'(moved);
     end
+    return result;
   endfunction
 
   wtap_t tap1_new;
@@ -456,6 +458,26 @@ module flw_det_train
 
   a_set_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_active && !i_load |=> $stable(o_set));
+
+  c_tap_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pattern_forward && trained);
+
+  c_variance_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && write4 && (s4_pattern_r == s3_pattern_r));
+
+  c_fresh_variance :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) write3 && fresh_r[s3_pattern_r]);
+
+  c_tap_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      write3 && ((int'(tap1_new) == WTAP_MAX) || (int'(tap1_new) == WTAP_MIN)));
+
+  c_load_in_pass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_load && i_active && made_r);
+
+  c_pending_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && i_active);
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
