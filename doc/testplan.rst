@@ -667,7 +667,8 @@ pass is the gate fall, which the test places against a register access.
        ``EN`` cleared at data bit 12,000: neither trained nor skipped.
        ``EN`` cleared in a 40-row pass: the sector is delivered after the
        pass, ``TRAIN_PASSES`` counts it and no write-back follows. ``EN`` set
-       in the boundary cycle after a pass that ended while it was clear: no
+       in the boundary cycle after a pass that ended while it was clear, or
+       one cycle before it, so that the boundary is the load cycle: no
        write-back, and the held sector is trained from the active set.
        ``EN`` cleared in the boundary cycle of a write-back: made, and one
        cycle earlier: dropped, and the held sector is neither trained nor

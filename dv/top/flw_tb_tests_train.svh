@@ -335,8 +335,9 @@ endfunction
 // =============================================================================
 
 // The enable written in mid-sector, cleared in mid-sector and in a training
-// pass, set at the boundary after a pass that ended while it was clear, and
-// cleared at the boundary of a write-back and one cycle before it
+// pass, set at the boundary after a pass that ended while it was clear and
+// one cycle before it, and cleared at the boundary of a write-back and one
+// cycle before it
 task automatic test_train_enable();
   flw_tb_sector sectors[$];
   train_set_t   set;
@@ -345,8 +346,8 @@ task automatic test_train_enable();
   logic [31:0]  value;
   int           waited;
 
-  train_setup($urandom_range(2), 10);
-  for (int i = 0; i < 10; i++) sectors.push_back(train_place((i % 2 == 0) ? 64 : TRAIN_GAP_BITS));
+  train_setup($urandom_range(2), 12);
+  for (int i = 0; i < 12; i++) sectors.push_back(train_place((i % 2 == 0) ? 64 : TRAIN_GAP_BITS));
   check_register(REG_TRAIN_CTRL, TRAIN_CTRL_RESET, "TRAIN_CTRL after reset");
   train_check_active({PATTERNS{PRED_RESET}}, "PRED_ACTIVE after reset");
 
@@ -409,41 +410,52 @@ task automatic test_train_enable();
   train_expect_counts(2, 0, "enable cleared in a training pass");
   train_check_active(set, "predictors after a pass that ended with the enable clear");
 
-  // A pass that ended while the enable was clear, then the enable set at the
-  // boundary: no write-back there, and the load drops the updates
-  set = train_random_set();
-  train_switch(set);
-  train_enable(train_ctrl(1'b1));
-  fork
-    train_hold_pair(sectors[4], sectors[5]);
-    begin
-      int passes;
-      int skipped;
-      waited = 0;
-      do begin
-        train_counts(passes, skipped);
-        waited++;
-      end while (passes < 3 && waited < TRAIN_WAIT_CYCLES / 4);
-      apb.write(REG_TRAIN_CTRL, train_ctrl(1'b0));
-    end
-  join
-  void'(expect_good(sectors[4], "sector whose pass ended with the enable clear"));
-  gate_at_write(1'b0, 0, REG_TRAIN_CTRL, train_ctrl(1'b1), -1.0, seen, fall_time);
-  if (seen != 0) fail($sformatf("enable write placed %0d edges from the gate fall", seen));
-  train_check_active(set, "predictors after the enable was set at the boundary");
-  train_loaded  = set;
-  train_touched = '0;
-  train_close_pair();
-  train_note_pass(sectors[5], "sector after the enable was set at the boundary");
-  train_expect_counts(4, 0, "enable set at the boundary");
-  train_check_active(train_image(train_loaded, train_touched),
-                     "write-back of the sector after the enable was set at the boundary");
+  // A pass that ended while the enable was clear, then the enable set in the
+  // boundary cycle and one cycle before it, which makes the boundary the load
+  // cycle. Neither makes a write-back, and the load drops the updates.
+  for (int offset = 0; offset <= 1; offset++) begin
+    flw_tb_sector first = sectors[4+2*offset];
+    flw_tb_sector held = sectors[5+2*offset];
+    string        name = $sformatf("enable set %0d edges before the boundary", offset);
+    int           passes;
+    int           skipped;
+
+    set = train_random_set();
+    train_switch(set);
+    train_enable(train_ctrl(1'b1));
+    train_counts(passes, skipped);
+    fork
+      train_hold_pair(first, held);
+      begin
+        int seen_passes;
+        int seen_skipped;
+        waited = 0;
+        do begin
+          train_counts(seen_passes, seen_skipped);
+          waited++;
+        end while (seen_passes <= passes && waited < TRAIN_WAIT_CYCLES / 4);
+        apb.write(REG_TRAIN_CTRL, train_ctrl(1'b0));
+      end
+    join
+    void'(expect_good(first, $sformatf("%s: sector whose pass ended with the enable clear",
+                                       name)));
+    gate_at_write(1'b0, offset, REG_TRAIN_CTRL, train_ctrl(1'b1), -1.0, seen, fall_time);
+    if (seen != offset) fail($sformatf("%s: placed %0d edges before", name, seen));
+    train_check_active(set, $sformatf("%s: predictors after the boundary", name));
+    train_loaded  = set;
+    train_touched = '0;
+    train_close_pair();
+    train_note_pass(held, $sformatf("%s: held sector", name));
+    train_expect_counts(passes + 2, skipped, name);
+    train_check_active(train_image(train_loaded, train_touched),
+                       $sformatf("%s: write-back of the held sector", name));
+  end
 
   // Cleared at the boundary of a write-back (made) and one cycle before it
   // (dropped). The sector behind finishes with the enable clear.
   for (int offset = 0; offset <= 1; offset++) begin
-    flw_tb_sector first = sectors[6+2*offset];
-    flw_tb_sector held = sectors[7+2*offset];
+    flw_tb_sector first = sectors[8+2*offset];
+    flw_tb_sector held = sectors[9+2*offset];
     string        name = $sformatf("enable cleared %0d edges before the write-back boundary",
                                    offset);
     int           passes;
