@@ -580,8 +580,9 @@ checks the rows read and their cycles, that nothing is written, the cycle of
        same pattern, and bit periods of two and three bits
    * - Passes
      - one row to 144 rows, erasure spans at the start, inside a row, over a
-       row boundary and over the whole pass, uniform samples and a load of a
-       random set before a pass
+       row boundary and over the whole pass, uniform samples, a load of a
+       random set before a pass, and taps loaded at either rail and trained
+       with ``TAP_STEP`` 0 into saturation
    * - Stop
      - ``i_stop`` in a read cycle, in the cycle before a read, in the first
        cycle, in mid-row, after the last read and in the cycle of ``o_done``

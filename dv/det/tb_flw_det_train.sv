@@ -336,6 +336,17 @@ module tb_flw_det_train;
     return set;
   endfunction
 
+  // Every tap at one rail, the other fields random
+  function automatic predictor_set_t rail_set(int tap);
+    predictor_set_t set;
+    set = random_set();
+    for (int p = 0; p < PATTERNS; p++) begin
+      set.pattern[p].p1 = PRED_W'(tap);
+      set.pattern[p].p2 = PRED_W'(tap);
+    end
+    return set;
+  endfunction
+
   // ===========================================================================
   // Checks
   // ===========================================================================
@@ -449,11 +460,12 @@ module tb_flw_det_train;
   // Runs one training pass from the current falling edge. A stop, a load or
   // a reset is given the set number of cycles after the start.
   task automatic run_train(string name, int rows, int erase_first, int erase_length, int stop_after,
-                           int load_after, int reset_after);
+                           int load_after, int reset_after, int tap_step_set = -1);
     int tap_step, var_step, rows_read, done_cycle, updates, busy_cycles;
     bit loaded;
     predictor_set_t load_set;
     tap_step = $urandom_range(3) == 0 ? rand_range(0, 15) : rand_range(0, 5);
+    if (tap_step_set >= 0) tap_step = tap_step_set;
     var_step = rand_range(0, 10);
     cmd = '0;
     cmd.train = 1'b1;
@@ -615,6 +627,13 @@ module tb_flw_det_train;
       run_train("no update, nothing pending", 1, 0, Z, -1, -1, -1);
       new_sector(BITS_RANDOM, 0, 24);
       run_train("full sector", COLUMNS, 0, 0, -1, -1, -1);
+      take();
+      load(rail_set(-128));
+      new_sector(BITS_RANDOM, 1, 0);
+      run_train("taps from the negative rail", 1, 0, 0, -1, -1, -1, 0);
+      take();
+      load(rail_set(127));
+      run_train("taps from the positive rail", 1, 0, 0, -1, -1, -1, 0);
     end
 
     if (test == "stop" || test == "all") begin
