@@ -372,7 +372,9 @@ x         0     1     2     3     4     5     6     7     8     9    10    11   
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
 The working set is loaded from ``i_pred_active`` in every cycle in which
-``i_train_load`` is high. A load in a training pass, from the cycle after its
+``i_train_load`` is high. It has no reset of its own. The register block
+holds ``i_train_load`` high during reset, so the working set leaves reset
+with the reset predictors. A load in a training pass, from the cycle after its
 ``i_start`` to its ``o_done``, ends its updates. Updates still in the
 pipeline are dropped, and no later bit of the pass is trained on. A load in
 the cycle of ``i_start`` comes before the pass.
