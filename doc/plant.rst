@@ -134,6 +134,69 @@ addition to the noise of the SNR. The training test ``top_train_converge``
 sets 0.12 T at 14 dB, where the jitter carries 57% of the noise power at the
 bit centres by the gain above.
 
+Trained predictors
+------------------
+
+``make errate-train`` runs the fixed point through the front end, back to
+back, with the reset predictors and with a set trained by the C model's
+trainer on 20 sectors of their own (144 rows a pass, ``TAP_STEP`` 2,
+``VAR_STEP`` 8), each on the AWGN plant and on the jitter plant with J = 0.5.
+The trained set is frozen before the counted sectors, which are the same in
+both runs, and is used with K_EXT 2, which the detector section's rule gives
+for trained scales of about 130. The target asks for the gain in dB at the
+1e-2 point in zones 0 and 7.
+
+The gain was not measured. Full runs of three points a curve did not fit in
+the time of the machine, and single points at 400 sectors, seed 1, were run
+instead with ``make errate-train ERRATE_SECTORS=400`` and one SNR in each
+``TRAIN_SNRS_*`` variable, and at 3.0 dB in zone 0 with the runner by hand.
+They are given in the table below as failed sectors of 400.
+
+.. list-table:: Failed sectors of 400, reset and trained predictors
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Plant and zone
+     - SNR
+     - Reset
+     - Trained
+     - Slipped (both)
+   * - AWGN, zone 0
+     - 3.0 dB
+     - 37
+     - 106
+     - 10
+   * - AWGN, zone 0
+     - 3.8 dB
+     - 4
+     - 4
+     - 4
+   * - AWGN, zone 7
+     - 4.6 dB
+     - 4
+     - 4
+     - 4
+   * - Jitter, zone 0
+     - 6.0 dB
+     - 9
+     - 9
+     - 6
+   * - Jitter, zone 7
+     - 7.0 dB
+     - 2
+     - 2
+     - 2
+
+Near the 1e-2 point both sets fail the same sectors, which have slipped or
+lost their sync mark, so training gives no gain there. At 3.0 dB the trained
+set fails nearly three times as many sectors, and more of them are released
+by force because their decoding takes longer. With K_EXT at its reset value
+of 8 the trained set also lost at 6.0 dB on the jitter plant in zone 0, 26
+failures of 200 against 6 with the reset set (runs of the runner by hand). The trained scales of 100 to
+180 make the branch cost reach its limit of 511 at an error of about 2 NRZ,
+where the reset scale reaches it at about 5.7 NRZ, which is the likely cause
+and is not yet confirmed.
+
 Operating point
 ---------------
 
