@@ -149,7 +149,8 @@ for trained scales of about 130. The target asks for the gain in dB at the
 The gain was not measured. Full runs of three points a curve did not fit in
 the time of the machine, and single points at 400 sectors, seed 1, were run
 instead with ``make errate-train ERRATE_SECTORS=400`` and one SNR in each
-``TRAIN_SNRS_*`` variable, and at 3.0 dB in zone 0 with the runner by hand.
+``TRAIN_SNRS_*`` variable, and at 3.0 and 4.0 dB (AWGN, zones 0 and 7) and
+5.5 dB (jitter, zone 0) with the runner by hand and the same options.
 They are given in the table below as failed sectors of 400.
 
 .. list-table:: Failed sectors of 400, reset and trained predictors
@@ -172,10 +173,20 @@ They are given in the table below as failed sectors of 400.
      - 4
      - 4
    * - AWGN, zone 7
+     - 4.0 dB
+     - 395
+     - 398
+     - 13
+   * - AWGN, zone 7
      - 4.6 dB
      - 4
      - 4
      - 4
+   * - Jitter, zone 0
+     - 5.5 dB
+     - 17
+     - 194
+     - 11
    * - Jitter, zone 0
      - 6.0 dB
      - 9
@@ -188,9 +199,11 @@ They are given in the table below as failed sectors of 400.
      - 2
 
 Near the 1e-2 point both sets fail the same sectors, which have slipped or
-lost their sync mark, so training gives no gain there. At 3.0 dB the trained
-set fails nearly three times as many sectors, and more of them are released
-by force because their decoding takes longer. With K_EXT at its reset value
+lost their sync mark, so training gives no gain there. Below it the trained
+set loses: at 3.0 dB in zone 0 it fails nearly three times as many sectors,
+and at 5.5 dB on the jitter plant 194 against 17, most of them released by
+force because their decoding takes longer. At 4.0 dB in zone 7 the decoder's
+throughput fails nearly every sector with either set. With K_EXT at its reset value
 of 8 the trained set also lost at 6.0 dB on the jitter plant in zone 0, 26
 failures of 200 against 6 with the reset set (runs of the runner by hand). The trained scales of 100 to
 180 make the branch cost reach its limit of 511 at an error of about 2 NRZ,
