@@ -673,7 +673,11 @@ with a wrong LBA) is a candidate like any other, and its hard decisions, a
 codeword, are trained on. When the pressure condition comes up during a
 training pass, the pass ends at its next row and the updates already made
 stand. A training pass delays the delivery of its sector, and of the sectors
-queued behind it, by at most its own length.
+queued behind it, by its own length. It also holds the detector, so a sector
+whose data field ends during it waits for its own detector pass. Because no
+training pass starts while a sector waits for the detector, training delays
+a sector with P detector passes by at most P + 1 training passes (scheduler,
+section 6.4).
 
 The working set is loaded from the active predictor set at reset, in the
 cycle after a predictor bank switch and in the cycle after the access phase

@@ -392,11 +392,25 @@ a sample array. The release of section 5.2 takes only an oldest entry in
 6.4 Delay
 ---------
 
-A trained sector is delivered after its training pass, so training delays
-its delivery by at most the length of the pass, which the detector section
-gives for the rows per pass. Sectors behind it in the queue wait for it as
-they wait for any older sector. A sector whose data field ends during the
-pass waits for the detector until the pass ends.
+A trained sector is delivered after its training pass, which the detector
+section gives as 256 R + 8 cycles for R rows. Sectors behind it in the queue
+wait for it as they wait for any older sector. A training pass also holds the
+detector, so a sector that is ready for a pass while a training pass of an
+older sector runs waits until that pass ends. A training pass starts only
+while no sector waits for the detector, so each pass of a sector waits for
+at most one training pass. Training therefore delays the processing of a
+sector with P passes by at most P + 1 training passes, its own and one
+before each of its passes, and not by one pass alone. Its delivery waits in
+addition for older sectors, whose own delays have the same bound.
+
+The case below shows the second training pass. Twenty sectors are read back
+to back in zone 7 (2.8 Gb/s) with training of 8 rows enabled, one pass per
+sector and every sector converging in its first round, so every sector is
+trained on. The data field of a sector ends while the training pass of the
+sector before it runs, and its pass waits for it. ``make
+test-top_train_load`` (seed 1) measures an added delay of 1,313 cycles on
+average and 3,321 cycles at most, against 2,056 cycles of one training pass
+and the bound of 4,112 cycles for P = 1.
 
 6.5 Unit bench
 --------------
