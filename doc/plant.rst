@@ -105,6 +105,111 @@ that both plants put the same noise into the signal band and the testbench's
 oversampled ADC sees no noise above half the bit rate. Jitter, nonlinear
 transition shift and the analog front end are not part of the SNR.
 
+Jitter plant
+------------
+
+The error-rate runner of the C model can move a share J of the noise power
+into transition jitter (``--jitter-share J``). The SNR then still counts the
+whole noise power at the bit centres. The band-limited noise of the track is
+scaled by :math:`\sqrt{1 - J}`, and every transition of the track is shifted
+by a Gaussian value of standard deviation :math:`\sigma_j` (in bit periods),
+drawn once per transition, with
+
+.. math::
+
+   g\,\sigma_j^2 = J\,\sigma^2, \qquad
+   g = \frac{1}{2} \sum_{m=0}^{3} 2 \left(\frac{2c}{\sqrt{\pi}}
+       e^{-c^2 (m + 1/2)^2}\right)^2, \qquad c = \frac{2\sqrt{\ln 2}}{PW_{50}}
+
+where g is the mean noise power at a bit centre per unit of jitter variance
+on random data. The shift of a transition moves the readback by the slope of
+its erf, and half of the cell boundaries carry a transition. At PW50/T of
+1.0, g is 0.8825, so a share of 0.5 gives :math:`\sigma_j` = 0.185 T at
+6.0 dB and 0.165 T at 7.0 dB. The mix of ``make errate-train`` is J = 0.5.
+Samples away from the bit centres see more of the jitter, because the slope
+is steeper there, so the share at the ADC instants is larger than J.
+
+The testbench's media offers the same jitter through ``jitter_rms``, in
+addition to the noise of the SNR. The training test ``top_train_converge``
+sets 0.12 T at 14 dB, where the jitter carries 57% of the noise power at the
+bit centres by the gain above.
+
+Trained predictors
+------------------
+
+``make errate-train`` runs the fixed point through the front end, back to
+back, with the reset predictors and with a set trained by the C model's
+trainer on 20 sectors of their own (144 rows a pass, ``TAP_STEP`` 2,
+``VAR_STEP`` 8), each on the AWGN plant and on the jitter plant with J = 0.5.
+The trained set is frozen before the counted sectors, which are the same in
+both runs, and is used with K_EXT 2, which the detector section's rule gives
+for trained scales of about 130. The target asks for the gain in dB at the
+1e-2 point in zones 0 and 7.
+
+The gain was not measured. Full runs of three points a curve did not fit in
+the time of the machine, and single points at 400 sectors, seed 1, were run
+instead with ``make errate-train ERRATE_SECTORS=400`` and one SNR in each
+``TRAIN_SNRS_*`` variable, and at 3.0 and 4.0 dB (AWGN, zones 0 and 7) and
+5.5 dB (jitter, zone 0) with the runner by hand and the same options.
+They are given in the table below as failed sectors of 400.
+
+.. list-table:: Failed sectors of 400, reset and trained predictors
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Plant and zone
+     - SNR
+     - Reset
+     - Trained
+     - Slipped (both)
+   * - AWGN, zone 0
+     - 3.0 dB
+     - 37
+     - 106
+     - 10
+   * - AWGN, zone 0
+     - 3.8 dB
+     - 4
+     - 4
+     - 4
+   * - AWGN, zone 7
+     - 4.0 dB
+     - 395
+     - 398
+     - 13
+   * - AWGN, zone 7
+     - 4.6 dB
+     - 4
+     - 4
+     - 4
+   * - Jitter, zone 0
+     - 5.5 dB
+     - 17
+     - 194
+     - 11
+   * - Jitter, zone 0
+     - 6.0 dB
+     - 9
+     - 9
+     - 6
+   * - Jitter, zone 7
+     - 7.0 dB
+     - 2
+     - 2
+     - 2
+
+Near the 1e-2 point both sets fail the same sectors, which have slipped or
+lost their sync mark, so training gives no gain there. Below it the trained
+set loses: at 3.0 dB in zone 0 it fails nearly three times as many sectors,
+and at 5.5 dB on the jitter plant 194 against 17, most of them released by
+force because their decoding takes longer. At 4.0 dB in zone 7 the decoder's
+throughput fails nearly every sector with either set. With K_EXT at its reset value
+of 8 the trained set also lost at 6.0 dB on the jitter plant in zone 0, 26
+failures of 200 against 6 with the reset set (runs of the runner by hand). The trained scales of 100 to
+180 make the branch cost reach its limit of 511 at an error of about 2 NRZ,
+where the reset scale reaches it at about 5.7 NRZ, which is the likely cause
+and is not yet confirmed.
+
 Operating point
 ---------------
 

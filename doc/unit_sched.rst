@@ -17,6 +17,11 @@ when it reaches a limit of its snapshot. The detector and the decoder each
 serve the oldest sector that is ready for them, so two sectors can be in
 process at once. Delivery follows the queue order exactly.
 
+While predictor training is enabled, a sector that the decoder finishes with
+zero syndrome can be given one training pass on the detector before its
+sample array is freed (section 6). The training pass reads the sector's
+arrays and changes neither them nor the sector's status.
+
 2. Ports
 ========
 
@@ -39,6 +44,8 @@ Port                   Dir   Type                         Description
 ``i_limit_snap``       in    ``limit_set_t``              limits a sector announced now takes
 ``i_last_pass_row``    in    [ROW_W-1:0]                  ``ZONE_CTRL`` last-pass row
 ``i_release_row``      in    [ROW_W-1:0]                  ``ZONE_CTRL`` release row
+``i_train_en``         in    logic                        ``TRAIN_CTRL.EN``
+``i_train_rows``       in    [ROW_W-1:0]                  ``TRAIN_CTRL.ROWS``, rows per training pass
 ``o_sample_owner``     out   ``sample_owner_e [SLOTS]``   owner table toward flw_buf
 ``o_llr_owner``        out   ``llr_owner_e [SLOTS]``      owner table toward flw_buf
 ``o_det_start``        out   logic                        start a pass, one cycle
@@ -56,6 +63,8 @@ Port                   Dir   Type                         Description
 ``i_fmt_done``         in    logic                        delivery done, the acknowledgement
 ``o_lost``             out   logic                        a sector was lost, one cycle
 ``o_forced``           out   logic                        a sector was finished by force, one cycle
+``o_train_pass``       out   logic                        a training pass was started, one cycle
+``o_train_skip``       out   logic                        a training candidate was skipped, one cycle
 ``o_queue_depth``      out   [3:0]                        sectors in the queue
 ``o_busy``             out   logic                        the queue is not empty
 ====================== ===== ============================ ===========================================
@@ -85,6 +94,7 @@ State          Meaning
 ``CAPTURE``    owns a sample array that flw_sync fills
 ``WAIT_DET``   owns a sample array, waiting for the detector
 ``DET``        detector pass running
+``TRAIN``      training pass running
 ``WAIT_LDPC``  waiting for the decoder
 ``LDPC``       decoder round running
 ``DONE``       finished, waiting for older sectors and the formatter
@@ -101,10 +111,12 @@ moves the entry to ``DONE`` as a status-only sector.
 ----------
 
 The sample array of a sector is owned by flw_sync during capture, by the
-detector during a pass and by flw_sched in between. It is freed when the
-sector is finished, when a pass ends that used up the pass limit, or by a
-forced release. The LLR array is taken at the start of the first pass (the free
-one of the lowest slot number) and freed when the delivery is acknowledged, or
+detector during a pass or a training pass and by flw_sched in between. It is
+freed when the sector is finished, when a pass ends that used up the pass
+limit, or by a forced release. A sector that is given a training pass keeps
+it until the training pass ends. The LLR array is taken at the start of the
+first pass (the free one of the lowest slot number), is owned by the detector
+during a training pass, and is freed when the delivery is acknowledged, or
 when a sector is finished by force before its first decoder round or during a
 detector pass.
 
@@ -173,6 +185,9 @@ Candidate state Release
 ``WAIT_LDPC``   sample array freed; one round of exactly one iteration, then finished
 ``LDPC``        sample array freed, ``o_ldpc_stop``; finished at ``i_ldpc_done``
 =============== ==========================================================================
+
+A candidate in ``TRAIN`` is not released. Its training pass is stopped by
+the pressure condition (section 6.3) and frees the sample array when it ends.
 
 A stopped pass has rewritten only part of the LLR array, which then holds
 detector values in some windows and the last decoder decisions in the others.
@@ -315,7 +330,118 @@ Test                                Setting and requirement
                                     released before its first pass
 =================================== =================================================================
 
-6. Status
+6. Training pass
+================
+
+6.1 Choice of sectors
+---------------------
+
+A sector is a training candidate when the decoder acknowledges a round of it
+that ends with ``syndrome_zero`` while ``i_train_en`` is high. Such a
+round finishes the sector (section 4.1). In the cycle of the acknowledgement
+the candidate is given a training pass when all of the following hold, each
+taken from the registers of that cycle:
+
+* the sector owns its sample array and has not been released by force;
+* the detector is idle, with no pass running and none acknowledged in the
+  cycle;
+* no other sector is in ``WAIT_DET``, whether or not it could start a pass;
+* the pressure condition of section 5.1 does not hold.
+
+Otherwise the candidate is skipped. It frees its sample array and moves to
+``DONE`` as it would without training, and ``o_train_skip`` is given for one
+cycle. ``o_train_pass`` is given for one cycle with the start of every
+training pass. A sector whose last round does not end with zero syndrome, or
+that is finished while the enable is low, is neither trained on nor skipped.
+
+A sector gives up its sample array when a pass ends that uses up the pass
+limit (section 3.2), before its last round is known to converge. Such a
+sector is skipped, so with a pass limit of one every candidate is skipped.
+
+6.2 The pass
+------------
+
+The training pass starts in the cycle after the acknowledgement, with
+``o_det_start`` as for a pass. The entry moves to ``TRAIN`` and the detector
+takes its sample array and its LLR array. The command has ``train`` set,
+``later`` set, the erasure span, target and predictors of the entry, and
+``train_rows`` equal to ``i_train_rows``, where 0 acts as 1 and values
+above 144 act as 144. The detector reads rows 0 to ``train_rows`` - 1 of both
+arrays and writes neither (detector section). The pass is not counted in
+``passes``.
+
+At ``i_det_done`` the sample array is freed, the LLR array returns to
+flw_sched and the entry moves to ``DONE``. It is then delivered in queue order
+with the decisions and status of its last round.
+
+6.3 Stop by pressure
+--------------------
+
+While an entry is in ``TRAIN``, the first cycle in which the registered
+pressure condition holds gives ``o_det_stop``, once per training pass. The
+detector ends the pass at its next row boundary and acknowledges it. The
+updates already made stand, and the sector is finished as in section 6.2,
+neither forced nor failed. A training pass that is running when the enable
+goes low runs to its end.
+
+The release of section 5.1 waits while its candidate is in ``TRAIN``, and
+the candidate after the training pass is the oldest sector that still holds
+a sample array. The release of section 5.2 takes only an oldest entry in
+``WAIT_LDPC`` or ``LDPC``, never one in ``TRAIN``.
+
+6.4 Delay
+---------
+
+A trained sector is delivered after its training pass, which the detector
+section gives as 256 R + 8 cycles for R rows. Sectors behind it in the queue
+wait for it as they wait for any older sector. A training pass also holds the
+detector, so a sector that is ready for a pass while a training pass of an
+older sector runs waits until that pass ends. A training pass starts only
+while no sector waits for the detector, so each pass of a sector waits for
+at most one training pass. Training therefore delays the processing of a
+sector with P passes by at most P + 1 training passes, its own and one
+before each of its passes, and not by one pass alone. Its delivery waits in
+addition for older sectors, whose own delays have the same bound.
+
+The case below shows the second training pass. Twenty sectors are read back
+to back in zone 7 (2.8 Gb/s) with training of 8 rows enabled, one pass per
+sector and every sector converging in its first round, so every sector is
+trained on. The data field of a sector ends while the training pass of the
+sector before it runs, and its pass waits for it. ``make
+test-top_train_load`` (seed 1) measures an added delay of 1,313 cycles on
+average and 3,321 cycles at most, against 2,056 cycles of one training pass
+and the bound of 4,112 cycles for P = 1.
+
+6.5 Unit bench
+--------------
+
+The unit bench answers a training pass by reading rows 0 to ``train_rows`` - 1
+of both arrays, one row every ``TRAIN_ROW_CYCLES`` cycles, and ends it after
+the row in progress when a stop comes. It checks that every candidate is
+answered in the next cycle with exactly one training pass or skip, that a
+training pass starts only on a converged sector that still holds its samples,
+with the detector idle, no pressure and no other sector waiting for a pass,
+that every skip has one of the reasons of section 6.1, that the rows read
+carry the sector's samples and decoded bits, that ``train_rows`` is clamped as
+section 6.2 gives, that a stop comes exactly when the pressure condition is
+first seen during a training pass and only then, and that a trained sector is
+delivered with its data after its training pass. The tests below run with
+training enabled.
+
+=============================== =====================================================================
+Test                            Setting and requirement
+=============================== =====================================================================
+``sched_train``                 6 rows per pass, at least 20 training passes and 5 skips
+``sched_train_toggle``          the enable written at random times, 0 rows acting as 1, at least
+                                10 training passes
+``sched_train_pressure``        200 rows acting as 144 against fast captures, at least 3 training
+                                passes stopped by pressure
+``sched_train_wait``            a slow formatter and long rounds, so that candidates find a sector
+                                waiting for an LLR array, at least 10 skips
+``sched_train_reset``           reset in mid-traffic with training passes running
+=============================== =====================================================================
+
+7. Status
 =========
 
 The status word of each sector is assembled from the entry as listed below.
@@ -335,7 +461,7 @@ event flags         flw_sync, ``forced`` and ``lost_before`` from flw_sched
 ``changed``         ``changed`` of the last round, saturated at 255
 =================== =====================================================================
 
-7. Properties
+8. Properties
 =============
 
 The properties below are asserted in the RTL, each as a concurrent assertion
@@ -354,21 +480,40 @@ and as an immediate assertion of the same expression for the formal proof.
   candidate waits for an LLR array and the return rows fit below both rows.
   In ``WAIT_LDPC`` it finds the decoder idle, and no round starts in its
   cycle.
+* An entry in ``TRAIN`` owns its sample array and its LLR array through the
+  detector, and the detector runs its training pass.
+* A training pass starts only on a sector whose last round ended with zero
+  syndrome, with the enable high, the detector idle, no sector in
+  ``WAIT_DET`` and the pressure condition clear.
+* Every training candidate is given exactly one training pass or one skip,
+  and a trained sector is delivered once, after its training pass has been
+  acknowledged.
+* A training pass is stopped only under the pressure condition, and at most
+  once.
 
 ``make formal-sched8`` proves these properties, with the handshake and release
-assertions of the unit and the delivery, handover and release properties
-bound into it, on the queue of eight entries and the three slots, and
-``make formal-sched`` proves them on a queue of four entries. The
-environment announces sectors, gives capture events only where the sequence
-allows them, answers every start once and never in its own cycle, answers a
-stop within four cycles, and leaves the rows, limits, status flags and
-decoder results free. The proofs are unbounded, by k-induction at a depth of
+assertions of the unit and the delivery, handover, release and training
+properties bound into it, on the queue of eight entries and the three slots,
+and ``make formal-sched`` proves them on a queue of four entries. The
+training properties at the ports are that a training pass starts only in the
+cycle after a candidate and without the pressure of the decision cycle, that
+every candidate is answered once, and that a training pass is stopped only
+under pressure. The environment announces sectors, gives capture events only
+where the sequence allows them, answers every start once and never in its own
+cycle, answers a stop within four cycles, and leaves the rows, limits, status
+flags, decoder results, training enable and rows per pass free. A stopped
+training pass of the detector takes 8 to 263 cycles to end (detector
+section), so the release bound of the proof holds for the four cycles of its
+environment, not for the detector's own stop time. The proofs are unbounded, by k-induction at a depth of
 10 cycles, closed by invariants that tie the queue pointers, the entry
 states, the owners and the engines together. At either depth the cover task
-reaches a delivery finished by force in 12 cycles.
+reaches a delivery finished by force in 12 cycles, and a delivery after a
+training pass and a training pass stopped by pressure in 13 cycles
+(``make formal-sched_cover`` and ``make formal-sched8_cover``).
 
-8. Reset
+9. Reset
 ========
 
-Reset empties the queue, frees every array and clears the lost flag. No start
+Reset empties the queue, frees every array and clears the lost flag. A
+training pass in progress is dropped without its acknowledgement. No start
 pulse is given in the cycle after reset is released.
