@@ -182,8 +182,8 @@ The map is given below. Reset values are hexadecimal.
      - ``CTRL``
      - RW
      - 00000000
-     - 2:0 ``ZONE``, 8 ``LMS_EN`` (equalizer and target adaptation, with
-       the timing detector offset held at 0), 9 ``TA_EN``
+     - 2:0 ``ZONE``, 8 ``LMS_EN`` (equalizer and target adaptation),
+       9 ``TA_EN``
    * - 00C
      - ``BANK_SWITCH``
      - RW1S
@@ -224,7 +224,7 @@ The map is given below. Reset values are hexadecimal.
    * - 028
      - ``ITR_CFG``
      - RW
-     - 24C011A4
+     - A40011A4
      - timing-loop fields
    * - 02C
      - ``EQ_CFG``
@@ -262,6 +262,11 @@ The map is given below. Reset values are hexadecimal.
      - RW
      - 00000220
      - 2-bit code of entry e in bits 2e+1:2e
+   * - 0A0 + 4z
+     - ``ITR_TAPS[z]``
+     - RW
+     - 000440F8
+     - timing pre-filter taps 0 to 2 in bytes 0 to 2, signed Q1.6
    * - 100 + 4i
      - ``EQ_SHADOW[i]``
      - RW
@@ -431,8 +436,8 @@ sector whose data field is cut short.
 The equalizer taps reset to an MMSE design for PW50/T of 1.0 sampled at the
 bit centres, so that ``EQ_SHADOW[0..3]`` reset to ``00000000``, ``F3020000``,
 ``00000E52`` and ``00000000``. The fields of ``FE_CFG``, ``ITR_CFG``,
-``TA_CFG``, ``DET_CFG`` and ``SERVO_CFG`` are laid out in the sections of the
-units that use them.
+``ITR_TAPS``, ``TA_CFG``, ``DET_CFG`` and ``SERVO_CFG`` are laid out in the
+sections of the units that use them.
 
 The zone frequency words reset to the values of the table below, so that zone
 0 is the slowest zone and zone 7 the fastest.

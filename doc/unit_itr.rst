@@ -22,13 +22,15 @@ cover the rest of the preamble and a fifth lies on the tone between SM1 and
 SM2. After SM1 a least-squares line through the phases of all five windows
 refines the frequency and phase, because the frequency error left by the load
 is what makes the loop slip.
-After acquisition a Mueller-Muller detector on the equalized samples and the
-tentative decisions of flw_eq drives a proportional-integral loop. Its gains
-are scaled by the zone's samples per bit, so the loop's bandwidth and damping
-in bits are the same in every zone. The phase steps that the loop has written
-but that have not yet reached the detector are taken off its error, and the
-gains drop to a second gear 256 updates after the load. A constant added to
-the detector output sets where on the bit the loop locks. In a hold the
+After acquisition a Mueller-Muller detector drives a proportional-integral
+loop. It works on a short path of its own: the interpolator's outputs are
+taken before the gearbox, pass a three-tap pre-filter toward a symmetric
+response and are sliced on their sign, so that the detector's S-curve is
+centred on the lock point and the loop's delay is 12 cycles. Its gains are
+scaled by the zone's samples per bit, so the loop's bandwidth and damping in
+bits are the same in every zone. The phase steps that the loop has written but
+that have not yet reached the detector are taken off its error, and the gains
+drop to a second gear after a register number of outputs. In a hold the
 accumulator runs free at the last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
@@ -52,7 +54,7 @@ Port              Dir   Type                         Description
 ``i_mode``        in    ``read_mode_e``              read-path mode from flw_sync
 ``i_hold``        in    logic                        hold from flw_sync (wedge or TA)
 ``i_cfg``         in    ``itr_cfg_t``                ``ITR_CFG`` register
-``i_feedback``    in    ``timing_feedback_t``        equalized samples and ideal values
+``i_taps``        in    ``itr_taps_t``               ``ITR_TAPS`` of the active zone
 ``i_error_clear`` in    logic                        clears the sticky error
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
 ``o_acq_done``    out   logic                        acquisition loaded
@@ -399,101 +401,173 @@ falls at the delayed entry edge and in delayed ``MODE_IDLE``.
 6. Tracking
 ===========
 
+6.1 Short path
+--------------
+
+After the load the loop is driven by a Mueller-Muller detector on a short
+path of its own, beside the equalizer. It takes the interpolator's outputs
+before the gearbox, filters them toward a response that is symmetric about
+the lock point, slices them and forms the detector output once per cycle. The
+equalizer's target (1, ``g1``, ``g2``) is causal, and a detector matched to it
+meets its post-cursor on one side of the lock point only, which made the
+S-curve of release 1.0 lopsided. With a symmetric response, sign decisions and
+products taken in both orders, the mean detector output is odd about the lock
+point, so the hold ranges on early and late outputs match without an offset.
+The path never reads the equalizer, so the adaptation of its taps does not
+move the lock point.
+
 Tracking runs while the delayed mode is ``MODE_TIMING_ACQ``,
 ``MODE_SYNC_SEARCH`` or ``MODE_DATA``, the delayed hold is low, and
-``o_acq_done`` is high and rose at least ``TRACK_SETTLE`` = 16 edges earlier,
-so the first tracking update can be written at the 17th edge after the rise.
-The wait lets the feedback words that were interpolated before the load pass. For each valid feedback word
-the samples and ideal values are reduced to 8 bits,
-``y_k = floor(sample_k / 4)`` and ``a_k = floor(ideal_k / 4)``, and the
-detector output
+``o_acq_done`` is high and rose at least ``TRACK_SETTLE`` = 12 edges earlier,
+so the first tracking update can be written at the 13th edge after the rise.
+The wait lets the outputs that were placed before the load pass the detector.
+
+6.2 Pre-filter, slicer and detector
+-----------------------------------
+
+The outputs of each cycle (lanes 0 to n - 1 of section 4.3, with n the count
+of the cycle, zero when the three input words were not all valid) are taken
+as one stream ``x_j`` in the order of placement. Lanes n to 7 are ignored,
+and a cycle with n = 0 leaves the path's state as it is. The stream is
+filtered with the taps ``c_0``, ``c_1`` and ``c_2`` of ``ITR_TAPS[z]`` of the
+active zone (signed Q1.6, section 7) and sliced on the sign of the result.
 
 .. math::
 
-   Z = \mathtt{DETECTOR\_OFFSET} + \sum_{k=0}^{7} \left(y_k a_{k-1} - y_{k-1} a_k\right)
+   f_j &= \left\lfloor \left(c_0 x_j + c_1 x_{j-1} + c_2 x_{j-2}\right) / 32 \right\rfloor \\
+   a_j &= \begin{cases} +1 & f_j \ge 0 \\ -1 & f_j < 0 \end{cases} \\
+   Z &= \sum_{j} \left(a_{j-1} f_j - a_j f_{j-1} + \mathtt{DETECTOR\_OFFSET}\right)
 
-is formed, where index -1 is lane 7 of the previous valid word (zero after
-reset) and ``DETECTOR_OFFSET`` is a signed field of ``ITR_CFG``. ``Z`` is
-negative when the outputs are late. It is a timing error in
-bits, while the accumulator works in samples, so it is scaled by
-``b = i_freq[23:16]``, the zone's samples per bit in Q2.6.
+The sum of ``Z`` runs over the n outputs of the cycle. The sum inside ``f_j`` is
+exact in 18 bits, and ``f_j`` lies within -1,524 to 1,536 (12 bits, units of
+1/2 LSB of the interpolator output). ``x_{j-1}``, ``x_{j-2}``, ``f_{j-1}`` and
+``a_{j-1}`` of the first outputs of a cycle are those of the last outputs of
+the latest cycle with n > 0, and they are zero (``a`` = +1) after reset. A lane
+term lies within -1,664 to 1,663 (12 bits), because the two products of a term
+never add with the same sign, and ``Z`` within -13,312 to 13,304 (held in 16
+bits). ``DETECTOR_OFFSET`` is a signed trim of ``ITR_CFG``, added once for
+every output, with a reset value of 0. ``Z`` is positive when the outputs are
+early and negative when they are late.
 
-Let E be the edge that samples a valid feedback word on ``i_feedback``. The
-lane products are registered at E, ``Z`` at E + 1, the three byte products of
-``Z b`` at E + 2, and the two shifted values below at E + 3. The loop writes
-them at E + 4 if the tracking conditions of the first paragraph hold in the
-cycle before E + 4 (sampled at E + 4)
+``Z`` is a timing error in bits, while the accumulator works in samples, so it
+is scaled by ``b = i_freq[23:16]``, the zone's samples per bit in Q2.6. Because
+a cycle holds about ``8 / b`` outputs, the product ``Z b`` and the gains below
+correct the same share of the phase error per bit in every zone.
+
+6.3 Loop filter
+---------------
+
+The stages are given below for the positions registered at edge t, whose
+outputs the interpolator registers at t + 4 (section 4.3). Let W = t + 10.
+
+=========== ==================================================================
+Edge        Step
+=========== ==================================================================
+t + 5       ``f`` of lanes 0 to 7 registered, with ``x`` of the last two
+            outputs kept for the next cycle when n > 0
+t + 6       lane terms ``a_{j-1} f_j - a_j f_{j-1} + DETECTOR_OFFSET``
+            registered (zero for lanes n to 7), with ``f`` and ``a`` of the
+            last output kept when n > 0
+t + 7       ``Z`` registered
+t + 8       byte products ``Z[7:0] b`` (unsigned) and ``Z[15:8] b`` (signed)
+            registered
+t + 9       ``R = Z b 2^7 - S`` registered (32 bits)
+W = t + 10  ``D`` and ``w`` written
+=========== ==================================================================
+
+At W the loop writes
 
 .. math::
 
-   e &= Z b \cdot 2^{7} - S \\
-   D &= \mathrm{clamp}\left(\lfloor e / 2^{k_p} \rfloor,\ \pm 2^{21}\right) \\
-   w &\leftarrow \mathrm{clamp}\left(w + \lfloor e / 2^{k_i} \rfloor,\
+   D &= \mathrm{clamp}\left(\lfloor (R - L) / 2^{k_p} \rfloor,\ \pm 2^{21}\right) \\
+   w &\leftarrow \mathrm{clamp}\left(w + \lfloor R / 2^{k_i} \rfloor,\
         \mathit{freq} - 2^{16},\ \mathit{freq} + 2^{16}\right)
 
-where ``freq`` is ``i_freq``. ``Z b 2^7`` is the phase error in samples (22
-fraction bits) for a detector slope of 512 per bit. ``S`` is the sum of the
-tracking steps ``D`` written at the ``PREDICT_LAG`` = 18 edges before E + 3,
-with a zero for every edge without a tracking write (a load or refinement step
-does not count). These steps were placed after the outputs that ``Z`` was
-taken from, so ``e`` is the error that remains to be corrected. Taking them
-off predicts the delay of the loop away, which lets the gains be twice those
-the loop takes without it. The shifts are ``k_p = KP_SHIFT`` and
-``k_i = KI_SHIFT`` for the first ``GEAR_WORDS`` = 256 tracking writes after
-each load (step 3 of section 5.2), and ``k_p = KP_SHIFT + GEAR_KP``,
-``k_i = KI_SHIFT + GEAR_KI`` from then on, counted by the writes before E + 3.
-A tracking update whose unclamped ``w`` lies outside that range sets
-``o_error``, because the offset is then beyond the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the loop
-loads ``w`` from ``i_freq``, and at the delayed entry edge of a continuation it
-also keeps the old ``w`` for step 3 (section 5.2). When the delayed hold is high
-or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its
-value, so the accumulator runs free. An undelayed ``MODE_IDLE`` stops the
-acquisition.
+if the tracking conditions of section 6.1 hold in the cycle before W (sampled
+at W), n of the positions at t was nonzero, and no load or refinement step is
+written at W (step 3 and step R4 of section 5.2). ``freq`` is ``i_freq``.
+``Z b 2^7`` is the phase error in samples (22 fraction bits) for a detector
+slope of 64 per bit and output. ``S`` is the sum of the tracking steps ``D``
+written at the ``PREDICT_LAG`` = 10 edges W - 11 to W - 2, and ``L`` is the
+tracking step written at W - 1, with a zero for every edge without a tracking
+write (a load or refinement step does not count). The outputs of the
+positions at t carry the steps written up to W - 12, so ``R - L`` is the error
+that remains once every step still in flight has landed. The integral path
+uses ``R`` without ``L``, which changes its step by less than ``2^-{k_p}`` of
+itself.
 
-From the accumulator's output to the next ``D`` the loop has a delay of about
-18 cycles (interpolator, gearbox, flw_eq and the stages above), which is 72
-bits at 2.0 samples per bit and 126 bits at 1.143. Without the step sum
-``S`` the strongest gains the top zone took with that delay were a proportional
-gain of ``Z b 2^2`` and an integral gain of ``Z b 2^-7``, which the reset
-shifts double. The first gear pulls in the frequency error left by the
-acquisition, and most slips begin in its span. The second gear halves the
-proportional gain and quarters the integral gain, which brings the residual
-timing error over the data field in the top zone at 5.0 dB from 0.049 to
-0.032 bit RMS (``make model-rfe-slip RFE_SLIP_SNR=5.0``).
+The shifts are ``k_p = KP_SHIFT`` and ``k_i = KI_SHIFT`` in the first gear, and
+``k_p = KP_SHIFT + GEAR_KP``, ``k_i = KI_SHIFT + GEAR_KI`` in the second. The
+first gear lasts while fewer than ``G = 512 * 2^GEAR_LEN`` outputs have been
+tracked since the last load, counting n for every tracking write before W. The
+count restarts at step 3 of section 5.2. A tracking update whose unclamped
+``w`` lies outside its range sets ``o_error``, because the offset is then beyond
+the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the
+loop loads ``w`` from ``i_freq``, and at the delayed entry edge of a
+continuation it also keeps the old ``w`` for step 3 (section 5.2). When the
+delayed hold is high or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and
+``w`` keeps its value, so the accumulator runs free. An undelayed
+``MODE_IDLE`` stops the acquisition.
 
-On the reset equalizer and target the detector's S-curve is lopsided. With
-an offset of 0 it locks about 0.34 bit after the start of the bit cell in the
-top zone at 5.9 dB. Its mean output peaks at about +98 for outputs 0.2 bit
-early and at about -230 for outputs 0.33 bit late, and it crosses zero again
-(the unstable point) only 0.39 bit before the lock point. Early outputs also
-meet more slicer errors, 16% at 0.33 bit early against 4% at 0.33 bit late.
-The reset ``DETECTOR_OFFSET`` of 48 moves the lock point to about 0.39 bit
-after the cell start, and to about 0.40 bit in zone 0. The peaks become about +146 and
--182, the unstable point lies 0.47 bit before the lock point, and the slicer
-error rate at the lock point falls from 0.8% to 0.6%. These figures are
-measured with the loop held open by ``make model-rfe-scurve``. A channel with a
-symmetric pulse, such as the unit testbench's, locks at the bit centre with
-an offset of 0.
+6.4 Loop delay
+--------------
 
-The proportional path can hold a frequency error only up to the largest
-detector output times its gain. With the earlier gains (``KP_SHIFT`` 10,
-``KI_SHIFT`` 20) that was about 0.02% for outputs that drift early and 0.05%
-for outputs that drift late, while the integral path needed thousands of bits
-to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at
-5.9 dB. The loop slipped before it caught up, and because the detector's
-mean output over a slipping cycle is negative, ``w`` then ran away to its
-clamp. About half the sectors at 5.9 dB failed that way (section
-8.2). The stronger gains and the refinement on the gap tone remove most of these
-slips. Without the detector offset, a frequency error below about -0.1% after
-the refinement still ran away at the top zone, because early outputs met the
-weak side of the S-curve. With it the remaining slips come from either sign of
-the frequency error, and most end a bit or a few bits away instead of running
-to the clamp.
+The loop's delay from a step to the first step that it changes is 12 cycles,
+10 of them from the accumulator's positions to the step they cause. The table
+below gives the stages for a step written at edge d.
+
+=========== ======================================================
+Edge        Stage
+=========== ======================================================
+d           ``D`` written
+d + 1       offset table ``T[k]`` holds ``D`` (section 3)
+d + 2       positions registered with ``D`` (t = d + 2)
+d + 3       ``u_3`` registered
+d + 4       ``u_2`` registered
+d + 5       ``u_1`` registered
+d + 6       outputs registered
+d + 7       pre-filter
+d + 8       slicer and lane terms
+d + 9       ``Z``
+d + 10      byte products of ``Z b``
+d + 11      ``R``
+d + 12      first ``D`` and ``w`` that see the step
+=========== ======================================================
+
+At the top zone (seven outputs a cycle) the 12 cycles are 84 bits, against
+126 bits in release 1.0, whose path ran through the gearbox and the equalizer.
+A concurrent assertion checks that every cycle with n > 0 at its positions
+reaches the write stage exactly 10 edges later and that no other cycle does,
+and the directed test ``itr_loop_delay`` (section 8.4) checks the 12 cycles on a
+step of the written phase.
+
+6.5 S-curve and gains
+---------------------
+
+The lock point is where the mean of ``Z`` crosses zero from early to late, and
+the pre-filter sets it. Symmetric taps (``c_0 = c_2``) lock at the centre of a
+symmetric pulse. The pulse that reaches the interpolator through the analog
+front end is not quite symmetric, and the reset taps (-8, 64, 4) lean the
+response so that the early and late peaks of the mean of ``Z`` are about equal
+at both zone extremes (section 8.4). ``DETECTOR_OFFSET`` is left as a trim and is 0 at reset. Because the
+path never reads the equalizer, flw_top passes ``DETECTOR_OFFSET`` whether or
+not ``CTRL.LMS_EN`` is set.
+
+Without the step correction the strongest gains that a loop with 18 cycles of
+delay took at the top zone were a proportional gain of ``Z b 2^2`` and an
+integral gain of ``Z b 2^-7`` (release 1.0). With every step in flight taken
+off the error, the proportional path acts as if it had no delay, and the
+integral path keeps the 12 cycles. The reset gains, the gear length and the
+reset taps are register fields, so that they can be set from the slip and
+S-curve runs of section 8 without a change of the design. The first gear must
+hold lock over the whole spread of refined frequency errors that the
+acquisition leaves, at least 3.5 times its RMS at the 1e-2 point. The second
+gear lowers the residual timing error over the data field.
 
 7. Registers
 ============
 
-The ``ITR_CFG`` fields are listed below. The reset value is ``0x24C011A4``.
+The ``ITR_CFG`` fields are listed below. The reset value is ``0xA40011A4``.
 
 =========== =============== ======= ==================================================
 Bits        Field           Reset   Description
@@ -501,14 +575,31 @@ Bits        Field           Reset   Description
 4:0         KP_SHIFT        4       proportional gain shift of the first gear
 9:5         KI_SHIFT        13      integral gain shift of the first gear
 17:10       ACQ_SKIP        4       outputs skipped before window 1
-25:18       DETECTOR_OFFSET 48      added to the detector output, signed
+25:18       DETECTOR_OFFSET 0       trim added for every output, signed
 27:26       GEAR_KP         1       added to KP_SHIFT in the second gear
 29:28       GEAR_KI         2       added to KI_SHIFT in the second gear
+31:30       GEAR_LEN        2       first gear lasts 512 * 2^GEAR_LEN outputs
 =========== =============== ======= ==================================================
 
-While ``CTRL.LMS_EN`` is set, flw_top passes a ``DETECTOR_OFFSET`` of 0 to the
-unit, because an adapting equalizer takes away the phase reference that the
-offset moves (Equalizer, section 9).
+The pre-filter taps of the short path are held for each zone in
+``ITR_TAPS[z]``, listed below, and flw_top passes those of the active zone
+(``CTRL.ZONE``) to the unit. The reset value is ``0x000440F8`` in every zone.
+
+=========== =============== ======= ==================================================
+Bits        Field           Reset   Description
+=========== =============== ======= ==================================================
+7:0         TAP_0           -8      ``c_0``, multiplies the newest output, signed Q1.6
+15:8        TAP_1           64      ``c_1``, signed Q1.6
+23:16       TAP_2           4       ``c_2``, multiplies the oldest output, signed Q1.6
+=========== =============== ======= ==================================================
+
+The taps come from a register of their own rather than from the centre taps
+of the equalizer for three reasons. The equalizer's taps adapt while
+``CTRL.LMS_EN`` is set, and a detector that followed them would lose its phase
+reference as in release 1.0 (Equalizer, section 9). They are designed toward
+the equalizer's causal target, not toward the symmetric response that
+centres the S-curve. A zone's response can also differ from that of its
+neighbours, which a register for each zone follows.
 
 8. Measured performance
 =======================
@@ -655,3 +746,19 @@ Frequency (fs)  Worst error    RMS error      Limit
 
 The eight-tap cubic interpolator that this design replaced gave 0.270 at
 0.4375 fs on the bench of that time.
+
+8.4 Short path
+--------------
+
+The directed test ``make test-itr_loop_delay`` runs two copies of the unit on
+the inputs of the unit testbench, whose written phase differs by a step of a
+quarter bit from one data bit on in the second copy's input. Everything before
+the step is the same in both copies. The test fails unless the first edge at
+which the positions of the two copies differ comes exactly 12 edges after the
+first edge at which their interpolator outputs differ, less the four stages of
+the interpolator, and exactly two edges after the first edge at which they
+write different steps.
+
+The S-curves of the short path at zones 0 and 7, with their early and late
+hold ranges, are given by ``make model-rfe-scurve`` and have not been measured
+for this design yet.

@@ -23,6 +23,7 @@
 #define FLW_ZONE_FREQ(z)        (0x040u + 8u * (z))
 #define FLW_ZONE_CTRL(z)        (0x044u + 8u * (z))
 #define FLW_ZONE_PRECOMP(z)     (0x080u + 4u * (z))
+#define FLW_ITR_TAPS(z)         (0x0A0u + 4u * (z))
 #define FLW_EQ_SHADOW(i)        (0x100u + 4u * (i))
 #define FLW_EQ_ACTIVE(i)        (0x110u + 4u * (i))
 #define FLW_TARGET_SHADOW       0x120u
