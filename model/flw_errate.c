@@ -9,6 +9,7 @@
 
 #include "flw_model.h"
 #include "flw_rfe.h"
+#include "flw_rfe_draw.h"
 
 #define PW50_DEFAULT 1.0
 #define PI           3.141592653589793
@@ -71,6 +72,9 @@ typedef struct {
   double phase;
   int tap;
   uint64_t seed;
+  int first_sector;
+  const char *draws;
+  double refined_error;
 } options_t;
 
 /* ============================================================================
@@ -84,7 +88,8 @@ static void usage(const char *name)
           "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
           "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
           "          [--max-failures N] [--timing loop|known] [--phase BITS]\n"
-          "          [--tap head|adc|fe|itr|eq]\n",
+          "          [--tap head|adc|fe|itr|eq] [--first-sector N] [--draws FILE]\n"
+          "          [--refined-error PERCENT]\n",
           name);
   exit(2);
 }
@@ -109,6 +114,9 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->phase = 0.5;
   opt->tap = TAP_EQ;
   opt->seed = 1;
+  opt->first_sector = 0;
+  opt->draws = NULL;
+  opt->refined_error = NAN;
 
   for (int i = 1; i < argc; i++) {
     const char *value;
@@ -153,6 +161,12 @@ static void parse(int argc, char **argv, options_t *opt)
         if (!strcmp(value, TAP_NAMES[t])) opt->tap = t;
       }
       if (opt->tap == TAP_COUNT) usage(argv[0]);
+    } else if (!strcmp(argv[i - 1], "--first-sector")) {
+      opt->first_sector = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--draws")) {
+      opt->draws = value;
+    } else if (!strcmp(argv[i - 1], "--refined-error")) {
+      opt->refined_error = atof(value);
     } else if (!strcmp(argv[i - 1], "--pw50")) {
       opt->pw50 = atof(value);
     } else if (!strcmp(argv[i - 1], "--path")) {
@@ -170,7 +184,8 @@ static void parse(int argc, char **argv, options_t *opt)
     }
   }
   if (isnan(opt->snr_db) || opt->sectors <= 0 || opt->passes <= 0 || opt->zone < 0
-      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15
+      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15 || opt->first_sector < 0
+      || ((opt->draws != NULL || !isnan(opt->refined_error)) && opt->path != PATH_FRONTEND)
       || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND)) {
     usage(argv[0]);
   }
@@ -188,6 +203,7 @@ typedef struct {
   int has_data;
   int slip;
   int wrong_window;
+  char draw[400];  /* timing of a slipped sector, empty otherwise */
 } sector_t;
 
 static double pulse(double t, double pw50)
@@ -325,6 +341,8 @@ static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bi
 #define FE_LAG      20
 #define FE_LAG_RING 32
 #define FE_LATENCY  2
+#define EQ_LAG      8     /* stream index of an output minus its placement index */
+#define DRAW_LOCK   0.39  /* lock point after the cell start with the reset detector offset */
 
 /* Samples of one read at the taps of the chain, sample n of the ADC at track
  * position first + n step */
@@ -477,9 +495,10 @@ static int first_wrong_window(const sector_t *sector)
  * section asks, with the register reset values. With known timing every
  * output after the acquisition load is placed at the given phase of its bit
  * cell at the true frequency, and the loop's own updates are overwritten. */
-static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bits,
+static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bits, int index,
                             sector_t *sector)
 {
+  static draw_stream_t stream;
   static flw_rfe_t *rfe;
   flw_track_t track;
   flw_rfe_cfg_t cfg;
@@ -499,6 +518,13 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   int64_t true_freq = llround(4194304.0 / step);
   int rows = 0;
   int ends = 0;
+  double phase_start;
+  double load_error = 0.0;
+  double refined_error = 0.0;
+  long placed = 0;
+  long streamed = 0;
+  long first_data = -1;
+  int refining = 0;
 
   if (rfe == NULL) {
     rfe = flw_rfe_new();
@@ -522,6 +548,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   /* The preamble reaches the ADC port in the cycle after the gate rises,
    * within 4 bits */
   position = preamble - 300.0 - (flw_rng_next(rng) >> 11) / 9007199254740992.0;
+  phase_start = (preamble - 300.0 - position) / step;
   tap.first = position;
   tap.step = step;
   tap.count = 0;
@@ -556,8 +583,38 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
       }
       position += step;
     }
+    if (opt->draws != NULL) {
+      int64_t place[FLW_LANES];
+      int n = flw_rfe_itr_outputs(rfe, place);
+      double base = word_position[(flw_rfe_edges(rfe) - FE_LAG) & (FE_LAG_RING - 1)];
+      for (int k = 0; k < n; k++, placed++) {
+        stream.position[(placed + EQ_LAG) & (DRAW_RING - 1)] = base + place[k] / 4194304.0 * step;
+      }
+    }
     flw_rfe_edge(rfe, adc, gate, 0, 0, 0, 0);
     record_taps(rfe);
+
+    /* Positions of the outputs and the slicer's decisions, by stream index */
+    if (opt->draws != NULL) {
+      int acq = flw_rfe_probe(rfe, FLW_PROBE_ITR_ACQ_DONE, 0);
+      if (acq && load_error == 0.0) load_error = flw_rfe_probe(rfe, FLW_PROBE_ITR_W, 0) / (double)true_freq - 1.0;
+      if (refining && !flw_rfe_probe(rfe, FLW_PROBE_ITR_REFINE, 0)) {
+        if (!isnan(opt->refined_error)) {
+          flw_rfe_itr_set_freq(rfe, llround(true_freq * (1.0 + opt->refined_error / 100.0)));
+        }
+        refined_error = flw_rfe_probe(rfe, FLW_PROBE_ITR_W, 0) / (double)true_freq - 1.0;
+      }
+      refining = flw_rfe_probe(rfe, FLW_PROBE_ITR_REFINE, 0);
+      if (flw_rfe_probe(rfe, FLW_PROBE_EQ_VALID, 0)) {
+        for (int i = 0; i < FLW_LANES; i++, streamed++) {
+          stream.decision[streamed & (DRAW_RING - 1)] = (signed char)flw_rfe_probe(rfe, FLW_PROBE_EQ_DECISION, i);
+          if (acq && first_data < 0 && streamed < placed + EQ_LAG
+              && draw_bit(&stream, streamed, DRAW_LOCK) == DATA_OFFSET) {
+            first_data = streamed;
+          }
+        }
+      }
+    }
     while (flw_rfe_pop_row(rfe, &row)) {
       if (row.row == rows && rows < ROWS) {
         for (int j = 0; j < FLW_ROW_SAMPLES; j++) {
@@ -581,6 +638,15 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
     tap_sector(opt, sector);
   }
   sector->wrong_window = first_wrong_window(sector);
+  sector->draw[0] = '\0';
+  if (opt->draws != NULL && sector->has_data && (sector->slip || sector->wrong_window >= 0)) {
+    draw_slip_t slip;
+    if (first_data < 0) first_data = streamed;
+    draw_find(&stream, first_data, FLW_N_BITS, DATA_OFFSET, DRAW_LOCK, bits, TRACK_BITS, &slip);
+    draw_format(sector->draw, sizeof(sector->draw), "errate", (unsigned long long)opt->seed, index,
+                opt->zone, opt->snr_db, offset, phase_start, load_error, refined_error, sector->slip,
+                &slip);
+  }
   if (opt->trace) {
     fprintf(stderr, "offset %+.5f rows %d ends %d slip %d vga %d first wrong window %d\n", offset,
             rows, ends, sector->slip, flw_rfe_vga(rfe), first_wrong_window(sector));
@@ -598,6 +664,8 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
   double sigma = flw_plant_sigma(opt->snr_db);
   flw_rng_t rng;
 
+  index += opt->first_sector;
+  sector->draw[0] = '\0';
   flw_rng_seed(&rng, opt->seed * 1000003ULL + (uint64_t)index);
   if (opt->path == PATH_BITRATE) {
     if (flw_plant_sector(&rng, (uint64_t)index, opt->pw50, sigma, payload, sector->codeword,
@@ -623,7 +691,7 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
   }
   build_track(&rng, sector->codeword, bits);
   if (opt->path == PATH_FRONTEND) {
-    frontend_sector(opt, &rng, bits, sector);
+    frontend_sector(opt, &rng, bits, index, sector);
     return;
   }
   ideal_sector(opt, &rng, bits, sector);
@@ -656,6 +724,7 @@ static int info_errors(const sector_t *sector)
 
 typedef struct {
   int trace;
+  FILE *draws;
   int sectors;
   int failures;
   long bit_errors;
@@ -678,6 +747,10 @@ static void count_sector(tally_t *tally, const sector_t *sector, int syndrome_ze
             " syndrome %d errors %d\n",
             tally->sectors, sector->has_data, sector->slip, sector->wrong_window, forced, passes,
             iterations, syndrome_zero, errors);
+  }
+  if (tally->draws != NULL && sector->draw[0] != '\0') {
+    fprintf(tally->draws, "%s failed %d\n", sector->draw, failed);
+    fflush(tally->draws);
   }
   tally->sectors++;
   tally->failures += failed;
@@ -978,6 +1051,10 @@ int main(int argc, char **argv)
 
   parse(argc, argv, &opt);
   tally.trace = opt.trace;
+  if (opt.draws != NULL && (tally.draws = fopen(opt.draws, "a")) == NULL) {
+    fprintf(stderr, "cannot open %s\n", opt.draws);
+    return 2;
+  }
   if (flw_code_load() != 0) {
     fprintf(stderr, "code tables do not load\n");
     return 1;
@@ -1003,5 +1080,6 @@ int main(int argc, char **argv)
          opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,
          (double)tally.iterations / opt.sectors, (double)tally.passes / opt.sectors, tally.forced,
          tally.slips, tally.no_data, opt.k_dec, tally.slip_failures);
+  if (tally.draws != NULL) fclose(tally.draws);
   return opt.max_failures >= 0 && tally.failures > opt.max_failures;
 }

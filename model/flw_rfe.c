@@ -539,6 +539,25 @@ void flw_rfe_itr_force(flw_rfe_t *rfe, int64_t position, int64_t freq)
   for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * freq;
 }
 
+void flw_rfe_itr_set_freq(flw_rfe_t *rfe, int64_t freq) { rfe->itr.w = freq; }
+
+int flw_rfe_itr_outputs(const flw_rfe_t *rfe, int64_t position[FLW_LANES])
+{
+  const itr_t *itr = &rfe->itr;
+  int64_t t = rfe->edge;
+  int n = 0;
+
+  if (t < SAMPLE_DELAY + 2) return 0;
+  for (int d = 0; d < 3; d++) {
+    if (!itr->hist[(t - SAMPLE_DELAY - d) & (HIST - 1)].valid) return 0;
+  }
+  while (n < FLW_LANES && itr->p + itr->table[n] < (8LL << 22)) {
+    position[n] = itr->p + itr->table[n];
+    n++;
+  }
+  return n;
+}
+
 static int fe_ta(const fe_t *fe) { return fe->flag || fe->guard != 0; }
 
 int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane)
@@ -571,6 +590,7 @@ int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane)
     case FLW_PROBE_FE_MODE: return rfe->fe.mode_pipe[2];
     case FLW_PROBE_FE_HOLD: return rfe->fe.hold_pipe[2];
     case FLW_PROBE_ITR_ERROR: return rfe->itr.error;
+    case FLW_PROBE_ITR_REFINE: return rfe->itr.refine_edge >= 0;
     default: return 0;
   }
 }

@@ -130,7 +130,8 @@ enum {
   FLW_PROBE_FE_CORR,
   FLW_PROBE_FE_MODE,
   FLW_PROBE_FE_HOLD,
-  FLW_PROBE_ITR_ERROR
+  FLW_PROBE_ITR_ERROR,
+  FLW_PROBE_ITR_REFINE
 };
 
 int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane);
@@ -140,6 +141,14 @@ int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane);
  * phase step, for error-rate runs with known timing */
 int64_t flw_rfe_itr_position(const flw_rfe_t *rfe);
 void flw_rfe_itr_force(flw_rfe_t *rfe, int64_t position, int64_t freq);
+
+/* Loop frequency override that keeps the phase, for replays with a given
+ * frequency error */
+void flw_rfe_itr_set_freq(flw_rfe_t *rfe, int64_t freq);
+
+/* Positions of the outputs that the next edge places and that count, in the
+ * same units; returns their number */
+int flw_rfe_itr_outputs(const flw_rfe_t *rfe, int64_t position[FLW_LANES]);
 
 /* Oldest row or event not yet taken, 0 when there is none */
 int flw_rfe_pop_row(flw_rfe_t *rfe, flw_rfe_row_t *row);

@@ -5,10 +5,12 @@
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 /* The model source is included to read the accumulator and capture state */
 #include "flw_rfe.c"
 #include "flw_rfe_track.h"
+#include "flw_rfe_draw.h"
 
 #define SECTOR_BITS   37072
 #define HEADER_BITS   192
@@ -48,8 +50,26 @@ static double error_of(long index)
 }
 
 /* One media of SECTORS sectors read back to back */
-static void run_track(int zone, double offset, double snr_db, uint64_t seed, int verbose,
-                      tally_t *tally)
+static uint8_t track_bits[TRACK_BITS];
+static draw_stream_t stream;
+
+/* Slicer decisions and positions of the outputs around a data field */
+static void copy_stream(const flw_rfe_t *rfe, long from, long to)
+{
+  for (long i = from; i < to; i++) {
+    stream.position[i & (DRAW_RING - 1)] = output_at[i & (OUTPUT_RING - 1)];
+    stream.decision[i & (DRAW_RING - 1)] = i >= 0 ? (signed char)rfe->bits[i & (STREAM - 1)] : -1;
+  }
+}
+
+/* A replay can force the refined frequency error of one sector or of every
+ * sector, in percent */
+static int force_sector = -1;
+static int force_all;
+static double force_error;
+
+static void run_track(int zone, double offset, double snr_db, int track, uint64_t seed,
+                      int verbose, FILE *draws, tally_t *tally)
 {
   static uint8_t bits[SECTOR_BITS];
   double samples_per_bit = 8.0 / (4.0 + 3.0 * zone / 7.0);
@@ -59,6 +79,7 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
   long start[SECTORS];
   long placed = 0;
   long load_index = 0;
+  double phase_start;
   double load_w = 0.0;
   double refine_w = 0.0;
   double gate_on;
@@ -79,6 +100,7 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
     start[s] = 2000 + (long)s * PITCH;
     count = push_sector(media, bits);
     flw_media_write(media, start[s], bits, count, 0x0220);
+    memcpy(track_bits + start[s], bits, (size_t)count);
   }
 
   flw_rfe_default_cfg(&cfg);
@@ -86,6 +108,7 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
   flw_rfe_reset(rfe, &cfg);
   true_w = cfg.zone_freq / (1.0 + offset);
   flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);
+  phase_start = (flw_media_position(media) - (start[0] - 500.0)) / flw_media_step(media);
   gate_on = start[0] - (int)(flw_media_uniform(media) * 5);
 
   while (drain < 4000) {
@@ -113,7 +136,10 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
       load_index = placed + EQ_LAG;
     }
     acq_before = flw_rfe_acq_done(rfe);
-    if (refine_before >= 0 && rfe->itr.refine_edge < 0) refine_w = rfe->itr.w;
+    if (refine_before >= 0 && rfe->itr.refine_edge < 0) {
+      if (force_sector == sector || force_all) rfe->itr.w = llround(true_w * (1.0 + force_error / 100.0));
+      refine_w = rfe->itr.w;
+    }
     refine_before = rfe->itr.refine_edge;
 
     while (flw_rfe_pop_event(rfe, &event)) {
@@ -178,6 +204,17 @@ static void run_track(int zone, double offset, double snr_db, uint64_t seed, int
         tally->jitter_square += square / (double)(post - first) - mean * mean;
         tally->jitter_count++;
       }
+      if (draws != NULL && (slipped || flag)) {
+        draw_slip_t slip;
+        char line[400];
+        copy_stream(rfe, first - 512, post);
+        draw_find(&stream, first, FLW_N_BITS, data_bit, LOCK_POINT, track_bits, TRACK_BITS, &slip);
+        draw_format(line, sizeof(line), "slip", (unsigned long long)track, event.tag - 1, zone,
+                    snr_db, offset, phase_start, load_w / true_w - 1.0, refine_w / true_w - 1.0,
+                    flag, &slip);
+        fprintf(draws, "%s failed %d\n", line, slipped);
+        fflush(draws);
+      }
       if (verbose && (slipped || flag)) {
         printf("  seed %llu sector %d: flags %02x, bit offset %ld at data start, %ld at postamble,"
                " first change at data bit %ld, frequency error %+.4f%% at load, %+.4f%% refined\n",
@@ -198,6 +235,9 @@ int main(int argc, char **argv)
   int tracks = argc > 4 ? atoi(argv[4]) : 20;
   int first_seed = argc > 5 ? atoi(argv[5]) : 1;
   int verbose = getenv("FLW_SLIP_VERBOSE") != NULL;
+  const char *draw_path = getenv("FLW_SLIP_DRAWS");
+  FILE *draws = NULL;
+  const char *force = getenv("FLW_SLIP_REFINED");
   tally_t tally = {0};
   long measured;
 
@@ -205,9 +245,22 @@ int main(int argc, char **argv)
     fprintf(stderr, "usage: %s [zone offset snr_db tracks first_seed]\n", argv[0]);
     return 2;
   }
-  for (int i = 0; i < tracks; i++) {
-    run_track(zone, offset, snr_db, (uint64_t)(first_seed + i) * 7919u + (uint64_t)zone, verbose, &tally);
+  if (force != NULL) {
+    force_all = sscanf(force, "all %lf", &force_error) == 1;
+    if (!force_all && sscanf(force, "%d %lf", &force_sector, &force_error) != 2) {
+      fprintf(stderr, "FLW_SLIP_REFINED takes a sector or all, and a frequency error in percent\n");
+      return 2;
+    }
   }
+  if (draw_path != NULL && (draws = fopen(draw_path, "a")) == NULL) {
+    fprintf(stderr, "cannot open %s\n", draw_path);
+    return 2;
+  }
+  for (int i = 0; i < tracks; i++) {
+    run_track(zone, offset, snr_db, first_seed + i,
+              (uint64_t)(first_seed + i) * 7919u + (uint64_t)zone, verbose, draws, &tally);
+  }
+  if (draws != NULL) fclose(draws);
   measured = tally.sectors - tally.no_data;
   if (measured == 0) {
     printf("zone %d, offset %+.2f%%, %.2f dB: no sector reached its data field\n", zone,

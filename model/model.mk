@@ -50,17 +50,20 @@ BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
 BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
 
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
+        model-rfe-draws \
         errate errate-bitrate errate-kdec errate-budget model-eq-loops
 
 # ============================================================================
 # Builds
 # ============================================================================
 
-$(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
+$(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h \
+                             model/flw_rfe_draw.h
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
 
-$(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
+$(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h \
+                             model/flw_rfe_draw.h
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
 
@@ -80,7 +83,8 @@ $(MODEL_BUILD)/rfe_test: model/flw_rfe_test.c $(RFE_DEPS)
 	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -o $@ model/flw_rfe_test.c $(RFE_SRC) -lm
 
 # The slip count includes the front-end model's source to read its state
-$(MODEL_BUILD)/rfe_slip: model/flw_rfe_slip.c model/flw_rfe_track.h $(RFE_DEPS) $(MODEL_DEPS)
+$(MODEL_BUILD)/rfe_slip: model/flw_rfe_slip.c model/flw_rfe_track.h model/flw_rfe_draw.h \
+                         $(RFE_DEPS) $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -Imodel -o $@ model/flw_rfe_slip.c \
 	  $(MODEL_SRC) model/flw_eq_lms.c -lm
@@ -118,6 +122,24 @@ model-rfe-slip: $(MODEL_BUILD)/rfe_slip
 	for zone in 0 7; do for offset in 0.002 -0.002; do \
 	  $(MODEL_BUILD)/rfe_slip $$zone $$offset $(RFE_SLIP_SNR) $(RFE_SLIP_TRACKS) 1 || exit 1; \
 	done; done
+
+# Every slipped sector of an error-rate point and of the slip runs, replayed
+# with the same data, phase and offset at RFE_DRAWS_REPLAY and sorted by
+# cause, outside CI. A slip that comes back at the last SNR fails the target.
+RFE_DRAWS_SNR    ?= 4.6
+RFE_DRAWS_REPLAY ?= 5.9 8 12
+
+model-rfe-draws: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/rfe_slip
+	@rm -f $(MODEL_BUILD)/rfe_draws_errate.txt $(MODEL_BUILD)/rfe_draws_slip.txt
+	$(MODEL_BUILD)/errate_fixed --snr $(RFE_DRAWS_SNR) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) \
+	  $(ERRATE_FIXED_ARGS) --draws $(MODEL_BUILD)/rfe_draws_errate.txt
+	for zone in 0 7; do for offset in 0.002 -0.002; do \
+	  FLW_SLIP_DRAWS=$(MODEL_BUILD)/rfe_draws_slip.txt \
+	    $(MODEL_BUILD)/rfe_slip $$zone $$offset $(RFE_SLIP_SNR) $(RFE_SLIP_TRACKS) 1 || exit 1; \
+	done; done
+	$(PYTHON) -P model/py/rfe_draws.py --errate $(MODEL_BUILD)/errate_fixed --slip $(MODEL_BUILD)/rfe_slip \
+	  --snrs $(RFE_DRAWS_REPLAY) --jobs $(ERRATE_JOBS) --tmp $(MODEL_BUILD) \
+	  $(MODEL_BUILD)/rfe_draws_errate.txt $(MODEL_BUILD)/rfe_draws_slip.txt
 
 # Detector S-curve with the loop held open, outside CI
 RFE_SCURVE_SECTORS ?= 8
