@@ -716,6 +716,25 @@ of the estimate. The first two are flagged, and the third slipped back before
 the postamble and was not flagged. At 5.9 dB the slips are too few to tell the
 last two designs apart.
 
+The slips of the release 1.0 loop were sorted by cause with ``make
+model-rfe-draws``. It records every slipped sector of the zone 7 point at
+4.6 dB of ``make errate`` (27 of 3,000) and of ``make model-rfe-slip`` at 5.9 dB
+(3 of 800) with its seed, offset, initial phase, refined frequency error, the
+data bit where the outputs first moved and the timing error and slicer errors
+before it. It then replays each sector with the same data, phase and offset at
+5.9, 8 and 12 dB, and at its own SNR with the refined frequency error set to
+zero after the refinement. All 30 slips follow the refined frequency error.
+Each of them held in the replay without that error, none slipped at 12 dB,
+so no deterministic fault was found, and none followed a burst of slicer
+errors with the phase near the lock point. Their refined errors lay from
+0.066% to 0.193% in magnitude, the outputs always moved in the direction of
+the error, at data bits 110 to 830, and over the 96 outputs before the last
+32 the timing error stood 0.22 to 0.45 bit off the lock point (0.35 bit or more
+in 29 of them). The 6 to 22 slicer errors in the last 64 outputs follow from
+that standing error. With its own refined error forced after the refinement,
+13 of the 30 slipped again at 5.9 dB, 1 at 8 dB and none at 12 dB, so the
+first gear's hold range narrows as the SNR falls.
+
 8.3 Interpolator
 ----------------
 
