@@ -25,6 +25,7 @@ enum {
   RFE_G2,
   RFE_TRACK_DELAY,
   RFE_DATA_LAG,
+  RFE_ITR_TAPS,
   RFE_TAP0 = 16
 };
 
@@ -55,6 +56,7 @@ static void apply(flw_rfe_cfg_t *cfg, int which, int value)
     case RFE_G2: cfg->g2 = (int8_t)value; break;
     case RFE_TRACK_DELAY: cfg->track_delay = value; break;
     case RFE_DATA_LAG: cfg->data_lag = value; break;
+    case RFE_ITR_TAPS: cfg->itr_taps = (uint32_t)value; break;
     default:
       if (which >= RFE_TAP0 && which < RFE_TAP0 + FLW_EQ_TAPS) cfg->taps[which - RFE_TAP0] = (int8_t)value;
       break;

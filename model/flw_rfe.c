@@ -87,7 +87,7 @@ static const uint16_t MARK_POST = 0x9075;
 #define SEARCH_WORDS 40
 #define SAMPLE_DELAY 16
 #define FRAG_QUEUE 16
-#define TRACK_SETTLE 16
+#define TRACK_SETTLE 12
 #define ACQ_SPAN 64
 #define ACQ_LEN 32
 #define RESYNC_SPAN 32
@@ -105,8 +105,8 @@ static const uint16_t MARK_POST = 0x9075;
 #define ACQ_END_LAG 26  /* bits from the middle of window 2 to that of window 5 */
 #define ACQ_WINDOWS 5
 #define GAIN_SHIFT 7
-#define PREDICT_LAG 18  /* edges from a phase step to the detector output that shows it */
-#define GEAR_WORDS 256  /* tracking updates after a load in the first gear */
+#define PREDICT_LAG 10  /* steps in the sum S, written at W - 11 to W - 2 */
+#define GEAR_BASE 512  /* outputs of the first gear at GEAR_LEN 0 */
 
 typedef struct {
   int a[FLW_LANES];
@@ -198,20 +198,24 @@ typedef struct {
   int index_m;
   int phase_f;
   /* tracking */
-  int prev_y;
-  int prev_a;
-  int prod_valid;
-  int64_t prod_sum;
-  int z_valid;
+  /* short path, each stage with the output count n of its cycle */
+  int x1;  /* last two outputs of the latest cycle with n > 0 */
+  int x2;
+  int f_count;
+  int f[FLW_LANES];
+  int f_last;  /* f and a of the last output of that cycle */
+  int a_last;
+  int term_count;
+  int term[FLW_LANES];
+  int z_count;
   int64_t z;
-  int zb_valid;
+  int zb_count;
   int64_t zb;  /* Z b */
-  int step_valid;
-  int64_t step_delta;
-  int64_t step_w;
+  int r_count;
+  int64_t r;
   int64_t steps[PREDICT_LAG];  /* tracking steps of the last PREDICT_LAG edges, newest first */
   int64_t step_sum;
-  int tracked;  /* tracking updates since the load, up to GEAR_WORDS */
+  int tracked;  /* outputs tracked since the load, up to the gear length */
 } itr_t;
 
 typedef struct {
@@ -400,7 +404,8 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memset(cfg, 0, sizeof(*cfg));
   cfg->fe_cfg = 0x12791580u;
   cfg->ta_cfg = 0x00321030u;
-  cfg->itr_cfg = 0x24C011A4u;
+  cfg->itr_cfg = 0xA40011A4u;
+  cfg->itr_taps = 0x000440F8u;
   cfg->sync_cfg = 0x00000302u;
   cfg->ctrl = 0;
   cfg->zone_freq = 8388608u;
@@ -448,6 +453,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * cfg->zone_freq;
   rfe->itr.step1_edge = -1;
   rfe->itr.refine_edge = -1;
+  rfe->itr.a_last = 1;
   rfe->itr.acq_prev_mode = FLW_MODE_IDLE;
   rfe->itr.acq_span = ACQ_SPAN;
   rfe->itr.divisor = FREQ_RESET;
@@ -761,15 +767,16 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   const itr_t *itr = &rfe->itr;
   const flw_rfe_cfg_t *cfg = &rfe->cfg;
   const fe_t *fe = &rfe->fe;
-  const eq_t *eq = &rfe->eq;
   int64_t t = rfe->edge;
   int64_t freq = cfg->zone_freq;
-  int geared = itr->tracked == GEAR_WORDS;
+  int gear_length = GEAR_BASE << field(cfg->itr_cfg, 30, 2);
+  int geared = itr->tracked >= gear_length;
   int kp_shift = field(cfg->itr_cfg, 0, 5) + (geared ? field(cfg->itr_cfg, 26, 2) : 0);
   int ki_shift = field(cfg->itr_cfg, 5, 5) + (geared ? field(cfg->itr_cfg, 28, 2) : 0);
   int skip = field(cfg->itr_cfg, 10, 8);
-  int detector_offset = (cfg->ctrl & (1u << 8)) ? 0 : (int8_t)field(cfg->itr_cfg, 18, 8);
-  int64_t estimate;
+  int detector_offset = (int8_t)field(cfg->itr_cfg, 18, 8);
+  int tap[3] = {(int8_t)field(cfg->itr_taps, 0, 8), (int8_t)field(cfg->itr_taps, 8, 8),
+                (int8_t)field(cfg->itr_taps, 16, 8)};
   const itr_in_t *now, *before, *older;
   itr_in_t *in = &next->hist[t & (HIST - 1)];
   int64_t q[FLW_LANES + 1];
@@ -948,32 +955,50 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
                    &next->refine_freq);
   }
 
-  /* Timing detector */
-  if (eq->word_valid) {
-    int64_t sum = 0;
-    int prev_y = itr->prev_y;
-    int prev_a = itr->prev_a;
-    for (int k = 0; k < FLW_LANES; k++) {
-      int y = (int)floor_div(eq->word.y[k], 4);
-      int a = (int)floor_div(eq->word.ideal[k], 4);
-      sum += (int64_t)y * prev_a - (int64_t)prev_y * a;
-      prev_y = y;
-      prev_a = a;
+  /* Pre-filter and slicer on the outputs registered at the edge before */
+  {
+    const itr_out_t *arrive = &itr->pipe[t & (PIPE - 1)];
+    int x1 = itr->x1;
+    int x2 = itr->x2;
+    next->f_count = arrive->count;
+    for (int k = 0; k < FLW_LANES; k++) next->f[k] = 0;
+    for (int k = 0; k < arrive->count; k++) {
+      int x = arrive->value[k];
+      next->f[k] = (int)floor_div((int64_t)tap[0] * x + tap[1] * x1 + tap[2] * x2, 32);
+      x2 = x1;
+      x1 = x;
     }
-    next->prev_y = prev_y;
-    next->prev_a = prev_a;
-    next->prod_sum = sum + detector_offset;
+    next->x1 = x1;
+    next->x2 = x2;
   }
-  next->prod_valid = eq->word_valid;
-  next->z_valid = itr->prod_valid;
-  next->z = itr->prod_sum;
-  next->zb_valid = itr->z_valid;
+
+  /* Mueller-Muller lane terms */
+  {
+    int f_last = itr->f_last;
+    int a_last = itr->a_last;
+    next->term_count = itr->f_count;
+    for (int k = 0; k < FLW_LANES; k++) next->term[k] = 0;
+    for (int k = 0; k < itr->f_count; k++) {
+      int f = itr->f[k];
+      int a = f >= 0 ? 1 : -1;
+      next->term[k] = a_last * f - a * f_last + detector_offset;
+      f_last = f;
+      a_last = a;
+    }
+    next->f_last = f_last;
+    next->a_last = a_last;
+  }
+
+  /* Z, Z b and R */
+  next->z_count = itr->term_count;
+  next->z = 0;
+  for (int k = 0; k < FLW_LANES; k++) next->z += itr->term[k];
+  next->zb_count = itr->z_count;
   next->zb = itr->z * bit_gain;
-  next->step_valid = itr->zb_valid;
-  estimate = itr->zb * (1LL << GAIN_SHIFT) - itr->step_sum;
-  next->step_delta = clamp64(floor_div(estimate, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
-  next->step_w = floor_div(estimate, 1LL << ki_shift);
-  tracking_write = itr->step_valid && itr->acq_done && itr->settle >= TRACK_SETTLE && !dhold
+  next->r_count = itr->zb_count;
+  next->r = itr->zb * (1LL << GAIN_SHIFT) - itr->step_sum;
+
+  tracking_write = itr->r_count > 0 && itr->acq_done && itr->settle >= TRACK_SETTLE && !dhold
                    && (dmode == FLW_MODE_TIMING_ACQ || dmode == FLW_MODE_SYNC_SEARCH
                        || dmode == FLW_MODE_DATA);
 
@@ -996,10 +1021,11 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->delta = -256 * itr->phase_r * w8;
     next->refine_edge = -1;
   } else if (tracking_write) {
-    next->delta = itr->step_delta;
-    step_in = itr->step_delta;
-    if (itr->tracked < GEAR_WORDS) next->tracked = itr->tracked + 1;
-    w_next = itr->w + itr->step_w;
+    int64_t step = clamp64(floor_div(itr->r - itr->steps[0], 1LL << kp_shift), -(1LL << 21), 1LL << 21);
+    next->delta = step;
+    step_in = step;
+    if (itr->tracked < gear_length) next->tracked = itr->tracked + itr->r_count;
+    w_next = itr->w + floor_div(itr->r, 1LL << ki_shift);
     if (w_next < freq - 65536 || w_next > freq + 65536) next->error = 1;
     next->w = clamp64(w_next, freq - 65536, freq + 65536);
   }

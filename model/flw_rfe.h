@@ -42,6 +42,7 @@ typedef struct {
   uint32_t fe_cfg;        /* FE_CFG */
   uint32_t ta_cfg;        /* TA_CFG */
   uint32_t itr_cfg;       /* ITR_CFG */
+  uint32_t itr_taps;      /* ITR_TAPS of the active zone */
   uint32_t sync_cfg;      /* SYNC_CFG */
   uint32_t ctrl;          /* CTRL, TA_EN in bit 9 */
   uint32_t zone_freq;     /* ZONE_FREQ of the active zone, Q2.22 */

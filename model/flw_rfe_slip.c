@@ -17,7 +17,7 @@
 #define PITCH         38000
 #define SECTORS       5
 #define TRACK_BITS    (2000 + SECTORS * PITCH + 2000)
-#define LOCK_POINT    0.39     /* tracking lock point after the cell start, in bits */
+#define LOCK_POINT    0.47     /* tracking lock point after the cell start, in bits */
 #define EARLY_BITS    2000
 
 typedef struct {

@@ -143,6 +143,7 @@ model-rfe-draws: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/rfe_slip
 
 # Detector S-curve with the loop held open, outside CI
 RFE_SCURVE_SECTORS ?= 8
+RFE_SCURVE_CFG     ?=
 
 $(MODEL_BUILD)/rfe_scurve: model/flw_rfe_scurve.c model/flw_rfe_track.h $(RFE_DEPS) $(MODEL_DEPS)
 	@mkdir -p $(@D)
@@ -150,9 +151,9 @@ $(MODEL_BUILD)/rfe_scurve: model/flw_rfe_scurve.c model/flw_rfe_track.h $(RFE_DE
 	  $(MODEL_SRC) model/flw_eq_lms.c -lm
 
 model-rfe-scurve: $(MODEL_BUILD)/rfe_scurve
-	for zone in 0 7; do for offset in 0 48; do \
-	  $(MODEL_BUILD)/rfe_scurve $$zone $(RFE_SLIP_SNR) $$offset $(RFE_SCURVE_SECTORS) || exit 1; \
-	done; done
+	for zone in 0 7; do \
+	  $(MODEL_BUILD)/rfe_scurve $$zone $(RFE_SLIP_SNR) $(RFE_SCURVE_SECTORS) $(RFE_SCURVE_CFG) || exit 1; \
+	done
 
 # Equalizer adaptation against the front-end loops, outside CI. With
 # EQ_LOOPS_KEEP=1 the detector offset stays in the loop while adapting.

@@ -49,6 +49,7 @@ localparam int RFE_ZONE_FREQ = 5;
 localparam int RFE_CTLE = 6;
 localparam int RFE_TRACK_DELAY = 9;
 localparam int RFE_DATA_LAG = 10;
+localparam int RFE_ITR_TAPS = 11;
 
 // Unit outputs of flw_dpi_rfe_probe
 localparam int PROBE_FE_SAMPLE = 0;
@@ -75,6 +76,7 @@ localparam logic [11:0] REG_FE_CFG = 12'h024;
 localparam logic [11:0] REG_ITR_CFG = 12'h028;
 localparam logic [11:0] REG_TA_CFG = 12'h038;
 localparam logic [11:0] REG_ZONE_FREQ = 12'h040;
+localparam logic [11:0] REG_ITR_TAPS = 12'h0A0;
 localparam logic [11:0] REG_EQ_ACTIVE = 12'h110;
 localparam logic [11:0] REG_TARGET_ACTIVE = 12'h124;
 localparam logic [11:0] RFE_REG_STAT_CLEAR = 12'h22C;
@@ -91,6 +93,7 @@ int               rfe_vga = -1;
 int               rfe_ctle = -1;
 logic      [23:0] rfe_zone_freq[ZONES];
 logic      [ 3:0] rfe_zone_ctle[ZONES];
+logic      [31:0] rfe_zone_taps[ZONES];
 logic      [ 2:0] rfe_zone;
 int               rfe_vga_errors;
 int               rfe_vga_checked;
@@ -124,6 +127,7 @@ initial begin
   for (int z = 0; z < ZONES; z++) begin
     rfe_zone_freq[z] = 24'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
     rfe_zone_ctle[z] = 4'h6;
+    rfe_zone_taps[z] = 32'h000440F8;
   end
   rfe_zone = '0;
 end
@@ -151,6 +155,7 @@ function automatic void rfe_snoop_apb();
       flw_dpi_rfe_set(RFE_CTRL, int'(data));
       flw_dpi_rfe_set(RFE_ZONE_FREQ, int'(rfe_zone_freq[rfe_zone]));
       flw_dpi_rfe_set(RFE_CTLE, int'(rfe_zone_ctle[rfe_zone]));
+      flw_dpi_rfe_set(RFE_ITR_TAPS, int'(rfe_zone_taps[rfe_zone]));
     end
     REG_FE_CFG: begin
       flw_dpi_rfe_set(RFE_FE_CFG, int'(data));
@@ -168,6 +173,11 @@ function automatic void rfe_snoop_apb();
           flw_dpi_rfe_set(RFE_ZONE_FREQ, int'(rfe_zone_freq[rfe_zone]));
           flw_dpi_rfe_set(RFE_CTLE, int'(rfe_zone_ctle[rfe_zone]));
         end
+      end
+      if (tb.paddr >= REG_ITR_TAPS && tb.paddr < REG_ITR_TAPS + 12'(4 * ZONES)) begin
+        int z = int'(tb.paddr - REG_ITR_TAPS) / 4;
+        rfe_zone_taps[z] = data;
+        if (3'(z) == rfe_zone) flw_dpi_rfe_set(RFE_ITR_TAPS, int'(data));
       end
     end
   endcase
