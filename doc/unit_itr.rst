@@ -499,8 +499,10 @@ itself.
 The shifts are ``k_p = KP_SHIFT`` and ``k_i = KI_SHIFT`` in the first gear, and
 ``k_p = KP_SHIFT + GEAR_KP``, ``k_i = KI_SHIFT + GEAR_KI`` in the second. The
 first gear lasts while fewer than ``G = 512 * 2^GEAR_LEN`` outputs have been
-tracked since the last load, counting n for every tracking write before W. The
-count restarts at step 3 of section 5.2. A tracking update whose unclamped
+tracked since the last load, counting n for every tracking write before W,
+whatever its ``D``. The count (13 bits) stops once it reaches ``G``, so it ends
+at most 7 above it, and it restarts at step 3 of section 5.2. The history of
+the pre-filter, the slicer and the lane terms is cleared by reset only. A tracking update whose unclamped
 ``w`` lies outside its range sets ``o_error``, because the offset is then beyond
 the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the
 loop loads ``w`` from ``i_freq``, and at the delayed entry edge of a
@@ -538,8 +540,8 @@ At the top zone (seven outputs a cycle) the 12 cycles are 84 bits, against
 126 bits in release 1.0, whose path ran through the gearbox and the equalizer.
 A concurrent assertion checks that every cycle with n > 0 at its positions
 reaches the write stage exactly 10 edges later and that no other cycle does,
-and the directed test ``itr_loop_delay`` (section 8.4) checks the 12 cycles on a
-step of the written phase.
+and the directed test ``itr_loop_delay`` (section 8.4) checks the 12 cycles and
+the steps taken off the error on a skipped step.
 
 6.5 S-curve and gains
 ---------------------
@@ -610,15 +612,14 @@ neighbours, which a register for each zone follows.
 The unit testbench (``make test-itr_acquisition``) drives an erf transition
 response at PW50/T of 1.0 with 1.5 LSB of white noise, the sector fields
 (128-bit 0011 preamble, SM1, 32-bit gap tone, SM2) and a 36,864-bit random
-data field, and closes the timing loop through a behavioral slicer with a
-six-cycle delay whose samples and ideal values have the equalizer's scale of
-32 per NRZ unit. Acquisition is entered at the first preamble bit. A
+data field, and the unit closes its timing loop on its own short path.
+Acquisition is entered at the first preamble bit. A
 continuation case first acquires and tracks a fragment with 2,400 data bits,
 holds over a 600-bit wedge, and then acquires on a 64-bit resync field that
 was written with a phase of its own and is followed by the resync mark and the
 data field. The timing error is taken from the accumulator positions of every
-output. The bench's channel is symmetric, so it runs with a
-``DETECTOR_OFFSET`` of 0 and the other fields at their reset values.
+output. The bench's channel is symmetric, so it runs with the symmetric
+pre-filter taps (-8, 64, -8) and the ``ITR_CFG`` fields at their reset values.
 The table gives, over seeds 1 to 4 with the reset gains, the preamble
 or resync field bit at which the load takes effect, the RMS error over bits
 112 to 143 of the same field (the end of the preamble and SM1, or early data),
@@ -632,13 +633,13 @@ Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Freque
                                  143 RMS        RMS            error,     error,
                                                                load       refined
 =========== ======= ============ ============== ============== ========== ==========
-2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.009 %
-2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004 to 0.006 0.011 %    0.017 %
-1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.008 0.035 %    0.014 %
-1.143       -0.2 %  104 to 105   0.005 to 0.015 0.006 to 0.007 0.007 %    0.009 %
+2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004 to 0.005 0.014 %    0.004 %
+2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004 to 0.005 0.011 %    0.009 %
+1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005          0.035 %    0.014 %
+1.143       -0.2 %  104 to 105   0.005 to 0.015 0.004 to 0.005 0.007 %    0.009 %
 1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004 to 0.005 0.004 %    0.007 %
-1.143 cont. -0.2 %  61           0.020 to 0.035 0.005 to 0.006 0.001 %    n/a
-2.000 cont. +0.2 %  54           0.004 to 0.032 0.004 to 0.005 0.001 %    n/a
+1.143 cont. -0.2 %  61           0.019 to 0.032 0.005          0.001 %    n/a
+2.000 cont. +0.2 %  54           0.001 to 0.007 0.004 to 0.005 0.001 %    n/a
 =========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
@@ -770,13 +771,18 @@ The eight-tap cubic interpolator that this design replaced gave 0.270 at
 --------------
 
 The directed test ``make test-itr_loop_delay`` runs two copies of the unit on
-the inputs of the unit testbench, whose written phase differs by a step of a
-quarter bit from one data bit on in the second copy's input. Everything before
-the step is the same in both copies. The test fails unless the first edge at
-which the positions of the two copies differ comes exactly 12 edges after the
-first edge at which their interpolator outputs differ, less the four stages of
-the interpolator, and exactly two edges after the first edge at which they
-write different steps.
+the inputs of the unit testbench at 1.143 samples per bit, with the written
+phase stepped by 0.4 bit at data bit 200 so that the loop writes large steps.
+The second copy sees ``i_hold`` high for one cycle, so that it writes no step
+at a tracking edge d, about 40 cycles after the phase step reaches the
+unit's input. The test fails unless the skipped step is at least 1/64 sample,
+the positions of the two copies first differ at d + 2, their interpolator
+outputs at d + 6, their ``Z`` at d + 9 and their ``Z b`` at d + 10, the
+errors ``R - L`` of the writes at d + 1 to d + 11 differ by exactly the
+difference of the steps written from d to the edge before, and that of the
+write at d + 12 by the difference of ``Z b 2^7`` and of the steps written from
+d + 1 on. Seeds 1 and 2 skip steps of 239,285 and 129,606 (in units of
+2^-22 sample) at edge 135 and meet every edge of the table of section 6.4.
 
 The S-curves of the short path at zones 0 and 7, with their early and late
 hold ranges, are given by ``make model-rfe-scurve`` and have not been measured

@@ -43,6 +43,7 @@ rtl/itr/flw_itr_cordic.sv
 rtl/itr/flw_itr_gearbox.sv
 rtl/itr/flw_itr_interp.sv
 rtl/itr/flw_itr_phase.sv
+rtl/itr/flw_itr_ted.sv
 rtl/ldpc/flw_ldpc.sv
 rtl/ldpc/flw_ldpc_sum.sv
 rtl/ldpc/flw_ldpc_cnu.sv

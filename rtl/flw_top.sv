@@ -196,30 +196,17 @@ module flw_top
   // Read front end
   // ===========================================================================
 
-  // The detector offset is set for fixed taps. An adapting equalizer follows
-  // any lock point and nulls the detector's mean, so the offset is dropped
-  // while LMS_EN is set, or it would walk the loop and the taps without end.
-  flw_itr_pkg::itr_cfg_t itr_cfg;
-
-  always_comb begin
-    itr_cfg = flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg[$bits(flw_itr_pkg::itr_cfg_t)-1:0]);
-    if (cfg.lms_en) begin
-      itr_cfg.detector_offset = '0;
-    end
-  end
-
-  read_mode_e                                             mode;
-  logic                                                   hold;
-  logic             [                LANES-1:0][FE_W-1:0] fe_sample;
-  logic                                                   fe_valid;
-  read_mode_e                                             fe_mode;
-  logic                                                   fe_hold;
-  logic                                                   err_valid;
-  logic signed      [flw_eq_pkg::ERR_SUM_W-1:0]           base_err;
-  logic signed      [flw_eq_pkg::ERR_SUM_W-1:0]           gain_err;
-  itr_word_t                                              itr_word;
-  timing_feedback_t                                       feedback;
-  eq_word_t                                               eq_word;
+  read_mode_e                                        mode;
+  logic                                              hold;
+  logic        [                LANES-1:0][FE_W-1:0] fe_sample;
+  logic                                              fe_valid;
+  read_mode_e                                        fe_mode;
+  logic                                              fe_hold;
+  logic                                              err_valid;
+  logic signed [flw_eq_pkg::ERR_SUM_W-1:0]           base_err;
+  logic signed [flw_eq_pkg::ERR_SUM_W-1:0]           gain_err;
+  itr_word_t                                         itr_word;
+  eq_word_t                                          eq_word;
 
   flw_fe u_fe (
       .i_clk      (i_clk),
@@ -254,8 +241,8 @@ module flw_top
       .i_freq       (cfg.freq),
       .i_mode       (fe_mode),
       .i_hold       (fe_hold),
-      .i_cfg        (itr_cfg),
-      .i_feedback   (feedback),
+      .i_cfg        (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg)),
+      .i_taps       (flw_itr_pkg::itr_taps_t'(cfg.itr_taps[$bits(flw_itr_pkg::itr_taps_t)-1:0])),
       .i_error_clear(stat_clear),
       .o_word       (itr_word),
       .o_acq_done   (),
@@ -297,7 +284,7 @@ module flw_top
       .i_hold          (hold),
       .i_data_mark     (data_mark),
       .o_word          (eq_word),
-      .o_feedback      (feedback),
+      .o_feedback      (),
       .o_err_valid     (err_valid),
       .o_base_err      (base_err),
       .o_gain_err      (gain_err),

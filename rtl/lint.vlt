@@ -25,6 +25,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_window.sv" -match "*i_sched*
 // Each branch-metric unit reads only the constants of its own cost form
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_bm.sv" -match "*i_param*"
 
+// The zone number of the configuration bundle is read inside the register
+// file only, which selects the zone's own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'[344:342]*"
+
 // Acquisition-done and forced strobes are observed by the unit benches only
 lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv"
 // The specification ignores APB protection

@@ -2,7 +2,9 @@
 // tb_flw_itr.sv : timing acquisition and tracking bench for flw_itr
 // =============================================================================
 
-module tb_flw_itr;
+module tb_flw_itr #(
+    parameter bit LOOP_DELAY_TEST = 1'b0
+);
 
   import flw_pkg::*;
   import flw_itr_pkg::*;
@@ -24,16 +26,19 @@ module tb_flw_itr;
   localparam int RESYNC_FIELD_BITS = RESYNC_BITS + SM_BITS;
   localparam int TOTAL_BITS = FIRST_BITS + FIELD_BITS + DATA_BITS + 64;
   localparam int ENTRY_BITS = 0;  // preamble bits before the mode change
-  localparam int FEEDBACK_DELAY = 6;  // cycles, as through the equalizer
-  localparam real EQ_UNIT = 32.0;  // equalizer output per NRZ unit, sets the detector gain
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int CASES = 7;
   localparam int LOCK_BIT = PREAMBLE_BITS - SM_BITS;  // load must land before SM1 is read
   localparam int RESYNC_LOCK_BIT = 80;  // end of a continuation's resync field and mark
 
-  // The bench's channel is symmetric, so its detector locks at the bit centre
-  // without the offset that the reset value sets for the equalized target
+  localparam int STEP_BIT = 200;  // data bit of the phase step of the delay test
+  localparam real STEP_BITS = 0.4;
+  localparam int STEP_REACTION = 40;  // words from the step's first word to the skipped write
+  localparam int MIN_SKIPPED = 1 << 16;  // smallest skipped step that moves every fraction
+
+  // The bench's channel is symmetric, so symmetric taps lock at the bit centre
   localparam itr_cfg_t CFG = '{
+      gear_len: 2'd2,
       gear_ki: 2'd2,
       gear_kp: 2'd1,
       detector_offset: 8'sd0,
@@ -42,13 +47,15 @@ module tb_flw_itr;
       kp_shift: 5'd4
   };
 
+  localparam itr_taps_t TAPS = '{tap_2: -8'sd8, tap_1: 8'sd64, tap_0: -8'sd8};
+
   logic clk = 1'b0;
   logic rst_n;
   logic [LANES-1:0][FE_W-1:0] sample;
   logic [FREQ_W-1:0] freq;
   read_mode_e mode;
   logic hold;
-  timing_feedback_t feedback;
+  logic twin_hold;
   itr_word_t word;
   logic acq_done;
   logic itr_error;
@@ -64,7 +71,7 @@ module tb_flw_itr;
       .i_mode       (mode),
       .i_hold       (hold),
       .i_cfg        (CFG),
-      .i_feedback   (feedback),
+      .i_taps       (TAPS),
       .i_error_clear(1'b0),
       .o_word       (word),
       .o_acq_done   (acq_done),
@@ -80,8 +87,6 @@ module tb_flw_itr;
   real phase_bits;
   int jump_start;  // first bit written after the wedge
   real jump_bits;  // where those bits lie late by
-  real pulse_c0;
-  real pulse_c1;
 
   function automatic real erf(input real x);
     real t;
@@ -132,55 +137,127 @@ module tb_flw_itr;
   endfunction
 
   // ===========================================================================
-  // Behavioral equalizer and slicer for the timing feedback
+  // Loop delay: a twin that skips one tracking step
   // ===========================================================================
 
-  // The read-back sampled at bit centers is c1, c0, c1. The bench slices on
-  // sign and rebuilds the ideal value one sample late, so the target is the
-  // channel itself and the Mueller-Muller detector is unbiased.
-  timing_feedback_t feedback_pipe[FEEDBACK_DELAY];
-  int history_sample[3];
-  int history_level[3];
+  // The twin sees the same inputs but holds for one cycle, so that it skips
+  // the step that the bench's unit writes at edge d. Its positions must move
+  // at d + 2, its outputs at d + 6 and its Z at d + 9, and up to the write at
+  // d + 11 the two errors must differ by exactly the steps written since d.
+  longint edge_count = 0;
+  longint hold_edge = -100;
+  bit delay_passed;
 
-  function automatic logic [EQ_FULL_W-1:0] full(input int value);
-    int clamped;
-    clamped = (value > 511) ? 511 : (value < -512) ? -512 : value;
-    return EQ_FULL_W'(clamped);
+  function automatic longint d_of(input longint hold_at);
+    return hold_at + longint'(SAMPLE_DELAY);
   endfunction
 
-  always @(posedge clk) begin
-    timing_feedback_t next;
-    next = '0;
-    if (!rst_n) begin
-      for (int i = 0; i < 3; i++) begin
-        history_sample[i] = 0;
-        history_level[i]  = -1;
-      end
-    end else if (word.valid) begin
-      next.valid = 1'b1;
-      for (int k = 0; k < LANES; k++) begin
-        int  value;
-        real ideal;
-        value = int'($signed(word.sample[k]));
-        history_sample[0] = history_sample[1];
-        history_sample[1] = history_sample[2];
-        history_sample[2] = value;
-        history_level[0] = history_level[1];
-        history_level[1] = history_level[2];
-        history_level[2] = (value >= 0) ? 1 : -1;
-        ideal = EQ_UNIT * (pulse_c1 * real'(history_level[0] + history_level[2])
-                           + pulse_c0 * real'(history_level[1]));
-        next.sample[k] = full(int'($floor(EQ_UNIT / AMPLITUDE * real'(history_sample[1]) + 0.5)));
-        next.ideal[k] = full(int'($floor(ideal + 0.5)));
-      end
-    end
-    feedback_pipe[0] <= next;
-    for (int i = 1; i < FEEDBACK_DELAY; i++) begin
-      feedback_pipe[i] <= feedback_pipe[i-1];
-    end
-  end
+  always @(posedge clk) edge_count <= edge_count + 1;
 
-  assign feedback = rst_n ? feedback_pipe[FEEDBACK_DELAY-1] : '0;
+  if (LOOP_DELAY_TEST) begin : g_twin
+    itr_word_t twin_word;
+    logic twin_acq_done;
+    logic twin_error;
+
+    flw_itr twin (
+        .i_clk        (clk),
+        .i_rst_n      (rst_n),
+        .i_sample     (sample),
+        .i_valid      (rst_n),
+        .i_freq       (freq),
+        .i_mode       (mode),
+        .i_hold       (hold || twin_hold),
+        .i_cfg        (CFG),
+        .i_taps       (TAPS),
+        .i_error_clear(1'b0),
+        .o_word       (twin_word),
+        .o_acq_done   (twin_acq_done),
+        .o_error      (twin_error)
+    );
+
+    longint first_position = -1;
+    longint first_output = -1;
+    longint first_z = -1;
+    longint first_scaled = -1;
+    longint skipped = 0;
+    longint flight = 0;
+    longint scaled_difference = 0;
+    int errors_checked = 0;
+    bit failed = 1'b0;
+
+    // Registers after edge k, and the error of the write at edge k + 1
+    always @(negedge clk) begin
+      longint k;
+      longint d;
+      longint error_difference;
+      bit outputs_differ;
+      k = edge_count;
+      outputs_differ = (dut.lane_count != twin.lane_count);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if ((COUNT_W'(lane) < dut.lane_count) && (dut.lane_sample[lane] != twin.lane_sample[lane])) begin
+          outputs_differ = 1'b1;
+        end
+      end
+      d = hold_edge + longint'(SAMPLE_DELAY);
+      if (rst_n && (hold_edge > 0)) begin
+        if ((first_position < 0) && (dut.u_phase.position_r != twin.u_phase.position_r)) begin
+          first_position = k;
+        end
+        if ((first_output < 0) && outputs_differ) first_output = k;
+        if ((first_z < 0) && ((dut.z != twin.z) || (dut.z_count != twin.z_count))) first_z = k;
+        if ((first_scaled < 0) && (dut.scaled != twin.scaled)) begin
+          first_scaled = k;
+          scaled_difference = longint'(twin.scaled) - longint'(dut.scaled);
+        end
+        if (k == d) begin
+          skipped = longint'(dut.delta_r);
+          if ((twin.delta_r != '0) || (dut.step_line_r[0] == '0)) begin
+            $display("ERROR: the twin wrote a step at edge %0d, or the unit none", d);
+            failed = 1'b1;
+          end
+          if ((skipped < MIN_SKIPPED) && (skipped > -MIN_SKIPPED)) begin
+            $display("ERROR: skipped step %0d is too small to move every fraction", skipped);
+            failed = 1'b1;
+          end
+        end
+        if ((k >= d) && (k <= d + LOOP_DELAY - 1)) begin
+          flight += longint'(dut.step_line_r[0]) - longint'(twin.step_line_r[0]);
+          error_difference = longint'(twin.proportional_error) - longint'(dut.proportional_error);
+          if ((k <= d + LOOP_DELAY - 2) && (error_difference != flight)) begin
+            $display("ERROR: write at edge %0d: errors differ by %0d, steps since %0d by %0d",
+                     k + 1, error_difference, d, flight);
+            failed = 1'b1;
+          end
+          if ((k == d + LOOP_DELAY - 1) && (error_difference != flight - skipped + scaled_difference)) begin
+            $display("ERROR: write at edge %0d: errors differ by %0d, expected %0d", k + 1,
+                     error_difference, flight - skipped + scaled_difference);
+            failed = 1'b1;
+          end
+          errors_checked++;
+        end
+      end
+    end
+
+    final begin
+      longint d;
+      d = hold_edge + longint'(SAMPLE_DELAY);
+      $display(
+          "loop delay: step skipped at edge %0d (%0d), positions differ from %0d, outputs from %0d, Z from %0d, Z b from %0d, %0d writes checked",
+          d, skipped, first_position, first_output, first_z, first_scaled, errors_checked);
+    end
+
+    assign delay_passed = !failed && (errors_checked == LOOP_DELAY) && (first_position == d_of(
+        hold_edge
+    ) + 2) && (first_output == d_of(
+        hold_edge
+    ) + 6) && (first_z == d_of(
+        hold_edge
+    ) + 9) && (first_scaled == d_of(
+        hold_edge
+    ) + 10) && (scaled_difference != 0);
+  end else begin : g_single
+    assign delay_passed = 1'b0;
+  end
 
   // ===========================================================================
   // Watchdog
@@ -311,6 +388,10 @@ module tb_flw_itr;
     data_start_bit = preamble_start_bit + (resync ? RESYNC_FIELD_BITS : FIELD_BITS);
     jump_start = resync ? FIRST_BITS : TOTAL_BITS;
     jump_bits = resync ? real'($urandom_range(999, 0)) / 1000.0 : 0.0;
+    if (LOOP_DELAY_TEST) begin
+      jump_start = data_start_bit + STEP_BIT;
+      jump_bits  = STEP_BITS;
+    end
     // Preamble, SM1, gap tone, SM2 and random data, as in the sector format,
     // then for a continuation the resync field and mark after the wedge
     for (int k = 0; k < TOTAL_BITS; k++) begin
@@ -382,6 +463,13 @@ module tb_flw_itr;
       if (word_index == timing_word) mode = MODE_TIMING_ACQ;
       if (word_index == search_word) mode = MODE_SYNC_SEARCH;
       if (word_index == data_word) mode = MODE_DATA;
+      twin_hold = 1'b0;
+      if (LOOP_DELAY_TEST && (word_index == word_of(
+              jump_start
+          ) + STEP_REACTION - SAMPLE_DELAY)) begin
+        twin_hold = 1'b1;
+        hold_edge = edge_count + 1;
+      end
       measuring = 1'b1;
       @(negedge clk);
     end
@@ -400,18 +488,24 @@ module tb_flw_itr;
   endtask
 
   initial begin
-    bit  passed;
-    bit  all_passed;
-    real lead_c;
-    lead_c = pulse(0.0);
-    pulse_c0 = lead_c;
-    pulse_c1 = pulse(1.0);
+    bit passed;
+    bit all_passed;
     all_passed = 1'b1;
     sample = '0;
     freq = '0;
     rst_n = 1'b0;
     mode = MODE_IDLE;
     hold = 1'b0;
+    twin_hold = 1'b0;
+
+    if (LOOP_DELAY_TEST) begin
+      run_case(0, 8.0 / 7.0, +0.002, 1'b0, passed);
+      if (!delay_passed) begin
+        $fatal(1, "loop delay or step correction differs from the specification");
+      end
+      $display("PASS itr_loop_delay");
+      $finish;
+    end
 
     run_case(0, 2.0, +0.002, 1'b0, passed);
     all_passed &= passed;

@@ -17,3 +17,11 @@ itr_interp_band_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr_interp.f
 itr_interp_band_C     :=
 itr_interp_band_ARGS  :=
 itr_interp_band_SEEDS := 1 2
+
+TESTS += itr_loop_delay
+
+itr_loop_delay_TOP   := tb_flw_itr
+itr_loop_delay_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
+itr_loop_delay_C     := -GLOOP_DELAY_TEST=1
+itr_loop_delay_ARGS  :=
+itr_loop_delay_SEEDS := 1 2

@@ -238,7 +238,7 @@ module tb_flw_regs;
     expect_reg(12'h014, 32'h0000_0000);
     expect_reg(12'h020, 32'h0000_0302);
     expect_reg(12'h024, 32'h1279_1580);
-    expect_reg(12'h028, 32'h24C0_11A4);
+    expect_reg(12'h028, 32'hA400_11A4);
     expect_reg(12'h02C, 32'h0000_0042);
     expect_reg(12'h030, 32'h0001_0808);
     expect_reg(12'h034, 32'h0000_0006);
@@ -247,6 +247,7 @@ module tb_flw_regs;
       expect_reg(12'(12'h040 + 8 * z), zone_freq_reset(z));
       expect_reg(12'(12'h044 + 8 * z), 32'h008C_3A06);
       expect_reg(12'(12'h080 + 4 * z), 32'h0000_0220);
+      expect_reg(12'(12'h0A0 + 4 * z), 32'h0004_40F8);
     end
     expect_reg(12'h100, 32'h0000_0000);
     expect_reg(12'h104, 32'hF302_0000);
@@ -320,6 +321,11 @@ module tb_flw_regs;
         expect_reg(12'(12'h080 + 4 * z), value & 32'h0000_FFFF);
         check(cfg.precomp == value[15:0], $sformatf("zone %0d table reaches the writer", z));
         write_reg(12'(12'h080 + 4 * z), 32'h0000_0220);
+        value = $urandom;
+        write_reg(12'(12'h0A0 + 4 * z), value);
+        expect_reg(12'(12'h0A0 + 4 * z), value & 32'h00FF_FFFF);
+        check(cfg.itr_taps == value[23:0], $sformatf("zone %0d timing taps reach the unit", z));
+        write_reg(12'(12'h0A0 + 4 * z), 32'h0004_40F8);
       end
       write_reg(12'h008, 32'h0000_0002);
       for (int p = 0; p < PATTERNS; p++) begin

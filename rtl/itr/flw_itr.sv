@@ -8,19 +8,19 @@ module flw_itr
 #(
     parameter logic [FREQ_W-1:0] FREQ_RESET = FREQ_W'(1) << (FREQ_W - 1)
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic             [ LANES-1:0][FE_W-1:0] i_sample,
-    input  logic                                    i_valid,
-    input  logic             [FREQ_W-1:0]           i_freq,
-    input  read_mode_e                              i_mode,
-    input  logic                                    i_hold,
-    input  itr_cfg_t                                i_cfg,
-    input  timing_feedback_t                        i_feedback,
-    input  logic                                    i_error_clear,
-    output itr_word_t                               o_word,
-    output logic                                    o_acq_done,
-    output logic                                    o_error
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic       [ LANES-1:0][FE_W-1:0] i_sample,
+    input  logic                              i_valid,
+    input  logic       [FREQ_W-1:0]           i_freq,
+    input  read_mode_e                        i_mode,
+    input  logic                              i_hold,
+    input  itr_cfg_t                          i_cfg,
+    input  itr_taps_t                         i_taps,
+    input  logic                              i_error_clear,
+    output itr_word_t                         o_word,
+    output logic                              o_acq_done,
+    output logic                              o_error
 );
 
   typedef enum logic [2:0] {
@@ -274,8 +274,7 @@ module flw_itr
   assign since_middle = since_start + (MIDDLE_W + 3)'(LOOKAHEAD * phase_count);
   assign since_middle_refine = since_start + (MIDDLE_W + 3)'(REFINE_LOOKAHEAD * phase_count);
   assign drift_phase = drift_r * since_middle_r;
-  assign span_middle = resync_r ? MIDDLE_W'(RESYNC_SPAN + RESYNC_LEN / 2)
-                               : MIDDLE_W'(ACQ_MIDDLE);
+  assign span_middle = resync_r ? MIDDLE_W'(RESYNC_SPAN + RESYNC_LEN / 2) : MIDDLE_W'(ACQ_MIDDLE);
   assign acq_load = (acq_state_r == ACQ_LOAD) && grid_armed_r;
   assign acq_refine = (acq_state_r == ACQ_REFINE) && grid_armed_r;
 
@@ -465,121 +464,78 @@ module flw_itr
   assign settled = (settle_r == '0);
 
   // ---------------------------------------------------------------------------
-  // Mueller-Muller detector
+  // Mueller-Muller detector on the outputs before the gearbox
   // ---------------------------------------------------------------------------
 
-  typedef logic signed [MM_W-1:0] mm_t;
+  logic signed [Z_W-1:0] z;
+  logic [COUNT_W-1:0] z_count;
 
-  function automatic mm_t reduce(input logic [EQ_FULL_W-1:0] value);
-    return mm_t'($signed(value) >>> (EQ_FULL_W - MM_W));
-  endfunction
-
-  mm_t last_sample_r;
-  mm_t last_ideal_r;
-  logic signed [2*MM_W+1:0] term_r[LANES];
-  logic term_valid_r;
-  logic [2:0] gain_valid_r;
-  logic z_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_sample_r <= '0;
-      last_ideal_r  <= '0;
-      term_valid_r  <= 1'b0;
-      gain_valid_r  <= '0;
-    end else begin
-      term_valid_r <= i_feedback.valid;
-      gain_valid_r <= {gain_valid_r[1:0], term_valid_r};
-      if (i_feedback.valid) begin
-        last_sample_r <= reduce(i_feedback.sample[LANES-1]);
-        last_ideal_r  <= reduce(i_feedback.ideal[LANES-1]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      mm_t y_now;
-      mm_t a_now;
-      mm_t y_before;
-      mm_t a_before;
-      logic signed [2*MM_W-1:0] cross_1;
-      logic signed [2*MM_W-1:0] cross_2;
-      y_now = reduce(i_feedback.sample[k]);
-      a_now = reduce(i_feedback.ideal[k]);
-      y_before = (k == 0) ? last_sample_r : reduce(i_feedback.sample[(k+LANES-1)%LANES]);
-      a_before = (k == 0) ? last_ideal_r : reduce(i_feedback.ideal[(k+LANES-1)%LANES]);
-      cross_1 = y_now * a_before;
-      cross_2 = y_before * a_now;
-      term_r[k] <= (2 * MM_W + 2)'(cross_1) - (2 * MM_W + 2)'(cross_2);
-    end
-  end
-
-  logic signed [Z_W-1:0] z_sum;
-  logic signed [Z_W-1:0] z_r;
-
-  // The offset moves the lock point along the detector's S-curve
-  always_comb begin
-    z_sum = Z_W'(i_cfg.detector_offset);
-    for (int k = 0; k < LANES; k++) begin
-      z_sum = z_sum + Z_W'(term_r[k]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    z_r <= z_sum;
-  end
+  flw_itr_ted u_ted (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_count (lane_count),
+      .i_sample(lane_sample),
+      .i_taps  (i_taps),
+      .i_offset(i_cfg.detector_offset),
+      .o_z     (z),
+      .o_count (z_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Gains in bits
   // ---------------------------------------------------------------------------
 
   // The detector output is in bits and the accumulator in samples, so Z is
-  // scaled by the zone's samples per bit. The 20 x 8 product is taken as three
-  // byte products in one stage and summed in the next. The tracking steps
-  // written in the last PREDICT_LAG cycles have not reached Z yet, so their
-  // sum is taken off the phase error before the gains.
+  // scaled by the zone's samples per bit, as two byte products. The tracking
+  // steps written since the outputs of Z were placed have not reached it
+  // yet, so all but the last are taken off here and the last at the write.
   localparam int unsigned PART_W = BIT_GAIN_W + BIT_GAIN_W;
-  localparam int unsigned TOP_W = Z_W - 2 * BIT_GAIN_W;
 
   logic [BIT_GAIN_W-1:0] bit_gain;
   logic [PART_W-1:0] low_part_r;
-  logic [PART_W-1:0] middle_part_r;
-  logic signed [TOP_W+BIT_GAIN_W:0] top_part_r;
-  logic signed [WIDE_W-1:0] scaled;
-  logic signed [WIDE_W-1:0] estimate;
-  logic signed [WIDE_W-1:0] proportional_r;
-  logic signed [WIDE_W-1:0] integral_r;
+  logic signed [PART_W:0] high_part_r;
+  logic [COUNT_W-1:0] part_count_r;
+  logic signed [ERROR_W-1:0] scaled;
+  logic signed [ERROR_W-1:0] remaining_r;
+  logic [COUNT_W-1:0] remaining_count_r;
   logic signed [STEP_SUM_W-1:0] step_sum_r;
   logic [GEAR_W-1:0] gear_count_r;
+  logic [GEAR_W-1:0] gear_limit;
   logic geared;
   logic [SHIFT_W-1:0] kp_total;
   logic [SHIFT_W-1:0] ki_total;
+  logic z_valid;
 
   assign bit_gain = i_freq[FREQ_W-1-:BIT_GAIN_W];
 
   always_ff @(posedge i_clk) begin
-    low_part_r    <= z_r[BIT_GAIN_W-1:0] * bit_gain;
-    middle_part_r <= z_r[2*BIT_GAIN_W-1:BIT_GAIN_W] * bit_gain;
-    top_part_r    <= $signed(z_r[Z_W-1:2*BIT_GAIN_W]) * $signed({1'b0, bit_gain});
+    low_part_r  <= z[BIT_GAIN_W-1:0] * bit_gain;
+    high_part_r <= $signed(z[Z_W-1:BIT_GAIN_W]) * $signed({1'b0, bit_gain});
   end
 
-  assign scaled = ((WIDE_W'(top_part_r) <<< (2 * BIT_GAIN_W))
-                 + (WIDE_W'(middle_part_r) <<< BIT_GAIN_W)
-                 + WIDE_W'(low_part_r)) <<< GAIN_SHIFT;
-  assign estimate = scaled - WIDE_W'(step_sum_r);
-
-  // Second gear after GEAR_WORDS updates
-  assign geared = (gear_count_r == GEAR_W'(GEAR_WORDS));
-  assign kp_total = SHIFT_W'(i_cfg.kp_shift) + (geared ? SHIFT_W'(i_cfg.gear_kp) : '0);
-  assign ki_total = SHIFT_W'(i_cfg.ki_shift) + (geared ? SHIFT_W'(i_cfg.gear_ki) : '0);
+  assign scaled = ((ERROR_W'(high_part_r) <<< BIT_GAIN_W) + ERROR_W'(low_part_r)) <<< GAIN_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    proportional_r <= estimate >>> kp_total;
-    integral_r     <= estimate >>> ki_total;
+    remaining_r <= scaled - ERROR_W'(step_sum_r);
   end
 
-  assign z_valid = gain_valid_r[2];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_count_r      <= '0;
+      remaining_count_r <= '0;
+    end else begin
+      part_count_r      <= z_count;
+      remaining_count_r <= part_count_r;
+    end
+  end
+
+  assign z_valid = (remaining_count_r != '0);
+
+  // Second gear after 512 << GEAR_LEN tracked outputs
+  assign gear_limit = GEAR_W'(GEAR_UNIT) << i_cfg.gear_len;
+  assign geared = (gear_count_r >= gear_limit);
+  assign kp_total = SHIFT_W'(i_cfg.kp_shift) + (geared ? SHIFT_W'(i_cfg.gear_kp) : '0);
+  assign ki_total = SHIFT_W'(i_cfg.ki_shift) + (geared ? SHIFT_W'(i_cfg.gear_ki) : '0);
 
   // ---------------------------------------------------------------------------
   // Loop filter
@@ -600,6 +556,9 @@ module flw_itr
   logic signed [DELTA_W-1:0] tracking_step;
   logic signed [DELTA_W-1:0] step_in;
   logic signed [DELTA_W-1:0] step_line_r[PREDICT_LAG];
+  logic signed [ERROR_W:0] proportional_error;
+  logic signed [ERROR_W:0] proportional;
+  logic signed [ERROR_W-1:0] integral;
 
   assign phase_product = phase_error_r * step_msb;
   assign drift_product = drift_r * step_msb;
@@ -630,6 +589,11 @@ module flw_itr
   assign step_wide   = WIDE_W'(step_r);
   assign load_phase  = PH_W'(phase_product) <<< 8;
 
+  // The step written at the last edge is the one still in flight outside S
+  assign proportional_error = (ERROR_W + 1)'(remaining_r) - (ERROR_W + 1)'(step_line_r[0]);
+  assign proportional = proportional_error >>> kp_total;
+  assign integral = remaining_r >>> ki_total;
+
   always_comb begin
     step_target = step_wide;
     if (acq_load && resync_r) begin
@@ -637,7 +601,7 @@ module flw_itr
     end else if (acq_load || acq_refine) begin
       step_target = step_wide - freq_step_r;
     end else if (tracking && z_valid) begin
-      step_target = step_wide + integral_r;
+      step_target = step_wide + WIDE_W'(integral);
     end
     freq_clamped = 1'b1;
     if (step_target < freq_low) begin
@@ -652,12 +616,12 @@ module flw_itr
   assign tracking_write = tracking && z_valid && !acq_load && !acq_refine;
 
   always_comb begin
-    if (proportional_r > delta_limit) begin
+    if (WIDE_W'(proportional) > delta_limit) begin
       tracking_step = DELTA_W'(delta_limit);
-    end else if (proportional_r < -delta_limit) begin
+    end else if (WIDE_W'(proportional) < -delta_limit) begin
       tracking_step = -DELTA_W'(delta_limit);
     end else begin
-      tracking_step = DELTA_W'(proportional_r);
+      tracking_step = DELTA_W'(proportional);
     end
   end
 
@@ -705,7 +669,7 @@ module flw_itr
     if (!i_rst_n || acq_load) begin
       gear_count_r <= '0;
     end else if (tracking_write && !geared) begin
-      gear_count_r <= gear_count_r + 1'b1;
+      gear_count_r <= gear_count_r + GEAR_W'(remaining_count_r);
     end
   end
 
@@ -743,6 +707,22 @@ module flw_itr
     end
   end
 
+  localparam int unsigned DELAY_COUNT_W = $clog2(PATH_DELAY + 1);
+
+  logic [COUNT_W-1:0] placed_count;
+  logic [DELAY_COUNT_W-1:0] since_reset_r;
+
+  // Edges since reset, up to the path delay, so that the delay check looks
+  // back only over cycles out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != DELAY_COUNT_W'(PATH_DELAY)) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
+  assign placed_count = (&valid_history_r) ? phase_count : '0;
   assign gear_total = word_count_r + (o_word.valid ? TOTAL_W'(LANES) : '0) + TOTAL_W'(gear_fill);
   assign count_mismatch = checking_r && (gear_total != phase_delay_r[PIPE_DELAY-1]);
   assign range_fault = phase_range_error && (&valid_history_r);
@@ -778,6 +758,14 @@ module flw_itr
   a_step_sum_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !tracking_write [* PREDICT_LAG] |=> (step_sum_r == '0));
+
+  // The outputs of the positions at t set the step written at t + PATH_DELAY
+  a_loop_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (since_reset_r == DELAY_COUNT_W'(PATH_DELAY))
+      |-> (remaining_count_r == $past(
+      placed_count, PATH_DELAY - 1
+  )));
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_word.valid));

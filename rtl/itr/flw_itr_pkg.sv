@@ -61,20 +61,26 @@ package flw_itr_pkg;
   localparam int unsigned CORDIC_W = 18;
   localparam int unsigned ANGLE_W = 14;  // CORDIC angle, 1/4096 bit
   localparam int unsigned TERR_W = 8;  // timing error, 1/256 bit
-  localparam int unsigned MM_W = 8;  // detector inputs after reduction
-  localparam int unsigned Z_W = 20;
+  localparam int unsigned PRE_SHIFT = 5;  // pre-filter sum to half LSBs
+  localparam int unsigned PRE_W = 12;  // pre-filtered outputs, half LSBs
+  localparam int unsigned TERM_W = 12;  // detector term of one output
+  localparam int unsigned Z_W = 16;
   localparam int unsigned BIT_GAIN_W = 8;  // samples per bit, Q2.6, scales the loop gains
   localparam int unsigned GAIN_SHIFT = 7;  // Z b to the phase error, Q22 samples
+  localparam int unsigned ERROR_W = 32;  // phase error less the steps in flight
   localparam int unsigned SHIFT_W = 6;  // gain shift with the second gear
-  localparam int unsigned TRACK_SETTLE = 16;  // cycles from the load to the first tracked word
+  localparam int unsigned TRACK_SETTLE = 12;  // cycles from the load to the first tracked cycle
   localparam int unsigned SETTLE_W = $clog2(TRACK_SETTLE + 1);
   localparam int unsigned FREQ_RANGE = 1 << 16;
   localparam int unsigned DELTA_MAX = 1 << 21;
   localparam int unsigned DELTA_W = 23;  // tracking phase step, within DELTA_MAX
-  localparam int unsigned PREDICT_LAG = 18;  // cycles from a phase step to Z
+  localparam int unsigned LOOP_DELAY = 12;  // cycles from a step to the first step that sees it
+  localparam int unsigned PATH_DELAY = LOOP_DELAY - 2;  // positions to the step they cause
+  localparam int unsigned PREDICT_LAG = LOOP_DELAY - 2;  // steps in S, the last one apart
   localparam int unsigned STEP_SUM_W = DELTA_W + $clog2(PREDICT_LAG);
-  localparam int unsigned GEAR_WORDS = 256;  // tracking updates in the first gear
-  localparam int unsigned GEAR_W = $clog2(GEAR_WORDS + 1);
+  localparam int unsigned GEAR_UNIT = 512;  // outputs of the first gear for GEAR_LEN 0
+  localparam int unsigned GEAR_LEN_W = 2;
+  localparam int unsigned GEAR_W = $clog2(GEAR_UNIT << ((1 << GEAR_LEN_W) - 1)) + 1;
 
   typedef enum logic [2:0] {
     WIN_NONE = 3'd0,
@@ -85,8 +91,9 @@ package flw_itr_pkg;
     WIN_5    = 3'd5
   } acq_window_e;
 
-  // ITR_CFG bits 29:0
+  // ITR_CFG
   typedef struct packed {
+    logic [GEAR_LEN_W-1:0] gear_len;
     logic [1:0] gear_ki;
     logic [1:0] gear_kp;
     logic signed [7:0] detector_offset;
@@ -94,5 +101,12 @@ package flw_itr_pkg;
     logic [4:0] ki_shift;
     logic [4:0] kp_shift;
   } itr_cfg_t;
+
+  // ITR_TAPS of the active zone, bits 23:0
+  typedef struct packed {
+    logic signed [TAP_W-1:0] tap_2;
+    logic signed [TAP_W-1:0] tap_1;
+    logic signed [TAP_W-1:0] tap_0;
+  } itr_taps_t;
 
 endpackage

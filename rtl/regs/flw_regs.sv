@@ -163,6 +163,7 @@ module flw_regs
   logic [   ZONES-1:0][23:0] zone_freq_r;
   logic [   ZONES-1:0][31:0] zone_ctrl_r;
   logic [   ZONES-1:0][15:0] zone_precomp_r;
+  logic [   ZONES-1:0][23:0] zone_itr_taps_r;
   logic [IRQ_BITS-1:0]       irq_enable_r;
 
   always_ff @(posedge i_clk) begin
@@ -181,6 +182,7 @@ module flw_regs
         zone_freq_r[z]    <= ZONE_FREQ_RESET[z];
         zone_ctrl_r[z]    <= ZONE_CTRL_RESET;
         zone_precomp_r[z] <= PRECOMP_RESET;
+        zone_itr_taps_r[z] <= ITR_TAPS_RESET;
       end
     end else if (wr_en) begin
       if (is_addr(addr_r, REG_CTRL)) begin
@@ -206,6 +208,9 @@ module flw_regs
         end
         if (is_addr(addr_r, REG_PRECOMP_BASE + 12'(4 * z))) begin
           zone_precomp_r[z] <= 16'(merge({16'd0, zone_precomp_r[z]}, i_pwdata, wmask));
+        end
+        if (is_addr(addr_r, REG_ITR_TAPS_BASE + 12'(4 * z))) begin
+          zone_itr_taps_r[z] <= 24'(merge({8'd0, zone_itr_taps_r[z]}, i_pwdata, wmask));
         end
       end
     end
@@ -596,6 +601,10 @@ module flw_regs
             prdata_nxt = {16'd0, zone_precomp_r[z]};
             hit_nxt    = 1'b1;
           end
+          if (is_addr(i_paddr, REG_ITR_TAPS_BASE + 12'(4 * z))) begin
+            prdata_nxt = {8'd0, zone_itr_taps_r[z]};
+            hit_nxt    = 1'b1;
+          end
         end
         for (int i = 0; i < EQ_WORDS; i++) begin
           if (is_addr(i_paddr, REG_EQ_SHADOW + 12'(4 * i))) begin
@@ -644,6 +653,7 @@ module flw_regs
     o_cfg.sync_cfg      = sync_cfg_r;
     o_cfg.fe_cfg        = fe_cfg_r;
     o_cfg.itr_cfg       = itr_cfg_r;
+    o_cfg.itr_taps      = zone_itr_taps_r[zone];
     o_cfg.eq_cfg        = eq_cfg_r;
     o_cfg.det_cfg       = det_cfg_r;
     o_cfg.ldpc_cfg      = ldpc_cfg_r;

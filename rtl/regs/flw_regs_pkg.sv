@@ -29,6 +29,7 @@ package flw_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TA_CFG        = 12'h038;
   localparam logic [APB_ADDR_W-1:0] REG_ZONE_BASE     = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_PRECOMP_BASE  = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_ITR_TAPS_BASE = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] REG_EQ_SHADOW     = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_EQ_ACTIVE     = 12'h110;
   localparam logic [APB_ADDR_W-1:0] REG_TARGET_SHADOW = 12'h120;
@@ -60,7 +61,8 @@ package flw_regs_pkg;
 
   // Unit words whose fields are given in the unit sections
   localparam logic [31:0] FE_CFG_RESET      = 32'h1279_1580;
-  localparam logic [31:0] ITR_CFG_RESET     = 32'h24C0_11A4;
+  localparam logic [31:0] ITR_CFG_RESET     = 32'hA400_11A4;
+  localparam logic [23:0] ITR_TAPS_RESET    = 24'h04_40F8;
   localparam logic [31:0] EQ_CFG_RESET      = 32'h0000_0042;
   localparam logic [31:0] DET_CFG_RESET     = 32'h0001_0808;
   localparam logic [31:0] TA_CFG_RESET      = 32'h0032_1030;
@@ -111,6 +113,7 @@ package flw_regs_pkg;
     logic [31:0]          sync_cfg;
     logic [31:0]          fe_cfg;
     logic [31:0]          itr_cfg;
+    logic [23:0]          itr_taps;
     logic [31:0]          eq_cfg;
     logic [31:0]          det_cfg;
     logic [31:0]          ldpc_cfg;
