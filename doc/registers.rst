@@ -265,8 +265,9 @@ The map is given below. Reset values are hexadecimal.
    * - 0A0 + 4z
      - ``ITR_TAPS[z]``
      - RW
-     - 000440F8
-     - timing pre-filter taps 0 to 2 in bytes 0 to 2, signed Q1.6
+     - 200440F8
+     - timing pre-filter taps 0 to 2 in bytes 0 to 2 (signed Q1.6) and the
+       load offset in byte 3
    * - 100 + 4i
      - ``EQ_SHADOW[i]``
      - RW

@@ -334,7 +334,9 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
    ``wrap_8`` keeps the low eight bits as a signed value. ``M`` is the index of
    the first output placed with the new values, counted from the middle of
    window 2, so it is negative when the load lands before that middle.
-#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / P))`` is formed.
+#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / P) - O)`` is formed,
+   where ``O`` is ``LOAD_OFFSET`` of ``ITR_TAPS[z]`` of the active zone
+   (section 7), sampled at step 2.
 #. At step 3 ``w <- w - (256 / P) d w_8`` (clamped as in tracking) and
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
@@ -585,7 +587,7 @@ Bits        Field           Reset   Description
 
 The pre-filter taps of the short path are held for each zone in
 ``ITR_TAPS[z]``, listed below, and flw_top passes those of the active zone
-(``CTRL.ZONE``) to the unit. The reset value is ``0x000440F8`` in every zone.
+(``CTRL.ZONE``) to the unit. The reset value is ``0x200440F8`` in every zone.
 
 =========== =============== ======= ==================================================
 Bits        Field           Reset   Description
@@ -593,6 +595,8 @@ Bits        Field           Reset   Description
 7:0         TAP_0           -8      ``c_0``, multiplies the newest output, signed Q1.6
 15:8        TAP_1           64      ``c_1``, signed Q1.6
 23:16       TAP_2           4       ``c_2``, multiplies the oldest output, signed Q1.6
+31:24       LOAD_OFFSET     32      lock point after the tone's bit centre, signed,
+                                    units of 1/256 bit (section 5.2, step 2)
 =========== =============== ======= ==================================================
 
 The taps come from a register of their own rather than from the centre taps
@@ -602,6 +606,12 @@ reference as in release 1.0 (Equalizer, section 9). They are designed toward
 the equalizer's causal target, not toward the symmetric response that
 centres the S-curve. A zone's response can also differ from that of its
 neighbours, which a register for each zone follows.
+
+The acquisition places the outputs on the bit centres of the preamble tone,
+while the tracking loop locks where the mean of the detector output crosses
+zero, which the pre-filter sets. ``LOAD_OFFSET`` moves the load by the
+difference, so that tracking starts at its own lock point and the residual
+error after the load is measured against it.
 
 8. Measured performance
 =======================

@@ -242,7 +242,7 @@ module flw_top
       .i_mode       (fe_mode),
       .i_hold       (fe_hold),
       .i_cfg        (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg)),
-      .i_taps       (flw_itr_pkg::itr_taps_t'(cfg.itr_taps[$bits(flw_itr_pkg::itr_taps_t)-1:0])),
+      .i_taps       (flw_itr_pkg::itr_taps_t'(cfg.itr_taps)),
       .i_error_clear(stat_clear),
       .o_word       (itr_word),
       .o_acq_done   (),

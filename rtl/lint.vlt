@@ -27,7 +27,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_bm.sv" -match "*i_param*"
 
 // The zone number of the configuration bundle is read inside the register
 // file only, which selects the zone's own fields
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'[344:342]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'[352:350]*"
 
 // Acquisition-done and forced strobes are observed by the unit benches only
 lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv"

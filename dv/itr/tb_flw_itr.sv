@@ -47,7 +47,12 @@ module tb_flw_itr #(
       kp_shift: 5'd4
   };
 
-  localparam itr_taps_t TAPS = '{tap_2: -8'sd8, tap_1: 8'sd64, tap_0: -8'sd8};
+  localparam itr_taps_t TAPS = '{
+      load_offset: 8'sd0,
+      tap_2: -8'sd8,
+      tap_1: 8'sd64,
+      tap_0: -8'sd8
+  };
 
   logic clk = 1'b0;
   logic rst_n;

@@ -247,7 +247,7 @@ module tb_flw_regs;
       expect_reg(12'(12'h040 + 8 * z), zone_freq_reset(z));
       expect_reg(12'(12'h044 + 8 * z), 32'h008C_3A06);
       expect_reg(12'(12'h080 + 4 * z), 32'h0000_0220);
-      expect_reg(12'(12'h0A0 + 4 * z), 32'h0004_40F8);
+      expect_reg(12'(12'h0A0 + 4 * z), 32'h2004_40F8);
     end
     expect_reg(12'h100, 32'h0000_0000);
     expect_reg(12'h104, 32'hF302_0000);
@@ -323,9 +323,9 @@ module tb_flw_regs;
         write_reg(12'(12'h080 + 4 * z), 32'h0000_0220);
         value = $urandom;
         write_reg(12'(12'h0A0 + 4 * z), value);
-        expect_reg(12'(12'h0A0 + 4 * z), value & 32'h00FF_FFFF);
-        check(cfg.itr_taps == value[23:0], $sformatf("zone %0d timing taps reach the unit", z));
-        write_reg(12'(12'h0A0 + 4 * z), 32'h0004_40F8);
+        expect_reg(12'(12'h0A0 + 4 * z), value);
+        check(cfg.itr_taps == value, $sformatf("zone %0d timing taps reach the unit", z));
+        write_reg(12'(12'h0A0 + 4 * z), 32'h2004_40F8);
       end
       write_reg(12'h008, 32'h0000_0002);
       for (int p = 0; p < PATTERNS; p++) begin

@@ -401,9 +401,11 @@ module flw_itr
         ACQ_PHASE: begin
           acq_state_r <= ACQ_LOAD;
           if (resync_r) begin
-            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> RESYNC_SPAN_SHIFT);
+            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> RESYNC_SPAN_SHIFT)
+                - i_taps.load_offset;
           end else begin
-            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_SPAN_SHIFT);
+            phase_error_r <= phase_error_r + TERR_W'(drift_phase >>> ACQ_SPAN_SHIFT)
+                - i_taps.load_offset;
           end
         end
         ACQ_LOAD: begin
@@ -475,7 +477,7 @@ module flw_itr
       .i_rst_n (i_rst_n),
       .i_count (lane_count),
       .i_sample(lane_sample),
-      .i_taps  (i_taps),
+      .i_taps  ({i_taps.tap_2, i_taps.tap_1, i_taps.tap_0}),
       .i_offset(i_cfg.detector_offset),
       .o_z     (z),
       .o_count (z_count)

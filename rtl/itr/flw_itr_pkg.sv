@@ -102,8 +102,9 @@ package flw_itr_pkg;
     logic [4:0] kp_shift;
   } itr_cfg_t;
 
-  // ITR_TAPS of the active zone, bits 23:0
+  // ITR_TAPS of the active zone
   typedef struct packed {
+    logic signed [TERR_W-1:0] load_offset;
     logic signed [TAP_W-1:0] tap_2;
     logic signed [TAP_W-1:0] tap_1;
     logic signed [TAP_W-1:0] tap_0;

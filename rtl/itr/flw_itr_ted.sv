@@ -10,7 +10,7 @@ module flw_itr_ted
     input  logic                                 i_rst_n,
     input  logic        [COUNT_W-1:0]            i_count,
     input  logic        [  LANES-1:0][ITR_W-1:0] i_sample,
-    input  itr_taps_t                            i_taps,
+    input  logic signed [        2:0][TAP_W-1:0] i_taps,
     input  logic signed [        7:0]            i_offset,
     output logic signed [    Z_W-1:0]            o_z,
     output logic        [COUNT_W-1:0]            o_count
@@ -45,9 +45,9 @@ module flw_itr_ted
       end else begin
         oldest = (k == 1) ? history_r[0] : history_r[1];
       end
-      product[0] = i_taps.tap_0 * newest;
-      product[1] = i_taps.tap_1 * middle;
-      product[2] = i_taps.tap_2 * oldest;
+      product[0] = $signed(i_taps[0]) * newest;
+      product[1] = $signed(i_taps[1]) * middle;
+      product[2] = $signed(i_taps[2]) * oldest;
       raw = RAW_W'(product[0]) + RAW_W'(product[1]) + RAW_W'(product[2]);
       pre_r[k] <= pre_t'(raw >>> PRE_SHIFT);
     end

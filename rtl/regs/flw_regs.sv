@@ -163,7 +163,7 @@ module flw_regs
   logic [   ZONES-1:0][23:0] zone_freq_r;
   logic [   ZONES-1:0][31:0] zone_ctrl_r;
   logic [   ZONES-1:0][15:0] zone_precomp_r;
-  logic [   ZONES-1:0][23:0] zone_itr_taps_r;
+  logic [   ZONES-1:0][31:0] zone_itr_taps_r;
   logic [IRQ_BITS-1:0]       irq_enable_r;
 
   always_ff @(posedge i_clk) begin
@@ -210,7 +210,7 @@ module flw_regs
           zone_precomp_r[z] <= 16'(merge({16'd0, zone_precomp_r[z]}, i_pwdata, wmask));
         end
         if (is_addr(addr_r, REG_ITR_TAPS_BASE + 12'(4 * z))) begin
-          zone_itr_taps_r[z] <= 24'(merge({8'd0, zone_itr_taps_r[z]}, i_pwdata, wmask));
+          zone_itr_taps_r[z] <= merge(zone_itr_taps_r[z], i_pwdata, wmask);
         end
       end
     end
@@ -602,7 +602,7 @@ module flw_regs
             hit_nxt    = 1'b1;
           end
           if (is_addr(i_paddr, REG_ITR_TAPS_BASE + 12'(4 * z))) begin
-            prdata_nxt = {8'd0, zone_itr_taps_r[z]};
+            prdata_nxt = zone_itr_taps_r[z];
             hit_nxt    = 1'b1;
           end
         end

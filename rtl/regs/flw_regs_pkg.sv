@@ -62,7 +62,7 @@ package flw_regs_pkg;
   // Unit words whose fields are given in the unit sections
   localparam logic [31:0] FE_CFG_RESET      = 32'h1279_1580;
   localparam logic [31:0] ITR_CFG_RESET     = 32'hA400_11A4;
-  localparam logic [23:0] ITR_TAPS_RESET    = 24'h04_40F8;
+  localparam logic [31:0] ITR_TAPS_RESET    = 32'h2004_40F8;
   localparam logic [31:0] EQ_CFG_RESET      = 32'h0000_0042;
   localparam logic [31:0] DET_CFG_RESET     = 32'h0001_0808;
   localparam logic [31:0] TA_CFG_RESET      = 32'h0032_1030;
@@ -113,7 +113,7 @@ package flw_regs_pkg;
     logic [31:0]          sync_cfg;
     logic [31:0]          fe_cfg;
     logic [31:0]          itr_cfg;
-    logic [23:0]          itr_taps;
+    logic [31:0]          itr_taps;
     logic [31:0]          eq_cfg;
     logic [31:0]          det_cfg;
     logic [31:0]          ldpc_cfg;
