@@ -342,7 +342,7 @@ static void ideal_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bi
 #define FE_LAG_RING 32
 #define FE_LATENCY  2
 #define EQ_LAG      8     /* stream index of an output minus its placement index */
-#define DRAW_LOCK   0.47  /* lock point after the cell start with the reset taps */
+#define DRAW_LOCK   0.375 /* lock point after the cell start with the reset taps */
 
 /* Samples of one read at the taps of the chain, sample n of the ADC at track
  * position first + n step */

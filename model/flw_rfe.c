@@ -405,7 +405,7 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   cfg->fe_cfg = 0x12791580u;
   cfg->ta_cfg = 0x00321030u;
   cfg->itr_cfg = 0xA40011A4u;
-  cfg->itr_taps = 0x000440F8u;
+  cfg->itr_taps = 0x200440F8u;
   cfg->sync_cfg = 0x00000302u;
   cfg->ctrl = 0;
   cfg->zone_freq = 8388608u;
@@ -940,7 +940,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->index_m = (int)clamp64(j_count + 5 * n_last - skip - itr->acq_span - len / 2, -128, 127);
   }
   if (itr->step1_edge >= 0 && t == itr->step1_edge + 1) {
-    next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, itr->acq_span));
+    int load_offset = (int8_t)field(cfg->itr_taps, 24, 8);
+    next->phase_f = wrap8(itr->e2 + (int)floor_div((int64_t)itr->drift * itr->index_m, itr->acq_span)
+                          - load_offset);
   }
 
   /* Refinement, steps R1 to R3; R3 only holds what R2 formed */

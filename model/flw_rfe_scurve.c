@@ -186,12 +186,13 @@ int main(int argc, char **argv)
   lock -= floor(lock);
 
   /* The proportional path holds a frequency error e while the detector gives
-   * 2^(9 + KP_SHIFT) e per output, whatever the zone */
+   * 2^9 (2^KP_SHIFT + 11) e per output, whatever the zone. The 11 is the steps
+   * in flight, which a standing frequency error keeps at the same value. */
   printf("zone %d, %.2f dB: lock point %.3f bit after the cell start, early peak %+.2f at %.3f bit"
-         " before it, late peak %+.2f at %.3f bit after it, hold range of the first gear"
-         " %.3f%% early and %.3f%% late\n",
+         " before it, late peak %+.2f at %.3f bit after it, proportional hold range of the"
+         " first gear %.3f%% early and %.3f%% late\n",
          zone, snr_db, lock, early_peak, early_at, late_peak, late_at,
-         100.0 * early_peak / (double)(1 << (9 + kp_shift)),
-         -100.0 * late_peak / (double)(1 << (9 + kp_shift)));
+         100.0 * early_peak / (512.0 * ((1 << kp_shift) + PREDICT_LAG + 1)),
+         -100.0 * late_peak / (512.0 * ((1 << kp_shift) + PREDICT_LAG + 1)));
   return 0;
 }

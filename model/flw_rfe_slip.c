@@ -17,7 +17,7 @@
 #define PITCH         38000
 #define SECTORS       5
 #define TRACK_BITS    (2000 + SECTORS * PITCH + 2000)
-#define LOCK_POINT    0.47     /* tracking lock point after the cell start, in bits */
+#define LOCK_POINT    0.375    /* tracking lock point after the cell start, in bits */
 #define EARLY_BITS    2000
 
 typedef struct {
@@ -105,6 +105,8 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
 
   flw_rfe_default_cfg(&cfg);
   cfg.zone_freq = (uint32_t)floor(samples_per_bit * 4194304.0 + 0.5);
+  if (getenv("FLW_SLIP_ITR_CFG") != NULL) cfg.itr_cfg = (uint32_t)strtoul(getenv("FLW_SLIP_ITR_CFG"), NULL, 0);
+  if (getenv("FLW_SLIP_ITR_TAPS") != NULL) cfg.itr_taps = (uint32_t)strtoul(getenv("FLW_SLIP_ITR_TAPS"), NULL, 0);
   flw_rfe_reset(rfe, &cfg);
   true_w = cfg.zone_freq / (1.0 + offset);
   flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);

@@ -24,6 +24,9 @@ ERRATE_FIXED_ARGS    ?= --path frontend --zone $(ERRATE_ZONE) --load 1
 ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
 ERRATE_BITRATE_SNRS  ?= 5.25 5.30 5.35 5.40 5.45
 ERRATE_BITRATE_ARGS  ?= --path bitrate --passes 1 --round-iters 50 --total-iters 50
+ERRATE_KNOWN_PHASE   ?= 0.37
+ERRATE_KNOWN_SNRS_0  ?= 2.8 2.9 3.0 3.1
+ERRATE_KNOWN_SNRS_7  ?= 4.1 4.2 4.3 4.4
 ERRATE_KDEC_SNR      ?= 2.7
 ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
@@ -50,7 +53,7 @@ BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
 BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
 
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
-        model-rfe-draws \
+        model-rfe-draws model-rfe-hold errate-known \
         errate errate-bitrate errate-kdec errate-budget model-eq-loops
 
 # ============================================================================
@@ -104,6 +107,8 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	$(MODEL_BUILD)/rfe_test
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
+	$(foreach zone,0 7,$(MODEL_BUILD)/errate_fixed --path frontend --zone $(zone) --load 1 --timing known \
+	  --phase $(ERRATE_KNOWN_PHASE) --snr 30 --sectors 2 --max-failures 0$(newline))
 	$(foreach zone,0 7,$(foreach stage,2 3 4 5 6 7 8, \
 	  $(call budget_run,$(stage),$(zone)) --snr 30 --sectors 2 --max-failures 0$(newline)))
 
@@ -140,6 +145,21 @@ model-rfe-draws: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/rfe_slip
 	$(PYTHON) -P model/py/rfe_draws.py --errate $(MODEL_BUILD)/errate_fixed --slip $(MODEL_BUILD)/rfe_slip \
 	  --snrs $(RFE_DRAWS_REPLAY) --jobs $(ERRATE_JOBS) --tmp $(MODEL_BUILD) \
 	  $(MODEL_BUILD)/rfe_draws_errate.txt $(MODEL_BUILD)/rfe_draws_slip.txt
+
+# Slips with every sector's refined frequency error set to each of
+# RFE_HOLD_ERRORS percent, at RFE_HOLD_SNR_0 and RFE_HOLD_SNR_7 dB, outside CI
+RFE_HOLD_ERRORS ?= 0.1 0.15 0.2
+RFE_HOLD_SNR_0  ?= 3.69
+RFE_HOLD_SNR_7  ?= 4.56
+RFE_HOLD_TRACKS ?= 20
+
+model-rfe-hold: $(MODEL_BUILD)/rfe_slip
+	for zone in 0 7; do for error in $(RFE_HOLD_ERRORS); do for sign in + -; do \
+	  printf 'refined error %s%s%%, ' $$sign $$error; \
+	  FLW_SLIP_REFINED="all $$sign$$error" $(MODEL_BUILD)/rfe_slip $$zone $${sign}0.002 \
+	    $$(if [ $$zone = 0 ]; then echo $(RFE_HOLD_SNR_0); else echo $(RFE_HOLD_SNR_7); fi) \
+	    $(RFE_HOLD_TRACKS) 1 || exit 1; \
+	done; done; done
 
 # Detector S-curve with the loop held open, outside CI
 RFE_SCURVE_SECTORS ?= 8
@@ -188,6 +208,14 @@ errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 	  $(foreach snr,$(ERRATE_FLOAT_SNRS),"$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FLOAT_ARGS)"))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-frontend-zone$(ERRATE_ZONE) \
 	  --float float-ideal $(MODEL_BUILD)/errate.txt
+
+# Fixed point through the front end with known timing, every output after the
+# load placed ERRATE_KNOWN_PHASE bit after its cell start at the true frequency
+errate-known: $(MODEL_BUILD)/errate_fixed
+	$(call errate_runs,$(MODEL_BUILD)/errate_known.txt,\
+	  $(foreach zone,0 7,$(foreach snr,$(ERRATE_KNOWN_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --path frontend --zone $(zone) --load 1 --timing known --phase $(ERRATE_KNOWN_PHASE) --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED)")))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 0 7 \
+	  --row "known timing" fixed-frontend-zone{zone}-known $(MODEL_BUILD)/errate_known.txt
 
 # Both models on bit-rate samples of the plant, without the front end
 errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
