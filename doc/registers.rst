@@ -224,7 +224,7 @@ The map is given below. Reset values are hexadecimal.
    * - 028
      - ``ITR_CFG``
      - RW
-     - A40011A4
+     - B8001163
      - timing-loop fields
    * - 02C
      - ``EQ_CFG``
@@ -265,7 +265,7 @@ The map is given below. Reset values are hexadecimal.
    * - 0A0 + 4z
      - ``ITR_TAPS[z]``
      - RW
-     - 200440F8
+     - 06084004
      - timing pre-filter taps 0 to 2 in bytes 0 to 2 (signed Q1.6) and the
        load offset in byte 3
    * - 100 + 4i

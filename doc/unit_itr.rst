@@ -414,7 +414,8 @@ equalizer's target (1, ``g1``, ``g2``) is causal, and a detector matched to it
 meets its post-cursor on one side of the lock point only, which made the
 S-curve of release 1.0 lopsided. With a symmetric response, sign decisions and
 products taken in both orders, the mean detector output is odd about the lock
-point, so the hold ranges on early and late outputs match without an offset.
+point, so the hold ranges on early and late outputs match without an offset
+(section 6.5 gives how close the plant comes).
 The path never reads the equalizer, so the adaptation of its taps does not
 move the lock point.
 
@@ -495,8 +496,8 @@ tracking step written at W - 1, with a zero for every edge without a tracking
 write (a load or refinement step does not count). The outputs of the
 positions at t carry the steps written up to W - 12, so ``R - L`` is the error
 that remains once every step still in flight has landed. The integral path
-uses ``R`` without ``L``, which changes its step by less than ``2^-{k_p}`` of
-itself.
+takes ``R`` without ``L``, which keeps the subtraction off the path of the
+frequency word. The step that it leaves in is about ``2^-k_p`` of the error.
 
 The shifts are ``k_p = KP_SHIFT`` and ``k_i = KI_SHIFT`` in the first gear, and
 ``k_p = KP_SHIFT + GEAR_KP``, ``k_i = KI_SHIFT + GEAR_KI`` in the second. The
@@ -551,51 +552,65 @@ the steps taken off the error on a skipped step.
 The lock point is where the mean of ``Z`` crosses zero from early to late, and
 the pre-filter sets it. Symmetric taps (``c_0 = c_2``) lock at the centre of a
 symmetric pulse. The pulse that reaches the interpolator through the analog
-front end is not quite symmetric, and the reset taps (-8, 64, 4) lean the
-response so that the early and late peaks of the mean of ``Z`` are about equal
-at both zone extremes (section 8.4). ``DETECTOR_OFFSET`` is left as a trim and is 0 at reset. Because the
-path never reads the equalizer, flw_top passes ``DETECTOR_OFFSET`` whether or
-not ``CTRL.LMS_EN`` is set.
+front end is not symmetric, and the reset taps (4, 64, 8) place the lock point
+about 0.38 bit after the cell start at both zone extremes, on the phase where
+the equalizer's slicer errs least. ``LOAD_OFFSET`` of 6 places the load there
+too. ``DETECTOR_OFFSET`` is left as a trim and is 0 at reset. Because the path
+never reads the equalizer, flw_top passes ``DETECTOR_OFFSET`` whether or not
+``CTRL.LMS_EN`` is set. On that plant the S-curve is not quite odd about the
+lock point, and its late peak is the larger one, by about 10% in zone 0 and
+30% in zone 7 (section 8.4). Taps that even out the peaks move the lock point
+off the slicer's best phase, and no value of ``DETECTOR_OFFSET`` evens out zone
+7 while keeping the lock point there.
 
-Without the step correction the strongest gains that a loop with 18 cycles of
-delay took at the top zone were a proportional gain of ``Z b 2^2`` and an
-integral gain of ``Z b 2^-7`` (release 1.0). With every step in flight taken
-off the error, the proportional path acts as if it had no delay, and the
-integral path keeps the 12 cycles. The reset gains, the gear length and the
-reset taps are register fields, so that they can be set from the slip and
-S-curve runs of section 8 without a change of the design. The first gear must
-hold lock over the whole spread of refined frequency errors that the
-acquisition leaves, at least 3.5 times its RMS at the 1e-2 point. The second
-gear lowers the residual timing error over the data field.
+With every step in flight taken off the error, the proportional path responds
+to a phase error as if it had no delay, and the reset gains are stronger than
+those that release 1.0's loop took (``KP_SHIFT`` 3 against 4, ``KI_SHIFT`` 11
+against 13). The second gear, after 2,048 outputs, adds 2 and 3 to the shifts
+and lowers the residual timing error over the data field. The reset values
+were chosen in the model from S-curve and slip runs (section 8.4).
+
+The step correction has a cost under a standing frequency error e (a drift of
+e bits per bit). The 11 steps in flight then all have the size ``D`` that keeps
+up with the drift, so ``R - L = Z b 2^7 - 11 D`` must equal ``2^k_p D``, and the
+proportional path alone holds a drift up to about ``peak / (2^9 (2^k_p + 11))``,
+where peak is the largest mean of ``Z`` per output. The integral path, which
+keeps the 12 cycles of delay, must carry the rest, and an integral gain strong
+enough to do so within the first gear loses sectors at the 1e-2 point.
+Section 8.4 gives the measured hold, which falls short of the required 3.5
+times the RMS refined frequency error at the 1e-2 point. Taking off the phase
+that the frequency words written in the last 12 cycles will still add, as well
+as the steps, would let the integral path act without its delay. That is the
+change that this limit points to, and it is not built.
 
 7. Registers
 ============
 
-The ``ITR_CFG`` fields are listed below. The reset value is ``0xA40011A4``.
+The ``ITR_CFG`` fields are listed below. The reset value is ``0xB8001163``.
 
 =========== =============== ======= ==================================================
 Bits        Field           Reset   Description
 =========== =============== ======= ==================================================
-4:0         KP_SHIFT        4       proportional gain shift of the first gear
-9:5         KI_SHIFT        13      integral gain shift of the first gear
+4:0         KP_SHIFT        3       proportional gain shift of the first gear
+9:5         KI_SHIFT        11      integral gain shift of the first gear
 17:10       ACQ_SKIP        4       outputs skipped before window 1
 25:18       DETECTOR_OFFSET 0       trim added for every output, signed
-27:26       GEAR_KP         1       added to KP_SHIFT in the second gear
-29:28       GEAR_KI         2       added to KI_SHIFT in the second gear
+27:26       GEAR_KP         2       added to KP_SHIFT in the second gear
+29:28       GEAR_KI         3       added to KI_SHIFT in the second gear
 31:30       GEAR_LEN        2       first gear lasts 512 * 2^GEAR_LEN outputs
 =========== =============== ======= ==================================================
 
 The pre-filter taps of the short path are held for each zone in
 ``ITR_TAPS[z]``, listed below, and flw_top passes those of the active zone
-(``CTRL.ZONE``) to the unit. The reset value is ``0x200440F8`` in every zone.
+(``CTRL.ZONE``) to the unit. The reset value is ``0x06084004`` in every zone.
 
 =========== =============== ======= ==================================================
 Bits        Field           Reset   Description
 =========== =============== ======= ==================================================
-7:0         TAP_0           -8      ``c_0``, multiplies the newest output, signed Q1.6
+7:0         TAP_0           4       ``c_0``, multiplies the newest output, signed Q1.6
 15:8        TAP_1           64      ``c_1``, signed Q1.6
-23:16       TAP_2           4       ``c_2``, multiplies the oldest output, signed Q1.6
-31:24       LOAD_OFFSET     32      lock point after the tone's bit centre, signed,
+23:16       TAP_2           8       ``c_2``, multiplies the oldest output, signed Q1.6
+31:24       LOAD_OFFSET     6       lock point after the tone's bit centre, signed,
                                     units of 1/256 bit (section 5.2, step 2)
 =========== =============== ======= ==================================================
 
@@ -643,13 +658,13 @@ Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Freque
                                  143 RMS        RMS            error,     error,
                                                                load       refined
 =========== ======= ============ ============== ============== ========== ==========
-2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004 to 0.005 0.014 %    0.004 %
-2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004 to 0.005 0.011 %    0.009 %
-1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005          0.035 %    0.014 %
-1.143       -0.2 %  104 to 105   0.005 to 0.015 0.004 to 0.005 0.007 %    0.009 %
-1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004 to 0.005 0.004 %    0.007 %
-1.143 cont. -0.2 %  61           0.019 to 0.032 0.005          0.001 %    n/a
-2.000 cont. +0.2 %  54           0.001 to 0.007 0.004 to 0.005 0.001 %    n/a
+2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.005 %
+2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004          0.011 %    0.010 %
+1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.006 0.035 %    0.014 %
+1.143       -0.2 %  104 to 105   0.005 to 0.015 0.005 to 0.006 0.007 %    0.009 %
+1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004          0.004 %    0.007 %
+1.143 cont. -0.2 %  61           0.017 to 0.029 0.005          0.001 %    n/a
+2.000 cont. +0.2 %  54           0.001 to 0.011 0.004          0.002 %    n/a
 =========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
@@ -791,9 +806,26 @@ outputs at d + 6, their ``Z`` at d + 9 and their ``Z b`` at d + 10, the
 errors ``R - L`` of the writes at d + 1 to d + 11 differ by exactly the
 difference of the steps written from d to the edge before, and that of the
 write at d + 12 by the difference of ``Z b 2^7`` and of the steps written from
-d + 1 on. Seeds 1 and 2 skip steps of 239,285 and 129,606 (in units of
-2^-22 sample) at edge 135 and meet every edge of the table of section 6.4.
+d + 1 on. With the reset gains, seeds 1 and 2 skip steps of 428,858 and
+225,831 (in units of 2^-22 sample) at edge 135 and meet every edge of the table
+of section 6.4.
 
-The S-curves of the short path at zones 0 and 7, with their early and late
-hold ranges, are given by ``make model-rfe-scurve`` and have not been measured
-for this design yet.
+The S-curves of the short path are measured with the loop held open by
+``make model-rfe-scurve`` at 5.9 dB, over 8 sectors a zone, with the reset
+values of ``ITR_CFG`` and ``ITR_TAPS``. The table below gives the lock point
+(bits after the cell start), the early and late peaks of the mean of ``Z`` per
+output with their distance from the lock point, and the hold range of the
+proportional path in the first gear with the steps in flight counted (section
+6.5).
+
+===== ========== ================ ================ ========== ==========
+Zone  Lock point Early peak       Late peak        Hold,      Hold,
+                                                   early      late
+===== ========== ================ ================ ========== ==========
+0     0.374      +14.30 at 0.295  -15.87 at 0.330  0.147 %    0.163 %
+7     0.375      +14.22 at 0.266  -18.23 at 0.297  0.146 %    0.187 %
+===== ========== ================ ================ ========== ==========
+
+These hold ranges lie below 3.5 times the RMS refined frequency error at the
+zone-7 1e-2 point (0.050% RMS at 4.56 dB, so 0.175%), and the integral path has
+to cover the difference within the first gear (section 6.5).

@@ -39,12 +39,12 @@ module tb_flw_itr #(
   // The bench's channel is symmetric, so symmetric taps lock at the bit centre
   localparam itr_cfg_t CFG = '{
       gear_len: 2'd2,
-      gear_ki: 2'd2,
-      gear_kp: 2'd1,
+      gear_ki: 2'd3,
+      gear_kp: 2'd2,
       detector_offset: 8'sd0,
       acq_skip: 8'd4,
-      ki_shift: 5'd13,
-      kp_shift: 5'd4
+      ki_shift: 5'd11,
+      kp_shift: 5'd3
   };
 
   localparam itr_taps_t TAPS = '{

@@ -238,7 +238,7 @@ module tb_flw_regs;
     expect_reg(12'h014, 32'h0000_0000);
     expect_reg(12'h020, 32'h0000_0302);
     expect_reg(12'h024, 32'h1279_1580);
-    expect_reg(12'h028, 32'hA400_11A4);
+    expect_reg(12'h028, 32'hB800_1163);
     expect_reg(12'h02C, 32'h0000_0042);
     expect_reg(12'h030, 32'h0001_0808);
     expect_reg(12'h034, 32'h0000_0006);
@@ -247,7 +247,7 @@ module tb_flw_regs;
       expect_reg(12'(12'h040 + 8 * z), zone_freq_reset(z));
       expect_reg(12'(12'h044 + 8 * z), 32'h008C_3A06);
       expect_reg(12'(12'h080 + 4 * z), 32'h0000_0220);
-      expect_reg(12'(12'h0A0 + 4 * z), 32'h2004_40F8);
+      expect_reg(12'(12'h0A0 + 4 * z), 32'h0608_4004);
     end
     expect_reg(12'h100, 32'h0000_0000);
     expect_reg(12'h104, 32'hF302_0000);
@@ -325,7 +325,7 @@ module tb_flw_regs;
         write_reg(12'(12'h0A0 + 4 * z), value);
         expect_reg(12'(12'h0A0 + 4 * z), value);
         check(cfg.itr_taps == value, $sformatf("zone %0d timing taps reach the unit", z));
-        write_reg(12'(12'h0A0 + 4 * z), 32'h2004_40F8);
+        write_reg(12'(12'h0A0 + 4 * z), 32'h0608_4004);
       end
       write_reg(12'h008, 32'h0000_0002);
       for (int p = 0; p < PATTERNS; p++) begin

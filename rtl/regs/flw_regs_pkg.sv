@@ -61,8 +61,8 @@ package flw_regs_pkg;
 
   // Unit words whose fields are given in the unit sections
   localparam logic [31:0] FE_CFG_RESET      = 32'h1279_1580;
-  localparam logic [31:0] ITR_CFG_RESET     = 32'hA400_11A4;
-  localparam logic [31:0] ITR_TAPS_RESET    = 32'h2004_40F8;
+  localparam logic [31:0] ITR_CFG_RESET     = 32'hB800_1163;
+  localparam logic [31:0] ITR_TAPS_RESET    = 32'h0608_4004;
   localparam logic [31:0] EQ_CFG_RESET      = 32'h0000_0042;
   localparam logic [31:0] DET_CFG_RESET     = 32'h0001_0808;
   localparam logic [31:0] TA_CFG_RESET      = 32'h0032_1030;
