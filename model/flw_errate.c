@@ -538,6 +538,8 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   }
   flw_rfe_default_cfg(&cfg);
   cfg.zone_freq = (uint32_t)lround(samples_per_bit * 4194304.0);
+  if (getenv("FLW_ITR_CFG") != NULL) cfg.itr_cfg = (uint32_t)strtoul(getenv("FLW_ITR_CFG"), NULL, 0);
+  if (getenv("FLW_ITR_TAPS") != NULL) cfg.itr_taps = (uint32_t)strtoul(getenv("FLW_ITR_TAPS"), NULL, 0);
   flw_rfe_reset(rfe, &cfg);
   det_cfg_reset(opt, &sector->cfg);
   sector->cfg.g1 = cfg.g1;

@@ -404,8 +404,8 @@ void flw_rfe_default_cfg(flw_rfe_cfg_t *cfg)
   memset(cfg, 0, sizeof(*cfg));
   cfg->fe_cfg = 0x12791580u;
   cfg->ta_cfg = 0x00321030u;
-  cfg->itr_cfg = 0xA40011A4u;
-  cfg->itr_taps = 0x200440F8u;
+  cfg->itr_cfg = 0xB8001163u;
+  cfg->itr_taps = 0x06084004u;
   cfg->sync_cfg = 0x00000302u;
   cfg->ctrl = 0;
   cfg->zone_freq = 8388608u;

@@ -105,8 +105,8 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
 
   flw_rfe_default_cfg(&cfg);
   cfg.zone_freq = (uint32_t)floor(samples_per_bit * 4194304.0 + 0.5);
-  if (getenv("FLW_SLIP_ITR_CFG") != NULL) cfg.itr_cfg = (uint32_t)strtoul(getenv("FLW_SLIP_ITR_CFG"), NULL, 0);
-  if (getenv("FLW_SLIP_ITR_TAPS") != NULL) cfg.itr_taps = (uint32_t)strtoul(getenv("FLW_SLIP_ITR_TAPS"), NULL, 0);
+  if (getenv("FLW_ITR_CFG") != NULL) cfg.itr_cfg = (uint32_t)strtoul(getenv("FLW_ITR_CFG"), NULL, 0);
+  if (getenv("FLW_ITR_TAPS") != NULL) cfg.itr_taps = (uint32_t)strtoul(getenv("FLW_ITR_TAPS"), NULL, 0);
   flw_rfe_reset(rfe, &cfg);
   true_w = cfg.zone_freq / (1.0 + offset);
   flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);

@@ -52,6 +52,15 @@ BUDGET_SNRS_7_7 ?= 4.7 5.0 5.3
 BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
 BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
 
+# ITR_CFG and ITR_TAPS other than the reset values, for every run of the
+# front-end model
+ifneq ($(RFE_ITR_CFG),)
+export FLW_ITR_CFG := $(RFE_ITR_CFG)
+endif
+ifneq ($(RFE_ITR_TAPS),)
+export FLW_ITR_TAPS := $(RFE_ITR_TAPS)
+endif
+
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
         model-rfe-draws model-rfe-hold errate-known \
         errate errate-bitrate errate-kdec errate-budget model-eq-loops

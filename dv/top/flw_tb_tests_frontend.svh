@@ -127,7 +127,7 @@ initial begin
   for (int z = 0; z < ZONES; z++) begin
     rfe_zone_freq[z] = 24'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
     rfe_zone_ctle[z] = 4'h6;
-    rfe_zone_taps[z] = 32'h200440F8;
+    rfe_zone_taps[z] = 32'h06084004;
   end
   rfe_zone = '0;
 end
