@@ -578,10 +578,12 @@ where peak is the largest mean of ``Z`` per output. The integral path, which
 keeps the 12 cycles of delay, must carry the rest, and an integral gain strong
 enough to do so within the first gear loses sectors at the 1e-2 point.
 Section 8.4 gives the measured hold, which falls short of the required 3.5
-times the RMS refined frequency error at the 1e-2 point. Taking off the phase
-that the frequency words written in the last 12 cycles will still add, as well
-as the steps, would let the integral path act without its delay. That is the
-change that this limit points to, and it is not built.
+times the RMS refined frequency error at the 1e-2 point. A frequency step also
+goes unseen for the 12 cycles of the loop's delay, so that at the top zone a
+step of 0.18% has moved the phase by 0.15 bit before the loop can answer it.
+Taking off the phase that the frequency words written in the last 12 cycles
+will still add, as well as the steps, is one candidate for a stronger integral
+path. It has not been built or measured.
 
 7. Registers
 ============
@@ -829,3 +831,17 @@ Zone  Lock point Early peak       Late peak        Hold,      Hold,
 These hold ranges lie below 3.5 times the RMS refined frequency error at the
 zone-7 1e-2 point (0.050% RMS at 4.56 dB, so 0.175%), and the integral path has
 to cover the difference within the first gear (section 6.5).
+
+The closed loop's hold is measured by ``make model-rfe-hold`` with the reset
+values, which forces the refined frequency error of every sector to the value
+in the table and counts the slipped sectors among 50 at each point (10 tracks),
+at 3.69 dB in zone 0 and 4.56 dB in zone 7. The first gear does not hold
+0.15%, short of the 3.5 times the RMS refined error that the specification
+requires, so this target is not met.
+
+===== ======== ========== ========== ========== ========== ========== ==========
+Zone  SNR (dB) +0.10 %    -0.10 %    +0.15 %    -0.15 %    +0.18 %    -0.18 %
+===== ======== ========== ========== ========== ========== ========== ==========
+0     3.69     0          1          1          2          4          10
+7     4.56     0          0          1          3          5          12
+===== ======== ========== ========== ========== ========== ========== ==========
