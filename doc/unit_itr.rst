@@ -674,6 +674,10 @@ The 1.5 LSB of noise puts this bench far above 5.9 dB.
 8.2 Slips at 5.9 dB
 -------------------
 
+The runs of this section were made on the tracking loop of release 1.0, whose
+detector read the equalizer's samples and decisions with a delay of 18 cycles.
+Section 8.4 gives the figures of the short path.
+
 ``make model-rfe-slip`` reads tracks of five back-to-back sectors through the
 front-end model at 5.9 dB, 0.5 dB above the fixed-point model's 1e-2 point
 on bit-rate samples, with the testbench's media and
