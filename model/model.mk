@@ -131,9 +131,11 @@ model-tables-check:
 # Acquisition errors and cycle slips at 5.9 dB, outside CI
 RFE_SLIP_SNR    ?= 5.9
 RFE_SLIP_TRACKS ?= 40
+RFE_SLIP_ZONES   ?= 0 7
+RFE_SLIP_OFFSETS ?= 0.002 -0.002
 
 model-rfe-slip: $(MODEL_BUILD)/rfe_slip
-	for zone in 0 7; do for offset in 0.002 -0.002; do \
+	for zone in $(RFE_SLIP_ZONES); do for offset in $(RFE_SLIP_OFFSETS); do \
 	  $(MODEL_BUILD)/rfe_slip $$zone $$offset $(RFE_SLIP_SNR) $(RFE_SLIP_TRACKS) 1 || exit 1; \
 	done; done
 
