@@ -123,13 +123,16 @@ the detector and 50 decoder iterations in floating point.
 
 The table below gives the SNR of a sector failure rate of 1e-2 for each model,
 with the 95% interval of the crossing, at 3,000 sectors a point and seed 1
-unless a line says otherwise. The two fixed-point lines are measured on the
-timing recovery of the timing-recovery section (14-tap quartic interpolator
-and the refinement on five preamble and gap-tone windows) by ``make errate
-ERRATE_FIXED_SNRS="4.4 4.5 4.6 4.7" ERRATE_FLOAT_SNRS=`` and ``make errate
-ERRATE_ZONE=0 ERRATE_FIXED_SNRS="3.2 3.4 3.6 3.9" ERRATE_FLOAT_SNRS=``. Their
-intervals reach past the highest point, because above the crossing the
-failures are slips and their rate falls slowly. The floating-point line is
+unless a line says otherwise. The zone 7 fixed-point line is measured on the
+timing recovery of the timing-recovery section, with the short timing-error
+path and the reset values of ``ITR_CFG`` (B8001163) and ``ITR_TAPS``
+(06084004), by ``make errate ERRATE_FIXED_SNRS="4.3 4.45" ERRATE_FLOAT_SNRS=``.
+That run was started with points at 4.6 and 4.75 dB as well, which were
+stopped unfinished to free the machine, so the line rests on two points. The
+zone 0 line was not measured again on the short path. It is that of release
+1.0's tracking loop (``make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="3.2 3.4 3.6
+3.9" ERRATE_FLOAT_SNRS=``), whose interval reaches past the highest point
+because above the crossing its failures were slips. The floating-point line is
 that of ``make errate`` with points at 2.6 to 2.75 dB. It was not run again
 with the new timing recovery, because the floating-point model does not run
 the front end. The last two lines use the C model's bit-rate plant above,
@@ -144,9 +147,10 @@ errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
      - SNR
      - 95% interval
    * - Fixed point through the front end, zone 7, back to back
-     - 4.56 dB
-     - 4.48 dB to past 4.70 dB
-   * - Fixed point through the front end, zone 0, back to back
+     - 4.37 dB
+     - 4.35 to 4.39 dB
+   * - Fixed point through the front end, zone 0, back to back, release
+       1.0's tracking loop
      - 3.69 dB
      - 3.47 dB to past 3.90 dB
    * - Floating point at the bit centres, one pass, 50 iterations
@@ -160,17 +164,22 @@ errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
      - 5.34 dB
      - 5.31 to 5.40 dB
 
-In zone 7 the four points failed 80, 33, 28 and 24 sectors of 3,000 at 4.4,
-4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped
-(``slip_failures`` of the runner's line). In zone 0 they failed 59, 44, 35
-and 21 at 3.2, 3.4, 3.6 and 3.9 dB, of which 51, 37, 34 and 20 had slipped.
-The previous timing recovery (eight-tap cubic interpolator and a refinement on
-the gap tone alone) crossed at 5.20 dB in zone 7 and 4.11 dB in zone 0 with
-the same runner.
+In zone 7 the two points failed 212 and 3 sectors of 3,000 at 4.30 and
+4.45 dB, of which 5 and 3 had slipped (``slip_failures`` of the runner's line).
+With release 1.0's tracking loop, whose lock point lay 0.39 bit after the cell
+start, zone 7 crossed at 4.56 dB, and its points failed 80, 33, 28 and 24
+sectors at 4.4, 4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped.
+In zone 0 that loop failed 59, 44, 35 and 21 at 3.2, 3.4, 3.6 and 3.9 dB, of
+which 51, 37, 34 and 20 had slipped. The timing recovery before it (eight-tap
+cubic interpolator and a refinement on the gap tone alone) crossed at 5.20 dB
+in zone 7 and 4.11 dB in zone 0 with the same runner. The failure rate and
+slip share at 0.5 and 1.0 dB above the zone 7 and zone 0 points were not
+measured on the short path.
 
-The operating SNR is 5.06 dB, 0.5 dB above the zone 7 line. The testbench
+The operating SNR is 4.87 dB, 0.5 dB above the zone 7 line. The testbench
 names it ``OPERATING_SNR_DB``, and the top-level read-back and load tests run
-there.
+there. The testbench constant still holds 5.06 dB, the value of release 1.0's
+loop, so those tests run 0.19 dB above the operating SNR until it is changed.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true
@@ -418,4 +427,5 @@ of the front-end model outside the testbench (``flw_media`` in
 ``model/flw_plant.c``). It follows sections 2 to 4 with these differences:
 the erf is the C library's, the noise values are drawn in the order of the
 read and not per cell, and thermal asperities and servo wedges are left out.
-``make model-rfe-slip`` uses it to count cycle slips at 5.9 dB.
+``make model-rfe-slip`` uses it to count cycle slips at 5.9 dB and at the
+operating SNR.

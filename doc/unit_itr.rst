@@ -849,3 +849,41 @@ Zone  SNR (dB) +0.10 %    -0.10 %    +0.15 %    -0.15 %    +0.18 %    -0.18 %
 0     3.69     0          1          1          2          4          10
 7     4.56     0          0          1          3          5          12
 ===== ======== ========== ========== ========== ========== ========== ==========
+
+8.5 Slips and error rate of the short path
+------------------------------------------
+
+``make model-rfe-slip`` was run with 1,000 sectors a case (``RFE_SLIP_TRACKS``
+of 200, tracks 1 to 200) and the reset values of section 7, at 5.9 dB and at the
+operating SNR of 4.87 dB, which lies 0.5 dB above the zone 7 point of 4.37 dB
+(Plant models, Operating point). Slips are counted against a lock point of
+0.375 bit after the cell start. The table below gives the slipped sectors, the
+``cycle_slip`` flags raised without a slip, the RMS refined frequency error and
+the residual timing error over the data field of the sectors without a slip.
+
+===== ======= ======== ======== ============= ============ ===========
+Zone  Offset  SNR (dB) Slipped  Flag without  Frequency    Residual
+                                a slip        error (RMS)  error (RMS)
+===== ======= ======== ======== ============= ============ ===========
+0     +0.2 %  5.90     0        0             0.044 %      0.023 bit
+0     -0.2 %  5.90     0        0             0.044 %      0.023 bit
+7     +0.2 %  5.90     0        0             0.048 %      0.025 bit
+7     -0.2 %  5.90     0        0             0.045 %      0.024 bit
+0     +0.2 %  4.87     0        0             0.049 %      0.027 bit
+0     -0.2 %  4.87     0        0             0.049 %      0.027 bit
+7     +0.2 %  4.87     1        1             0.053 %      0.028 bit
+7     -0.2 %  4.87     1        2             0.050 %      0.028 bit
+===== ======= ======== ======== ============= ============ ===========
+
+The requirement of no slip in 1,000 sectors at each zone extreme and offset
+sign at the operating SNR is not met. Zone 0 held in both cases, and each zone
+7 case slipped one sector in its first 2,000 data bits, which was flagged. The
+draws of these runs were not recorded, so the two slips have not been sorted
+by cause as in section 8.2. At 5.9 dB none of the 4,000 sectors slipped. The
+cause of the flags without a slip at 4.87 dB was not examined.
+
+``make errate`` in zone 7 with the reset values crosses 1e-2 at 4.37 dB, 0.19
+dB below release 1.0's loop, and at its points of 4.30 and 4.45 dB only 5 of
+212 and 3 of 3 failed sectors had slipped (Plant models, Operating point). The
+points of zone 0 and those 0.5 and 1.0 dB above each zone's point were not
+measured on the short path.
