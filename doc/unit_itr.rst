@@ -22,13 +22,15 @@ cover the rest of the preamble and a fifth lies on the tone between SM1 and
 SM2. After SM1 a least-squares line through the phases of all five windows
 refines the frequency and phase, because the frequency error left by the load
 is what makes the loop slip.
-After acquisition a Mueller-Muller detector on the equalized samples and the
-tentative decisions of flw_eq drives a proportional-integral loop. Its gains
-are scaled by the zone's samples per bit, so the loop's bandwidth and damping
-in bits are the same in every zone. The phase steps that the loop has written
-but that have not yet reached the detector are taken off its error, and the
-gains drop to a second gear 256 updates after the load. A constant added to
-the detector output sets where on the bit the loop locks. In a hold the
+After acquisition a Mueller-Muller detector drives a proportional-integral
+loop. It works on a short path of its own: the interpolator's outputs are
+taken before the gearbox, pass a three-tap pre-filter toward a symmetric
+response and are sliced on their sign, so that the detector's S-curve is
+centred on the lock point and the loop's delay is 12 cycles. Its gains are
+scaled by the zone's samples per bit, so the loop's bandwidth and damping in
+bits are the same in every zone. The phase steps that the loop has written but
+that have not yet reached the detector are taken off its error, and the gains
+drop to a second gear after a register number of outputs. In a hold the
 accumulator runs free at the last frequency.
 
 A sample on ``i_sample`` at edge t leaves on ``o_word`` after edge t +
@@ -52,7 +54,7 @@ Port              Dir   Type                         Description
 ``i_mode``        in    ``read_mode_e``              read-path mode from flw_sync
 ``i_hold``        in    logic                        hold from flw_sync (wedge or TA)
 ``i_cfg``         in    ``itr_cfg_t``                ``ITR_CFG`` register
-``i_feedback``    in    ``timing_feedback_t``        equalized samples and ideal values
+``i_taps``        in    ``itr_taps_t``               ``ITR_TAPS`` of the active zone
 ``i_error_clear`` in    logic                        clears the sticky error
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
 ``o_acq_done``    out   logic                        acquisition loaded
@@ -332,7 +334,9 @@ t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
    ``wrap_8`` keeps the low eight bits as a signed value. ``M`` is the index of
    the first output placed with the new values, counted from the middle of
    window 2, so it is negative when the load lands before that middle.
-#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / P))`` is formed.
+#. At step 2 the phase ``f = wrap_8(e_2 + floor(d M / P) - O)`` is formed,
+   where ``O`` is ``LOAD_OFFSET`` of ``ITR_TAPS[z]`` of the active zone
+   (section 7), sampled at step 2.
 #. At step 3 ``w <- w - (256 / P) d w_8`` (clamped as in tracking) and
    ``D = -256 f w_8`` are written, with ``w_8 = w[23:16]``, and ``o_acq_done``
    rises. The first output placed with them is placed two edges later.
@@ -399,116 +403,232 @@ falls at the delayed entry edge and in delayed ``MODE_IDLE``.
 6. Tracking
 ===========
 
+6.1 Short path
+--------------
+
+After the load the loop is driven by a Mueller-Muller detector on a short
+path of its own, beside the equalizer. It takes the interpolator's outputs
+before the gearbox, filters them toward a response that is symmetric about
+the lock point, slices them and forms the detector output once per cycle. The
+equalizer's target (1, ``g1``, ``g2``) is causal, and a detector matched to it
+meets its post-cursor on one side of the lock point only, which made the
+S-curve of release 1.0 lopsided. With a symmetric response, sign decisions and
+products taken in both orders, the mean detector output is odd about the lock
+point, so the hold ranges on early and late outputs match without an offset
+(section 6.5 gives how close the plant comes).
+The path never reads the equalizer, so the adaptation of its taps does not
+move the lock point.
+
 Tracking runs while the delayed mode is ``MODE_TIMING_ACQ``,
 ``MODE_SYNC_SEARCH`` or ``MODE_DATA``, the delayed hold is low, and
-``o_acq_done`` is high and rose at least ``TRACK_SETTLE`` = 16 edges earlier,
-so the first tracking update can be written at the 17th edge after the rise.
-The wait lets the feedback words that were interpolated before the load pass. For each valid feedback word
-the samples and ideal values are reduced to 8 bits,
-``y_k = floor(sample_k / 4)`` and ``a_k = floor(ideal_k / 4)``, and the
-detector output
+``o_acq_done`` is high and rose at least ``TRACK_SETTLE`` = 12 edges earlier,
+so the first tracking update can be written at the 13th edge after the rise.
+The wait lets the outputs that were placed before the load pass the detector.
+
+6.2 Pre-filter, slicer and detector
+-----------------------------------
+
+The outputs of each cycle (lanes 0 to n - 1 of section 4.3, with n the count
+of the cycle, zero when the three input words were not all valid) are taken
+as one stream ``x_j`` in the order of placement. Lanes n to 7 are ignored,
+and a cycle with n = 0 leaves the path's state as it is. The stream is
+filtered with the taps ``c_0``, ``c_1`` and ``c_2`` of ``ITR_TAPS[z]`` of the
+active zone (signed Q1.6, section 7) and sliced on the sign of the result.
 
 .. math::
 
-   Z = \mathtt{DETECTOR\_OFFSET} + \sum_{k=0}^{7} \left(y_k a_{k-1} - y_{k-1} a_k\right)
+   f_j &= \left\lfloor \left(c_0 x_j + c_1 x_{j-1} + c_2 x_{j-2}\right) / 32 \right\rfloor \\
+   a_j &= \begin{cases} +1 & f_j \ge 0 \\ -1 & f_j < 0 \end{cases} \\
+   Z &= \sum_{j} \left(a_{j-1} f_j - a_j f_{j-1} + \mathtt{DETECTOR\_OFFSET}\right)
 
-is formed, where index -1 is lane 7 of the previous valid word (zero after
-reset) and ``DETECTOR_OFFSET`` is a signed field of ``ITR_CFG``. ``Z`` is
-negative when the outputs are late. It is a timing error in
-bits, while the accumulator works in samples, so it is scaled by
-``b = i_freq[23:16]``, the zone's samples per bit in Q2.6.
+The sum of ``Z`` runs over the n outputs of the cycle. The sum inside ``f_j`` is
+exact in 18 bits, and ``f_j`` lies within -1,524 to 1,536 (12 bits, units of
+1/2 LSB of the interpolator output). ``x_{j-1}``, ``x_{j-2}``, ``f_{j-1}`` and
+``a_{j-1}`` of the first outputs of a cycle are those of the last outputs of
+the latest cycle with n > 0, and they are zero (``a`` = +1) after reset. A lane
+term lies within -1,664 to 1,663 (12 bits), because the two products of a term
+never add with the same sign, and ``Z`` within -13,312 to 13,304 (held in 16
+bits). ``DETECTOR_OFFSET`` is a signed trim of ``ITR_CFG``, added once for
+every output, with a reset value of 0. ``Z`` is positive when the outputs are
+early and negative when they are late.
 
-Let E be the edge that samples a valid feedback word on ``i_feedback``. The
-lane products are registered at E, ``Z`` at E + 1, the three byte products of
-``Z b`` at E + 2, and the two shifted values below at E + 3. The loop writes
-them at E + 4 if the tracking conditions of the first paragraph hold in the
-cycle before E + 4 (sampled at E + 4)
+``Z`` is a timing error in bits, while the accumulator works in samples, so it
+is scaled by ``b = i_freq[23:16]``, the zone's samples per bit in Q2.6. Because
+a cycle holds about ``8 / b`` outputs, the product ``Z b`` and the gains below
+correct the same share of the phase error per bit in every zone.
+
+6.3 Loop filter
+---------------
+
+The stages are given below for the positions registered at edge t, whose
+outputs the interpolator registers at t + 4 (section 4.3). Let W = t + 10.
+
+=========== ==================================================================
+Edge        Step
+=========== ==================================================================
+t + 5       ``f`` of lanes 0 to 7 registered, with ``x`` of the last two
+            outputs kept for the next cycle when n > 0
+t + 6       lane terms ``a_{j-1} f_j - a_j f_{j-1} + DETECTOR_OFFSET``
+            registered (zero for lanes n to 7), with ``f`` and ``a`` of the
+            last output kept when n > 0
+t + 7       ``Z`` registered
+t + 8       byte products ``Z[7:0] b`` (unsigned) and ``Z[15:8] b`` (signed)
+            registered
+t + 9       ``R = Z b 2^7 - S`` registered (32 bits)
+W = t + 10  ``D`` and ``w`` written
+=========== ==================================================================
+
+At W the loop writes
 
 .. math::
 
-   e &= Z b \cdot 2^{7} - S \\
-   D &= \mathrm{clamp}\left(\lfloor e / 2^{k_p} \rfloor,\ \pm 2^{21}\right) \\
-   w &\leftarrow \mathrm{clamp}\left(w + \lfloor e / 2^{k_i} \rfloor,\
+   D &= \mathrm{clamp}\left(\lfloor (R - L) / 2^{k_p} \rfloor,\ \pm 2^{21}\right) \\
+   w &\leftarrow \mathrm{clamp}\left(w + \lfloor R / 2^{k_i} \rfloor,\
         \mathit{freq} - 2^{16},\ \mathit{freq} + 2^{16}\right)
 
-where ``freq`` is ``i_freq``. ``Z b 2^7`` is the phase error in samples (22
-fraction bits) for a detector slope of 512 per bit. ``S`` is the sum of the
-tracking steps ``D`` written at the ``PREDICT_LAG`` = 18 edges before E + 3,
-with a zero for every edge without a tracking write (a load or refinement step
-does not count). These steps were placed after the outputs that ``Z`` was
-taken from, so ``e`` is the error that remains to be corrected. Taking them
-off predicts the delay of the loop away, which lets the gains be twice those
-the loop takes without it. The shifts are ``k_p = KP_SHIFT`` and
-``k_i = KI_SHIFT`` for the first ``GEAR_WORDS`` = 256 tracking writes after
-each load (step 3 of section 5.2), and ``k_p = KP_SHIFT + GEAR_KP``,
-``k_i = KI_SHIFT + GEAR_KI`` from then on, counted by the writes before E + 3.
-A tracking update whose unclamped ``w`` lies outside that range sets
-``o_error``, because the offset is then beyond the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the loop
-loads ``w`` from ``i_freq``, and at the delayed entry edge of a continuation it
-also keeps the old ``w`` for step 3 (section 5.2). When the delayed hold is high
-or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and ``w`` keeps its
-value, so the accumulator runs free. An undelayed ``MODE_IDLE`` stops the
-acquisition.
+if the tracking conditions of section 6.1 hold in the cycle before W (sampled
+at W), n of the positions at t was nonzero, and no load or refinement step is
+written at W (step 3 and step R4 of section 5.2). ``freq`` is ``i_freq``.
+``Z b 2^7`` is the phase error in samples (22 fraction bits) for a detector
+slope of 64 per bit and output. ``S`` is the sum of the tracking steps ``D``
+written at the ``PREDICT_LAG`` = 10 edges W - 11 to W - 2, and ``L`` is the
+tracking step written at W - 1, with a zero for every edge without a tracking
+write (a load or refinement step does not count). The outputs of the
+positions at t carry the steps written up to W - 12, so ``R - L`` is the error
+that remains once every step still in flight has landed. The integral path
+takes ``R`` without ``L``, which keeps the subtraction off the path of the
+frequency word. The step that it leaves in is about ``2^-k_p`` of the error.
 
-From the accumulator's output to the next ``D`` the loop has a delay of about
-18 cycles (interpolator, gearbox, flw_eq and the stages above), which is 72
-bits at 2.0 samples per bit and 126 bits at 1.143. Without the step sum
-``S`` the strongest gains the top zone took with that delay were a proportional
-gain of ``Z b 2^2`` and an integral gain of ``Z b 2^-7``, which the reset
-shifts double. The first gear pulls in the frequency error left by the
-acquisition, and most slips begin in its span. The second gear halves the
-proportional gain and quarters the integral gain, which brings the residual
-timing error over the data field in the top zone at 5.0 dB from 0.049 to
-0.032 bit RMS (``make model-rfe-slip RFE_SLIP_SNR=5.0``).
+The shifts are ``k_p = KP_SHIFT`` and ``k_i = KI_SHIFT`` in the first gear, and
+``k_p = KP_SHIFT + GEAR_KP``, ``k_i = KI_SHIFT + GEAR_KI`` in the second. The
+first gear lasts while fewer than ``G = 512 * 2^GEAR_LEN`` outputs have been
+tracked since the last load, counting n for every tracking write before W,
+whatever its ``D``. The count (13 bits) stops once it reaches ``G``, so it ends
+at most 7 above it, and it restarts at step 3 of section 5.2. The history of
+the pre-filter, the slicer and the lane terms is cleared by reset only. A tracking update whose unclamped
+``w`` lies outside its range sets ``o_error``, because the offset is then beyond
+the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the
+loop loads ``w`` from ``i_freq``, and at the delayed entry edge of a
+continuation it also keeps the old ``w`` for step 3 (section 5.2). When the
+delayed hold is high or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and
+``w`` keeps its value, so the accumulator runs free. An undelayed
+``MODE_IDLE`` stops the acquisition.
 
-On the reset equalizer and target the detector's S-curve is lopsided. With
-an offset of 0 it locks about 0.34 bit after the start of the bit cell in the
-top zone at 5.9 dB. Its mean output peaks at about +98 for outputs 0.2 bit
-early and at about -230 for outputs 0.33 bit late, and it crosses zero again
-(the unstable point) only 0.39 bit before the lock point. Early outputs also
-meet more slicer errors, 16% at 0.33 bit early against 4% at 0.33 bit late.
-The reset ``DETECTOR_OFFSET`` of 48 moves the lock point to about 0.39 bit
-after the cell start, and to about 0.40 bit in zone 0. The peaks become about +146 and
--182, the unstable point lies 0.47 bit before the lock point, and the slicer
-error rate at the lock point falls from 0.8% to 0.6%. These figures are
-measured with the loop held open by ``make model-rfe-scurve``. A channel with a
-symmetric pulse, such as the unit testbench's, locks at the bit centre with
-an offset of 0.
+6.4 Loop delay
+--------------
 
-The proportional path can hold a frequency error only up to the largest
-detector output times its gain. With the earlier gains (``KP_SHIFT`` 10,
-``KI_SHIFT`` 20) that was about 0.02% for outputs that drift early and 0.05%
-for outputs that drift late, while the integral path needed thousands of bits
-to move ``w`` by the 0.09% RMS error that the two-window estimate leaves at
-5.9 dB. The loop slipped before it caught up, and because the detector's
-mean output over a slipping cycle is negative, ``w`` then ran away to its
-clamp. About half the sectors at 5.9 dB failed that way (section
-8.2). The stronger gains and the refinement on the gap tone remove most of these
-slips. Without the detector offset, a frequency error below about -0.1% after
-the refinement still ran away at the top zone, because early outputs met the
-weak side of the S-curve. With it the remaining slips come from either sign of
-the frequency error, and most end a bit or a few bits away instead of running
-to the clamp.
+The loop's delay from a step to the first step that it changes is 12 cycles,
+10 of them from the accumulator's positions to the step they cause. The table
+below gives the stages for a step written at edge d.
+
+=========== ======================================================
+Edge        Stage
+=========== ======================================================
+d           ``D`` written
+d + 1       offset table ``T[k]`` holds ``D`` (section 3)
+d + 2       positions registered with ``D`` (t = d + 2)
+d + 3       ``u_3`` registered
+d + 4       ``u_2`` registered
+d + 5       ``u_1`` registered
+d + 6       outputs registered
+d + 7       pre-filter
+d + 8       slicer and lane terms
+d + 9       ``Z``
+d + 10      byte products of ``Z b``
+d + 11      ``R``
+d + 12      first ``D`` and ``w`` that see the step
+=========== ======================================================
+
+At the top zone (seven outputs a cycle) the 12 cycles are 84 bits, against
+126 bits in release 1.0, whose path ran through the gearbox and the equalizer.
+A concurrent assertion checks that every cycle with n > 0 at its positions
+reaches the write stage exactly 10 edges later and that no other cycle does,
+and the directed test ``itr_loop_delay`` (section 8.4) checks the 12 cycles and
+the steps taken off the error on a skipped step.
+
+6.5 S-curve and gains
+---------------------
+
+The lock point is where the mean of ``Z`` crosses zero from early to late, and
+the pre-filter sets it. Symmetric taps (``c_0 = c_2``) lock at the centre of a
+symmetric pulse. The pulse that reaches the interpolator through the analog
+front end is not symmetric, and the reset taps (4, 64, 8) place the lock point
+about 0.38 bit after the cell start at both zone extremes, on the phase where
+the equalizer's slicer errs least. ``LOAD_OFFSET`` of 6 places the load there
+too. ``DETECTOR_OFFSET`` is left as a trim and is 0 at reset. Because the path
+never reads the equalizer, flw_top passes ``DETECTOR_OFFSET`` whether or not
+``CTRL.LMS_EN`` is set. On that plant the S-curve is not quite odd about the
+lock point, and its late peak is the larger one, by about 10% in zone 0 and
+30% in zone 7 (section 8.4). Taps that even out the peaks move the lock point
+off the slicer's best phase, and no value of ``DETECTOR_OFFSET`` evens out zone
+7 while keeping the lock point there.
+
+With every step in flight taken off the error, the proportional path responds
+to a phase error as if it had no delay, and the reset gains are stronger than
+those that release 1.0's loop took (``KP_SHIFT`` 3 against 4, ``KI_SHIFT`` 11
+against 13). The second gear, after 2,048 outputs, adds 2 and 3 to the shifts
+and lowers the residual timing error over the data field. The reset values
+were chosen in the model from S-curve and slip runs (section 8.4).
+
+The step correction has a cost under a standing frequency error e (a drift of
+e bits per bit). The 11 steps in flight then all have the size ``D`` that keeps
+up with the drift, so ``R - L = Z b 2^7 - 11 D`` must equal ``2^k_p D``, and the
+proportional path alone holds a drift up to about ``peak / (2^9 (2^k_p + 11))``,
+where peak is the largest mean of ``Z`` per output. The integral path, which
+keeps the 12 cycles of delay, must carry the rest, and an integral gain strong
+enough to do so within the first gear loses sectors at the 1e-2 point.
+Section 8.4 gives the measured hold, which falls short of the required 3.5
+times the RMS refined frequency error at the 1e-2 point. A frequency step also
+goes unseen for the 12 cycles of the loop's delay, so that at the top zone a
+step of 0.18% has moved the phase by 0.15 bit before the loop can answer it.
+Taking off the phase that the frequency words written in the last 12 cycles
+will still add, as well as the steps, is one candidate for a stronger integral
+path. It has not been built or measured.
 
 7. Registers
 ============
 
-The ``ITR_CFG`` fields are listed below. The reset value is ``0x24C011A4``.
+The ``ITR_CFG`` fields are listed below. The reset value is ``0xB8001163``.
 
 =========== =============== ======= ==================================================
 Bits        Field           Reset   Description
 =========== =============== ======= ==================================================
-4:0         KP_SHIFT        4       proportional gain shift of the first gear
-9:5         KI_SHIFT        13      integral gain shift of the first gear
+4:0         KP_SHIFT        3       proportional gain shift of the first gear
+9:5         KI_SHIFT        11      integral gain shift of the first gear
 17:10       ACQ_SKIP        4       outputs skipped before window 1
-25:18       DETECTOR_OFFSET 48      added to the detector output, signed
-27:26       GEAR_KP         1       added to KP_SHIFT in the second gear
-29:28       GEAR_KI         2       added to KI_SHIFT in the second gear
+25:18       DETECTOR_OFFSET 0       trim added for every output, signed
+27:26       GEAR_KP         2       added to KP_SHIFT in the second gear
+29:28       GEAR_KI         3       added to KI_SHIFT in the second gear
+31:30       GEAR_LEN        2       first gear lasts 512 * 2^GEAR_LEN outputs
 =========== =============== ======= ==================================================
 
-While ``CTRL.LMS_EN`` is set, flw_top passes a ``DETECTOR_OFFSET`` of 0 to the
-unit, because an adapting equalizer takes away the phase reference that the
-offset moves (Equalizer, section 9).
+The pre-filter taps of the short path are held for each zone in
+``ITR_TAPS[z]``, listed below, and flw_top passes those of the active zone
+(``CTRL.ZONE``) to the unit. The reset value is ``0x06084004`` in every zone.
+
+=========== =============== ======= ==================================================
+Bits        Field           Reset   Description
+=========== =============== ======= ==================================================
+7:0         TAP_0           4       ``c_0``, multiplies the newest output, signed Q1.6
+15:8        TAP_1           64      ``c_1``, signed Q1.6
+23:16       TAP_2           8       ``c_2``, multiplies the oldest output, signed Q1.6
+31:24       LOAD_OFFSET     6       lock point after the tone's bit centre, signed,
+                                    units of 1/256 bit (section 5.2, step 2)
+=========== =============== ======= ==================================================
+
+The taps come from a register of their own rather than from the centre taps
+of the equalizer for three reasons. The equalizer's taps adapt while
+``CTRL.LMS_EN`` is set, and a detector that followed them would lose its phase
+reference as in release 1.0 (Equalizer, section 9). They are designed toward
+the equalizer's causal target, not toward the symmetric response that
+centres the S-curve. A zone's response can also differ from that of its
+neighbours, which a register for each zone follows.
+
+The acquisition places the outputs on the bit centres of the preamble tone,
+while the tracking loop locks where the mean of the detector output crosses
+zero, which the pre-filter sets. ``LOAD_OFFSET`` moves the load by the
+difference, so that tracking starts at its own lock point and the residual
+error after the load is measured against it.
 
 8. Measured performance
 =======================
@@ -519,15 +639,14 @@ offset moves (Equalizer, section 9).
 The unit testbench (``make test-itr_acquisition``) drives an erf transition
 response at PW50/T of 1.0 with 1.5 LSB of white noise, the sector fields
 (128-bit 0011 preamble, SM1, 32-bit gap tone, SM2) and a 36,864-bit random
-data field, and closes the timing loop through a behavioral slicer with a
-six-cycle delay whose samples and ideal values have the equalizer's scale of
-32 per NRZ unit. Acquisition is entered at the first preamble bit. A
+data field, and the unit closes its timing loop on its own short path.
+Acquisition is entered at the first preamble bit. A
 continuation case first acquires and tracks a fragment with 2,400 data bits,
 holds over a 600-bit wedge, and then acquires on a 64-bit resync field that
 was written with a phase of its own and is followed by the resync mark and the
 data field. The timing error is taken from the accumulator positions of every
-output. The bench's channel is symmetric, so it runs with a
-``DETECTOR_OFFSET`` of 0 and the other fields at their reset values.
+output. The bench's channel is symmetric, so it runs with the symmetric
+pre-filter taps (-8, 64, -8) and the ``ITR_CFG`` fields at their reset values.
 The table gives, over seeds 1 to 4 with the reset gains, the preamble
 or resync field bit at which the load takes effect, the RMS error over bits
 112 to 143 of the same field (the end of the preamble and SM1, or early data),
@@ -541,19 +660,23 @@ Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Freque
                                  143 RMS        RMS            error,     error,
                                                                load       refined
 =========== ======= ============ ============== ============== ========== ==========
-2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.009 %
-2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004 to 0.006 0.011 %    0.017 %
-1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.008 0.035 %    0.014 %
-1.143       -0.2 %  104 to 105   0.005 to 0.015 0.006 to 0.007 0.007 %    0.009 %
-1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004 to 0.005 0.004 %    0.007 %
-1.143 cont. -0.2 %  61           0.020 to 0.035 0.005 to 0.006 0.001 %    n/a
-2.000 cont. +0.2 %  54           0.004 to 0.032 0.004 to 0.005 0.001 %    n/a
+2.000       +0.2 %  103 to 105   0.003 to 0.011 0.004          0.014 %    0.005 %
+2.000       -0.2 %  105 to 106   0.001 to 0.011 0.004          0.011 %    0.010 %
+1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.006 0.035 %    0.014 %
+1.143       -0.2 %  104 to 105   0.005 to 0.015 0.005 to 0.006 0.007 %    0.009 %
+1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004          0.004 %    0.007 %
+1.143 cont. -0.2 %  61           0.017 to 0.029 0.005          0.001 %    n/a
+2.000 cont. +0.2 %  54           0.001 to 0.011 0.004          0.002 %    n/a
 =========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
 
 8.2 Slips at 5.9 dB
 -------------------
+
+The runs of this section were made on the tracking loop of release 1.0, whose
+detector read the equalizer's samples and decisions with a delay of 18 cycles.
+Section 8.4 gives the figures of the short path.
 
 ``make model-rfe-slip`` reads tracks of five back-to-back sectors through the
 front-end model at 5.9 dB, 0.5 dB above the fixed-point model's 1e-2 point
@@ -625,6 +748,25 @@ of the estimate. The first two are flagged, and the third slipped back before
 the postamble and was not flagged. At 5.9 dB the slips are too few to tell the
 last two designs apart.
 
+The slips of the release 1.0 loop were sorted by cause with ``make
+model-rfe-draws``. It records every slipped sector of the zone 7 point at
+4.6 dB of ``make errate`` (27 of 3,000) and of ``make model-rfe-slip`` at 5.9 dB
+(3 of 800) with its seed, offset, initial phase, refined frequency error, the
+data bit where the outputs first moved and the timing error and slicer errors
+before it. It then replays each sector with the same data, phase and offset at
+5.9, 8 and 12 dB, and at its own SNR with the refined frequency error set to
+zero after the refinement. All 30 slips follow the refined frequency error.
+Each of them held in the replay without that error, none slipped at 12 dB,
+so no deterministic fault was found, and none followed a burst of slicer
+errors with the phase near the lock point. Their refined errors lay from
+0.066% to 0.193% in magnitude, the outputs always moved in the direction of
+the error, at data bits 110 to 830, and over the 96 outputs before the last
+32 the timing error stood 0.22 to 0.45 bit off the lock point (0.35 bit or more
+in 29 of them). The 6 to 22 slicer errors in the last 64 outputs follow from
+that standing error. With its own refined error forced after the refinement,
+13 of the 30 slipped again at 5.9 dB, 1 at 8 dB and none at 12 dB, so the
+first gear's hold range narrows as the SNR falls.
+
 8.3 Interpolator
 ----------------
 
@@ -655,3 +797,93 @@ Frequency (fs)  Worst error    RMS error      Limit
 
 The eight-tap cubic interpolator that this design replaced gave 0.270 at
 0.4375 fs on the bench of that time.
+
+8.4 Short path
+--------------
+
+The directed test ``make test-itr_loop_delay`` runs two copies of the unit on
+the inputs of the unit testbench at 1.143 samples per bit, with the written
+phase stepped by 0.4 bit at data bit 200 so that the loop writes large steps.
+The second copy sees ``i_hold`` high for one cycle, so that it writes no step
+at a tracking edge d, about 40 cycles after the phase step reaches the
+unit's input. The test fails unless the skipped step is at least 1/64 sample,
+the positions of the two copies first differ at d + 2, their interpolator
+outputs at d + 6, their ``Z`` at d + 9 and their ``Z b`` at d + 10, the
+errors ``R - L`` of the writes at d + 1 to d + 11 differ by exactly the
+difference of the steps written from d to the edge before, and that of the
+write at d + 12 by the difference of ``Z b 2^7`` and of the steps written from
+d + 1 on. With the reset gains, seeds 1 and 2 skip steps of 428,858 and
+225,831 (in units of 2^-22 sample) at edge 135 and meet every edge of the table
+of section 6.4.
+
+The S-curves of the short path are measured with the loop held open by
+``make model-rfe-scurve`` at 5.9 dB, over 8 sectors a zone, with the reset
+values of ``ITR_CFG`` and ``ITR_TAPS``. The table below gives the lock point
+(bits after the cell start), the early and late peaks of the mean of ``Z`` per
+output with their distance from the lock point, and the hold range of the
+proportional path in the first gear with the steps in flight counted (section
+6.5).
+
+===== ========== ================ ================ ========== ==========
+Zone  Lock point Early peak       Late peak        Hold,      Hold,
+                                                   early      late
+===== ========== ================ ================ ========== ==========
+0     0.374      +14.30 at 0.295  -15.87 at 0.330  0.147 %    0.163 %
+7     0.375      +14.22 at 0.266  -18.23 at 0.297  0.146 %    0.187 %
+===== ========== ================ ================ ========== ==========
+
+These hold ranges lie below 3.5 times the RMS refined frequency error at the
+zone-7 1e-2 point (0.050% RMS at 4.56 dB, so 0.175%), and the integral path has
+to cover the difference within the first gear (section 6.5).
+
+The closed loop's hold is measured by ``make model-rfe-hold`` with the reset
+values, which forces the refined frequency error of every sector to the value
+in the table and counts the slipped sectors among 50 at each point (10 tracks),
+at 3.69 dB in zone 0 and 4.56 dB in zone 7. The first gear does not hold
+0.15%, short of the 3.5 times the RMS refined error that the specification
+requires, so this target is not met.
+
+===== ======== ========== ========== ========== ========== ========== ==========
+Zone  SNR (dB) +0.10 %    -0.10 %    +0.15 %    -0.15 %    +0.18 %    -0.18 %
+===== ======== ========== ========== ========== ========== ========== ==========
+0     3.69     0          1          1          2          4          10
+7     4.56     0          0          1          3          5          12
+===== ======== ========== ========== ========== ========== ========== ==========
+
+8.5 Slips and error rate of the short path
+------------------------------------------
+
+``make model-rfe-slip`` was run with 1,000 sectors a case (``RFE_SLIP_TRACKS``
+of 200, tracks 1 to 200) and the reset values of section 7, at 5.9 dB and at the
+operating SNR of 4.87 dB, which lies 0.5 dB above the zone 7 point of 4.37 dB
+(Plant models, Operating point). Slips are counted against a lock point of
+0.375 bit after the cell start. The table below gives the slipped sectors, the
+``cycle_slip`` flags raised without a slip, the RMS refined frequency error and
+the residual timing error over the data field of the sectors without a slip.
+
+===== ======= ======== ======== ============= ============ ===========
+Zone  Offset  SNR (dB) Slipped  Flag without  Frequency    Residual
+                                a slip        error (RMS)  error (RMS)
+===== ======= ======== ======== ============= ============ ===========
+0     +0.2 %  5.90     0        0             0.044 %      0.023 bit
+0     -0.2 %  5.90     0        0             0.044 %      0.023 bit
+7     +0.2 %  5.90     0        0             0.048 %      0.025 bit
+7     -0.2 %  5.90     0        0             0.045 %      0.024 bit
+0     +0.2 %  4.87     0        0             0.049 %      0.027 bit
+0     -0.2 %  4.87     0        0             0.049 %      0.027 bit
+7     +0.2 %  4.87     1        1             0.053 %      0.028 bit
+7     -0.2 %  4.87     1        2             0.050 %      0.028 bit
+===== ======= ======== ======== ============= ============ ===========
+
+The requirement of no slip in 1,000 sectors at each zone extreme and offset
+sign at the operating SNR is not met. Zone 0 held in both cases, and each zone
+7 case slipped one sector in its first 2,000 data bits, which was flagged. The
+draws of these runs were not recorded, so the two slips have not been sorted
+by cause as in section 8.2. At 5.9 dB none of the 4,000 sectors slipped. The
+cause of the flags without a slip at 4.87 dB was not examined.
+
+``make errate`` in zone 7 with the reset values crosses 1e-2 at 4.37 dB, 0.19
+dB below release 1.0's loop, and at its points of 4.30 and 4.45 dB only 5 of
+212 and 3 of 3 failed sectors had slipped (Plant models, Operating point). The
+points of zone 0 and those 0.5 and 1.0 dB above each zone's point were not
+measured on the short path.
