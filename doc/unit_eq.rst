@@ -8,9 +8,10 @@ Equalizer (flw_eq)
 flw_eq filters each valid baud-rate word with a 16-tap FIR toward the 3-tap
 monic target ``1 + g1 D + g2 D^2``, quantizes the result to the 6-bit slot
 format and takes tentative decisions with a two-tap decision-feedback slicer.
-The equalized samples and decisions go to flw_sync. The full-precision samples
-and their ideal target values go back to flw_itr for the timing detector, and
-the error sums go to flw_fe for the baseline and gain loops.
+The equalized samples and decisions go to flw_sync, and the error sums go to
+flw_fe for the baseline and gain loops. The timing detector does not read the
+equalizer, because it has a short path of its own inside flw_itr (Timing
+recovery, section 6).
 
 The taps and the two free target taps adapt together by LMS while
 ``CTRL.LMS_EN`` is set and a data field is read. One of the 18 coefficients is
@@ -47,7 +48,7 @@ Port                 Dir   Type                         Description
 ``i_hold``           in    logic                        hold of the loops (wedge or TA), ADC time
 ``i_data_mark``      in    ``data_mark_t``              data-field mark from flw_sync
 ``o_word``           out   ``eq_word_t``                equalized word toward flw_sync
-``o_feedback``       out   ``timing_feedback_t``        timing detector inputs toward flw_itr
+``o_feedback``       out   ``timing_feedback_t``        full-precision samples and ideal values
 ``o_err_valid``      out   logic                        error sums valid
 ``o_base_err``       out   signed [14]                  baseline error toward flw_fe
 ``o_gain_err``       out   signed [14]                  gain error toward flw_fe
@@ -312,24 +313,24 @@ the equalizer. A common scale of the taps trades against the gain loop, and a
 shift of the taps along the delay line, with the matching change of the
 target, trades against the sampling phase of the timing loop. Once the
 coefficients have adapted, the error is uncorrelated with the samples and the
-decisions at any sampling phase that the taps can reach. The mean of the
-timing detector then stays near zero wherever the loop stands, and the
-detector alone no longer sets the phase.
+decisions at any sampling phase that the taps can reach, so the equalizer's
+error alone would not set the phase.
 
-A nonzero detector offset (Timing recovery, section 6) therefore drives the
-loop at a steady rate while the equalizer adapts, and the taps follow it along
-the delay line until they run out of span. For this reason flw_top passes a
-detector offset of 0 to flw_itr while ``CTRL.LMS_EN`` is set. The offset
-applies again once adaptation is switched off, and the loop then locks to the
-adapted taps with it.
+The timing detector works on the interpolator's outputs before the
+equalizer (Timing recovery, section 6), so the adaptation of the taps does
+not move its lock point, and its offset applies whether or not
+``CTRL.LMS_EN`` is set. The taps still follow a phase that the loop holds
+away from their own optimum, until they run out of span.
 
-Without the offset nothing pushes the loop, but the phase and the gain can
-still wander, because neither loop sees them. The cursor rule of section 6.2
+A shift of the taps themselves is still seen by neither loop. The cursor rule of section 6.2
 fixes the scale of the taps and keeps the two taps next to the cursor from
 shifting the response by a fraction of a bit. It does not hold the outer taps
-or the target, so a slow wander of the phase remains.
+or the target, so a slow wander of the equalized response along the delay
+line remains.
 
-The table below gives ``LAST_MSE`` of the front-end model read through the
+The table below was measured on the tracking loop of release 1.0, whose
+detector read the equalizer, and was not run again on the short path. It gives
+``LAST_MSE`` of the front-end model read through the
 adaptation model at 24 dB, from the reset taps and target with the reset
 steps, with fixed taps and with adaptation. The fixed value is the mean over
 six sectors and the adapted one is the worst of the fourth to sixth sectors.
