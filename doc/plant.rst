@@ -183,11 +183,37 @@ loop, so those tests run 0.19 dB above the operating SNR until it is changed.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true
-frequency. With it the fixed point through the front end fails 1e-2 at about
-4.3 dB in zone 7 at phases of 0.36 to 0.39 (1,000 sectors a point, runs of
-the runner by hand on the two-stage form of the interpolator, not a make
-target), so timing recovery now costs about 0.2 to 0.3 dB there. The loss budget
-below gives the rest.
+frequency. ``make errate-known`` runs the fixed point through the front end
+that way in zones 0 and 7 at ``ERRATE_KNOWN_PHASE`` of 0.37, the phase where
+the reset equalizer and detector do best. The table below gives its 1e-2
+points beside those of the timing loop, measured by ``make errate-known
+ERRATE_SECTORS=1000 ERRATE_KNOWN_SNRS_0="2.8 2.95" ERRATE_KNOWN_SNRS_7="4.2
+4.35"`` (1,000 sectors a point). The zone 0 crossing rests on 435 and 5 failed
+sectors at 2.80 and 2.95 dB, and its interval stays open because the upper
+bound at 2.95 dB lies above 1e-2.
+
+.. list-table:: Sector failure rate of 1e-2 with known timing and with the loop
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Zone
+     - Known timing at 0.37 bit
+     - Timing loop
+   * - 0
+     - 2.93 dB (interval open)
+     - 3.69 dB (release 1.0's loop)
+   * - 7
+     - 4.28 dB (4.26 to 4.33 dB)
+     - 4.37 dB (4.35 to 4.39 dB)
+
+In zone 7 the short path's acquisition and tracking therefore cost about
+0.09 dB against known timing. Known timing is steep in phase. With the
+runner's command of ``make errate-known`` run by hand (seed 1), zone 7 at
+4.3 dB failed 41 of 300, 10 of 600, 21 of 300, 167 of 600 and 599 of 600
+sectors at phases of 0.33, 0.37, 0.40, 0.42 and 0.47, and zone 0 at 3.0 dB
+failed 18, 0 and 123 of 300 at 0.30, 0.37 and 0.45. The loop's lock point,
+which the pre-filter taps set, must therefore lie within a few hundredths of a
+bit of 0.37 (timing-recovery section 6.5). The loss budget below gives the rest.
 
 Loss budget
 -----------
