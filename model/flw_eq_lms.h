@@ -23,13 +23,13 @@ typedef struct {
   int valid;
   int enabled;
   int index;
-  int delta;
+  flw_value_t delta;
 } flw_eq_lms_update_t;
 
 typedef struct {
-  int acc[FLW_LMS_COEFFS];  /* H0 to H15 (Q1.14), G1 and G2 (Q2.13) */
-  int64_t words;            /* valid words since reset */
-  int previous[FLW_LANES];  /* input word w - 1 */
+  flw_value_t acc[FLW_LMS_COEFFS];  /* H0 to H15 (Q1.14), G1 and G2 (Q2.13) */
+  int64_t words;                    /* valid words since reset */
+  flw_value_t previous[FLW_LANES];  /* input word w - 1 */
   flw_eq_lms_update_t pending[FLW_LMS_DELAY];
   flw_eq_t eq;
 } flw_eq_lms_t;
@@ -41,7 +41,7 @@ void flw_eq_lms_reset(flw_eq_lms_t *lms, const int taps[FLW_EQ_TAPS], int g1, in
  * the taps and the target from load[] before the word, 11:8 and 15:12 are
  * TAP_STEP and TARGET_STEP. The accumulators are left in the state that
  * filtered the word. */
-void flw_eq_lms_word(flw_eq_lms_t *lms, const int x[FLW_LANES], int control,
+void flw_eq_lms_word(flw_eq_lms_t *lms, const flw_value_t x[FLW_LANES], int control,
                      const int load[FLW_LMS_COEFFS], flw_eq_out_t *out);
 
 #ifdef __cplusplus

@@ -32,6 +32,22 @@ typedef int8_t flw_sample_t;  /* equalized sample, signed 6 bits */
 typedef uint8_t flw_field_t;  /* LLR field, bit 4 hard decision */
 #endif
 
+/* FLW_RFE_FLOAT, only together with FLW_FLOAT, builds the front end and the
+ * equalizer in floating point too. Their values keep the units of the
+ * fixed-point words. */
+#ifdef FLW_RFE_FLOAT
+#ifndef FLW_FLOAT
+#error "FLW_RFE_FLOAT needs FLW_FLOAT"
+#endif
+typedef double flw_value_t;
+typedef double flw_wide_t;
+typedef double flw_power_t;
+#else
+typedef int flw_value_t;
+typedef int64_t flw_wide_t;
+typedef uint32_t flw_power_t;
+#endif
+
 #define FLW_SEG_BITS     4608
 #define FLW_ENGINES      8
 #define FLW_WIN_BITS     64
@@ -128,33 +144,33 @@ int flw_fmt_sector(const flw_field_t llr[FLW_N_BITS], uint64_t lba, int has_data
 #define FLW_EQ_TAPS 16
 
 typedef struct {
-  int taps[FLW_EQ_TAPS];  /* signed Q1.6 */
-  int g1;                 /* target, signed Q2.5 */
-  int g2;
-  int history[FLW_EQ_TAPS];
-  int a1;                 /* last two decisions as NRZ */
+  flw_value_t taps[FLW_EQ_TAPS];  /* signed Q1.6 */
+  flw_value_t g1;                 /* target, signed Q2.5 */
+  flw_value_t g2;
+  flw_value_t history[FLW_EQ_TAPS];
+  int a1;                         /* last two decisions as NRZ */
   int a2;
-  uint32_t mse;           /* saturating squared-error sum */
+  flw_power_t mse;                /* saturating squared-error sum */
 } flw_eq_t;
 
 typedef struct {
-  int y[FLW_LANES];       /* full precision, 32 per NRZ unit */
-  int q[FLW_LANES];       /* slot sample, 8 per NRZ unit */
+  flw_value_t y[FLW_LANES];       /* full precision, 32 per NRZ unit */
+  flw_value_t q[FLW_LANES];       /* slot sample, 8 per NRZ unit */
   int decision[FLW_LANES];
-  int ideal[FLW_LANES];
-  int base;               /* error sums of the word */
-  int gain;
-  uint32_t square;        /* squared error of the word */
+  flw_value_t ideal[FLW_LANES];
+  flw_value_t base;               /* error sums of the word */
+  flw_value_t gain;
+  flw_power_t square;             /* squared error of the word */
 } flw_eq_out_t;
 
 /* State after reset; taps and target are set by the caller */
 void flw_eq_reset(flw_eq_t *eq);
 
 /* One valid baud-rate word, lane 0 first */
-void flw_eq_word(flw_eq_t *eq, const int x[FLW_LANES], flw_eq_out_t *out);
+void flw_eq_word(flw_eq_t *eq, const flw_value_t x[FLW_LANES], flw_eq_out_t *out);
 
 /* Adds a word's squared error in MODE_DATA */
-void flw_eq_mse_add(flw_eq_t *eq, uint32_t square);
+void flw_eq_mse_add(flw_eq_t *eq, flw_power_t square);
 
 /* ============================================================================
  * Plant

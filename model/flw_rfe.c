@@ -2,6 +2,7 @@
  * flw_rfe.c : read front end model, cycle by cycle
  * ========================================================================== */
 
+#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -43,6 +44,34 @@ static int popcount16(unsigned value)
   for (value &= 0xFFFFu; value; value &= value - 1) count++;
   return count;
 }
+
+/* ============================================================================
+ * Sample arithmetic, without rounding or saturation in the float build
+ * ========================================================================== */
+
+#ifdef FLW_RFE_FLOAT
+static flw_wide_t scale_down(flw_wide_t value, int64_t divisor) { return value / (double)divisor; }
+static flw_wide_t scale_round(flw_wide_t value, int64_t divisor) { return value / (double)divisor; }
+static flw_wide_t saturate(flw_wide_t value, int bits) { (void)bits; return value; }
+static flw_wide_t bound(flw_wide_t value, int64_t low, int64_t high) { (void)low; (void)high; return value; }
+static flw_wide_t wrap16(flw_wide_t value) { return value; }
+static flw_wide_t magnitude(flw_wide_t value) { return fabs(value); }
+static flw_value_t log_of(flw_value_t value) { return value > 0.0 ? 32.0 * log2(value) : 0.0; }
+static flw_value_t gain_of(flw_value_t exponent) { return 64.0 * exp2(exponent / 32.0); }
+static int vga_steps(flw_value_t exponent) { return (int)lround(exponent); }
+static int64_t whole(flw_wide_t value) { return llround(value); }
+#else
+static int64_t scale_down(int64_t value, int64_t divisor) { return floor_div(value, divisor); }
+static int64_t scale_round(int64_t value, int64_t divisor) { return floor_div(value + divisor / 2, divisor); }
+static int saturate(int64_t value, int bits) { return sat(value, bits); }
+static int64_t bound(int64_t value, int64_t low, int64_t high) { return clamp64(value, low, high); }
+static int wrap16(int64_t value) { return (int)(value & 0xFFFF); }
+static int64_t magnitude(int64_t value) { return llabs(value); }
+static int log_of(int value) { return flw_rfe_log2(value); }
+static int gain_of(int exponent) { return flw_rfe_gain(exponent); }
+static int vga_steps(int exponent) { return exponent; }
+static int64_t whole(int64_t value) { return value; }
+#endif
 
 /* ============================================================================
  * Tables
@@ -110,18 +139,18 @@ static const uint16_t MARK_POST = 0x9075;
 
 typedef struct {
   int a[FLW_LANES];
-  int c[FLW_LANES];
-  int s[FLW_LANES];
+  flw_value_t c[FLW_LANES];
+  flw_value_t s[FLW_LANES];
   int valid_pipe;  /* valid stages, bit 2 is o_valid */
-  int corr;
-  int loop_corr;  /* offset and baseline only */
-  int deviation;  /* lane sum of 2a less eight loop_corr */
-  int g;
-  int lane_sum;
-  int mag_sum;
-  int32_t off;
-  int32_t base;
-  int expo;  /* G */
+  flw_value_t corr;
+  flw_value_t loop_corr;  /* offset and baseline only */
+  flw_value_t deviation;  /* lane sum of 2a less eight loop_corr */
+  flw_value_t g;
+  flw_value_t lane_sum;
+  flw_value_t mag_sum;
+  flw_wide_t off;
+  flw_wide_t base;
+  flw_value_t expo;  /* G */
   int pending;
   int vga;
   int ctle;
@@ -130,18 +159,18 @@ typedef struct {
   int hold_pipe[3];
   int phase;  /* 0 idle, 1..W measurement, W + 1 logs, W + 2 load */
   int phase_ta;  /* o_ta seen since the entry */
-  int amp;
-  int log_amp;
-  int log_target;
+  flw_value_t amp;
+  flw_value_t log_amp;
+  flw_value_t log_target;
   int ring[32];
-  int32_t track;
-  int32_t lp;
+  flw_wide_t track;
+  flw_wide_t lp;
   int flag;
   int guard;
 } fe_t;
 
 typedef struct {
-  int sample[FLW_LANES];
+  flw_value_t sample[FLW_LANES];
   int valid;
   int mode;
   int hold;
@@ -149,7 +178,7 @@ typedef struct {
 
 typedef struct {
   int count;
-  int value[FLW_LANES];
+  flw_value_t value[FLW_LANES];
 } itr_out_t;
 
 typedef struct {
@@ -161,10 +190,10 @@ typedef struct {
   int64_t delta;
   int64_t table[FLW_LANES + 1];
   itr_out_t pipe[PIPE];
-  int gear[2 * FLW_LANES];
+  flw_value_t gear[2 * FLW_LANES];
   int gear_fill;
   int word_valid;
-  int word[FLW_LANES];
+  flw_value_t word[FLW_LANES];
   int acq_done;
   int error;
   int settle;  /* edges since o_acq_done rose, up to TRACK_SETTLE */
@@ -182,8 +211,8 @@ typedef struct {
   int64_t acq_entry;
   int acq_span;  /* P */
   int64_t kappa;
-  int64_t sum_i[ACQ_WINDOWS];
-  int64_t sum_q[ACQ_WINDOWS];
+  flw_wide_t sum_i[ACQ_WINDOWS];
+  flw_wide_t sum_q[ACQ_WINDOWS];
   int64_t step1_edge;  /* -1 when no load is pending */
   int64_t refine_edge;  /* -1 when no refinement is pending */
   int e1;
@@ -198,17 +227,17 @@ typedef struct {
   int index_m;
   int phase_f;
   /* tracking */
-  int prev_y;
-  int prev_a;
+  flw_value_t prev_y;
+  flw_value_t prev_a;
   int prod_valid;
-  int64_t prod_sum;
+  flw_wide_t prod_sum;
   int z_valid;
-  int64_t z;
+  flw_wide_t z;
   int zb_valid;
-  int64_t zb;  /* Z b */
+  flw_wide_t zb;  /* Z b */
   int step_valid;
-  int64_t step_delta;
-  int64_t step_w;
+  flw_wide_t step_delta;
+  flw_wide_t step_w;
   int64_t steps[PREDICT_LAG];  /* tracking steps of the last PREDICT_LAG edges, newest first */
   int64_t step_sum;
   int tracked;  /* tracking updates since the load, up to GEAR_WORDS */
@@ -226,8 +255,8 @@ typedef struct {
   int word_valid;
   flw_eq_out_t word;
   int err_valid;
-  int base;
-  int gain;
+  flw_value_t base;
+  flw_value_t gain;
 } eq_t;
 
 typedef struct {
@@ -280,9 +309,9 @@ struct flw_rfe {
   itr_t itr;
   eq_t eq;
   sync_t sync;
-  uint8_t bits[STREAM];      /* decision stream, written in place */
-  int8_t samples[STREAM];
-  int8_t data[FLW_N_BITS];   /* data field of the sector in capture */
+  uint8_t bits[STREAM];          /* decision stream, written in place */
+  flw_sample_t samples[STREAM];
+  flw_sample_t data[FLW_N_BITS];  /* data field of the sector in capture */
   flw_rfe_row_t *rows;
   int row_head;
   int row_count;
@@ -366,6 +395,59 @@ int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu)
   return sat(floor_div(y + 4, 8), 8);
 }
 
+#define SINC_BETA  2.0
+#define SINC_PI    3.14159265358979323846
+#define SINC_STEPS 256  /* window table points a sample */
+
+static double bessel_i0(double x)
+{
+  double term = 1.0;
+  double sum = 1.0;
+  for (int k = 1; k < 64 && term > 1e-17 * sum; k++) {
+    term *= (x / (2.0 * k)) * (x / (2.0 * k));
+    sum += term;
+  }
+  return sum;
+}
+
+/* The Kaiser window is tabulated and read with linear interpolation, which
+ * is within 1e-7 of it, because evaluating the Bessel function at every tap
+ * took most of a floating-point run. */
+static double kaiser(double distance)
+{
+  static double table[FLW_SINC_TAPS / 2 * SINC_STEPS + 2];
+  static int ready;
+  double u = fabs(distance) * SINC_STEPS;
+  int index = (int)u;
+
+  if (!ready) {
+    int last = FLW_SINC_TAPS / 2 * SINC_STEPS;
+    for (int i = 0; i <= last; i++) {
+      double r = (double)i / last;
+      table[i] = bessel_i0(SINC_BETA * sqrt(1.0 - r * r)) / bessel_i0(SINC_BETA);
+    }
+    table[last + 1] = 0.0;
+    ready = 1;
+  }
+  if (index >= FLW_SINC_TAPS / 2 * SINC_STEPS) return 0.0;
+  return table[index] + (u - index) * (table[index + 1] - table[index]);
+}
+
+double flw_rfe_sinc(const double x[FLW_SINC_TAPS], double frac)
+{
+  double sine = sin(SINC_PI * frac);
+  double sum = 0.0;
+
+  /* Distance d = frac + n from sample x[127 - n], where sin(pi d) = (-1)^n sin(pi frac) */
+  for (int i = 0; i < FLW_SINC_TAPS; i++) {
+    int n = FLW_SINC_TAPS / 2 - 1 - i;
+    double d = frac + n;
+    double kernel = d == 0.0 ? 1.0 : ((n & 1) ? -sine : sine) / (SINC_PI * d);
+    sum += kernel * kaiser(d) * x[i];
+  }
+  return sum;
+}
+
 void flw_rfe_residuals(int e2, int e3, int e4, int e5, int drift, int residual[3])
 {
   residual[0] = wrap8(e3 - e2 - (int)floor_div((int64_t)drift * ACQ_GAP_LAG, ACQ_SPAN));
@@ -441,7 +523,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   rfe->cfg = *cfg;
 
   rfe->fe.vga = VGA_RESET;
-  rfe->fe.g = flw_rfe_gain(0);
+  rfe->fe.g = gain_of(0);
 
   rfe->itr.w = cfg->zone_freq;
   rfe->itr.w_held = FREQ_RESET;
@@ -456,7 +538,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   rfe->itr.offset_recip = rfe->itr.recip;
   rfe->itr.offset_ready = 1;
 
-  memcpy(rfe->eq.eq.taps, cfg->taps, sizeof(rfe->eq.eq.taps));
+  for (int i = 0; i < FLW_EQ_TAPS; i++) rfe->eq.eq.taps[i] = cfg->taps[i];
   rfe->eq.eq.g1 = cfg->g1;
   rfe->eq.eq.g2 = cfg->g2;
   flw_eq_reset(&rfe->eq.eq);
@@ -479,14 +561,14 @@ void flw_rfe_load_vga(flw_rfe_t *rfe)
   rfe->vga_load = 1;
 }
 
-static void push_row(flw_rfe_t *rfe, int64_t edge, int row, const int8_t *samples)
+static void push_row(flw_rfe_t *rfe, int64_t edge, int row, const flw_sample_t *samples)
 {
   flw_rfe_row_t *slot;
   if (rfe->row_count == QUEUE_MAX) return;
   slot = &rfe->rows[(rfe->row_head + rfe->row_count) % QUEUE_MAX];
   slot->edge = edge;
   slot->row = row;
-  memcpy(slot->sample, samples, FLW_ROW_SAMPLES);
+  memcpy(slot->sample, samples, sizeof(slot->sample));
   rfe->row_count++;
 }
 
@@ -595,15 +677,15 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   int off_shift = field(cfg->fe_cfg, 18, 4);
   int base_shift = field(cfg->fe_cfg, 22, 4);
   int lp_shift = field(cfg->ta_cfg, 20, 3);
-  int64_t level = floor_div(fe->lp, 1LL << lp_shift);
-  int64_t loop_sum = floor_div(fe->off, 4096) + floor_div(fe->base, 4096);
-  int deviation = -8 * fe->loop_corr;
+  flw_wide_t level = scale_down(fe->lp, 1LL << lp_shift);
+  flw_wide_t loop_sum = scale_down(fe->off, 4096) + scale_down(fe->base, 4096);
+  flw_value_t deviation = -8 * fe->loop_corr;
   int vga_delay = field(cfg->fe_cfg, 26, 4);
   int trk_sel = field(cfg->fe_cfg, 30, 2);
   int window = 4 << gain_win;
   int inside = entry || fe->phase != 0;
-  int lane_sum = 0;
-  int mag_sum = 0;
+  flw_value_t lane_sum = 0;
+  flw_value_t mag_sum = 0;
 
   next->prev_mode = mode;
   next->ctle = cfg->ctle;
@@ -618,27 +700,27 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   /* Sample path */
   for (int i = 0; i < FLW_LANES; i++) {
     next->a[i] = adc[i];
-    next->c[i] = sat(2 * fe->a[i] - fe->corr, 8);
+    next->c[i] = saturate(2 * fe->a[i] - fe->corr, 8);
     deviation += 2 * fe->a[i];
-    next->s[i] = sat(floor_div((int64_t)fe->c[i] * fe->g + 32, 64), 8);
+    next->s[i] = saturate(scale_round((flw_wide_t)fe->c[i] * fe->g, 64), 8);
     lane_sum += fe->c[i];
-    mag_sum += abs(fe->c[i]);
+    mag_sum += magnitude(fe->c[i]);
   }
   next->deviation = deviation;
-  next->loop_corr = sat(loop_sum, 8);
-  next->corr = sat(loop_sum + (ta ? floor_div(level, 8) : 0), 8);
-  next->g = flw_rfe_gain(fe->expo);
+  next->loop_corr = saturate(loop_sum, 8);
+  next->corr = saturate(loop_sum + (ta ? scale_down(level, 8) : 0), 8);
+  next->g = gain_of(fe->expo);
   next->lane_sum = lane_sum;
   next->mag_sum = mag_sum;
 
   /* Offset and baseline */
   if (!frozen && mode != FLW_MODE_IDLE && (fe->valid_pipe & 4)) {
-    next->off = (int32_t)clamp64(fe->off + floor_div((int64_t)fe->lane_sum * 4096, 1LL << off_shift),
-                                 -(1 << 19), (1 << 19) - 1);
+    next->off = bound(fe->off + scale_down((flw_wide_t)fe->lane_sum * 4096, 1LL << off_shift),
+                      -(1 << 19), (1 << 19) - 1);
   }
   if (!frozen && eq->err_valid && (mode == FLW_MODE_SYNC_SEARCH || mode == FLW_MODE_DATA)) {
-    next->base = (int32_t)clamp64(fe->base + floor_div((int64_t)eq->base * 4096, 1LL << base_shift),
-                                  -(1 << 19), (1 << 19) - 1);
+    next->base = bound(fe->base + scale_down((flw_wide_t)eq->base * 4096, 1LL << base_shift),
+                       -(1 << 19), (1 << 19) - 1);
   }
 
   /* Gain acquisition */
@@ -652,19 +734,19 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     next->phase = 1;
     next->phase_ta = ta;
   } else if (fe->phase >= 1 && fe->phase <= window) {
-    next->amp = (fe->amp + ((fe->valid_pipe & 4) ? fe->mag_sum : 0)) & 0xFFFF;
+    next->amp = wrap16(fe->amp + ((fe->valid_pipe & 4) ? fe->mag_sum : 0));
     next->phase = fe->phase + 1;
     next->phase_ta = fe->phase_ta || ta;
   } else if (fe->phase == window + 1) {
-    next->log_amp = flw_rfe_log2(fe->amp);
-    next->log_target = flw_rfe_log2(amp_target);
+    next->log_amp = log_of(fe->amp);
+    next->log_target = log_of(amp_target);
     next->phase = fe->phase + 1;
     next->phase_ta = fe->phase_ta || ta;
   } else if (fe->phase == window + 2) {
-    int expo = (int)clamp64(fe->log_target - fe->log_amp + 32 * (5 + gain_win), -128, 63);
+    flw_value_t expo = bound(fe->log_target - fe->log_amp + 32 * (5 + gain_win), -128, 63);
     if (!fe->phase_ta && !ta) {
       next->expo = expo;
-      next->pending = expo;
+      next->pending = vga_steps(expo);
     }
     next->phase = 0;
   }
@@ -672,7 +754,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   /* Hand-back steps arrive at the digital gain after the analog delay */
   if (!entry) {
     int due = fe->ring[(t - vga_delay - 1) & 31];
-    if (fe->phase != window + 2) next->expo = (int)clamp64(fe->expo - due, -128, 63);
+    if (fe->phase != window + 2) next->expo = bound(fe->expo - due, -128, 63);
     next->ring[t & 31] = 0;
   }
 
@@ -688,7 +770,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   } else if (mode == FLW_MODE_DATA && !frozen && fe->pending == 0 && !inside && !ta
              && eq->err_valid) {
     int32_t limit = 1 << (12 + 2 * trk_sel);
-    int32_t track = fe->track + eq->gain;
+    flw_wide_t track = fe->track + eq->gain;
     if (track >= limit) {
       if (fe->vga > 0) next->vga = fe->vga - 1;
       track = 0;
@@ -708,9 +790,9 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   } else {
     int64_t set_level = 8LL * field(cfg->ta_cfg, 0, 8);
     int64_t release_level = set_level >> field(cfg->ta_cfg, 16, 4);
-    int64_t deviation = (fe->valid_pipe & 2) ? fe->deviation : 0;
-    next->lp = (int32_t)clamp64(fe->lp + deviation - level, -(1 << 17), (1 << 17) - 1);
-    next->flag = llabs(level) >= (fe->flag ? release_level : set_level);
+    flw_wide_t deviation = (fe->valid_pipe & 2) ? fe->deviation : 0;
+    next->lp = bound(fe->lp + deviation - level, -(1 << 17), (1 << 17) - 1);
+    next->flag = magnitude(level) >= (fe->flag ? release_level : set_level);
     if (fe->flag && !next->flag) {
       next->guard = 8 * field(cfg->ta_cfg, 8, 8);
     } else if (fe->guard > 0) {
@@ -736,6 +818,31 @@ static void kernel_weights(int64_t kappa, int *re, int *im)
   }
 }
 
+#ifdef FLW_RFE_FLOAT
+/* The sinc reaches past the three words of the Farrow filter into the
+ * history, up to the newest word of the delay line */
+static flw_value_t itr_interp(const itr_t *itr, int64_t t, const flw_value_t *x, int base, int64_t q)
+{
+  double window[FLW_SINC_TAPS];
+  int64_t first = base - FLW_SINC_TAPS / 2 + 1;
+  (void)x;
+  for (int i = 0; i < FLW_SINC_TAPS; i++) {
+    int64_t j = first + i;
+    const itr_in_t *word = &itr->hist[(t - SAMPLE_DELAY - 1 + floor_div(j, FLW_LANES)) & (HIST - 1)];
+    window[i] = word->sample[j & (FLW_LANES - 1)];
+  }
+  return flw_rfe_sinc(window, (double)(q & ((1 << 22) - 1)) / 4194304.0);
+}
+#else
+static flw_value_t itr_interp(const itr_t *itr, int64_t t, const flw_value_t *x, int base, int64_t q)
+{
+  (void)itr;
+  (void)t;
+  (void)base;
+  return flw_rfe_interp(x, (int)((q >> 14) & 255));
+}
+#endif
+
 static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
 {
   const itr_t *itr = &rfe->itr;
@@ -749,7 +856,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   int ki_shift = field(cfg->itr_cfg, 5, 5) + (geared ? field(cfg->itr_cfg, 28, 2) : 0);
   int skip = field(cfg->itr_cfg, 10, 8);
   int detector_offset = (cfg->ctrl & (1u << 8)) ? 0 : (int8_t)field(cfg->itr_cfg, 18, 8);
-  int64_t estimate;
+  flw_wide_t estimate;
   const itr_in_t *now, *before, *older;
   itr_in_t *in = &next->hist[t & (HIST - 1)];
   int64_t q[FLW_LANES + 1];
@@ -794,7 +901,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     itr_out_t *out = &next->pipe[(t + 5) & (PIPE - 1)];
     out->count = 0;
     if (older->valid && before->valid && now->valid) {
-      int window[3 * FLW_LANES];
+      flw_value_t window[3 * FLW_LANES];
       for (int i = 0; i < FLW_LANES; i++) {
         window[i] = older->sample[i];
         window[FLW_LANES + i] = before->sample[i];
@@ -802,10 +909,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       }
       for (int k = 0; k < n; k++) {
         int m = (int)(q[k] >> 22);
-        int mu = (int)((q[k] >> 14) & 255);
         /* A base outside -2 to 7, left by the range error, selects by its low four bits */
         int base = ((m + 2) & 15) - 2;
-        out->value[k] = base <= 7 ? flw_rfe_interp(&window[base - 6 + FLW_LANES], mu) : 0;
+        out->value[k] = base <= 7 ? itr_interp(next, t, &window[base - 6 + FLW_LANES], base, q[k]) : 0;
       }
       out->count = n;
     }
@@ -820,7 +926,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->word_valid = fill >= FLW_LANES;
     if (next->word_valid) {
       memcpy(next->word, next->gear, sizeof(next->word));
-      memmove(next->gear, next->gear + FLW_LANES, (size_t)(fill - FLW_LANES) * sizeof(int));
+      memmove(next->gear, next->gear + FLW_LANES, (size_t)(fill - FLW_LANES) * sizeof(next->gear[0]));
       fill -= FLW_LANES;
     }
     next->gear_fill = fill;
@@ -878,7 +984,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       }
       if (win >= 0) {
         int re, im;
-        int x = valid ? fe->s[i] : 0;
+        flw_value_t x = valid ? fe->s[i] : 0;
         kernel_weights(kappa, &re, &im);
         next->sum_i[win] += x * re;
         next->sum_q[win] += x * im;
@@ -888,17 +994,17 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       int64_t before_bits = next->kappa >> 20;
       next->kappa += 8 * recip;
       if (before_bits < skip + span + len && (next->kappa >> 20) >= skip + span + len) {
-        next->e1 = flw_rfe_cordic((int)floor_div(next->sum_i[0], 256), (int)floor_div(next->sum_q[0], 256));
-        next->e2 = flw_rfe_cordic((int)floor_div(next->sum_i[1], 256), (int)floor_div(next->sum_q[1], 256));
+        next->e1 = flw_rfe_cordic((int)scale_down(next->sum_i[0], 256), (int)scale_down(next->sum_q[0], 256));
+        next->e2 = flw_rfe_cordic((int)scale_down(next->sum_i[1], 256), (int)scale_down(next->sum_q[1], 256));
         /* step 1 waits for the grid restart to count its first edge */
         next->step1_edge = t + 10 > next->acq_entry + 18 ? t + 10 : next->acq_entry + 18;
         if (span != ACQ_SPAN) next->acq_active = 0;
       } else if ((next->kappa >> 20) >= skip + ACQ_GAP + ACQ_GAP_LEN) {
         /* windows 4 and 5 ended earlier, so their phases are ready by now */
         next->acq_active = 0;
-        next->e3 = flw_rfe_cordic((int)floor_div(next->sum_i[2], 256), (int)floor_div(next->sum_q[2], 256));
-        next->e4 = flw_rfe_cordic((int)floor_div(next->sum_i[3], 256), (int)floor_div(next->sum_q[3], 256));
-        next->e5 = flw_rfe_cordic((int)floor_div(next->sum_i[4], 256), (int)floor_div(next->sum_q[4], 256));
+        next->e3 = flw_rfe_cordic((int)scale_down(next->sum_i[2], 256), (int)scale_down(next->sum_q[2], 256));
+        next->e4 = flw_rfe_cordic((int)scale_down(next->sum_i[3], 256), (int)scale_down(next->sum_q[3], 256));
+        next->e5 = flw_rfe_cordic((int)scale_down(next->sum_i[4], 256), (int)scale_down(next->sum_q[4], 256));
         next->refine_edge = t + 10;
       }
     }
@@ -930,13 +1036,13 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
 
   /* Timing detector */
   if (eq->word_valid) {
-    int64_t sum = 0;
-    int prev_y = itr->prev_y;
-    int prev_a = itr->prev_a;
+    flw_wide_t sum = 0;
+    flw_value_t prev_y = itr->prev_y;
+    flw_value_t prev_a = itr->prev_a;
     for (int k = 0; k < FLW_LANES; k++) {
-      int y = (int)floor_div(eq->word.y[k], 4);
-      int a = (int)floor_div(eq->word.ideal[k], 4);
-      sum += (int64_t)y * prev_a - (int64_t)prev_y * a;
+      flw_value_t y = (flw_value_t)scale_down(eq->word.y[k], 4);
+      flw_value_t a = (flw_value_t)scale_down(eq->word.ideal[k], 4);
+      sum += (flw_wide_t)y * prev_a - (flw_wide_t)prev_y * a;
       prev_y = y;
       prev_a = a;
     }
@@ -951,8 +1057,8 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   next->zb = itr->z * bit_gain;
   next->step_valid = itr->zb_valid;
   estimate = itr->zb * (1LL << GAIN_SHIFT) - itr->step_sum;
-  next->step_delta = clamp64(floor_div(estimate, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
-  next->step_w = floor_div(estimate, 1LL << ki_shift);
+  next->step_delta = bound(scale_down(estimate, 1LL << kp_shift), -(1LL << 21), 1LL << 21);
+  next->step_w = scale_down(estimate, 1LL << ki_shift);
   tracking_write = itr->step_valid && itr->acq_done && itr->settle >= TRACK_SETTLE && !dhold
                    && (dmode == FLW_MODE_TIMING_ACQ || dmode == FLW_MODE_SYNC_SEARCH
                        || dmode == FLW_MODE_DATA);
@@ -976,10 +1082,10 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->delta = -256 * itr->phase_r * w8;
     next->refine_edge = -1;
   } else if (tracking_write) {
-    next->delta = itr->step_delta;
-    step_in = itr->step_delta;
+    next->delta = whole(itr->step_delta);
+    step_in = whole(itr->step_delta);
     if (itr->tracked < GEAR_WORDS) next->tracked = itr->tracked + 1;
-    w_next = itr->w + itr->step_w;
+    w_next = itr->w + whole(itr->step_w);
     if (w_next < freq - 65536 || w_next > freq + 65536) next->error = 1;
     next->w = clamp64(w_next, freq - 65536, freq + 65536);
   }
@@ -1177,7 +1283,7 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
                 || dmode == FLW_MODE_DATA;
     for (int i = 0; i < FLW_LANES; i++) {
       rfe->bits[(base + i) & (STREAM - 1)] = (uint8_t)eq->word.decision[i];
-      rfe->samples[(base + i) & (STREAM - 1)] = (int8_t)eq->word.q[i];
+      rfe->samples[(base + i) & (STREAM - 1)] = (flw_sample_t)eq->word.q[i];
     }
     next->stream_bits = base + FLW_LANES;
 

@@ -59,11 +59,12 @@ typedef struct {
 
 #define FLW_ROW_SAMPLES 256
 #define FLW_FARROW_TAPS 14
+#define FLW_SINC_TAPS   256
 
 typedef struct {
   int64_t edge;  /* edge at which flw_buf samples the request */
   int row;
-  int8_t sample[FLW_ROW_SAMPLES];
+  flw_sample_t sample[FLW_ROW_SAMPLES];
 } flw_rfe_row_t;
 
 typedef struct {
@@ -150,6 +151,10 @@ int flw_rfe_log2(int value);
 int flw_rfe_gain(int exponent);
 int flw_rfe_cordic(int i_sum, int q_sum);
 int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu);
+
+/* Band-limited interpolation of the floating-point build, a sinc with a
+ * Kaiser window over x[0] to x[255], at frac (0 to 1) after x[127] */
+double flw_rfe_sinc(const double x[FLW_SINC_TAPS], double frac);
 
 /* Refinement: residuals of windows 3, 4 and 5 against the line of windows 1
  * and 2, then the phase step g and the frequency step F */
