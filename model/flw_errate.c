@@ -9,6 +9,9 @@
 
 #include "flw_model.h"
 #include "flw_rfe.h"
+#ifdef FLW_ADAPT
+#include "flw_errate_lms.h"
+#endif
 
 #define PW50_DEFAULT 1.0
 #define PI           3.141592653589793
@@ -37,6 +40,12 @@
 #define RESET_TOTAL     30
 #define LAST_PASS_ROW   58
 #define RELEASE_ROW     140
+#define CTRL_LMS_EN     (1u << 8)
+#define RESET_TAP_STEP  2
+#define RESET_TGT_STEP  4
+
+/* Training sectors take indices above the measured ones */
+#define TRAIN_INDEX     900000
 
 /* Unit timing in cycles */
 #define DET_PASS_CYCLES 2420
@@ -71,7 +80,28 @@ typedef struct {
   double phase;
   int tap;
   uint64_t seed;
+  int ctle;
+  const char *taps_in;
+  const char *taps_out;
+  int train;
+  int train_fine;
+  int fine_step;
+  double train_snr_db;
+  int adapt;
 } options_t;
+
+/* Drive settings of the read, CTLE code and equalizer */
+typedef struct {
+  int ctle;
+  int taps[FLW_EQ_TAPS];
+  int g1;
+  int g2;
+  int lms_en;
+  int tap_step;
+  int target_step;
+} settings_t;
+
+static settings_t settings;
 
 /* ============================================================================
  * Options
@@ -84,7 +114,8 @@ static void usage(const char *name)
           "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
           "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
           "          [--max-failures N] [--timing loop|known] [--phase BITS]\n"
-          "          [--tap head|adc|fe|itr|eq]\n",
+          "          [--tap head|adc|fe|itr|eq] [--ctle C] [--taps FILE] [--taps-out FILE]\n"
+          "          [--train N] [--train-fine M] [--fine-step S] [--train-snr DB] [--adapt 0|1]\n",
           name);
   exit(2);
 }
@@ -109,6 +140,14 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->phase = 0.5;
   opt->tap = TAP_EQ;
   opt->seed = 1;
+  opt->ctle = -1;
+  opt->taps_in = NULL;
+  opt->taps_out = NULL;
+  opt->train = 0;
+  opt->train_fine = 0;
+  opt->fine_step = 4;
+  opt->train_snr_db = NAN;
+  opt->adapt = 0;
 
   for (int i = 1; i < argc; i++) {
     const char *value;
@@ -153,6 +192,22 @@ static void parse(int argc, char **argv, options_t *opt)
         if (!strcmp(value, TAP_NAMES[t])) opt->tap = t;
       }
       if (opt->tap == TAP_COUNT) usage(argv[0]);
+    } else if (!strcmp(argv[i - 1], "--ctle")) {
+      opt->ctle = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--taps")) {
+      opt->taps_in = value;
+    } else if (!strcmp(argv[i - 1], "--taps-out")) {
+      opt->taps_out = value;
+    } else if (!strcmp(argv[i - 1], "--train")) {
+      opt->train = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--train-fine")) {
+      opt->train_fine = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--fine-step")) {
+      opt->fine_step = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--train-snr")) {
+      opt->train_snr_db = atof(value);
+    } else if (!strcmp(argv[i - 1], "--adapt")) {
+      opt->adapt = atoi(value);
     } else if (!strcmp(argv[i - 1], "--pw50")) {
       opt->pw50 = atof(value);
     } else if (!strcmp(argv[i - 1], "--path")) {
@@ -169,10 +224,56 @@ static void parse(int argc, char **argv, options_t *opt)
       usage(argv[0]);
     }
   }
-  if (isnan(opt->snr_db) || opt->sectors <= 0 || opt->passes <= 0 || opt->zone < 0
-      || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15
-      || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND)) {
+  if (isnan(opt->train_snr_db)) opt->train_snr_db = opt->snr_db;
+  if (isnan(opt->snr_db) || opt->sectors < 0 || (opt->sectors == 0 && opt->train == 0)
+      || opt->passes <= 0 || opt->zone < 0 || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15
+      || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND) || opt->ctle < -1 || opt->ctle > 15
+      || opt->train < 0 || opt->train_fine < 0 || opt->fine_step < 0 || opt->fine_step > 11
+      || (opt->adapt != 0 && opt->adapt != 1)
+      || ((opt->ctle >= 0 || opt->taps_in || opt->train || opt->adapt)
+          && opt->path != PATH_FRONTEND)) {
     usage(argv[0]);
+  }
+#ifndef FLW_ADAPT
+  if (opt->train || opt->adapt) {
+    fprintf(stderr, "%s: this build does not adapt the equalizer\n", argv[0]);
+    exit(2);
+  }
+#endif
+}
+
+/* Eighteen integers, the taps in Q1.6 and the target's g1 and g2 in Q2.5 */
+static void read_taps(const char *path)
+{
+  FILE *file = fopen(path, "r");
+  int count = 0;
+
+  if (file == NULL) {
+    fprintf(stderr, "cannot open %s\n", path);
+    exit(2);
+  }
+  for (int i = 0; i < FLW_EQ_TAPS; i++) count += fscanf(file, "%d", &settings.taps[i]) == 1;
+  count += fscanf(file, "%d %d", &settings.g1, &settings.g2);
+  fclose(file);
+  if (count != FLW_EQ_TAPS + 2) {
+    fprintf(stderr, "%s does not hold 18 coefficients\n", path);
+    exit(2);
+  }
+}
+
+static void write_taps(const char *path)
+{
+  FILE *file = fopen(path, "w");
+
+  if (file == NULL) {
+    fprintf(stderr, "cannot write %s\n", path);
+    exit(2);
+  }
+  for (int i = 0; i < FLW_EQ_TAPS; i++) fprintf(file, "%d ", settings.taps[i]);
+  fprintf(file, "%d %d\n", settings.g1, settings.g2);
+  if (fclose(file) != 0) {
+    fprintf(stderr, "cannot write %s\n", path);
+    exit(2);
   }
 }
 
@@ -512,7 +613,15 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   }
   flw_rfe_default_cfg(&cfg);
   cfg.zone_freq = (uint32_t)lround(samples_per_bit * 4194304.0);
+  cfg.ctle = settings.ctle;
+  memcpy(cfg.taps, settings.taps, sizeof(cfg.taps));
+  cfg.g1 = settings.g1;
+  cfg.g2 = settings.g2;
+  if (settings.lms_en) cfg.ctrl |= CTRL_LMS_EN;
   flw_rfe_reset(rfe, &cfg);
+#ifdef FLW_ADAPT
+  flw_adapt_start(settings.lms_en, settings.tap_step, settings.target_step);
+#endif
   det_cfg_reset(opt, &sector->cfg);
   sector->cfg.g1 = cfg.g1;
   sector->cfg.g2 = cfg.g2;
@@ -556,7 +665,11 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
       }
       position += step;
     }
+#ifdef FLW_ADAPT
+    flw_adapt_edge(rfe, adc, gate);
+#else
     flw_rfe_edge(rfe, adc, gate, 0, 0, 0, 0);
+#endif
     record_taps(rfe);
     while (flw_rfe_pop_row(rfe, &row)) {
       if (row.row == rows && rows < ROWS) {
@@ -577,6 +690,14 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
     }
   }
   flw_track_free(&track);
+
+  /* The detector takes the target that the data field ended with */
+#ifdef FLW_ADAPT
+  if (settings.lms_en) {
+    int taps[FLW_EQ_TAPS];
+    flw_adapt_coefficients(taps, &sector->cfg.g1, &sector->cfg.g2);
+  }
+#endif
   if (opt->tap != TAP_EQ) {
     tap_sector(opt, sector);
   }
@@ -970,11 +1091,47 @@ static void run_load(const options_t *opt, tally_t *tally)
   }
 }
 
+/* Sectors read with the equalizer and target adapting, none of them counted,
+ * first at the reset steps and then at steps smaller by a shift of
+ * fine_step, at the end of which the coefficients are frozen. The smaller
+ * steps settle the outer taps, which the reset steps leave noisy at an SNR
+ * near the operating point. */
+#ifdef FLW_ADAPT
+static int train(const options_t *opt)
+{
+  static sector_t sector;
+  options_t training = *opt;
+  int lost = 0;
+
+  training.snr_db = opt->train_snr_db;
+  training.tap = TAP_EQ;
+  training.known_timing = 0;
+  training.trace = 0;
+  flw_adapt_load(settings.taps, settings.g1, settings.g2);
+  settings.lms_en = 1;
+  for (int t = 0; t < opt->train + opt->train_fine; t++) {
+    if (t == opt->train) {
+      settings.tap_step += opt->fine_step;
+      settings.target_step += opt->fine_step;
+    }
+    make_sector(&training, TRAIN_INDEX + t, &sector);
+    lost += !sector.has_data;
+  }
+  flw_adapt_coefficients(settings.taps, &settings.g1, &settings.g2);
+  settings.lms_en = opt->adapt;
+  settings.tap_step = RESET_TAP_STEP;
+  settings.target_step = RESET_TGT_STEP;
+  return lost;
+}
+#endif
+
 int main(int argc, char **argv)
 {
   static const char *const path_names[] = {"bitrate", "ideal", "frontend"};
   options_t opt;
   tally_t tally = {0};
+  flw_rfe_cfg_t reset;
+  int train_lost = 0;
 
   parse(argc, argv, &opt);
   tally.trace = opt.trace;
@@ -982,6 +1139,27 @@ int main(int argc, char **argv)
     fprintf(stderr, "code tables do not load\n");
     return 1;
   }
+
+  /* Settings from the register reset values, the options and the training */
+  flw_rfe_default_cfg(&reset);
+  settings.ctle = opt.ctle >= 0 ? opt.ctle : reset.ctle;
+  memcpy(settings.taps, reset.taps, sizeof(settings.taps));
+  settings.g1 = reset.g1;
+  settings.g2 = reset.g2;
+  settings.tap_step = RESET_TAP_STEP;
+  settings.target_step = RESET_TGT_STEP;
+  if (opt.taps_in != NULL) read_taps(opt.taps_in);
+#ifdef FLW_ADAPT
+  if (opt.train > 0) {
+    train_lost = train(&opt);
+  } else if (opt.adapt) {
+    flw_adapt_load(settings.taps, settings.g1, settings.g2);
+    settings.lms_en = 1;
+  }
+#endif
+  if (opt.taps_out != NULL) write_taps(opt.taps_out);
+  if (opt.sectors == 0) return 0;
+
   if (opt.load) {
     run_load(&opt, &tally);
   } else {
@@ -992,16 +1170,28 @@ int main(int argc, char **argv)
 #else
   printf("model fixed");
 #endif
+#ifdef FLW_RFE_FLOAT
+  printf("-%s", opt.path == PATH_FRONTEND ? "chain" : path_names[opt.path]);
+#else
   printf("-%s", path_names[opt.path]);
+#endif
   if (opt.path == PATH_FRONTEND) {
     printf("-zone%d", opt.zone);
     if (opt.tap != TAP_EQ) printf("-%s", TAP_NAMES[opt.tap]);
     if (opt.known_timing) printf("-known");
+    if (opt.ctle >= 0) printf("-ctle");
+    if (opt.taps_in != NULL || opt.train > 0) printf("-trained");
+    if (opt.adapt) printf("-live");
   }
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
-         " forced %d slips %d no_data %d k_dec %d slip_failures %d\n",
+         " forced %d slips %d no_data %d k_dec %d slip_failures %d",
          opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,
          (double)tally.iterations / opt.sectors, (double)tally.passes / opt.sectors, tally.forced,
          tally.slips, tally.no_data, opt.k_dec, tally.slip_failures);
+  if (opt.path == PATH_FRONTEND) printf(" ctle %d", settings.ctle);
+  if (opt.train > 0) {
+    printf(" train_lost %d of %d", train_lost, opt.train + opt.train_fine);
+  }
+  printf("\n");
   return opt.max_failures >= 0 && tally.failures > opt.max_failures;
 }

@@ -17,11 +17,42 @@ ERRATE_SECTORS       ?= 3000
 ERRATE_SEED          ?= 1
 ERRATE_JOBS          ?= 2
 ERRATE_TARGET        ?= 1e-2
-ERRATE_ZONE          ?= 7
-ERRATE_FIXED_SNRS    ?= 4.4 4.5 4.6
-ERRATE_FLOAT_SNRS    ?= 2.6 2.65 2.7 2.75
-ERRATE_FIXED_ARGS    ?= --path frontend --zone $(ERRATE_ZONE) --load 1
+ERRATE_ZONES         ?= 0 7
+ERRATE_FIXED_SNRS_0  ?= 3.2 3.4 3.6 3.9
+ERRATE_FIXED_SNRS_7  ?= 4.3 4.4 4.5 4.7
+ERRATE_CHAIN_SNRS_0  ?= 3.2 3.4 3.6 3.9
+ERRATE_CHAIN_SNRS_7  ?= 4.3 4.4 4.5 4.7
 ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
+
+# Drive settings, calibrated or reset. The CTLE code of each zone is the
+# choice of make errate-ctle. The equalizer and target adapt over training
+# sectors at ERRATE_TRAIN_SNR, first at the reset steps and then at steps
+# 16 times smaller, and are frozen for the measured sectors.
+ERRATE_SETTINGS      ?= calibrated
+ERRATE_CTLE_0        ?= 6
+ERRATE_CTLE_1        ?= 6
+ERRATE_CTLE_2        ?= 6
+ERRATE_CTLE_3        ?= 6
+ERRATE_CTLE_4        ?= 6
+ERRATE_CTLE_5        ?= 6
+ERRATE_CTLE_6        ?= 6
+ERRATE_CTLE_7        ?= 6
+ERRATE_TRAIN_SNR     ?= 5.06
+ERRATE_TRAIN_ARGS    ?= --train 6 --train-fine 12 --fine-step 4 --train-snr $(ERRATE_TRAIN_SNR)
+
+# CTLE sweep, all 16 codes of each zone with training, at an SNR a little
+# below each zone's 1e-2 point at the reset settings
+ERRATE_CTLE_ZONES    ?= 7 0 1 2 3 4 5 6
+ERRATE_CTLE_SECTORS  ?= 300
+ERRATE_CTLE_SNR_0    ?= 3.1
+ERRATE_CTLE_SNR_1    ?= 3.25
+ERRATE_CTLE_SNR_2    ?= 3.45
+ERRATE_CTLE_SNR_3    ?= 3.6
+ERRATE_CTLE_SNR_4    ?= 3.8
+ERRATE_CTLE_SNR_5    ?= 3.95
+ERRATE_CTLE_SNR_6    ?= 4.15
+ERRATE_CTLE_SNR_7    ?= 4.3
+ERRATE_CTLE_OUT      ?= $(MODEL_BUILD)/errate_ctle.txt
 ERRATE_BITRATE_SNRS  ?= 5.25 5.30 5.35 5.40 5.45
 ERRATE_BITRATE_ARGS  ?= --path bitrate --passes 1 --round-iters 50 --total-iters 50
 ERRATE_KDEC_SNR      ?= 2.7
@@ -49,20 +80,33 @@ BUDGET_SNRS_7_7 ?= 4.7 5.0 5.3
 BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
 BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
 
+CTLE_CODES := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
+
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
-        errate errate-bitrate errate-kdec errate-budget model-eq-loops
+        errate errate-bitrate errate-kdec errate-budget model-eq-loops errate-live errate-ctle
 
 # ============================================================================
 # Builds
 # ============================================================================
 
-$(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
+# The fixed-point runner adapts the equalizer through the adaptation model
+ADAPT_SRC  := model/flw_errate_lms.c model/flw_eq_lms.c
+ADAPT_DEPS := $(ADAPT_SRC) model/flw_errate_lms.h model/flw_eq_lms.h model/flw_rfe.c model/flw_rfe.h
+
+$(MODEL_BUILD)/errate_fixed: model/flw_errate.c $(MODEL_DEPS) $(ADAPT_DEPS)
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_ADAPT -Imodel -o $@ model/flw_errate.c $(ADAPT_SRC) \
+	  $(MODEL_SRC) -lm
 
 $(MODEL_BUILD)/errate_float: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_errate.c model/flw_rfe.c $(MODEL_SRC) -lm
+
+# Floating-point build of the whole read chain
+$(MODEL_BUILD)/errate_chain: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c model/flw_rfe.h
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -DFLW_RFE_FLOAT -o $@ model/flw_errate.c model/flw_rfe.c \
+	  $(MODEL_SRC) -lm
 
 $(MODEL_BUILD)/model_test_fixed: model/flw_model_test.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
@@ -102,6 +146,15 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
 	$(foreach zone,0 7,$(foreach stage,2 3 4 5 6 7 8, \
 	  $(call budget_run,$(stage),$(zone)) --snr 30 --sectors 2 --max-failures 0$(newline)))
+	$(MODEL_BUILD)/errate_fixed --path frontend --zone 7 --ctle 3 --train 1 --train-fine 1 --snr 30 \
+	  --sectors 0 --taps-out $(MODEL_BUILD)/errate_taps_test.txt
+	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --zone 7 --ctle 3 \
+	  --taps $(MODEL_BUILD)/errate_taps_test.txt --snr 30 --sectors 2 --max-failures 0
+	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --zone 7 --ctle 3 \
+	  --taps $(MODEL_BUILD)/errate_taps_test.txt --adapt 1 --snr 30 --sectors 2 --max-failures 0
+	$(MAKE) --no-print-directory MODEL_BUILD=$(MODEL_BUILD) errate-ctle ERRATE_CTLE_ZONES=7 \
+	  ERRATE_CTLE_SECTORS=1 ERRATE_CTLE_SNR_7=30 ERRATE_TRAIN_ARGS="--train 1 --train-fine 1" \
+	  ERRATE_CTLE_OUT=$(MODEL_BUILD)/errate_ctle_test.txt
 
 # Rewrites the committed C header of the code tables
 model-tables:
@@ -158,13 +211,46 @@ define errate_runs
 	@printf '%s\n' $(2) | xargs -P $(ERRATE_JOBS) -I{} sh -c '{} >> $(1) || echo "run failed: {}" >> $(1)'
 endef
 
-# Fixed point through the front end against the float model on ideal samples
-errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
-	$(call errate_runs,$(MODEL_BUILD)/errate.txt,\
-	  $(foreach snr,$(ERRATE_FIXED_SNRS),"$(MODEL_BUILD)/errate_fixed --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FIXED_ARGS)") \
-	  $(foreach snr,$(ERRATE_FLOAT_SNRS),"$(MODEL_BUILD)/errate_float --snr $(snr) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_FLOAT_ARGS)"))
-	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --fixed fixed-frontend-zone$(ERRATE_ZONE) \
-	  --float float-ideal $(MODEL_BUILD)/errate.txt
+# Settings arguments and the model-name suffix of a zone
+errate_taps     = $(MODEL_BUILD)/errate_taps_zone$(1).txt
+errate_settings = $(if $(filter calibrated,$(ERRATE_SETTINGS)),--ctle $(ERRATE_CTLE_$(1)) --taps $(call errate_taps,$(1)))
+ERRATE_SUFFIX   := $(if $(filter calibrated,$(ERRATE_SETTINGS)),-ctle-trained)
+ERRATE_RUN      := --path frontend --load 1 --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED)
+
+# Training of each zone's equalizer and target, for calibrated settings
+define errate_train
+	$(if $(filter calibrated,$(ERRATE_SETTINGS)),$(foreach zone,$(1),\
+	  $(MODEL_BUILD)/errate_fixed --path frontend --zone $(zone) --ctle $(ERRATE_CTLE_$(zone)) \
+	    --seed $(ERRATE_SEED) --snr $(ERRATE_TRAIN_SNR) $(ERRATE_TRAIN_ARGS) --sectors 0 \
+	    --taps-out $(call errate_taps,$(zone))$(newline)))
+endef
+
+# Fixed-point and floating-point builds of the read chain, each closed loop
+# on its own plant with the same draws, at the same settings
+errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
+	$(call errate_train,$(ERRATE_ZONES))
+	$(call errate_runs,$(MODEL_BUILD)/errate.txt,$(foreach zone,$(ERRATE_ZONES),\
+	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(call errate_settings,$(zone))") \
+	  $(foreach snr,$(ERRATE_CHAIN_SNRS_$(zone)),"$(MODEL_BUILD)/errate_chain --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(call errate_settings,$(zone))")))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(ERRATE_ZONES) \
+	  --fixed fixed-frontend-zone{zone}$(ERRATE_SUFFIX) --float float-chain-zone{zone}$(ERRATE_SUFFIX) \
+	  $(MODEL_BUILD)/errate.txt
+
+# The fixed-point build with the equalizer and target adapting on from the
+# trained values through the measured sectors
+errate-live: $(MODEL_BUILD)/errate_fixed
+	$(call errate_train,$(ERRATE_ZONES))
+	$(call errate_runs,$(MODEL_BUILD)/errate_live.txt,$(foreach zone,$(ERRATE_ZONES),\
+	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(call errate_settings,$(zone)) --adapt 1")))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(ERRATE_ZONES) \
+	  --row "fixed point, adaptation live" fixed-frontend-zone{zone}$(ERRATE_SUFFIX)-live \
+	  $(MODEL_BUILD)/errate_live.txt
+
+# Choice of the CTLE code of each zone, outside CI
+errate-ctle: $(MODEL_BUILD)/errate_fixed
+	$(call errate_runs,$(ERRATE_CTLE_OUT),$(foreach zone,$(ERRATE_CTLE_ZONES),$(foreach code,$(CTLE_CODES),\
+	  "$(MODEL_BUILD)/errate_fixed --zone $(zone) --ctle $(code) --snr $(ERRATE_CTLE_SNR_$(zone)) $(ERRATE_TRAIN_ARGS) --path frontend --load 1 --sectors $(ERRATE_CTLE_SECTORS) --seed $(ERRATE_SEED)")))
+	$(PYTHON) -P model/py/errate_ctle.py $(ERRATE_CTLE_OUT)
 
 # Both models on bit-rate samples of the plant, without the front end
 errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float

@@ -11,6 +11,10 @@ bounds of each point's rate gives the interval of the crossing. A model
 without a bracket, a point with no failure on its low side, or a line that
 does not parse fails the run.
 
+With --zones and {zone} in the model names, the two models are compared in
+every zone. The gap's interval is the widest that the two crossings'
+intervals allow.
+
 With --row the runs are a budget: each row names a stage and its model, with
 {zone} standing for the zone, and the table gives every row's SNR in each of
 --zones, its step from the row above and its gap to the first row.
@@ -105,6 +109,38 @@ def crossings_of(names, points, extra, target):
     return crossings
 
 
+def gaps(args):
+    """Gap of the fixed-point model to the floating-point one, zone by zone"""
+    zoned = "{zone}" in args.fixed or "{zone}" in args.floating
+    zones = args.zones if zoned else [None]
+    pairs = [(args.fixed.format(zone=zone), args.floating.format(zone=zone)) for zone in zones]
+    unique = sorted({name for pair in pairs for name in pair})
+    points, extra, ok = read_points(args.results, unique)
+    crossings = crossings_of(unique, points, extra, args.target)
+    intervals = {name: bounds(sorted(points[name]), args.target) for name in crossings}
+    met = ok and len(crossings) == len(unique)
+
+    print()
+    for zone, (fixed, floating) in zip(zones, pairs):
+        label = f"zone {zone}: " if zoned else ""
+        if fixed not in crossings or floating not in crossings:
+            print(f"{label}gap {fixed} - {floating}: none")
+            continue
+        gap = crossings[fixed] - crossings[floating]
+        fixed_low, fixed_high = intervals[fixed]
+        float_low, float_high = intervals[floating]
+        if None in (fixed_low, fixed_high, float_low, float_high):
+            interval = "95% interval open"
+        else:
+            interval = f"95% interval {fixed_low - float_high:.2f} to {fixed_high - float_low:.2f} dB"
+        verdict = "met" if gap <= args.limit else "NOT met"
+        met = met and gap <= args.limit
+        print(f"{label}gap {fixed} - {floating}: {gap:.2f} dB, {interval}, target {args.limit} dB"
+              f" or less: {verdict}")
+    if not met:
+        sys.exit(1)
+
+
 def budget(args):
     """Table of the budget rows, zone by zone"""
     names = [[model.format(zone=zone) for zone in args.zones] for _, model in args.row]
@@ -154,17 +190,7 @@ def main():
         return
     if not args.fixed or not args.floating:
         parser.error("--fixed and --float, or --row, are required")
-    names = (args.fixed, args.floating)
-    points, extra, ok = read_points(args.results, names)
-    crossings = crossings_of(names, points, extra, args.target)
-    if not ok or len(crossings) != len(names):
-        sys.exit(1)
-    gap = crossings[args.fixed] - crossings[args.floating]
-    verdict = "met" if gap <= args.limit else "NOT met"
-    print(f"gap {args.fixed} - {args.floating}: {gap:.2f} dB, target {args.limit} dB or less: "
-          f"{verdict}")
-    if gap > args.limit:
-        sys.exit(1)
+    gaps(args)
 
 
 if __name__ == "__main__":
