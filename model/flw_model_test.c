@@ -107,7 +107,7 @@ int main(void)
   {
     flw_eq_t eq;
     flw_eq_out_t out;
-    int x[FLW_LANES] = {64, 0, -64, -64, 10, 200, -200, 1};
+    flw_value_t x[FLW_LANES] = {64, 0, -64, -64, 10, 200, -200, 1};
     int ok;
     memset(&eq, 0, sizeof(eq));
     eq.taps[0] = 64;
@@ -115,9 +115,15 @@ int main(void)
     flw_eq_reset(&eq);
     flw_eq_word(&eq, x, &out);
     ok = out.y[0] == 64 && out.q[0] == 16 && out.decision[0] == 1 && out.ideal[0] == 0;
+#ifdef FLW_RFE_FLOAT
+    ok &= out.y[5] == 200 && out.q[5] == 50 && out.y[6] == -200 && out.q[6] == -50;
+    ok &= out.q[7] == 0.25 && out.y[7] == 1;
+    check("equalizer pass-through without rounding or saturation", ok);
+#else
     ok &= out.y[5] == 200 && out.q[5] == 31 && out.y[6] == -200 && out.q[6] == -32;
     ok &= out.q[7] == 0 && out.y[7] == 1;
     check("equalizer pass-through, rounding and saturation", ok);
+#endif
   }
 
   printf("%d failed\n", failures);
