@@ -18,39 +18,41 @@ ERRATE_SEED          ?= 1
 ERRATE_JOBS          ?= 2
 ERRATE_TARGET        ?= 1e-2
 ERRATE_ZONES         ?= 0 7
-ERRATE_FIXED_SNRS_0  ?= 3.2 3.4 3.6 3.9
-ERRATE_FIXED_SNRS_7  ?= 4.3 4.4 4.5 4.7
-ERRATE_CHAIN_SNRS_0  ?= 3.2 3.4 3.6 3.9
-ERRATE_CHAIN_SNRS_7  ?= 4.3 4.4 4.5 4.7
+ERRATE_FIXED_SNRS_0  ?= 3.2 3.3 3.4 3.55
+ERRATE_FIXED_SNRS_7  ?= 4.0 4.1 4.2 4.3
+ERRATE_CHAIN_SNRS_0  ?= 2.9 3.05 3.2 3.35
+ERRATE_CHAIN_SNRS_7  ?= 3.9 4.05 4.2 4.35
 ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
+ERRATE_CHAIN_ARGS    ?= --passes 1 --round-iters 50 --total-iters 50
 
 # Drive settings, calibrated or reset. The CTLE code of each zone is the
 # choice of make errate-ctle. The equalizer and target adapt over training
 # sectors at ERRATE_TRAIN_SNR, first at the reset steps and then at steps
 # 16 times smaller, and are frozen for the measured sectors.
 ERRATE_SETTINGS      ?= calibrated
-ERRATE_CTLE_0        ?= 6
+ERRATE_CTLE_0        ?= 10
 ERRATE_CTLE_1        ?= 6
 ERRATE_CTLE_2        ?= 6
 ERRATE_CTLE_3        ?= 6
 ERRATE_CTLE_4        ?= 6
 ERRATE_CTLE_5        ?= 6
 ERRATE_CTLE_6        ?= 6
-ERRATE_CTLE_7        ?= 6
+ERRATE_CTLE_7        ?= 3
 ERRATE_TRAIN_SNR     ?= 5.06
 ERRATE_TRAIN_ARGS    ?= --train 6 --train-fine 12 --fine-step 4 --train-snr $(ERRATE_TRAIN_SNR)
 
-# CTLE sweep, all 16 codes of each zone with training, at an SNR a little
-# below each zone's 1e-2 point at the reset settings
+# CTLE sweep, all 16 codes of each zone with training. The SNR of a zone lies
+# a little above the point where the back-to-back load gives way and nearly
+# every sector fails, about 3.1 dB in zone 0 and 4.1 dB in zone 7.
 ERRATE_CTLE_ZONES    ?= 7 0 1 2 3 4 5 6
 ERRATE_CTLE_SECTORS  ?= 300
-ERRATE_CTLE_SNR_0    ?= 3.1
-ERRATE_CTLE_SNR_1    ?= 3.25
-ERRATE_CTLE_SNR_2    ?= 3.45
-ERRATE_CTLE_SNR_3    ?= 3.6
-ERRATE_CTLE_SNR_4    ?= 3.8
-ERRATE_CTLE_SNR_5    ?= 3.95
-ERRATE_CTLE_SNR_6    ?= 4.15
+ERRATE_CTLE_SNR_0    ?= 3.35
+ERRATE_CTLE_SNR_1    ?= 3.49
+ERRATE_CTLE_SNR_2    ?= 3.62
+ERRATE_CTLE_SNR_3    ?= 3.76
+ERRATE_CTLE_SNR_4    ?= 3.89
+ERRATE_CTLE_SNR_5    ?= 4.03
+ERRATE_CTLE_SNR_6    ?= 4.16
 ERRATE_CTLE_SNR_7    ?= 4.3
 ERRATE_CTLE_OUT      ?= $(MODEL_BUILD)/errate_ctle.txt
 ERRATE_BITRATE_SNRS  ?= 5.25 5.30 5.35 5.40 5.45
@@ -60,10 +62,12 @@ ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
 # Error-rate budget, stage by stage. Stages 1 to 6 run alone on
-# BUDGET_SECTORS a point, stages 7 and 8 on ERRATE_SECTORS.
-BUDGET_SECTORS  ?= 600
-BUDGET_ZONES    ?= 0 7
-BUDGET_PHASE    ?= 0.37
+# BUDGET_SECTORS a point, the later ones on BUDGET_LOOP_SECTORS.
+BUDGET_SECTORS      ?= 600
+BUDGET_LOOP_SECTORS ?= $(ERRATE_SECTORS)
+BUDGET_ZONES        ?= 0 7
+BUDGET_STAGES       ?= 1 2 3 4 5 6 7 8 9 10 11
+BUDGET_PHASE        ?= 0.37
 BUDGET_SNRS_1   ?= 2.65 2.7 2.72 2.75
 BUDGET_SNRS_2_0 ?= 2.65 2.7 2.72 2.75
 BUDGET_SNRS_2_7 ?= 3.2 3.35 3.4 3.44 3.47 3.52
@@ -75,10 +79,16 @@ BUDGET_SNRS_5_0 ?= 2.84 2.92
 BUDGET_SNRS_5_7 ?= 4.03 4.11 4.15 4.18
 BUDGET_SNRS_6_0 ?= 2.85 2.89 2.92 2.95
 BUDGET_SNRS_6_7 ?= 4.05 4.15 4.19 4.23
-BUDGET_SNRS_7_0 ?= 3.7 4.0 4.3
-BUDGET_SNRS_7_7 ?= 4.7 5.0 5.3
-BUDGET_SNRS_8_0 ?= 4.0 4.3 4.6
-BUDGET_SNRS_8_7 ?= 4.9 5.15 5.4
+BUDGET_SNRS_7_0 ?= 3.2 3.5 3.9
+BUDGET_SNRS_7_7 ?= 4.3 4.5 4.8
+BUDGET_SNRS_8_0 ?= 3.2 3.4 3.6 3.9
+BUDGET_SNRS_8_7 ?= 4.4 4.5 4.6 4.7
+BUDGET_SNRS_9_0 ?= 2.9 3.1 3.3
+BUDGET_SNRS_9_7 ?= 4.1 4.25 4.4
+BUDGET_SNRS_10_0 ?= $(ERRATE_FIXED_SNRS_0)
+BUDGET_SNRS_10_7 ?= $(ERRATE_FIXED_SNRS_7)
+BUDGET_SNRS_11_0 ?= $(ERRATE_CHAIN_SNRS_0)
+BUDGET_SNRS_11_7 ?= $(ERRATE_CHAIN_SNRS_7)
 
 CTLE_CODES := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
 
@@ -116,6 +126,10 @@ $(MODEL_BUILD)/model_test_float: model/flw_model_test.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_model_test.c $(MODEL_SRC) -lm
 
+$(MODEL_BUILD)/model_test_chain: model/flw_model_test.c $(MODEL_DEPS)
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -DFLW_RFE_FLOAT -o $@ model/flw_model_test.c $(MODEL_SRC) -lm
+
 RFE_SRC  := model/flw_rfe.c model/flw_eq.c model/flw_eq_lms.c
 RFE_DEPS := $(RFE_SRC) model/flw_rfe.h model/flw_eq_lms.h model/flw_model.h
 
@@ -138,9 +152,11 @@ $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
 # ============================================================================
 
 model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MODEL_BUILD)/rfe_test \
-            $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
+            $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float $(MODEL_BUILD)/model_test_chain \
+            $(MODEL_BUILD)/errate_chain
 	$(MODEL_BUILD)/model_test_fixed
 	$(MODEL_BUILD)/model_test_float
+	$(MODEL_BUILD)/model_test_chain
 	$(MODEL_BUILD)/rfe_test
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
@@ -152,6 +168,10 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	  --taps $(MODEL_BUILD)/errate_taps_test.txt --snr 30 --sectors 2 --max-failures 0
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --zone 7 --ctle 3 \
 	  --taps $(MODEL_BUILD)/errate_taps_test.txt --adapt 1 --snr 30 --sectors 2 --max-failures 0
+	$(foreach zone,0 7,$(MODEL_BUILD)/errate_chain --path frontend --zone $(zone) $(ERRATE_CHAIN_ARGS) \
+	  --snr 30 --sectors 3 --max-failures 0$(newline))
+	$(MODEL_BUILD)/errate_chain --path frontend --zone 7 --ctle 3 --taps $(MODEL_BUILD)/errate_taps_test.txt \
+	  $(ERRATE_CHAIN_ARGS) --snr 30 --sectors 2 --max-failures 0
 	$(MAKE) --no-print-directory MODEL_BUILD=$(MODEL_BUILD) errate-ctle ERRATE_CTLE_ZONES=7 \
 	  ERRATE_CTLE_SECTORS=1 ERRATE_CTLE_SNR_7=30 ERRATE_TRAIN_ARGS="--train 1 --train-fine 1" \
 	  ERRATE_CTLE_OUT=$(MODEL_BUILD)/errate_ctle_test.txt
@@ -212,26 +232,31 @@ define errate_runs
 endef
 
 # Settings arguments and the model-name suffix of a zone
-errate_taps     = $(MODEL_BUILD)/errate_taps_zone$(1).txt
-errate_settings = $(if $(filter calibrated,$(ERRATE_SETTINGS)),--ctle $(ERRATE_CTLE_$(1)) --taps $(call errate_taps,$(1)))
-ERRATE_SUFFIX   := $(if $(filter calibrated,$(ERRATE_SETTINGS)),-ctle-trained)
-ERRATE_RUN      := --path frontend --load 1 --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED)
+errate_taps       = $(MODEL_BUILD)/errate_taps_zone$(1).txt
+errate_calibrated = --ctle $(ERRATE_CTLE_$(1)) --taps $(call errate_taps,$(1))
+errate_settings   = $(if $(filter calibrated,$(ERRATE_SETTINGS)),$(call errate_calibrated,$(1)))
+ERRATE_SUFFIX     := $(if $(filter calibrated,$(ERRATE_SETTINGS)),-ctle-trained)
+ERRATE_RUN        := --path frontend --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED)
 
-# Training of each zone's equalizer and target, for calibrated settings
-define errate_train
-	$(if $(filter calibrated,$(ERRATE_SETTINGS)),$(foreach zone,$(1),\
+# Training of each zone's equalizer and target at its CTLE code
+define errate_train_zones
+	$(foreach zone,$(1),\
 	  $(MODEL_BUILD)/errate_fixed --path frontend --zone $(zone) --ctle $(ERRATE_CTLE_$(zone)) \
 	    --seed $(ERRATE_SEED) --snr $(ERRATE_TRAIN_SNR) $(ERRATE_TRAIN_ARGS) --sectors 0 \
-	    --taps-out $(call errate_taps,$(zone))$(newline)))
+	    --taps-out $(call errate_taps,$(zone))$(newline))
 endef
+errate_train = $(if $(filter calibrated,$(ERRATE_SETTINGS)),$(call errate_train_zones,$(1)))
 
 # Fixed-point and floating-point builds of the read chain, each closed loop
-# on its own plant with the same draws, at the same settings
+# on its own plant with the same draws, at the same settings. The fixed point
+# runs back to back under the scheduler. The floating point decodes each
+# sector alone in one pass of 50 iterations, because a round that long does
+# not fit the sector period and the scheduler would release most sectors.
 errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
 	$(call errate_train,$(ERRATE_ZONES))
 	$(call errate_runs,$(MODEL_BUILD)/errate.txt,$(foreach zone,$(ERRATE_ZONES),\
-	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(call errate_settings,$(zone))") \
-	  $(foreach snr,$(ERRATE_CHAIN_SNRS_$(zone)),"$(MODEL_BUILD)/errate_chain --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(call errate_settings,$(zone))")))
+	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) --load 1 $(call errate_settings,$(zone))") \
+	  $(foreach snr,$(ERRATE_CHAIN_SNRS_$(zone)),"$(MODEL_BUILD)/errate_chain --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(ERRATE_CHAIN_ARGS) $(call errate_settings,$(zone))")))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(ERRATE_ZONES) \
 	  --fixed fixed-frontend-zone{zone}$(ERRATE_SUFFIX) --float float-chain-zone{zone}$(ERRATE_SUFFIX) \
 	  $(MODEL_BUILD)/errate.txt
@@ -241,7 +266,7 @@ errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
 errate-live: $(MODEL_BUILD)/errate_fixed
 	$(call errate_train,$(ERRATE_ZONES))
 	$(call errate_runs,$(MODEL_BUILD)/errate_live.txt,$(foreach zone,$(ERRATE_ZONES),\
-	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(call errate_settings,$(zone)) --adapt 1")))
+	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) --load 1 $(call errate_settings,$(zone)) --adapt 1")))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(ERRATE_ZONES) \
 	  --row "fixed point, adaptation live" fixed-frontend-zone{zone}$(ERRATE_SUFFIX)-live \
 	  $(MODEL_BUILD)/errate_live.txt
@@ -273,7 +298,10 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 # the float model at the bit centres (1), the read head at the ADC instants
 # (2), the ADC codes over the VGA gain (3), the front end's output (4), the
 # interpolator's outputs (5), the equalizer's rows (6), the same with the
-# timing loop (7), and the fixed point of make errate (8).
+# timing loop (7), and the fixed point of make errate at the reset settings
+# (8). Stage 9 is stage 8 at the known timing, stage 10 stage 8 at the
+# calibrated settings, and stage 11 the floating-point build of the chain at
+# the same settings.
 BUDGET_FLOAT := $(MODEL_BUILD)/errate_float --passes 1 --round-iters 50 --total-iters 50
 BUDGET_KNOWN := --timing known --phase $(BUDGET_PHASE)
 
@@ -291,23 +319,46 @@ budget_run = $(strip \
   $(if $(filter 5,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) --tap itr $(BUDGET_KNOWN)) \
   $(if $(filter 6,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2) $(BUDGET_KNOWN)) \
   $(if $(filter 7,$(1)),$(BUDGET_FLOAT) --path frontend --zone $(2)) \
-  $(if $(filter 8,$(1)),$(MODEL_BUILD)/errate_fixed --path frontend --zone $(2) --load 1))
-budget_sectors = $(if $(filter 7 8,$(1)),$(ERRATE_SECTORS),$(BUDGET_SECTORS))
+  $(if $(filter 8,$(1)),$(MODEL_BUILD)/errate_fixed --path frontend --zone $(2) --load 1) \
+  $(if $(filter 9,$(1)),$(MODEL_BUILD)/errate_fixed --path frontend --zone $(2) --load 1 $(BUDGET_KNOWN)) \
+  $(if $(filter 10,$(1)),$(MODEL_BUILD)/errate_fixed --path frontend --zone $(2) --load 1 \
+    $(call errate_calibrated,$(2))) \
+  $(if $(filter 11,$(1)),$(MODEL_BUILD)/errate_chain --path frontend --zone $(2) $(ERRATE_CHAIN_ARGS) \
+    $(call errate_calibrated,$(2))))
+budget_sectors = $(if $(filter 1 2 3 4 5 6,$(1)),$(BUDGET_SECTORS),$(BUDGET_LOOP_SECTORS))
 budget_points  = $(foreach snr,$(BUDGET_SNRS_$(1)$(if $(2),_$(2))), \
   "$(call budget_run,$(1),$(2)) --snr $(snr) --sectors $(call budget_sectors,$(1)) --seed $(ERRATE_SEED)")
 
-errate-budget: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
-	$(call errate_runs,$(MODEL_BUILD)/errate_budget.txt,$(call budget_points,1) \
-	  $(foreach zone,$(BUDGET_ZONES),$(foreach stage,2 3 4 5 6 7 8,$(call budget_points,$(stage),$(zone)))))
+BUDGET_LABEL_1  := 1 floating point at the bit centres
+BUDGET_LABEL_2  := 2 read head at the ADC instants
+BUDGET_LABEL_3  := 3 CTLE and 6-bit ADC
+BUDGET_LABEL_4  := 4 offset, baseline and gain loops
+BUDGET_LABEL_5  := 5 Farrow interpolator
+BUDGET_LABEL_6  := 6 equalizer rounding and sync marks
+BUDGET_LABEL_7  := 7 acquisition and tracking
+BUDGET_LABEL_8  := 8 fixed-point detector and decoder, back to back
+BUDGET_LABEL_9  := 9 stage 8 at the known timing
+BUDGET_LABEL_10 := 10 stage 8 at the calibrated settings
+BUDGET_LABEL_11 := 11 floating-point build of the chain at the calibrated settings
+BUDGET_MODEL_1  := float-ideal
+BUDGET_MODEL_2  := float-frontend-zone{zone}-head-known
+BUDGET_MODEL_3  := float-frontend-zone{zone}-adc-known
+BUDGET_MODEL_4  := float-frontend-zone{zone}-fe-known
+BUDGET_MODEL_5  := float-frontend-zone{zone}-itr-known
+BUDGET_MODEL_6  := float-frontend-zone{zone}-known
+BUDGET_MODEL_7  := float-frontend-zone{zone}
+BUDGET_MODEL_8  := fixed-frontend-zone{zone}
+BUDGET_MODEL_9  := fixed-frontend-zone{zone}-known
+BUDGET_MODEL_10 := fixed-frontend-zone{zone}-ctle-trained
+BUDGET_MODEL_11 := float-chain-zone{zone}-ctle-trained
+
+errate-budget: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float \
+               $(if $(filter 11,$(BUDGET_STAGES)),$(MODEL_BUILD)/errate_chain)
+	$(if $(filter 10 11,$(BUDGET_STAGES)),$(call errate_train_zones,$(BUDGET_ZONES)))
+	$(call errate_runs,$(MODEL_BUILD)/errate_budget.txt,$(if $(filter 1,$(BUDGET_STAGES)),$(call budget_points,1)) \
+	  $(foreach zone,$(BUDGET_ZONES),$(foreach stage,$(filter-out 1,$(BUDGET_STAGES)),$(call budget_points,$(stage),$(zone)))))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(BUDGET_ZONES) \
-	  --row "1 floating point at the bit centres" float-ideal \
-	  --row "2 read head at the ADC instants" float-frontend-zone{zone}-head-known \
-	  --row "3 CTLE and 6-bit ADC" float-frontend-zone{zone}-adc-known \
-	  --row "4 offset, baseline and gain loops" float-frontend-zone{zone}-fe-known \
-	  --row "5 Farrow interpolator" float-frontend-zone{zone}-itr-known \
-	  --row "6 equalizer rounding and sync marks" float-frontend-zone{zone}-known \
-	  --row "7 acquisition and tracking" float-frontend-zone{zone} \
-	  --row "8 fixed-point detector and decoder, back to back" fixed-frontend-zone{zone} \
+	  $(foreach stage,$(BUDGET_STAGES),--row "$(BUDGET_LABEL_$(stage))" $(BUDGET_MODEL_$(stage))) \
 	  $(MODEL_BUILD)/errate_budget.txt
 
 # Share of the decoder extrinsic on later passes, float model, same sectors
