@@ -14,14 +14,15 @@ MODEL_DEPS := $(MODEL_SRC) model/flw_model.h model/flw_code_tables.h
 
 # Error-rate runs, SNR in dB of the plant description
 ERRATE_SECTORS       ?= 3000
+ERRATE_CHAIN_SECTORS ?= $(ERRATE_SECTORS)
 ERRATE_SEED          ?= 1
 ERRATE_JOBS          ?= 2
 ERRATE_TARGET        ?= 1e-2
 ERRATE_ZONES         ?= 0 7
 ERRATE_FIXED_SNRS_0  ?= 3.2 3.3 3.4 3.55
 ERRATE_FIXED_SNRS_7  ?= 4.0 4.1 4.2 4.3
-ERRATE_CHAIN_SNRS_0  ?= 2.9 3.05 3.2 3.35
-ERRATE_CHAIN_SNRS_7  ?= 3.9 4.05 4.2 4.35
+ERRATE_CHAIN_SNRS_0  ?= 2.9 3.1 3.3
+ERRATE_CHAIN_SNRS_7  ?= 4.0 4.2 4.4
 ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
 ERRATE_CHAIN_ARGS    ?= --passes 1 --round-iters 50 --total-iters 50
 
@@ -236,7 +237,7 @@ errate_taps       = $(MODEL_BUILD)/errate_taps_zone$(1).txt
 errate_calibrated = --ctle $(ERRATE_CTLE_$(1)) --taps $(call errate_taps,$(1))
 errate_settings   = $(if $(filter calibrated,$(ERRATE_SETTINGS)),$(call errate_calibrated,$(1)))
 ERRATE_SUFFIX     := $(if $(filter calibrated,$(ERRATE_SETTINGS)),-ctle-trained)
-ERRATE_RUN        := --path frontend --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED)
+ERRATE_RUN        := --path frontend --seed $(ERRATE_SEED)
 
 # Training of each zone's equalizer and target at its CTLE code
 define errate_train_zones
@@ -255,8 +256,8 @@ errate_train = $(if $(filter calibrated,$(ERRATE_SETTINGS)),$(call errate_train_
 errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
 	$(call errate_train,$(ERRATE_ZONES))
 	$(call errate_runs,$(MODEL_BUILD)/errate.txt,$(foreach zone,$(ERRATE_ZONES),\
-	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) --load 1 $(call errate_settings,$(zone))") \
-	  $(foreach snr,$(ERRATE_CHAIN_SNRS_$(zone)),"$(MODEL_BUILD)/errate_chain --zone $(zone) --snr $(snr) $(ERRATE_RUN) $(ERRATE_CHAIN_ARGS) $(call errate_settings,$(zone))")))
+	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) --sectors $(ERRATE_SECTORS) $(ERRATE_RUN) --load 1 $(call errate_settings,$(zone))") \
+	  $(foreach snr,$(ERRATE_CHAIN_SNRS_$(zone)),"$(MODEL_BUILD)/errate_chain --zone $(zone) --snr $(snr) --sectors $(ERRATE_CHAIN_SECTORS) $(ERRATE_RUN) $(ERRATE_CHAIN_ARGS) $(call errate_settings,$(zone))")))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(ERRATE_ZONES) \
 	  --fixed fixed-frontend-zone{zone}$(ERRATE_SUFFIX) --float float-chain-zone{zone}$(ERRATE_SUFFIX) \
 	  $(MODEL_BUILD)/errate.txt
@@ -266,7 +267,7 @@ errate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
 errate-live: $(MODEL_BUILD)/errate_fixed
 	$(call errate_train,$(ERRATE_ZONES))
 	$(call errate_runs,$(MODEL_BUILD)/errate_live.txt,$(foreach zone,$(ERRATE_ZONES),\
-	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) $(ERRATE_RUN) --load 1 $(call errate_settings,$(zone)) --adapt 1")))
+	  $(foreach snr,$(ERRATE_FIXED_SNRS_$(zone)),"$(MODEL_BUILD)/errate_fixed --zone $(zone) --snr $(snr) --sectors $(ERRATE_SECTORS) $(ERRATE_RUN) --load 1 $(call errate_settings,$(zone)) --adapt 1")))
 	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(ERRATE_ZONES) \
 	  --row "fixed point, adaptation live" fixed-frontend-zone{zone}$(ERRATE_SUFFIX)-live \
 	  $(MODEL_BUILD)/errate_live.txt
