@@ -147,8 +147,8 @@ static void test_interp(void)
 #define SINC_SAMPLES   8192
 #define SINC_POINTS    2000
 #define REFERENCE_HALF 2048
-#define SINC_SNR_0     3.3  /* near the 1e-2 points of the floating-point chain */
-#define SINC_SNR_7     4.3
+#define SINC_SNR_0     3.7  /* 1e-2 points of the floating-point chain, reset settings */
+#define SINC_SNR_7     4.4
 
 /* Noiseless readback of random bits at the ADC rate of a zone, interpolated
  * between the samples by flw_rfe_sinc and by a sinc 16 times as wide with a
