@@ -108,69 +108,242 @@ transition shift and the analog front end are not part of the SNR.
 Operating point
 ---------------
 
-The operating point is that of the fixed-point C model run as the block runs.
-Its error-rate runs read the track of each sector at the ADC instants of a
-zone, with the readback and noise above, a random phase and a frequency
-offset drawn within 0.2% either way. The samples pass the analog front-end
-laws of the section below and the front-end model, and the detector and
-decoder follow with every register at its reset value (fixed equalizer, three
-passes, 10 iterations a round and 30 a sector). Sectors arrive back to back,
-and the scheduler section decides when each pass and round runs and which
-sector is released by force. Precompensation, jitter and nonlinear transition
-shift are left out. The floating-point model reads the same track at the bit
-centres, where the reset equalizer was designed, and runs that equalizer,
-the detector and 50 decoder iterations in floating point.
+The error-rate target compares two builds of the same C model of the read
+path. Both read the track of each sector at the ADC instants of a zone, with
+the readback and noise above, a random phase and a frequency offset drawn
+within 0.2% either way. The samples pass the analog front-end laws of the
+section below and the front-end model with its loops, acquisition and
+tracking, and then the equalizer, detector and decoder. Every sector is read
+from the reset state of the front-end model. Precompensation, jitter and
+nonlinear transition shift are left out.
 
-The table below gives the SNR of a sector failure rate of 1e-2 for each model,
-with the 95% interval of the crossing, at 3,000 sectors a point and seed 1
-unless a line says otherwise. The two fixed-point lines are measured on the
-timing recovery of the timing-recovery section (14-tap quartic interpolator
-and the refinement on five preamble and gap-tone windows) by ``make errate
-ERRATE_FIXED_SNRS="4.4 4.5 4.6 4.7" ERRATE_FLOAT_SNRS=`` and ``make errate
-ERRATE_ZONE=0 ERRATE_FIXED_SNRS="3.2 3.4 3.6 3.9" ERRATE_FLOAT_SNRS=``. Their
-intervals reach past the highest point, because above the crossing the
-failures are slips and their rate falls slowly. The floating-point line is
-that of ``make errate`` with points at 2.6 to 2.75 dB. It was not run again
-with the new timing recovery, because the floating-point model does not run
-the front end. The last two lines use the C model's bit-rate plant above,
-without the front end and the equalizer, and were measured with ``make
-errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
+The fixed-point build is bit-exact with the block. Its detector and decoder
+run three passes, 10 iterations a round and 30 a sector, on sectors that
+arrive back to back, and the scheduler section decides when each pass and
+round runs and which sector is released by force. The floating-point build
+shares the control flow of every unit and computes in floating point. A
+windowed sinc of 256 taps takes the place of the Farrow interpolator, and the
+detector and decoder run one pass of 50 iterations with floating-point LLRs,
+each sector alone. A round of 50 iterations does not fit the sector period,
+so under the scheduler most of its sectors would be released by force. Each
+build runs closed loop on its own instance of the plant with the same data,
+noise, phase and offset draws, so that its own VGA and CTLE codes reach its
+own samples.
 
-.. list-table:: Sector failure rate of 1e-2
+Drive settings
+--------------
+
+Both builds run at the settings that a drive's calibration leaves, which are
+the same for the two. The CTLE code of each zone is chosen by a sweep of the
+16 codes (``make errate-ctle``). For every code the equalizer and target are
+trained as described below, and 300 sectors are read back to back by the
+fixed-point build at an SNR a little above the point where the back-to-back
+load gives way and nearly every sector fails. The code with the fewest failed
+sectors is chosen, and the lower mean number of decoder iterations breaks a
+tie. A sector without data counts as failed, whether its sync mark was
+missed, its acquisition was lost or the scheduler had no room for it. The
+table below gives the result with seed 1.
+
+.. list-table:: Failed sectors of 300 in the CTLE sweep, without data in parentheses
    :header-rows: 1
-   :widths: 58 14 28
+   :widths: 20 40 40
 
-   * - Model
-     - SNR
-     - 95% interval
-   * - Fixed point through the front end, zone 7, back to back
-     - 4.56 dB
-     - 4.48 dB to past 4.70 dB
-   * - Fixed point through the front end, zone 0, back to back
-     - 3.69 dB
-     - 3.47 dB to past 3.90 dB
+   * - CTLE code
+     - Zone 0 at 3.35 dB
+     - Zone 7 at 4.30 dB
+   * - 0
+     - 300 (89)
+     - 32 (30)
+   * - 1
+     - 300 (79)
+     - 11 (4)
+   * - 2
+     - 282 (86)
+     - 4 (0)
+   * - 3
+     - 53 (51)
+     - 1 (0), chosen
+   * - 4
+     - 13 (6)
+     - 2 (0)
+   * - 5
+     - 15 (8)
+     - 16 (0)
+   * - 6
+     - 6 (0)
+     - 7 (0)
+   * - 7
+     - 13 (6)
+     - 3 (0)
+   * - 8
+     - 10 (0)
+     - 177 (0)
+   * - 9
+     - 7 (3)
+     - 85 (0)
+   * - 10
+     - 3 (0), chosen
+     - 142 (0)
+   * - 11
+     - 5 (0)
+     - 58 (0)
+   * - 12
+     - 8 (0)
+     - 297 (3)
+   * - 13
+     - 12 (0)
+     - 8 (0)
+   * - 14
+     - 50 (0)
+     - 8 (0)
+   * - 15
+     - 6 (1)
+     - 298 (1)
+
+Zones 1 to 6 have not been swept, because the machine time went to the
+error-rate target, and the testbench keeps the reset code of 6 in every zone.
+The counts of neighbouring codes differ by a few sectors, which is within the
+spread of 300 sectors, so the sweep separates the poor codes from the good
+ones but does not rank the good ones. In zone 0 codes 0 to 2 give far more
+decoder iterations, and the load gives way. In zone 7 codes 8 to 12 and 15
+fail far more often than their neighbours. Their trained taps differ, and the
+sensitivity to the trained taps is described below.
+
+The equalizer and target are trained from their reset values with
+``CTRL.LMS_EN`` set, over 6 sectors at the reset steps (``TAP_STEP`` 2,
+``TARGET_STEP`` 4) and 12 more at steps 16 times smaller (``TAP_STEP`` 6,
+``TARGET_STEP`` 8), all at 5.06 dB. ``LMS_EN`` is then cleared, so the taps
+and the target are frozen and the detector offset applies again. The
+training sectors are drawn apart from the measured ones, from the same seed.
+The smaller steps are needed because the reset steps leave the outer taps
+noisy at an SNR near the operating point. Taps frozen straight after
+10 sectors at the reset steps failed 298 of 300 sectors at 4.4 dB in zone 7
+against 9 with the reset equalizer, and taps trained at 20 dB failed 9 of 100
+(runs of the runner by hand at code 6). Even with the smaller steps the result
+depends on the training sectors. Training from seeds 1, 2 and 3 failed 5, 0
+and 7 of 300 sectors at 4.4 dB in zone 7 (code 6, by hand). The trained taps
+and target of zones 0 and 7 at their chosen codes are given below, in the
+register units (Q1.6 taps, Q2.5 target).
+
+.. list-table:: Trained equalizer and target at the chosen CTLE codes
+   :header-rows: 1
+   :widths: 20 64 16
+
+   * - Set
+     - Taps h0 to h15
+     - g1, g2
+   * - Reset
+     - 0 0 0 0 0 0 2 -13 82 14 0 0 0 0 0 0
+     - 10, 1
+   * - Zone 0, code 10
+     - 1 -1 0 -1 0 -3 2 -6 82 21 -3 1 -1 0 0 0
+     - 10, -2
+   * - Zone 7, code 3
+     - 0 -1 -1 0 0 1 0 -7 82 20 0 1 -2 0 -1 -2
+     - 13, -1
+
+Error-rate target
+-----------------
+
+The table below gives the SNR of a sector failure rate of 1e-2 of each build,
+with the 95% interval of the crossing, at seed 1. The calibrated lines were
+measured by ``make errate ERRATE_CHAIN_SECTORS=1000``, with 3,000 sectors a
+point for the fixed-point build and 1,000 for the floating-point build, whose
+points take about four times as long. The points were run in batches of
+the runner lines that the command gives. The reset lines of the fixed-point
+build were measured before the settings existed, by the runner lines that
+``make errate ERRATE_SETTINGS=reset`` gives with points at 3.2 to 3.9 dB in
+zone 0 and 4.4 to 4.7 dB in zone 7. The reset lines of the floating-point build
+are the runner lines of the same command with points at 3.2 to 3.6 dB and 4.3
+to 4.7 dB, run by hand with 3,000 sectors a point. Where an interval reaches
+past the highest point, the failures above the crossing are mostly slips,
+whose rate falls slowly.
+
+.. list-table:: Sector failure rate of 1e-2, SNR and 95% interval
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and settings
+     - Zone 0
+     - Zone 7
+   * - Fixed point, calibrated, back to back
+     - 3.48 dB, 3.32 dB to past 3.70 dB
+     - 4.18 dB, 4.08 dB to past 4.30 dB
+   * - Floating-point chain, calibrated, alone
+     - above 3.5 dB, the highest point
+     - 4.20 dB, below 4.0 dB to past 4.4 dB
+   * - Gap, calibrated
+     - below -0.02 dB
+     - -0.02 dB
+   * - Fixed point, reset settings, back to back
+     - 3.69 dB, 3.47 dB to past 3.90 dB
+     - 4.56 dB, 4.48 dB to past 4.70 dB
+   * - Floating-point chain, reset settings, alone
+     - above 3.6 dB, the highest point
+     - 4.40 dB, 4.31 dB to past 4.70 dB
+   * - Gap, reset settings
+     - below 0.09 dB
+     - 0.16 dB
    * - Floating point at the bit centres, one pass, 50 iterations
-     - 2.71 dB
-     - 2.70 to 2.72 dB
+     - 2.71 dB, 2.70 to 2.72 dB
+     - 2.71 dB, 2.70 to 2.72 dB
    * - Fixed point on bit-rate samples at the cell boundaries, one pass,
        50 iterations
-     - 5.40 dB
-     - 5.37 dB to past 5.45 dB
+     - 5.40 dB, 5.37 dB to past 5.45 dB
+     - 5.40 dB, 5.37 dB to past 5.45 dB
    * - Floating point on the same samples
-     - 5.34 dB
-     - 5.31 to 5.40 dB
+     - 5.34 dB, 5.31 to 5.40 dB
+     - 5.34 dB, 5.31 to 5.40 dB
 
-In zone 7 the four points failed 80, 33, 28 and 24 sectors of 3,000 at 4.4,
-4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped
-(``slip_failures`` of the runner's line). In zone 0 they failed 59, 44, 35
-and 21 at 3.2, 3.4, 3.6 and 3.9 dB, of which 51, 37, 34 and 20 had slipped.
-The previous timing recovery (eight-tap cubic interpolator and a refinement on
-the gap tone alone) crossed at 5.20 dB in zone 7 and 4.11 dB in zone 0 with
-the same runner.
+The last three lines do not depend on the zone. The bit-centre line is stage 1
+of the loss budget below and was measured by ``make errate`` before the
+floating-point build of the chain existed, at 3,000 sectors a point. The
+bit-rate lines use the C model's bit-rate plant above, without the front end
+and the equalizer, and were measured with ``make errate-bitrate
+ERRATE_SECTORS=400 ERRATE_SEED=2`` (400 sectors a point).
 
-The operating SNR is 5.06 dB, 0.5 dB above the zone 7 line. The testbench
-names it ``OPERATING_SNR_DB``, and the top-level read-back and load tests run
-there.
+In zone 7 the calibrated fixed-point points failed 77, 35, 29 and 22 of 3,000
+sectors at 4.0, 4.1, 4.2 and 4.3 dB, of which 38, 30, 27 and 22 had slipped
+(``slip_failures`` of the runner's line). The floating-point points failed 16,
+10 and 8 of 1,000 sectors at 4.0, 4.2 and 4.4 dB, and every one of them had
+slipped. In zone 0 the calibrated fixed-point points failed 48, 42, 34 and 21
+of 3,000 sectors at 3.2, 3.3, 3.4 and 3.7 dB, and every one of them had
+slipped. The floating-point points failed 36, 17, 14 and 12 of 1,000 sectors
+at 2.9, 3.1, 3.3 and 3.5 dB, of which 20, 17, 14 and 12 had slipped. At the
+reset settings the fixed-point build failed 80, 33, 28 and 24 sectors at 4.4,
+4.5, 4.6 and 4.7 dB in zone 7, of which 29, 29, 27 and 24 had slipped, and 59,
+44, 35 and 21 at 3.2, 3.4, 3.6 and 3.9 dB in zone 0, of which 51, 37, 34 and
+20 had slipped. The floating-point build failed 42, 21 and 21 sectors at 4.3,
+4.5 and 4.7 dB in zone 7, of which 27, 18 and 19 had slipped, and 54, 39 and
+34 at 3.2, 3.4 and 3.6 dB in zone 0, of which 49, 35 and 33 had slipped.
+
+Above the crossing nearly every failure of either build is a slip, so both
+builds meet the same floor. The floating-point build shares acquisition and
+the loop structure of timing recovery with the fixed-point build and slips as
+often, so a slip that both make does not show in the gap. Slips are counted
+apart by ``make model-rfe-slip``. The calibrated settings move the
+fixed-point point by 0.38 dB in zone 7 and 0.21 dB in zone 0.
+
+In zone 7 the gap is -0.02 dB at the calibrated settings and 0.16 dB at the
+reset settings, within the 0.3 dB of the requirements. In zone 0 the
+floating-point build does not reach 1e-2 below 3.5 dB at the calibrated
+settings or below 3.6 dB at the reset settings, so ``make errate`` finds no
+crossing there and fails. The fixed-point build crosses first in that zone.
+Note that the floating-point build runs one detector pass against three for
+the fixed-point build, and at its slip floor its failures fall by only 2 in
+1,000 sectors from 3.3 to 3.5 dB. Every calibrated crossing has an open
+interval, so no gap has a closed one.
+
+The fixed-point build was not run with adaptation live over the measured
+sectors (``make errate-live``), because the machine time ran out. The runner
+supports it (``--adapt 1``), and ``model-test`` runs it at 30 dB.
+
+The operating SNR is 4.68 dB, 0.5 dB above the calibrated fixed-point zone 7
+line. The testbench names it ``OPERATING_SNR_DB``, which still holds 5.06 dB
+from the reset settings, and the top-level read-back and load tests run
+there. Note that the testbench reads at the reset CTLE code and the reset
+equalizer, at which the fixed-point build crosses at 4.56 dB in zone 7, so
+4.68 dB lies only 0.12 dB above the testbench's own point.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true
@@ -183,18 +356,21 @@ below gives the rest.
 Loss budget
 -----------
 
-``make errate-budget`` splits the gap between the two models into stages,
-each of which adds one part of the fixed-point chain to the stage above it,
-and gives the SNR of a sector failure rate of 1e-2 of every stage in zones 0
-and 7. From stage 2 to stage 7 the runner reads the track of each sector at
-the ADC instants of the zone, with the random phase and frequency offset of
-the fixed-point runs, through the front-end model, and takes the samples at
-one point of that chain (``--tap``). The rest of the read path is floating
-point, as in the floating-point model. Samples taken before the interpolator
-are brought to the bit cells by a band-limited interpolator, a sinc over 32
-samples either side with a Lanczos window. Samples taken before the equalizer
-pass the reset equalizer without rounding. The detector runs on the reset
-target with one pass and 50 decoder iterations, each sector alone.
+``make errate-budget`` splits the gap between the floating-point detector and
+decoder on ideal samples and the fixed-point chain into stages, each of which
+adds one part of the fixed-point chain to the stage above it, and gives the
+SNR of a sector failure rate of 1e-2 of every stage in zones 0 and 7. Stage 1
+reads the track at the bit centres, where the reset equalizer was designed,
+and runs that equalizer, the detector and 50 decoder iterations in floating
+point, each sector alone. From stage 2 to stage 7 the runner reads the track
+of each sector at the ADC instants of the zone, with the random phase and
+frequency offset of the fixed-point runs, through the front-end model, and
+takes the samples at one point of that chain (``--tap``). The rest of the read
+path is floating point, as in the floating-point model. Samples taken before
+the interpolator are brought to the bit cells by a band-limited interpolator,
+a sinc over 32 samples either side with a Lanczos window. Samples taken before
+the equalizer pass the reset equalizer without rounding. The detector runs on
+the reset target with one pass and 50 decoder iterations, each sector alone.
 
 The front-end model runs in every stage, so its loops always act on its own
 fixed-point samples and on the slicer's decisions, and a stage only decides
@@ -216,7 +392,7 @@ stage 6 on. The stages are listed in the table below.
      - Samples that reach the floating-point path
      - Runner
    * - 1
-     - Track at the bit centres, the floating-point model above
+     - Track at the bit centres
      - ``--path ideal``
    * - 2
      - Read head at the ADC instants, before the VGA
@@ -243,8 +419,19 @@ stage 6 on. The stages are listed in the table below.
      - Fixed-point detector and decoder of ``make errate``, three passes, 10
        iterations a round and 30 a sector, sectors back to back
      - fixed-point build
+   * - 9
+     - Stage 8 with the interpolator held at the known timing
+     - ``--timing known``
+   * - 10
+     - Stage 8 at the calibrated settings
+     - ``--ctle``, ``--taps``
+   * - 11
+     - Floating-point build of the chain at the calibrated settings
+     - chain build
 
-The budget runs the reset equalizer only. Adapted taps are not part of it.
+Stages 1 to 9 run the reset settings and stages 10 and 11 the calibrated
+settings of the drive settings section. Stage 11 minus stage 10 is the gap of
+the error-rate target.
 
 The table below gives the budget measured by ``make errate-budget`` with seed
 1, 600 sectors a point for stages 1 to 6 and 3,000 for stages 7 and 8. Stage 1
@@ -305,24 +492,27 @@ recovery set their failure rate, and it falls only by about half from 3.7 to
      - 0.00 / -0.02
      - 1.41 / 2.50
 
-The budget was measured on the previous timing recovery, and ``make
-errate-budget`` has not been run again on the present one, whose stage 8 is
-the fixed-point lines of the error-rate table above (3.69 and 4.56 dB). Stages 1
-to 4 do not depend on timing recovery. On the previous timing recovery, timing
-recovery took 1.19 dB of the 1.41 dB gap in zone 0 and 1.05 dB of the
-2.50 dB gap in zone 7, and nearly every sector that stage 7 fails has slipped
-(``slip_failures`` of the runner's line). In zone 0 stages 7 and 8 fail the
-same number of sectors at 4.0 and 4.3 dB. In zone 7 the ADC rate of 1.14
-samples a bit costs 0.72 dB even with a band-limited interpolator, and the
-CTLE and the ADC cost 0.57 dB more. With a CTLE code of 0 the zone 7 samples
-at the ADC cross at about 3.43 dB, so quantization and clipping cost about
-0.01 dB and the 0.57 dB come from the reset CTLE code of 6 with the reset
-equalizer (runs of the runner by hand, 600 sectors a point). Code 0 is no
-remedy as it stands, because the bit-exact chain then failed 119 of 3,000
-sectors at 4.9 dB, 101 of them without data, against 46 with code 6. The
-Farrow interpolator (the previous, eight-tap cubic one), the front-end loops,
-the equalizer's rounding and the fixed-point detector and decoder cost 0.10 dB
-or less each.
+The budget was measured on the previous timing recovery, before stages 9 to 11
+were added, and ``make errate-budget`` has not been run again on the present
+one, because the machine time went to the error-rate target. On the present
+timing recovery stage 8 is the reset fixed-point line of the error-rate table
+above (3.69 and 4.56 dB), and stages 10 and 11 are its calibrated lines, which
+the budget runs at 3,000 sectors a point for both builds. Stage 9 has not been
+measured on the present timing recovery. Stages 1 to 4 do not depend on timing
+recovery. On the previous timing recovery, timing recovery took 1.19 dB of the
+1.41 dB gap in zone 0 and 1.05 dB of the 2.50 dB gap in zone 7, and nearly
+every sector that stage 7 fails has slipped (``slip_failures`` of the runner's
+line). In zone 0 stages 7 and 8 fail the same number of sectors at 4.0 and 4.3
+dB. In zone 7 the ADC rate of 1.14 samples a bit costs 0.72 dB even with a
+band-limited interpolator, and the CTLE and the ADC cost 0.57 dB more. With a
+CTLE code of 0 the zone 7 samples at the ADC cross at about 3.43 dB, so
+quantization and clipping cost about 0.01 dB and the 0.57 dB come from the
+reset CTLE code of 6 with the reset equalizer (runs of the runner by hand, 600
+sectors a point). Code 0 is no remedy as it stands, because the bit-exact
+chain then failed 119 of 3,000 sectors at 4.9 dB, 101 of them without data,
+against 46 with code 6. The Farrow interpolator (the previous, eight-tap cubic
+one), the front-end loops, the equalizer's rounding and the fixed-point
+detector and decoder cost 0.10 dB or less each.
 
 Timing
 ------
