@@ -334,9 +334,13 @@ the fixed-point build, and at its slip floor its failures fall by only 2 in
 1,000 sectors from 3.3 to 3.5 dB. Every calibrated crossing has an open
 interval, so no gap has a closed one.
 
-The fixed-point build was not run with adaptation live over the measured
-sectors (``make errate-live``), because the machine time ran out. The runner
-supports it (``--adapt 1``), and ``model-test`` runs it at 30 dB.
+With adaptation live from the trained values through the measured sectors,
+at the reset steps, the fixed-point build failed 946, 850, 724 and 576 of
+1,000 sectors at 4.0, 4.1, 4.2 and 4.3 dB in zone 7 (``make errate-live
+ERRATE_ZONES=7 ERRATE_SECTORS=1000``), and 930, 847, 714 and 563 of them
+were released by force. It does not reach 1e-2 in that range. The
+reset steps leave the taps as noisy as in training, and ``LMS_EN`` also
+removes the detector offset. Zone 0 was not run with adaptation live.
 
 The operating SNR is 4.68 dB, 0.5 dB above the calibrated fixed-point zone 7
 line. The testbench names it ``OPERATING_SNR_DB``, which still holds 5.06 dB
