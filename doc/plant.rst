@@ -201,7 +201,8 @@ table below gives the result with seed 1.
      - 298 (1)
 
 Zones 1 to 6 have not been swept, because the machine time went to the
-error-rate target, and the testbench keeps the reset code of 6 in every zone.
+error-rate target. The testbench writes code 10 in zone 0, code 3 in zone 7
+and the reset code of 6 in zones 1 to 6 (``ZONE_CTLE``) before every read.
 The counts of neighbouring codes differ by a few sectors, which is within the
 spread of 300 sectors, so the sweep separates the poor codes from the good
 ones but does not rank the good ones. In zone 0 codes 0 to 2 give far more
@@ -345,9 +346,10 @@ removes the detector offset. Zone 0 was not run with adaptation live.
 The operating SNR is 4.68 dB, 0.5 dB above the calibrated fixed-point zone 7
 line. The testbench names it ``OPERATING_SNR_DB``, which still holds 5.06 dB
 from the reset settings, and the top-level read-back and load tests run
-there. Note that the testbench reads at the reset CTLE code and the reset
-equalizer, at which the fixed-point build crosses at 4.56 dB in zone 7, so
-4.68 dB lies only 0.12 dB above the testbench's own point.
+there. Note that the testbench reads with the reset equalizer, and the
+fixed-point crossing at its CTLE codes with the reset equalizer has not been
+measured. With the reset settings that crossing is 4.56 dB in zone 7, only
+0.12 dB below 4.68 dB.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true
