@@ -202,7 +202,8 @@ table below gives the result with seed 1.
 
 Zones 1 to 6 have not been swept, because the machine time went to the
 error-rate target. The testbench writes code 10 in zone 0, code 3 in zone 7
-and the reset code of 6 in zones 1 to 6 (``ZONE_CTLE``) before every read.
+and the reset code of 6 in zones 1 to 6 (``ZONE_CTLE``) when a read test sets
+up its channel.
 The counts of neighbouring codes differ by a few sectors, which is within the
 spread of 300 sectors, so the sweep separates the poor codes from the good
 ones but does not rank the good ones. In zone 0 codes 0 to 2 give far more
