@@ -724,6 +724,23 @@ pass is the gate fall, which the test places against a register access.
        end of the data field to the last beat, and fails when the mean delay
        exceeds one pass and one decoder iteration.
 
+The training load test gave the results below on seed 1 at zone 7 and
+5.06 dB, with the register's steps and 8 rows a pass of 2,056 cycles.
+
+.. list-table:: Results of the training load test
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make test-top_train_load``, 20 sectors
+     - All 20 delivered once and in order and corrected in both reads. With
+       training, 20 trained on and none skipped. Delay from the end of the
+       data field to the last beat 5,684 cycles on average without training
+       and 6,997 with it, so 1,313 cycles added on average and 3,321 at most
+       for one sector. Detector occupancy 43.2% without and 61.4% with
+       training.
+
 Training against the reference model
 ====================================
 
