@@ -744,7 +744,10 @@ The training load test gave the results below on seed 1 at zone 7 and
      - Fails, and is listed as a known failure. The read without training
        failed 3 of the 200 sectors, each with ``cycle_slip`` and released by
        force, one more than the 1e-2 point allows. The read with training
-       delivered all 200 once and in order and corrected, 200 trained on and
+       delivered all 200 once and in order and corrected, but sector 156 with
+       ``cycle_slip``, which the test now counts as a failure as
+       ``top_load`` does (the run was made before that check was added),
+       200 trained on and
        none skipped, 4.62 iterations a sector on average against 4.88
        without. 769 cycles added to the delay on average (6,084 to 6,852)
        and 3,219 at most for one sector. Detector occupancy 46.0% without

@@ -1036,6 +1036,9 @@ task automatic test_train_load();
       status_t word = status_t'(sink.packets[i].status);
       if (i < data_end.size()) delay[leg].push_back(sink.packets[i].last_cycle - data_end[i]);
       candidates += word.syndrome_zero;
+      if ((word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED) && word.cycle_slip) begin
+        fail($sformatf("%s: packet %0d reported good with cycle_slip", name, i));
+      end
     end
     train_counts(passes, skipped);
     train_share[leg] = passes;
