@@ -68,7 +68,13 @@ module tb_model_det;
       .o_sample_req   (sample_req),
       .i_sample_rdata (sample_rdata),
       .o_llr_req      (llr_req),
-      .i_llr_rdata    (llr_rdata)
+      .i_llr_rdata    (llr_rdata),
+      .i_train_cfg    ('0),
+      .i_pred_active  ('0),
+      .i_train_load   (!rst_n),
+      .i_train_taken  (1'b0),
+      .o_train_pending(),
+      .o_train_set    ()
   );
 
   // ===========================================================================
