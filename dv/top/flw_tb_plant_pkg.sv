@@ -18,9 +18,6 @@ package flw_tb_plant_pkg;
   // model, read through its front end at zone 7, fails one sector in a
   // hundred. That point is 4.56 dB (make errate).
   localparam real OPERATING_SNR_DB = 5.06;
-  // CTLE code of each zone, zone 0 first, from the sweep of the plant
-  // description. Zones 1 to 6 keep the reset code until they are swept.
-  localparam logic [3:0] ZONE_CTLE [8] = '{4'd10, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd3};
   // Noise of the earlier read-back runs, which took the SNR on the transition
   localparam real HIGH_SNR_DB = 17.8;
   localparam int NOISE_LOBES = 8;
