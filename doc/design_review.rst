@@ -428,3 +428,103 @@ so these are not listed as faults. The cases below are faults.
        candidate reaches the release row after such a release and is not
        released there
      - ``sched_llr_release_row0`` and ``sched_llr_release_stall`` pass
+
+Changes after release 1.0
+=========================
+
+The short timing-error path, the training of the noise predictors on decoded
+sectors and the floating-point reference of the error-rate target were read
+against the requirements and the plan alone before they were built. Each case
+below came with a failing case and was fixed in the plan. The reading also
+counted the new timing path at about 10 register stages, or 12 if the
+pre-filter sum, the slicer and the loop filter each need a stage, so the
+12-cycle limit leaves no margin, and a noise-free loop model moved the start
+of slips only from about 0.10% to 0.15 to 0.22% of frequency error with the
+shorter delay alone.
+
+.. list-table:: Cases of the changes after release 1.0
+   :header-rows: 1
+   :widths: 4 30 8 26 18 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - 22
+     - Predictors trained on the equalizer slicer's tentative decisions. At
+       the 1e-2 point the slicer errs on 2 to 5% of bits, and each error
+       shifts the ideal value of the next three samples. With equal noise on
+       every pattern the trained variances came out 4 to 43% high and the
+       taps up to about ten register steps off.
+     - High
+     - The detector trains only on sectors whose decoder round ended with
+       zero syndrome, in a training pass that reads their samples and decoded
+       bits before the sample array is freed. flw_sched gives the pass only
+       while the detector is idle, nothing waits for it and no pressure holds
+       (detector, Predictor training, and scheduler, Training pass).
+     - ``top_train_converge`` (training from reset predictors on jittered
+       media against the bench's least-squares fit of the same samples);
+       ``top_train_skip`` (failed, forced and pressured sectors);
+       ``make errate-train``
+     - ``top_train_converge`` fails on seeds 1 and 2 (known failure): 7 and 9 of 16 patterns lie outside the fit, because of the trainer's working resolution (README, known issues), not its decisions. ``top_train_skip`` passes. ``make errate-train`` showed no gain
+   * - 23
+     - The floating-point reference shares acquisition and the loop with the
+       fixed-point build, so the tails of the refined frequency error make
+       both slip on the same sectors, and a slip floor of 2% to 5e-4 of
+       sectors would still pass within 0.3 dB.
+     - High
+     - Slips are checked on their own and bindingly, with no slip allowed
+       in 1,000 sectors at each zone extreme and offset sign at the operating
+       SNR. The bit-centre floating-point model and the fixed point with
+       known timing stay reported, and the fixed point is also run with
+       adaptation live.
+     - ``make model-rfe-slip RFE_SLIP_TRACKS=200`` at the operating SNR and at
+       5.9 dB; ``make errate-known``; ``make errate-live``
+     - Missed: at 4.87 dB zone 7 slipped 1 of 1,000 sectors at each offset sign, zone 0 none, and at 5.9 dB none of 4,000 slipped. Known timing crosses at 4.28 dB (zone 7) and 2.93 dB (zone 0), the loop at 4.37 dB in zone 7. With adaptation live the fixed point does not reach 1e-2 from 4.0 to 4.3 dB (release 1.0's loop)
+   * - 24
+     - A floating-point build that replays the fixed build's ADC codes steps
+       a VGA code that its own samples never got, where the two gain
+       measurements fall on either side of a code boundary, and stays one
+       step off for the sector.
+     - Medium
+     - The floating-point build runs closed loop on its own instance of the
+       plant, with the same data, noise, phase and offset draws.
+     - ``make errate``, which runs both builds from the same seeds, each on
+       its own plant (plant description, Error-rate target)
+     - Both builds run from the same seeds, each on its own plant. On release 1.0's loop the zone 7 gap is -0.02 dB at the calibrated settings, and in zone 0 the floating-point build does not cross 1e-2 below 3.5 dB
+   * - 25
+     - A tap step along the prediction error times the noise sample. Under
+       F = 64 y(t) + P1 y(t-1) + P2 y(t-2) the gradient is +e n, so that
+       direction diverges, and P1 reaches its rail in about 290 updates of a
+       pattern.
+     - Medium
+     - P <- P - mu e n, stated in the detector's convention (detector,
+       Predictor training).
+     - ``det_train`` (taps driven to both rails, every pass against the C
+       model's trainer); ``top_train_converge``
+     - ``det_train`` passes on seeds 1 to 3. In ``top_train_converge`` the taps move toward the fit from the reset predictors and none runs to a rail, but 7 and 9 patterns miss its tolerance (row 22)
+   * - 26
+     - The trainer needs five products for one update, not one shared
+       multiplier, its working set is about 740 flops before the pipeline, a
+       pipelined update reads a pattern before the previous write of it has
+       landed and loses updates, and a load from the active set needs the
+       variance back from the scale.
+     - Medium
+     - Five small multipliers with the prediction on the rounded taps, about
+       1,000 flops, forwarding between updates of one pattern, and a reverse
+       table from scale to variance.
+     - ``det_train`` (back-to-back updates of one pattern against the C
+       model); ``make synth-flw_det_train``
+     - ``det_train`` passes on seeds 1 to 3. The trainer is 872 um2 with 1,218 registers, over the plan's about 1,000, and keeps 133 ps
+   * - 27
+     - The timing-recovery paragraph of the plan still said that the
+       equalizer's slicer feeds the timing detector, while the new timing
+       path has its own slicer.
+     - Low (specification)
+     - The equalizer's slicer feeds sync detection and adaptation only
+       (equalizer, sections 1 and 9).
+     - None needed; ``top_frontend_rows`` compares the short path with the C
+       model at every edge
+     - ``top_frontend_rows`` passes on seeds 1 and 2
