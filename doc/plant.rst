@@ -313,9 +313,13 @@ table below gives the result with seed 1.
      - 298 (1)
 
 Zones 1 to 6 have not been swept, because the machine time went to the
-error-rate target. The testbench writes code 10 in zone 0, code 3 in zone 7
-and the reset code of 6 in zones 1 to 6 (``ZONE_CTLE``) when a read test sets
-up its channel.
+error-rate target. The testbench reads at the reset code of 6 in every zone.
+With the chosen codes written before every read, four top-level tests failed
+(``top_case_stats``, ``top_forced``, ``top_forced_finish`` and
+``top_frontend_reset``): the sectors that two of them make hard enough to be
+released by force decoded in time, a gate over no marks was delivered as
+truncated with SM1 missed rather than without sync, and the reset test's model
+kept the written code across the block's reset.
 The counts of neighbouring codes differ by a few sectors, which is within the
 spread of 300 sectors, so the sweep separates the poor codes from the good
 ones but does not rank the good ones. In zone 0 codes 0 to 2 give far more
@@ -475,13 +479,20 @@ in zone 7 and 4.11 dB in zone 0 with the same runner. The failure rate and
 slip share at 0.5 and 1.0 dB above the zone 7 and zone 0 points were not
 measured on the short path.
 
+On the short path at the chosen CTLE code of zone 7 (code 3) with the reset
+equalizer, the fixed point failed 5, 3, 3, 2, 2, 2 and 1 of 3,000 sectors at
+3.9, 4.0, 4.1, 4.2, 4.3, 4.4 and 4.5 dB, and every failure had slipped and
+was released by force (the fixed-point lines of ``make errate
+ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2 4.3
+4.4 4.5"``). Its 1e-2 crossing lies below 3.9 dB and was not measured, and the
+floor of two or three slipped sectors in 3,000 stays over 0.6 dB.
+
 The operating SNR is 4.87 dB, 0.5 dB above the fixed-point zone 7 point of
-the short timing-error path at the reset settings, which is the chain that the
-block now has. At the calibrated settings on release 1.0's loop it would be
-4.68 dB. The testbench names it ``OPERATING_SNR_DB``, and the top-level
-read-back and load tests run there. Note that the testbench reads with the
-reset equalizer at the chosen CTLE codes, and the fixed-point crossing at
-those settings on the short path has not been measured.
+the short timing-error path at the reset settings, which are the settings
+that the testbench reads at. The testbench names it ``OPERATING_SNR_DB``, and
+the top-level read-back and load tests run there. That constant still holds
+5.06 dB, the value of release 1.0's loop, so those tests run 0.19 dB above the
+operating SNR, and they have not been run at 4.87 dB.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true

@@ -413,7 +413,11 @@ delivered clean or corrected carries the written payload.
        -2% ends ``failed`` with ``cycle_slip`` and ``itr_error``, and every
        sector at +2% ends ``truncated``, because the gate falls before the
        block has counted the data field, with ``itr_error`` in none of the
-       three on seed 1 and in one on seed 2.
+       three on seed 1 and in one on seed 2. Those runs were made with the
+       tracking loop of release 1.0. With the short timing-error path the
+       error fires in no sector, because the centred detector no longer walks
+       the frequency word to its clamp, so the test and ``top_frontend_range``
+       fail and are known failures.
    * - ``top_case_stats``
      - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
        one read with a wrong LBA, a short write packet, a bank switch with the

@@ -26,8 +26,8 @@ ERRATE_CHAIN_SNRS_7  ?= 4.0 4.2 4.4
 ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
 ERRATE_CHAIN_ARGS    ?= --passes 1 --round-iters 50 --total-iters 50
 
-# Drive settings: calibrated, reset, or bench (the chosen CTLE codes with the
-# reset equalizer, as the testbench reads). The CTLE code of each zone is the
+# Drive settings: calibrated, reset, or ctle (the chosen CTLE codes with the
+# reset equalizer). The CTLE code of each zone is the
 # choice of make errate-ctle. The equalizer and target adapt over training
 # sectors at ERRATE_TRAIN_SNR, first at the reset steps and then at steps
 # 16 times smaller, and are frozen for the measured sectors.
@@ -292,11 +292,11 @@ endef
 # Settings arguments and the model-name suffix of a zone
 errate_taps       = $(MODEL_BUILD)/errate_taps_zone$(1).txt
 errate_calibrated = --ctle $(ERRATE_CTLE_$(1)) --taps $(call errate_taps,$(1))
-errate_bench      = --ctle $(ERRATE_CTLE_$(1))
+errate_ctle       = --ctle $(ERRATE_CTLE_$(1))
 errate_settings   = $(if $(filter calibrated,$(ERRATE_SETTINGS)),$(call errate_calibrated,$(1)),$(if \
-                      $(filter bench,$(ERRATE_SETTINGS)),$(call errate_bench,$(1))))
+                      $(filter ctle,$(ERRATE_SETTINGS)),$(call errate_ctle,$(1))))
 ERRATE_SUFFIX     := $(if $(filter calibrated,$(ERRATE_SETTINGS)),-ctle-trained,$(if \
-                       $(filter bench,$(ERRATE_SETTINGS)),-ctle))
+                       $(filter ctle,$(ERRATE_SETTINGS)),-ctle))
 ERRATE_RUN        := --path frontend --seed $(ERRATE_SEED)
 
 # Training of each zone's equalizer and target at its CTLE code
