@@ -7,9 +7,15 @@ with a QC-LDPC write path, all-digital interpolated timing recovery, a
 global iterations. The RTL is SystemVerilog, and the specification is in
 `doc/` (start with the interface specification).
 
-This is release 1.0. It holds every unit of the specification, with the
-measured results and the layout and proofs below. The targets it misses and
-its open items are in the known-issues list at the end.
+It holds every unit of the specification, release 1.0's, with three changes
+since: the timing recovery forms its timing error on a short path of its own,
+the C model has a floating-point build of the whole read chain and the
+drive's calibration settings for the error-rate target, and the detector
+trains its noise predictors on decoded sectors (the first later-work
+feature). Training is built, wired and tested at the top level, but it has
+not yet shown an error-rate gain. The measured results and the layout and
+proofs are below, and the targets the block misses and its open items are in
+the known-issues list at the end.
 
 ```
               +----------------------------------------------------------+
@@ -29,16 +35,16 @@ its open items are in the known-issues list at the end.
 |---|---|
 | `flw_wr` | AXI4-Stream packets to the write bus: CRC-64 seeded with the LBA, scrambler, systematic QC-LDPC encoder, preamble and sync marks, resync fields for split sectors, precompensation from a 3-bit pattern history, framing errors with write status |
 | `flw_fe` | DC offset and baseline correction, feed-forward gain acquisition through a digital gain with hand-back to the VGA code, slow VGA tracking and a VGA code load from `FE_CFG`, offset loop held while the read gate is low, CTLE code, thermal-asperity flag with a feed-forward baseline correction and the loops held under it, mode and hold carried with the samples |
-| `flw_itr` | Fourteen-tap quartic Farrow interpolator whose sub-filters are formed once per input sample and shared by the outputs of a cycle, feed-forward phase and frequency acquisition over two preamble windows 64 bits apart refined by a least-squares line through five preamble and gap-tone windows, reacquisition on a resync field with the frequency held across the wedge, Mueller-Muller proportional-integral tracking with gains scaled to the bit period, the steps still in flight taken off the timing error and a second gain gear after 256 updates, output-count invariant and loop-range error |
+| `flw_itr` | Fourteen-tap quartic Farrow interpolator whose sub-filters are formed once per input sample and shared by the outputs of a cycle, feed-forward phase and frequency acquisition over two preamble windows 64 bits apart refined by a least-squares line through five preamble and gap-tone windows, reacquisition on a resync field with the frequency held across the wedge, Mueller-Muller proportional-integral tracking on a short path of its own (a three-tap pre-filter per zone on the interpolator's outputs before the gearbox, a sign slicer, 12 cycles from a step to the first step it changes), gains scaled to the bit period, every step still in flight taken off the timing error, a second gain gear after a register number of outputs, a load offset onto the loop's lock point, output-count invariant and loop-range error |
 | `flw_eq` | 16-tap FIR toward a 3-tap monic target, both adapted by LMS through one shared gradient multiplier with the cursor tap held and its two neighbours moved together, decision-feedback slicer, error sums for the front-end loops, squared-error statistic over exactly the data field |
 | `flw_sync` | Mode sequencer, SM1, SM2 and resync marks with a Hamming threshold, data-field rows, postamble check, split and truncated sectors, erasure span |
 | `flw_buf` | Three slots of sample and LLR arrays in single-port RAMs built from the platform's macros, routed by owner |
-| `flw_det` | 16-state max-log-MAP detector with pattern-dependent noise prediction, eight radix-4 engines over 64-bit windows read from stacks at fixed places, a-priori input on later passes |
+| `flw_det` | 16-state max-log-MAP detector with pattern-dependent noise prediction, eight radix-4 engines over 64-bit windows read from stacks at fixed places, a-priori input on later passes, LMS training of the 16 predictors on the samples and decoded bits of corrected sectors, with forwarding between updates of one pattern |
 | `flw_ldpc` | Layered normalized min-sum on a 12 x 144 base matrix of 256 x 256 circulants, one circulant per cycle, no a-posteriori memory, exact syndrome |
-| `flw_sched` | Eight-entry in-order sector sequence, array ownership with acknowledgement, global iterations, early stop, forced release |
+| `flw_sched` | Eight-entry in-order sector sequence, array ownership with acknowledgement, global iterations, early stop, forced release, a training pass for a corrected sector on the idle detector |
 | `flw_fmt` | Descrambler, CRC check, AXI4-Stream output with per-sector status |
 | `flw_servo` | Servo address mark, Gray track and wedge numbers, burst DFT and position error |
-| `flw_regs` | APB4 registers, four banked parameter groups switched at sector boundaries, statistics with an occupancy window, interrupts |
+| `flw_regs` | APB4 registers, four banked parameter groups switched at sector boundaries, the write-back of trained predictors at the sector boundary with a bank switch taking precedence, training counters, the timing path's pre-filter taps per zone, statistics with an occupancy window, interrupts |
 
 Software sees the block through `include/flw_regs.h`.
 
@@ -60,9 +66,9 @@ make -k -j$(nproc) PYTHON=build/venv/bin/python lint test elab coverage formal m
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv`, each on a copy of the tree, killed by its test or proved equivalent |
 | `farrow-gen`, `farrow-check` | regenerate the interpolator's coefficient package from `scripts/gen_farrow.py` with its error figures, and compare the committed package with a fresh run (`farrow-check` is part of `test`) |
 | `synth`, `synth-UNIT` | synthesis of every unit and of the block, or of one, at the slow ASAP7 corner, with area, cells and slack |
-| `load-long`, `sweep-long` | 200 back-to-back sectors, and 50 sectors at each zone extreme and offset sign (outside CI; `top_load` and `top_sweep` are their short versions) |
-| `errate`, `errate-bitrate`, `errate-kdec`, `errate-budget` | sector failure rate of the fixed-point C model through its front end against the float model, the same on bit-rate samples, the sweep of the decoder extrinsic share, and the loss budget from the float model to the fixed point one stage at a time (outside CI; a short run of both models and of every budget stage is in `test`) |
-| `model-rfe-slip`, `model-rfe-scurve`, `model-eq-loops` | cycle slips of the front-end model counted against the written bits, 200 sectors a zone and offset sign; the timing detector's S-curve with the loop held open; sectors read through the front-end model with fixed and then adapting taps (outside CI) |
+| `load-long`, `sweep-long`, `train-load-long` | 200 back-to-back sectors, 50 sectors at each zone extreme and offset sign, and 200 sectors read without and then with predictor training (outside CI; `top_load`, `top_sweep` and `top_train_load` are their short versions) |
+| `errate`, `errate-known`, `errate-live`, `errate-ctle`, `errate-train`, `errate-bitrate`, `errate-kdec`, `errate-budget` | sector failure rate of the fixed-point C model against the floating-point build of the same read chain in zones 0 and 7 at the drive's settings (`ERRATE_SETTINGS` calibrated, reset or bench), the fixed point with known timing, with adaptation live, the CTLE sweep that chooses each zone's code, trained against reset predictors, the same on bit-rate samples, the sweep of the decoder extrinsic share, and the loss budget one stage at a time (outside CI; short runs are in `test`) |
+| `model-rfe-slip`, `model-rfe-draws`, `model-rfe-hold`, `model-rfe-scurve`, `model-eq-loops` | cycle slips of the front-end model counted against the written bits (`RFE_SLIP_TRACKS` tracks of 5 sectors a zone and offset sign); the draws of slipped sectors replayed at other SNRs; slips with the refined frequency error forced; the timing detector's S-curve and hold ranges with the loop held open; sectors read with fixed and then adapting taps (outside CI) |
 | `pnr`, `pnr-UNIT`, `equiv`, `equiv-UNIT` | place and route and equivalence, unit by unit (outside CI) |
 | `xsim-props`, `gls`, `xsim-netlist` | the proved properties in the four-state simulator, one top-level test on the block's netlist, and the netlist from unknown state through reset (outside CI) |
 
@@ -77,8 +83,11 @@ are the synthesis tool's own estimate at the slow ASAP7 corner and include the
 RAM macros' area from their Liberty files (about 100,700 um2 of the block).
 The SNR is defined in the plant description. The operating SNR is 0.5 dB
 above the SNR at which the fixed-point C model, read through its own front
-end at the top zone with sectors back to back, fails one sector in a hundred;
-it is 5.06 dB, from the zone-7 point of 4.56 dB (`make errate`).
+end at the top zone with sectors back to back, fails one sector in a hundred.
+It is 4.87 dB, from the zone-7 point of 4.37 dB on the short timing-error
+path at the reset settings, at which the testbench reads (plant description,
+Operating point). The testbench's constant still holds release 1.0's 5.06 dB,
+so the tests at the operating SNR below ran 0.19 dB above it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -87,41 +96,58 @@ it is 5.06 dB, from the zone-7 point of 4.56 dB (`make errate`).
 | Decoder iteration | 432 cycles without stalls | 421 cycles, output pass about 160 | `make test-ldpc_decode` |
 | Detector pass | about 2,420 cycles | 2,420 cycles | `make test-det_unit` |
 | Detector and decoder against the C model | bit-exact | bit-exact on every written field | `make test-model_det test-model_ldpc` |
+| Predictor trainer against the C model's trainer | bit-exact | every trained set equal after every pass, with back-to-back updates of one pattern, stops, loads and taps at both rails (seeds 1 to 3); at the top level every write-back of every `top_train*` run equal | `make test-det_train`, `make test-top_train_converge` |
+| Training from reset predictors on jittered media against the bench's least-squares fit of the same samples | trained set within the fit's tolerance | missed (known failure): 7 and 9 of 16 patterns outside on seeds 1 and 2; later sectors decode with the trained set | `make test-top_train_converge` |
+| Training at the top level: enable and bank switch at a write-back, APB read in its cycle, failed, forced and pressured sectors, a pop and a wedge in a trained sector, reset in a pass | outcomes of the interface and scheduler sections | all seven tests pass (11 seeded runs); 20 back-to-back sectors all trained, delivery delayed by 1,313 cycles on average and 3,321 at most, detector occupancy 43.2% without and 61.4% with training | `make test-top_train_enable top_train_bank top_train_read top_train_skip top_train_erasure top_train_reset top_train_load` |
+| 200 back-to-back sectors with training, zone 7, 5.06 dB, release 1.0's loop | delivered once and in order | all 200 delivered in order and trained on, 4.62 iterations a sector against 4.88 without, 769 cycles of delay on average; one corrected sector with `cycle_slip`; the read without training failed 3 with `cycle_slip` (known failure) | `make train-load-long` |
+| Trained against reset predictors, 400 sectors a point | a gain in dB at the 1e-2 point | none seen: both fail the same 4 of 400 at 3.8 dB (zone 0) and 4.6 dB (zone 7), 9 and 2 on the jitter plant at 6.0 and 7.0 dB; below the point the trained set loses (106 against 37 at 3.0 dB in zone 0, 194 against 17 at 5.5 dB with jitter); the gain at the 1e-2 point was not measured | `make errate-train` |
+| Scheduler proofs with the training pass | ownership, order, nothing lost, release bound | pass at 4 entries (98 s) and at the block's 8 entries (600 s), covers reach a delivery after training and a stopped training pass at step 13 | `make formal-sched formal-sched8 formal-sched_cover formal-sched8_cover` |
 | Equalizer adaptation against the C model | bit-exact | every coefficient of every word and `LAST_MSE` of every sector equal, through hold, erasures, `LMS_EN` toggled and a bank switch (seeds 1 and 2) | `make test-eq_lms` |
 | Adaptation with the gain and timing loops, front-end model at 24 dB, PW50/T 0.9 and 1.15, zones 0 and 7, +-0.1% | adapted squared error below the fixed taps', no sector lost | worst adapted `LAST_MSE` 0.14 to 0.49 of the fixed taps' over 6 sectors a case; over 40 sectors a case and seeds 1 to 4, one slipped sector of 1,280 | `make model-eq-loops`, `make model-eq-loops EQ_LOOPS_SECTORS=40 EQ_LOOPS_SEED=N` |
 | Read front end (fe, itr, eq, sync) at the top level against the C model | bit-exact | every sample row at the same edge, the VGA code at every edge and every front-end unit port equal, zones 0 and 7 at +-0.2% offset, and through a thermal asperity, split sectors, a reset in mid-read and the range error with its clear | `make test-top_frontend_rows test-top_frontend_ta test-top_frontend_split test-top_frontend_reset test-top_frontend_range` |
-| Fixed-point C model through its front end against the float model on ideal bit-centre samples, at a sector failure rate of 1e-2, PW50/T 1.0 | within 0.3 dB | missed: 1.85 dB in zone 7, with the fixed point through the front end at 4.56 dB (80, 33, 28 and 24 failures of 3,000 at 4.4, 4.5, 4.6 and 4.7 dB, back to back) and the float model at 2.71 dB (2.70 to 2.72 dB); 0.98 dB in zone 0, at 3.69 dB (59, 44, 35 and 21 of 3,000 at 3.2, 3.4, 3.6 and 3.9 dB); the previous timing recovery gave 5.20 and 4.11 dB | `make errate ERRATE_FIXED_SNRS="4.4 4.5 4.6 4.7" ERRATE_FLOAT_SNRS=`, `make errate ERRATE_ZONE=0 ERRATE_FIXED_SNRS="3.2 3.4 3.6 3.9" ERRATE_FLOAT_SNRS=`, float points from `make errate` |
-| Loss budget from the float model to the fixed point, stage by stage (plant description, loss budget) | | on the previous timing recovery: timing recovery 1.19 dB (zone 0) and 1.05 dB (zone 7) of gaps of 1.41 and 2.50 dB; in zone 7 the ADC rate of 1.14 samples a bit 0.72 dB and the CTLE at its reset code 0.57 dB; interpolator, front-end loops, equalizer rounding, detector and decoder 0.10 dB or less each | `make errate-budget` |
+| Fixed-point C model against the floating-point build of the same read chain (sinc interpolation in place of the Farrow filter, floating-point loops, equalizer and LLRs, one pass of 50 iterations, each sector alone), each closed loop on its own plant with the same draws, at the calibrated settings (CTLE code per zone from a sweep, equalizer and target trained and frozen), sector failure rate 1e-2, PW50/T 1.0 | within 0.3 dB | on the tracking loop of release 1.0: met in zone 7, gap -0.02 dB (fixed 4.18 dB back to back, floating point 4.20 dB), and 0.16 dB at the reset settings (4.56 and 4.40 dB); in zone 0 the fixed point crosses at 3.48 dB and the floating point does not reach 1e-2 below 3.5 dB (12 of 1,000), so no crossing and no closed interval. Not run again on the short timing-error path | `make errate ERRATE_CHAIN_SECTORS=1000` (plant description, Error-rate target) |
+| Fixed point on the short timing-error path, zone 7 | | 4.37 dB at the reset settings (212 and 3 of 3,000 failed at 4.30 and 4.45 dB, 5 and 3 of them slipped); at the chosen CTLE code 3 with the reset equalizer 5, 3, 3 and 2 of 3,000 failed at 3.9, 4.0, 4.1 and 4.2 dB, every one slipped and released by force, so that crossing lies below 3.9 dB and was not measured | `make errate ERRATE_SETTINGS=reset ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"`, `make errate ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2"` (fixed-point lines) |
+| The same with known timing at 0.37 bit, 1,000 sectors a point | | 4.28 dB in zone 7 and 2.93 dB in zone 0 (interval open) | `make errate-known ERRATE_SECTORS=1000 ERRATE_KNOWN_SNRS_0="2.8 2.95" ERRATE_KNOWN_SNRS_7="4.2 4.35"` |
+| Floating-point detector and decoder on ideal bit-centre samples (first stage of the loss budget) | | 2.71 dB (2.70 to 2.72 dB) | `make errate-budget` stage 1 |
+| Fixed point with the equalizer adapting through the measured sectors, zone 7, release 1.0's loop | | does not reach 1e-2 from 4.0 to 4.3 dB (946 to 576 of 1,000 failed, nearly all released by force) | `make errate-live ERRATE_ZONES=7 ERRATE_SECTORS=1000` |
+| CTLE code per zone from a sweep of the 16 codes, 300 sectors a code | | zone 0 code 10 (3 failed), zone 7 code 3 (1 failed); zones 1 to 6 not swept and keep code 6 | `make errate-ctle` |
+| Loss budget from the float model to the fixed point, stage by stage (plant description, loss budget) | | not run again on release 1.0's loop with the new stages (calibrated settings, floating-point chain, known timing) or on the short path; on the timing recovery before release 1.0's: timing recovery 1.19 dB (zone 0) and 1.05 dB (zone 7) of gaps of 1.41 and 2.50 dB; in zone 7 the ADC rate of 1.14 samples a bit 0.72 dB and the CTLE at its reset code 0.57 dB; interpolator, front-end loops, equalizer rounding, detector and decoder 0.10 dB or less each | `make errate-budget` |
 | The same without the front end, on bit-rate samples, one pass and 50 iterations | | 0.06 dB (fixed 5.40 dB, float 5.34 dB, 400 sectors a point) | `make errate-bitrate ERRATE_SECTORS=400 ERRATE_SEED=2` |
-| Cycle slips of the front-end model at 5.9 dB, 200 sectors for each zone extreme and offset sign | none | none of 200 in zone 0 at either sign; 2 of 200 in zone 7 at +0.2% (one flagged, one that slipped back before the postamble) and 1 at -0.2%, flagged; refined frequency error 0.042% to 0.044% RMS; residual timing error of the unslipped sectors 0.026 to 0.028 bit RMS | `make model-rfe-slip` |
+| Cycle slips of the front-end model on the short timing-error path, 1,000 sectors for each zone extreme and offset sign, at the operating SNR (4.87 dB, from the reset settings' point) and at 5.9 dB | none | missed: at 4.87 dB zone 7 slipped 1 of 1,000 at each sign (both flagged), zone 0 none; at 5.9 dB none of 4,000; refined frequency error 0.044% to 0.053% RMS; residual timing error of the unslipped sectors 0.023 to 0.028 bit RMS; release 1.0's loop slipped 3 of 400 zone-7 sectors at 5.9 dB | `make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87`, the same at 5.9 |
+| Causes of release 1.0's slips (27 of 3,000 at 4.6 dB, 3 of 800 at 5.9 dB) | | all 30 follow the refined frequency error; none returns at 12 dB, none follows a burst of slicer errors | `make model-rfe-draws` |
+| First gear's hold, refined frequency error forced, 50 sectors a point | at least 3.5 times the RMS refined error at the 1e-2 point (0.175%) | missed: 1 to 3 slipped at +-0.15% and 4 to 12 at +-0.18%, both zones; with every step in flight taken off, the proportional hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11) | `make model-rfe-hold` |
+| Timing detector's S-curve with the loop held open, 5.9 dB | centred on the lock point without `DETECTOR_OFFSET` | lock point 0.375 bit (zone 0) and 0.380 bit (zone 7) after the cell start with an offset of 0; peaks +14.7 and -16.2 (zone 0), +14.0 and -18.5 (zone 7) per output, so the late side is 10% and 32% stronger | `make model-rfe-scurve` |
+| Delay from a tracking step to the first step it changes | at most 12 cycles | 12 cycles, 10 of them from the accumulator's positions to the step | assertion `a_loop_delay`, `make seeds-itr_loop_delay SEEDS="1 2"` |
 | Timing acquisition load, from random phase and +-0.2% offset, both zone extremes | within the 128-bit preamble | preamble bits 101 to 106; on a continuation's 64-bit resync field bits 54 and 61 (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Residual timing error | under 5% RMS of a bit | 0.4% to 0.8% over the data field; 0.1% to 3.6% over the end of the preamble and SM1, and up to 3.5% over bits 112 to 143 from the start of a continuation's resync field, which are early data (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Interpolator error at 0.4375 of the sample rate | | 0.044 to 0.048 of the amplitude, every output equal to the bench's model of the arithmetic (seeds 1 to 4); 0.038 for the rounded table over all fractions; the eight-tap cubic it replaced gave 0.270 | `make seeds-itr_interp_band SEEDS="1 2 3 4"`, `make farrow-gen` |
 | Sectors written and read back through the plant at 17.8 dB, PW50/T 1.0, random phase and up to +-0.2% offset | every sector as written | 28 of 28 clean with the written payload; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7) | `make test-top_readback` |
 | Sectors read back at the operating SNR | every sector that decodes as written | 12 of 12 corrected with the written payload; the 3 read with a wrong LBA failed on the CRC (seeds 1 to 3, 5.06 dB) | `make test-top_readback_operating` |
-| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged `cycle_slip` or released by force; 1.00 detector passes and 4.55 iterations a sector on average (4 to 6); decoder occupancy 35.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 5.06 dB, 295 s) | `make load-long` |
+| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | on release 1.0's loop, not run again: 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged `cycle_slip` or released by force; 1.00 detector passes and 4.55 iterations a sector on average (4 to 6); decoder occupancy 35.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 5.06 dB, 295 s) | `make load-long` |
 | Thermal-asperity pop of four units mid-sector | span covers the pop, loops held, next sectors unharmed | flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2) | `make seeds-top_case_ta SEEDS="1 2 3 4 5 6 7 8"`, `make test-top_adapt_ta` |
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
 | Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (4,055 of 4,121) and 98.6% of branches (1,452 of 1,472) over 180 seed runs; all 76 cover properties hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the 8-entry scheduler proof took 255 s and the whole target 9 min 53 s with one job at a load of 10 to 17 | `make formal` |
-| One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset | passes; every control output known after reset | `top_readback` seed 1 passed on the 1,201,931-cell netlist in 178 s; every control output known after reset | `make gls`, `make xsim-netlist` |
-| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met with 129 ps to spare, 271,175 um2, 1,201,931 cells, the latest path inside a CORDIC stage of the interpolator's acquisition | `make synth-flw_top` |
+| One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset | passes; every control output known after reset | on release 1.0's netlist, not run again: `top_readback` seed 1 passed on the 1,201,931-cell netlist in 178 s; every control output known after reset | `make gls`, `make xsim-netlist` |
+| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | missed: the estimate misses the clock by 88 ps, 272,843 um2, 1,213,243 cells, the latest path inside a CORDIC stage of the interpolator's acquisition (three micro-rotations a cycle), which release 1.0 met with 129 ps and `make synth-flw_itr` alone meets with 171 ps | `make synth-flw_top` |
 
 Cell area per unit from `make synth-UNIT` (for example `make synth-flw_det`).
 Synthesis aims at the clock period less the 125 ps that layout is expected
 to take, so that the estimate keeps that margin rather than trading it for
-area. Units not changed since the previous table keep its figures.
+area. Units not changed since the previous table keep its figures. The
+predictor trainer alone (`make synth-flw_det_train`) is 872 um2, 6,171 cells
+and 1,218 registers with 133 ps to spare.
 
 | Unit | Area (um2) | Cells | Slack at 2,500 ps |
 |---|---|---|---|
-| `flw_det` | 94,682 | 662,051 | 131 ps |
+| `flw_det` | 95,649 | 668,924 | 137 ps |
 | `flw_buf` | 97,512 | 45,569 | 230 ps |
 | `flw_ldpc` | 58,656 | 356,035 | 313 ps |
-| `flw_itr` | 7,048 | 49,658 | 197 ps |
+| `flw_itr` | 7,146 | 50,249 | 171 ps |
 | `flw_wr` | 4,132 | 29,315 | 461 ps |
 | `flw_eq` | 3,410 | 23,963 | 126 ps |
-| `flw_sched` | 3,393 | 23,544 | 201 ps |
-| `flw_regs` | 1,549 | 10,835 | 703 ps |
+| `flw_sched` | 3,413 | 23,737 | 165 ps |
+| `flw_regs` | 1,781 | 12,379 | 437 ps |
 | `flw_sync` | 1,296 | 8,767 | 716 ps |
 | `flw_fmt` | 685 | 5,270 | 862 ps |
 | `flw_servo` | 567 | 3,942 | 427 ps |
@@ -147,9 +173,9 @@ against its RTL with `make equiv-UNIT EQUIV_ROUTED=1`.
 | `flw_sync` | 11,074 | 0 | 909.6 | 53.6 | 1,321.1 | 23.1 | equivalent |
 | `flw_regs` | 12,599 | 0 | 997.1 | 35.0 | 1,297.4 | 27.4 | equivalent |
 | `flw_eq` | 26,343 | 0 | 555.9 | 53.9 | 1,297.9 | 24.4 | equivalent |
-| `flw_sched` | 26,087 | 0 | 1,039.2 | 63.6 | 1,531.8 | 27.1 | equivalent |
+| `flw_sched` | 26,143 | 0 | 934.2 | 57.7 | 1,510.1 | 25.9 | equivalent (66 s) |
 | `flw_wr` | 30,793 | 0 | 972.4 | 46.8 | 1,332.2 | 28.8 | equivalent |
-| `flw_itr` | 52,066 | 0 | 374.5 | 29.0 | 1,216.4 | 21.0 | equivalent with x as don't-care only (61 s) |
+| `flw_itr` | 53,109 | 0 | 317.4 | 32.4 | 1,187.8 | 22.2 | equivalent with x as don't-care only (196 s); with x fully checked no answer in 3,250 s |
 | `flw_buf` | 75,356 | 138 | 1,470.2 | 14.0 | 1,646.0 | 12.6 | equivalent |
 | `flw_det_bm` | 29,311 | 0 | 425.3 | 33.5 | 1,244.5 | 30.3 | equivalent |
 | `flw_det_bm`, acquisition form (`PREDICT=0`) | 5,968 | 0 | 892.7 | 40.0 | 1,463.3 | 30.9 | equivalent |
@@ -161,7 +187,8 @@ against its RTL with `make equiv-UNIT EQUIV_ROUTED=1`.
 | `flw_ldpc_sum` | 34,069 | 0 | 1,064.3 | 87.2 | 1,547.8 | 63.5 | equivalent |
 | `flw_ldpc_cnu` | 28,414 | 0 | 1,386.5 | 58.1 | 1,697.2 | 37.9 | equivalent |
 | `flw_ldpc_syndrome` | 25,553 | 0 | 1,306.2 | 35.8 | 1,665.2 | 32.8 | equivalent |
-| `flw_det_pass` | 15,918 | 0 | 1,028.7 | 63.1 | 1,386.4 | 31.2 | equivalent |
+| `flw_det_pass` | 17,521 | 0 | 1,018.9 | 57.4 | 1,327.1 | 30.5 | equivalent (35 s) |
+| `flw_det_train` | 7,413 | 0 | 370.8 | 54.2 | 1,458.5 | 28.2 | equivalent (59 s) |
 | `flw_det_window` (engine 0) | 4,563 | 5 | 1,408.3 | 33.1 | 1,458.0 | 26.5 | equivalent |
 | `flw_ldpc_pipe` | 22,294 | 0 | 950.9 | 28.1 | 1,353.1 | 20.1 | equivalent |
 | `flw_ldpc_ctrl` | 1,472 | 0 | 1,411.8 | 60.6 | 1,458.1 | 35.1 | equivalent |
@@ -188,22 +215,21 @@ Each line is a missing feature, an unmet target, a failing test or a known
 weakness, with its reason. The failing tests are listed in
 `dv/known_failures.txt`, which CI reports apart.
 
-- The 0.3 dB target between the fixed-point and the float model is missed after two attempts in this release, the 14-tap quartic interpolator and the least-squares refinement on five preamble and gap-tone windows, and four before them on the tracking loop. Through its own front end the fixed-point model reaches a sector failure rate of 1e-2 at 4.56 dB in zone 7 and 3.69 dB in zone 0, 1.85 and 0.98 dB above the float model on ideal bit-centre samples (`make errate`; the float points were not run again, because the float model does not run the front end). The release before gave 5.20 and 4.11 dB. The loss budget (`make errate-budget`, measured on the previous timing recovery) explains most of the rest: in zone 7 the ADC rate of 1.14 samples a bit costs 0.72 dB even with ideal interpolation at the known timing, and the CTLE at its reset code with the reset equalizer 0.57 dB, so with known timing zone 7 stays about 1.5 dB from the float model. Those are choices of the analog front end, the CTLE code per zone and the equalizer, not of the interpolator (0.05 dB) or the fixed-point detector and decoder. Timing recovery now costs about 0.2 to 0.3 dB in zone 7 (runs of the runner by hand with `--timing known`, not a make target), but above the 1e-2 point nearly every failure is a slip, so the failure rate falls slowly (24 of 3,000 at 4.7 dB in zone 7, 21 at 3.9 dB in zone 0) and neither interval closes above its point. At 4.4 dB in zone 7 most failed sectors are released by force rather than slipped, so the decoder's throughput starts to set the point there. The budget has no row for adapted taps, and it was not run again on the present timing recovery.
-- `top_load` and `make load-long` pass at the operating SNR of 5.06 dB with no failed sector on seed 1, but the 1e-2 point sits where slips set the failure rate (about 1% at 4.5 to 4.7 dB in zone 7 in `make errate`), so another seed may fail a sector by a slip. Seeds other than 1 were not run at 5.06 dB.
-- The detector offset of 48 (`ITR_CFG`) was tuned on the reset equalizer and target at PW50/T 1.0; other channels may want another value. It is dropped while `LMS_EN` is set, because an adapting equalizer nulls the detector's mean and the offset then walks the loop and the taps; with `LMS_EN` cleared after adaptation it applies again on the adapted taps, which has not been measured. The delay compensation of the tracking loop assumes a detector slope of 512 per bit and a lag of 18 cycles, and its gears were set on the reset equalizer at PW50/T 1.0. The acquisition loads about 0.06 bit before the new lock point.
+- The 0.3 dB target is now measured against the floating-point build of the same read chain. It is met in zone 7 on release 1.0's tracking loop (gap -0.02 dB at the calibrated settings, 0.16 dB at the reset settings, `make errate`), but in zone 0 the floating-point build does not cross 1e-2 below 3.5 dB, so there is no gap figure there, and no calibrated crossing has a closed interval. Both builds were measured on release 1.0's loop only: neither the calibrated settings nor the floating-point chain were run again on the short timing-error path, and the loss budget was not run again with its new stages. The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, while the fixed point runs back to back with three passes. It shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. Its sinc interpolator loses 0.013 dB in zone 7, over the 0.01 dB asked of it, because the interpolator's delay line holds only 128 samples ahead. The floating-point detector and decoder on ideal bit-centre samples stay 1.47 dB below the calibrated fixed point in zone 7.
+- The operating SNR is 4.87 dB, from the short path's zone-7 point at the reset settings, but the testbench's `OPERATING_SNR_DB` still holds release 1.0's 5.06 dB, so `top_readback_operating`, `top_load`, `top_train_load` and `make load-long` ran 0.19 dB above it; none of them was run at 4.87 dB. `top_load` and `make load-long` passed at 5.06 dB on release 1.0's loop with no failed sector on seed 1, and other seeds were not run there. The testbench reads at the reset CTLE code, because four top-level tests failed with the swept codes written (plant description, Drive settings). At the swept code of zone 7 the short path's failures sit on a floor of two or three slipped sectors in 3,000 from 3.9 to 4.5 dB.
+- The short timing-error path misses the binding no-slip figure: at 4.87 dB each zone-7 case slipped 1 sector of 1,000, both flagged (`make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87`), after two attempts, the short path with its gains, gears and taps swept in the model, and a variant that also took the frequency changes in flight off the error, which slipped more (29 of 50 at `KI_SHIFT` 9). The draws of those two slips were not recorded. The first gear holds only about 0.12 to 0.15% of refined frequency error against the 0.175% asked (`make model-rfe-hold`): with every step in flight taken off, the proportional path's hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11), and a frequency step is unseen for 12 cycles. The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side at the lock point of about 0.375 bit that the data path needs. The failure rate and slip share 0.5 and 1.0 dB above each zone's point, and zone 0's point, were not measured on the short path. At 4.6 dB some sectors were flagged `cycle_slip` without a slip in their output positions, which was not examined. The reset gains and taps were set on the reset equalizer and target at PW50/T 1.0.
 - The five-window refinement assumes that the preamble starts between 8 bits before and 4 bits after the cycle after the read gate, as the interface section asks. A gate placed outside that window loads a wrong refinement.
-- The error-rate harness leaves out precompensation, jitter and nonlinear transition shift, keeps the noise predictors at their reset values, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate.
+- The error-rate harness leaves out precompensation and nonlinear transition shift, takes jitter only as an option of `make errate-train`, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate. Zones 1 to 6 have not been swept for their CTLE code and keep code 6.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return time of review row 18 is measured on the scheduler bench's stand-in engines only (1,240 to 1,274 cycles, 33 to 34 rows, `make test-sched_llr_release_timed`), and no timed run reaches a release in `WAIT_LDPC`, whose return the section puts at up to 1,650 cycles. A formal cover of this release was not reached within 19 cycles; `sched_llr_release*` and `top_llr_release` reach it in simulation.
 - The servo fields have no check bits, and the specification gives the checks the controller must make on track and wedge numbers. The address-mark search still uses the sample choice of the preamble, so at 0.2% offset its last bits are read up to 0.74 samples from their centres, and the unit's real limit lies at about 0.25 to 0.3% (one missed mark and one wrong first pair in hand runs of the unit bench at 0.3%).
-- A sector read 2% off frequency in zone 0, beyond the loop's range of 0.78%, ends `failed` with `cycle_slip` and the range error at -2% in all 6 sectors of seeds 1 and 2, and `truncated` at +2% with the range error in 1 of 6 (`make test-top_case_range`). The model comparison of the same reads on seed 1 shows no mismatch and the same 0 of 3 and 3 of 3 (`make test-top_frontend_range`). The specification does not say that an offset beyond the range raises the error in every sector, so the test asks only that it fires once in the run. A sector read 1% off frequency in zone 0 no longer reaches the range error at all (0 of 12 sectors over seeds 1 and 2 of the earlier 1% stimulus of `make test-top_case_range`). There is no lock detector.
-- The range error is raised only by a tracking update that reaches the clamp, and the specification does not say that an offset beyond the loop's range raises it in every sector: at +2% in zone 0 it fires in 1 of 6 sectors (`make test-top_case_range`), and the other sectors end `truncated` without it.
-- In `make model-rfe-slip` at 5.9 dB one of the three zone-7 slips in 400 sectors slipped back before the postamble and was not flagged `cycle_slip`.
-- The detector is 94,682 um2 against an aim of 90,000 (`make synth-flw_det`), after two attempts. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
+- `top_case_range` and `top_frontend_range` fail and are known failures. A sector read 2% off frequency in zone 0, beyond the loop's range of 0.78%, no longer raises the range error, because the centred short-path detector no longer walks the loop's frequency to its clamp; the model comparison of the same reads shows no mismatch. The specification does not say that an offset beyond the range raises the error in every sector, and there is no lock detector, so the block has no sure sign of an offset beyond its range other than the failed sectors and `cycle_slip`.
+- With release 1.0's loop one zone-7 slip at 5.9 dB slipped back before the postamble and was not flagged `cycle_slip`; on the short path every slip seen was flagged.
+- The detector is 95,649 um2 with the predictor trainer against an aim of 90,000 (`make synth-flw_det`; 94,682 before the trainer), after two attempts. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
 - In reset the VGA code takes the constant 0x80, which is the reset value of `VGA_INIT`, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (`make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=`), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
-- Equivalence: the routed `flw_itr` is proved only with x as don't-care; with x fully checked an earlier run gave no answer within 5,066 s of 5,400 s, which is a failure. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (`make equiv-flw_ldpc`, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
+- Equivalence: the routed `flw_itr` is proved only with x as don't-care; with x fully checked it gave no answer within 3,250 s, which is a failure (the tool suggested unset registers chosen after reset, which was not tried). Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (`make equiv-flw_ldpc`, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
 - Mutant `servo-002` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. `eq-006` and `itr-005` are equivalent and proved so by their proofs in `dv/mutants/`.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one seed.
 - The front-end comparison with the C model (`+rfe_compare`) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with `STAT_CLEAR` (`top_frontend_*`), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's `TRACK_DELAY`: `top_frontend_rows` and `top_case_split +rfe_compare` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.
@@ -214,6 +240,9 @@ weakness, with its reason. The failing tests are listed in
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (`make model-eq-loops EQ_LOOPS_SECTORS=40`). `flw_eq` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
+- Whole-block synthesis misses the clock: the estimate of `make synth-flw_top` is 88 ps short of 2,500 ps, where release 1.0 kept 129 ps. The latest path runs through one cycle of the interpolator acquisition's CORDIC, which takes three micro-rotations a cycle; `flw_itr` alone keeps 171 ps and its layout 317 ps at WC, so the miss comes from the larger block's wire estimate. Two micro-rotations a cycle would add cycles to the acquisition's timing in the specification and the C model, and were not tried. The block's netlist runs (`make gls`, `make xsim-netlist`) were not repeated on the new netlist.
 - `top_train_converge` fails on seeds 1 and 2 and is a known failure. Its trained set matches the C model's trainer at every write-back, but 7 and 9 of 16 patterns miss the least-squares fit of the same samples. The working variance cannot fall below about 128 at the reset `VAR_STEP` of 8, because rnd(8 a^2 - V, 8) is zero whenever 8 a^2 - V is -128 or more, so patterns with noise below about 0.25 NRZ keep a scale of 173 to 178 where the fit asks for 185 or more (C model: 132 against 51 expected at 0.15 NRZ, 91 against 87 at `VAR_STEP` 4). Taps of patterns 7, 10, 14 and 15 lie 6 to 10 register steps off the fit taken over all six training sectors, in the same direction on both seeds. A probe of the C model's trainer on strongly correlated small noise shows a bias of about 3 steps in the update's rounding, which explains part of it; the rest was not found.
-- Trained predictors gave no gain in the error-rate runs that were made (`make errate-train` at single points of 400 sectors, plant description, Trained predictors): near the 1e-2 point both sets fail the same slipped sectors, and below it the trained set lost (106 of 400 sectors against 37 at 3.0 dB in zone 0, 194 against 17 at 5.5 dB on the jitter plant). The gain in dB at the 1e-2 point was not measured.
-- CI time: the aim of ten minutes on 8 cores is not met. `.ci/run` on a clean clone of this release, with an empty ccache and an empty HOME, took 13.4 minutes (805 s) on the 8-core machine with nothing else running: lint and elaboration clean, 180 test runs passed, coverage met, 8 proofs passed, and of the mutants 35 killed, 2 proved equivalent and 1 waived. A 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
+- Trained predictors gave no gain in the error-rate runs that were made (`make errate-train` at single points of 400 sectors, plant description, Trained predictors): near the 1e-2 point both sets fail the same slipped sectors, and below it the trained set lost (106 of 400 sectors against 37 at 3.0 dB in zone 0, 194 against 17 at 5.5 dB on the jitter plant). The gain in dB at the 1e-2 point was not measured. The trained scales of 100 to 180 bring the branch cost to its limit of 511 at an error of about 2 NRZ, against 5.7 NRZ at the reset scale, and `DET_CFG.K_EXT` must be lowered by about (64 / S)^2 for a mean trained scale S (detector section); the error-rate runs used `K_EXT` 2.
+- The cause of the convergence miss is the trainer's working resolution: the variance is kept in 2^-11 NRZ^2 units and moves by rnd(8 a^2 - V, VAR_STEP), which has a dead band of 2^(VAR_STEP-1), and the taps are kept in 2^-14 units, so small products of error and noise round to nothing in a biased way. A trainer with the variance kept in 2^-19 units without the floor and the taps in 2^-18 units moved by a finer error, both rounded to nearest even, was built with its C model and brought all 16 patterns of the convergence test inside the fit on seeds 1 and 2, with 82 working bits a pattern instead of 66 (1,486 registers, 132 ps to spare). It is not in the block, because six of the top-level training tests take their expected write-backs from step sizes that leave the present working set still, which the finer units never do, and those tests would first have to take their expected sets from the C model.
+- Training: the trainer has 1,218 registers against the plan's about 1,000, because the 16 scales and biases are held in flops. A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one (`top_train_load`: 3,321 cycles at most against a 2,056-cycle pass); the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. Not tested at the top level: a training pass stopped by pressure, a pass that ends in a boundary cycle, and the load of the working set at reset apart from the load of an enable write. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured.
+- CI_ISSUE
