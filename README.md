@@ -245,4 +245,4 @@ weakness, with its reason. The failing tests are listed in
 - Trained predictors gave no gain in the error-rate runs that were made (`make errate-train` at single points of 400 sectors, plant description, Trained predictors): near the 1e-2 point both sets fail the same slipped sectors, and below it the trained set lost (106 of 400 sectors against 37 at 3.0 dB in zone 0, 194 against 17 at 5.5 dB on the jitter plant). The gain in dB at the 1e-2 point was not measured. The trained scales of 100 to 180 bring the branch cost to its limit of 511 at an error of about 2 NRZ, against 5.7 NRZ at the reset scale, and `DET_CFG.K_EXT` must be lowered by about (64 / S)^2 for a mean trained scale S (detector section); the error-rate runs used `K_EXT` 2.
 - The cause of the convergence miss is the trainer's working resolution: the variance is kept in 2^-11 NRZ^2 units and moves by rnd(8 a^2 - V, VAR_STEP), which has a dead band of 2^(VAR_STEP-1), and the taps are kept in 2^-14 units, so small products of error and noise round to nothing in a biased way. A trainer with the variance kept in 2^-19 units without the floor and the taps in 2^-18 units moved by a finer error, both rounded to nearest even, was built with its C model and brought all 16 patterns of the convergence test inside the fit on seeds 1 and 2, with 82 working bits a pattern instead of 66 (1,486 registers, 132 ps to spare). It is not in the block, because six of the top-level training tests take their expected write-backs from step sizes that leave the present working set still, which the finer units never do, and those tests would first have to take their expected sets from the C model.
 - Training: the trainer has 1,218 registers against the plan's about 1,000, because the 16 scales and biases are held in flops. A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one (`top_train_load`: 3,321 cycles at most against a 2,056-cycle pass); the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. Not tested at the top level: a training pass stopped by pressure, a pass that ends in a boundary cycle, and the load of the working set at reset apart from the load of an enable write. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured.
-- CI_ISSUE
+- CI time, against the requirements' aim of half an hour for the full set: a `.ci/run` of this tree as it stood before the testbench's CTLE codes were taken back and one bench connection was mended took 54 minutes on the 8-core machine, while other runs kept its load at 12 to 28. Lint, elaboration and all 8 proofs passed there, and the 38 mutant rows of that state gave 35 killed, 2 proved equivalent and 1 waived; 11 test runs failed, the ones those two changes mend. Release 1.0's clean run on the idle machine took 13.4 minutes (805 s). The final tree has not been timed on an idle machine, and a 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
