@@ -96,9 +96,9 @@ so the tests at the operating SNR below ran 0.19 dB above it.
 | Decoder iteration | 432 cycles without stalls | 421 cycles, output pass about 160 | `make test-ldpc_decode` |
 | Detector pass | about 2,420 cycles | 2,420 cycles | `make test-det_unit` |
 | Detector and decoder against the C model | bit-exact | bit-exact on every written field | `make test-model_det test-model_ldpc` |
-| Predictor trainer against the C model's trainer | bit-exact | every trained set equal after every pass, with back-to-back updates of one pattern, stops, loads and taps at both rails (seeds 1 to 3); at the top level every write-back of every `top_train*` run equal | `make test-det_train`, `make test-top_train_converge` |
+| Predictor trainer against the C model's trainer | bit-exact | every trained set equal after every pass, with back-to-back updates of one pattern, stops, loads and taps at both rails (seeds 1 to 3); at the top level a monitor runs the C model's trainer on every training pass of every `top_train*` test and compares every write-back; in `top_train_converge` all 6 write-backs of each of seeds 1 and 2 are equal | `make test-det_train`, `make test-top_train_converge` |
 | Training from reset predictors on jittered media against the bench's least-squares fit of the same samples | trained set within the fit's tolerance | missed (known failure): 7 and 9 of 16 patterns outside on seeds 1 and 2; later sectors decode with the trained set | `make test-top_train_converge` |
-| Training at the top level: enable and bank switch at a write-back, APB read in its cycle, failed, forced and pressured sectors, a pop and a wedge in a trained sector, reset in a pass | outcomes of the interface and scheduler sections | all seven tests pass (11 seeded runs); 20 back-to-back sectors all trained, delivery delayed by 1,313 cycles on average and 3,321 at most, detector occupancy 43.2% without and 61.4% with training | `make test-top_train_enable top_train_bank top_train_read top_train_skip top_train_erasure top_train_reset top_train_load` |
+| Training at the top level: enable and bank switch at a write-back, APB read in its cycle, failed, forced and pressured sectors, a pop and a wedge in a trained sector, reset in a pass | outcomes of the interface and scheduler sections | all seven tests pass (11 seeded runs, expected values from the specification with step sizes that hold the working set still); 20 back-to-back sectors all trained, delivery delayed by 1,313 cycles on average and 3,321 at most, detector occupancy 43.2% without and 61.4% with training | `make test-top_train_enable top_train_bank top_train_read top_train_skip top_train_erasure top_train_reset top_train_load` |
 | 200 back-to-back sectors with training, zone 7, 5.06 dB, release 1.0's loop | delivered once and in order | all 200 delivered in order and trained on, 4.62 iterations a sector against 4.88 without, 769 cycles of delay on average; one corrected sector with `cycle_slip`; the read without training failed 3 with `cycle_slip` (known failure) | `make train-load-long` |
 | Trained against reset predictors, 400 sectors a point | a gain in dB at the 1e-2 point | none seen: both fail the same 4 of 400 at 3.8 dB (zone 0) and 4.6 dB (zone 7), 9 and 2 on the jitter plant at 6.0 and 7.0 dB; below the point the trained set loses (106 against 37 at 3.0 dB in zone 0, 194 against 17 at 5.5 dB with jitter); the gain at the 1e-2 point was not measured | `make errate-train` |
 | Scheduler proofs with the training pass | ownership, order, nothing lost, release bound | pass at 4 entries (98 s) and at the block's 8 entries (600 s), covers reach a delivery after training and a stopped training pass at step 13 | `make formal-sched formal-sched8 formal-sched_cover formal-sched8_cover` |
@@ -171,7 +171,7 @@ against its RTL with `make equiv-UNIT EQUIV_ROUTED=1`.
 | `flw_servo` | 4,352 | 0 | 855.4 | 34.6 | 1,708.3 | 21.9 | equivalent, in one step (26 s) and module by module |
 | `flw_fmt` | 5,960 | 0 | 1,619.1 | 56.9 | 1,814.0 | 33.5 | equivalent |
 | `flw_sync` | 11,074 | 0 | 909.6 | 53.6 | 1,321.1 | 23.1 | equivalent |
-| `flw_regs` | 12,599 | 0 | 997.1 | 35.0 | 1,297.4 | 27.4 | equivalent |
+| `flw_regs` | 14,788 | 0 | 847.1 | 30.2 | 1,273.1 | 24.4 | equivalent (16 s) |
 | `flw_eq` | 26,343 | 0 | 555.9 | 53.9 | 1,297.9 | 24.4 | equivalent |
 | `flw_sched` | 26,143 | 0 | 934.2 | 57.7 | 1,510.1 | 25.9 | equivalent (66 s) |
 | `flw_wr` | 30,793 | 0 | 972.4 | 46.8 | 1,332.2 | 28.8 | equivalent |
