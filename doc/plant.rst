@@ -314,10 +314,10 @@ table below gives the result with seed 1.
 
 Zones 1 to 6 have not been swept, because the machine time went to the
 error-rate target. The testbench reads at the reset code of 6 in every zone.
-With the chosen codes written before every read, four top-level tests failed
-(``top_case_stats``, ``top_forced``, ``top_forced_finish`` and
-``top_frontend_reset``): the sectors that two of them make hard enough to be
-released by force decoded in time, a gate over no marks was delivered as
+With the chosen codes written before every read, five top-level tests failed
+(``top_case_stats``, ``top_forced``, ``top_forced_finish``, ``top_llr_release``
+and ``top_frontend_reset``): the sectors that three of them make hard enough
+to be released by force decoded in time, a gate over no marks was delivered as
 truncated with SM1 missed rather than without sync, and the reset test's model
 kept the written code across the block's reset.
 The counts of neighbouring codes differ by a few sectors, which is within the

@@ -216,7 +216,7 @@ weakness, with its reason. The failing tests are listed in
 `dv/known_failures.txt`, which CI reports apart.
 
 - The 0.3 dB target is now measured against the floating-point build of the same read chain. It is met in zone 7 on release 1.0's tracking loop (gap -0.02 dB at the calibrated settings, 0.16 dB at the reset settings, `make errate`), but in zone 0 the floating-point build does not cross 1e-2 below 3.5 dB, so there is no gap figure there, and no calibrated crossing has a closed interval. Both builds were measured on release 1.0's loop only: neither the calibrated settings nor the floating-point chain were run again on the short timing-error path, and the loss budget was not run again with its new stages. The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, while the fixed point runs back to back with three passes. It shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. Its sinc interpolator loses 0.013 dB in zone 7, over the 0.01 dB asked of it, because the interpolator's delay line holds only 128 samples ahead. The floating-point detector and decoder on ideal bit-centre samples stay 1.47 dB below the calibrated fixed point in zone 7.
-- The operating SNR is 4.87 dB, from the short path's zone-7 point at the reset settings, but the testbench's `OPERATING_SNR_DB` still holds release 1.0's 5.06 dB, so `top_readback_operating`, `top_load`, `top_train_load` and `make load-long` ran 0.19 dB above it; none of them was run at 4.87 dB. `top_load` and `make load-long` passed at 5.06 dB on release 1.0's loop with no failed sector on seed 1, and other seeds were not run there. The testbench reads at the reset CTLE code, because four top-level tests failed with the swept codes written (plant description, Drive settings). At the swept code of zone 7 the short path's failures sit on a floor of two or three slipped sectors in 3,000 from 3.9 to 4.5 dB.
+- The operating SNR is 4.87 dB, from the short path's zone-7 point at the reset settings, but the testbench's `OPERATING_SNR_DB` still holds release 1.0's 5.06 dB, so `top_readback_operating`, `top_load`, `top_train_load` and `make load-long` ran 0.19 dB above it; none of them was run at 4.87 dB. `top_load` and `make load-long` passed at 5.06 dB on release 1.0's loop with no failed sector on seed 1, and other seeds were not run there. The testbench reads at the reset CTLE code, because five top-level tests failed with the swept codes written (plant description, Drive settings). At the swept code of zone 7 the short path's failures sit on a floor of two or three slipped sectors in 3,000 from 3.9 to 4.5 dB.
 - The short timing-error path misses the binding no-slip figure: at 4.87 dB each zone-7 case slipped 1 sector of 1,000, both flagged (`make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87`), after two attempts, the short path with its gains, gears and taps swept in the model, and a variant that also took the frequency changes in flight off the error, which slipped more (29 of 50 at `KI_SHIFT` 9). The draws of those two slips were not recorded. The first gear holds only about 0.12 to 0.15% of refined frequency error against the 0.175% asked (`make model-rfe-hold`): with every step in flight taken off, the proportional path's hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11), and a frequency step is unseen for 12 cycles. The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side at the lock point of about 0.375 bit that the data path needs. The failure rate and slip share 0.5 and 1.0 dB above each zone's point, and zone 0's point, were not measured on the short path. At 4.6 dB some sectors were flagged `cycle_slip` without a slip in their output positions, which was not examined. The reset gains and taps were set on the reset equalizer and target at PW50/T 1.0.
 - The five-window refinement assumes that the preamble starts between 8 bits before and 4 bits after the cycle after the read gate, as the interface section asks. A gate placed outside that window loads a wrong refinement.
 - The error-rate harness leaves out precompensation and nonlinear transition shift, takes jitter only as an option of `make errate-train`, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate. Zones 1 to 6 have not been swept for their CTLE code and keep code 6.
