@@ -126,7 +126,7 @@ so the tests at the operating SNR below ran 0.19 dB above it.
 | 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | on release 1.0's loop, not run again: 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged `cycle_slip` or released by force; 1.00 detector passes and 4.55 iterations a sector on average (4 to 6); decoder occupancy 35.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 5.06 dB, 295 s) | `make load-long` |
 | Thermal-asperity pop of four units mid-sector | span covers the pop, loops held, next sectors unharmed | flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2) | `make seeds-top_case_ta SEEDS="1 2 3 4 5 6 7 8"`, `make test-top_adapt_ta` |
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
-| Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (4,429 of 4,499) and 98.6% of branches (1,595 of 1,617) over the 207 seed runs that left counts; all 96 cover properties hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (4,429 of 4,499) and 98.6% of branches (1,595 of 1,617) over 207 merged seed runs; all 96 cover properties hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the 8-entry scheduler proof took 255 s and the whole target 9 min 53 s with one job at a load of 10 to 17 | `make formal` |
 | One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset | passes; every control output known after reset | on release 1.0's netlist, not run again: `top_readback` seed 1 passed on the 1,201,931-cell netlist in 178 s; every control output known after reset | `make gls`, `make xsim-netlist` |
 | Whole block at 400 MHz | 2,500 ps with 125 ps to spare | missed: the estimate misses the clock by 88 ps, 272,843 um2, 1,213,243 cells, the latest path inside a CORDIC stage of the interpolator's acquisition (three micro-rotations a cycle), which release 1.0 met with 129 ps and `make synth-flw_itr` alone meets with 171 ps | `make synth-flw_top` |
