@@ -237,6 +237,12 @@ module tb_flw_regs;
     return 32'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
   endfunction
 
+  function automatic predictor_set_t random_set();
+    predictor_set_t set;
+    for (int p = 0; p < PATTERNS; p++) set.pattern[p] = 32'($urandom);
+    return set;
+  endfunction
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -611,7 +617,7 @@ module tb_flw_regs;
     begin
       predictor_set_t trained;
       logic [31:0] old_value;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set   = trained;
       old_value   = 32'h0040_0000;
       train_takes = 0;
@@ -649,7 +655,7 @@ module tb_flw_regs;
     // away and loads the working set in the next cycle
     begin
       predictor_set_t trained;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set = trained;
       write_reg(12'h140, 32'h1122_3344);
       write_reg(12'h00C, 32'h0000_0004);
@@ -677,7 +683,7 @@ module tb_flw_regs;
     // boundary too, is neither written nor taken
     begin
       predictor_set_t trained;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set = trained;
       write_reg(12'h148, 32'h0102_0304);
       write_reg(12'h00C, 32'h0000_0004);
@@ -704,7 +710,7 @@ module tb_flw_regs;
       predictor_set_t trained;
       write_reg(12'h03C, 32'h0008_0840);
       kept = pred_active;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set   = trained;
       train_takes = 0;
       @(negedge clk);
@@ -732,7 +738,7 @@ module tb_flw_regs;
     // A write that clears EN in the boundary cycle: the write-back is made
     begin
       predictor_set_t trained;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set = trained;
       @(negedge clk);
       psel   = 1'b1;
@@ -758,7 +764,7 @@ module tb_flw_regs;
       predictor_set_t kept;
       predictor_set_t trained;
       kept = pred_active;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set   = trained;
       train_takes = 0;
       @(negedge clk);
@@ -775,7 +781,7 @@ module tb_flw_regs;
     // predictor switch there: no write-back, one load of the copied set
     begin
       predictor_set_t trained;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set = trained;
       write_reg(12'h140, 32'h0040_0000);
       write_reg(12'h00C, 32'h0000_0004);
@@ -806,7 +812,7 @@ module tb_flw_regs;
     // applied at the next boundary and wins there
     begin
       predictor_set_t trained;
-      for (int p = 0; p < PATTERNS; p++) trained.pattern[p] = 32'($urandom);
+      trained = random_set();
       train_set = trained;
       write_reg(12'h144, 32'h5566_7788);
       @(negedge clk);
