@@ -58,7 +58,7 @@ Forward stack      8         32      20      two samples and two a-priori values
 Backward stack     8         32      20      two samples and two a-priori values
 Next-segment copy  8         1       256     a-priori values of the next segment
 Window output      8         2       320     assembly and hold of one window
-Trainer set        1         16      66      working predictor set (section 2.7)
+Trainer set        1         16      82      working predictor set (section 2.7)
 ================== ========= ======= ======= ===========================================
 
 The forward metrics hold 57,344 bits of SRAM in all.
@@ -270,25 +270,26 @@ p is listed in the table below.
 ========== ======= ============================ =====================================
 Field      Width   Content                      Register value
 ========== ======= ============================ =====================================
-T1(p)      16      tap P1, signed, 2^-14 units  ``p1`` = T1(p) >> 8
-T2(p)      16      tap P2, signed, 2^-14 units  ``p2`` = T2(p) >> 8
-V(p)       17      variance, 2^-11 NRZ^2 units  none
+T1(p)      20      tap P1, signed, 2^-18 units  ``p1`` = T1(p) >> 12
+T2(p)      20      tap P2, signed, 2^-18 units  ``p2`` = T2(p) >> 12
+V(p)       25      variance, 2^-19 NRZ^2 units  none
 S(p)       8       scale, unsigned Q2.6         ``inv_scale`` = S(p)
 W(p)       8       bias, unsigned               ``bias`` = W(p)
 F(p)       1       V(p) not formed since load   none
 ========== ======= ============================ =====================================
 
-A load sets, for every pattern, T1(p) = 256 P1 + 128 and T2(p) = 256 P2 + 128
-from the taps of the loaded set, so that the register taps read back
-unchanged. The working taps thus carry an offset of half a register step,
-and the register tap T >> 8 is (T - 128) / 256 rounded to nearest. S(p) and W(p)
-take the loaded scale and bias and F(p) is set. While F(p) is set the
-variance of pattern p is taken as R(S(p)), where R(0) = 129,032 and, for
-S = 1 to 255,
+A load sets, for every pattern, T1(p) = 4,096 P1 + 2,048 and
+T2(p) = 4,096 P2 + 2,048 from the taps of the loaded set, so that the
+register taps read back unchanged. The working taps thus carry an offset of
+half a register step, and the register tap T >> 12 is (T - 2,048) / 4,096
+rounded to nearest. S(p) and W(p) take the loaded scale and bias and F(p) is
+set. While F(p) is set the variance of pattern p is taken as 256 R(S(p)),
+where R(0) = 129,032 and, for S = 1 to 255,
 
    R(S) = min(floor((2^23 + S^2) / (2 S^2)), 129,032),
 
-which is 2^22 / S^2 rounded to nearest. R(64) is 1,024 (0.5 NRZ^2).
+which is 2^22 / S^2 rounded to nearest in 2^-11 NRZ^2 units. R(64) is 1,024
+(0.5 NRZ^2).
 
 Bit k of a training pass has the sample y(k) and the decoded bit b(k), which
 is bit 4 of its LLR field. Its noise sample, in 1/32 units with I of section
@@ -304,31 +305,67 @@ the erasure span. The first four bits of the sector and the first four bits
 after the span lack the predecessors that the noise samples need and are
 skipped, and so is every bit of the span. A trained bit k with pattern
 p = {b(k), b(k-1), b(k-2), b(k-3)} (b(k) in bit 3, the pattern B[4:1] of
-section 2.1) is processed in the steps below.
+section 2.1) is processed in the steps below. The rounding used in them is
 
-#. The prediction uses the register taps Q1 = T1(p) >> 8 and Q2 = T2(p) >> 8
-   as they stand after the updates of the trained bits up to k - 2. The update
-   of bit k - 1 is still in the pipeline and is not seen here.
-#. E = 64 n(k) + Q1 n(k-1) + Q2 n(k-2), in 1/2,048 units, and
-   e = sat(E >> 7, -128, 127), in 1/16 units. While no noise sample
-   saturates, E equals 4 F(p) - C(B) of section 2.2 for the branch of the
-   decoded bits, so e is the detector's whitened error w.
-#. T1(p) = sat(T1(p) - rnd(e n(k-1), TAP_STEP), -32,768, 32,767) and
-   T2(p) = sat(T2(p) - rnd(e n(k-2), TAP_STEP), -32,768, 32,767), where
-   rnd(x, s) = (x + 2^(s-1)) >> s for s > 0 and rnd(x, 0) = x. This is
+   rne(x, s) = (x + 2^(s-1) - 1 + x[s]) >> s for s > 0, and rne(x, 0) = x,
+
+where x[s] is bit s of x in two's complement. This is x / 2^s rounded to
+nearest with ties to even.
+
+#. The prediction uses the register taps Q1 = T1(p) >> 12 and
+   Q2 = T2(p) >> 12 as they stand after the updates of the trained bits up to
+   k - 2. The update of bit k - 1 is still in the pipeline and is not seen
+   here.
+#. E = 64 n(k) + Q1 n(k-1) + Q2 n(k-2), in 1/2,048 units. The fine error is
+   f = sat(E >> 3, -2,048, 2,047), in 1/256 units, and the whitened error is
+   e = f >> 4, in 1/16 units (-128 to 127), which equals
+   sat(E >> 7, -128, 127). While no noise sample saturates, E equals
+   4 F(p) - C(B) of section 2.2 for the branch of the decoded bits, so e is
+   the detector's whitened error w.
+#. T1(p) = sat(T1(p) - rne(f n(k-1), TAP_STEP), -524,288, 524,287) and
+   T2(p) = sat(T2(p) - rne(f n(k-2), TAP_STEP), -524,288, 524,287). This is
    P = P - mu e n with mu = 2^-(TAP_STEP + 5).
-#. With a = min(abs(e), 127) and V0 = R(S(p)) when F(p) is set and V(p)
-   otherwise, V(p) = V0 + rnd(8 a^2 - V0, VAR_STEP) and F(p) is cleared. The
-   average of the squared error has the weight 2^-VAR_STEP and stays within
-   0 to 129,032 without saturation.
-#. S(p) and W(p) are taken from the new V(p). When V(p) is below 64,
-   S(p) = 255 and W(p) = 0. Otherwise, with the leading one of V(p) at bit x
-   (6 to 16) and m the four bits below it (bits x - 1 to x - 4), S(p) and
-   W(p) are the entries (x, m) of the tables below.
+#. With a = min(abs(e), 127) and V0 = 256 R(S(p)) when F(p) is set and V(p)
+   otherwise, V(p) = V0 + rne(2,048 a^2 - V0, VAR_STEP) and F(p) is cleared.
+   The average of the squared error has the weight 2^-VAR_STEP and stays
+   within 0 to 33,032,192 without saturation.
+#. S(p) and W(p) are taken from the table variance U = V(p) >> 8, in
+   2^-11 NRZ^2 units. When U is below 64, S(p) = 255 and W(p) = 0. Otherwise,
+   with the leading one of U at bit x (6 to 16) and m the four bits below it
+   (bits x - 1 to x - 4), S(p) and W(p) are the entries (x, m) of the tables
+   below.
 
 Steps 3 to 5 start from the values that the update of the previous trained
 bit of the same pattern left, however close it came, so no update is lost.
-Only the prediction of step 1 lags, by one bit.
+Only the prediction of step 1 lags, by one bit. A delayed update of this kind
+settles on the same mean taps as an immediate one, and the lag only lowers
+the largest step at which the loop is stable.
+
+The working taps hold 12 bits below the register step and are moved by the
+product of the fine error, so the quantum of step 3 is 1/4,096 of a register
+step and small products of quiet, correlated patterns still move the taps.
+The rounding to nearest even has no mean bias.
+The prediction itself uses the register taps, so e is exactly the error that
+the detector will see.
+
+The variance holds 8 bits below the table unit, so it is a leaky average of
+2,048 a^2 with no floor. For a constant input it settles within
+2^(VAR_STEP - 9) table units, half a unit at the reset ``VAR_STEP`` of 8.
+The floor of E >> 7 adds about 8/3 units, so white noise of sigma NRZ trains
+U to about 2,048 sigma^2 + 8/3.
+
+The trained scale follows the inverse of the noise sigma of its pattern.
+With S(p) = 2,048 / sqrt(U) an error of r sigma has the cost 8 r^2 + W(p) in
+step 4 of section 2.2, so the cost reaches its limit of 511 at an error of
+8 sigma whatever the scale (7.5 sigma at the largest bias of 61). A scale
+of 180 thus saturates at an error of 2 NRZ because its sigma is 0.25 NRZ.
+The cost range is 32 nats, twice the clamp of 255 (16 nats) on the
+extrinsic value of section 2.6, and the metric width of section 2.5 does not
+depend on the scale. The scale table is therefore not capped below 255. A
+cap would under-weight the quiet patterns against the noisy ones, which is
+what the pattern-dependent scale is for. Below U = 64 (sigma of 0.18 NRZ)
+the scale stays at 255, so the costs of such patterns are lower than their
+likelihood and the detector is more cautious there.
 
 The tables are generated by ``scripts/gen_train_tables.py``, which also
 writes them into the RTL package ``flw_det_train_pkg``. Entry (x, m) is taken
