@@ -47,6 +47,89 @@ static void ar_sector(flw_rng_t *rng, double a, double sigma, int g1, int g2, ui
   }
 }
 
+/* One trained bit of pattern 0, all bits zero and all samples -12 but y(4) = -10,
+ * so n(4) = 3 and n(3) = n(2) = -5. With the reset taps f = 24 and e = 1. Both
+ * roundings meet a tie: f n = -120 over 2^4 is -7.5 and the variance step
+ * 2,048 - 262,144 over 2^12 is -63.5, which go to -8 and -64. */
+static void check_trainer_rounding(void)
+{
+  static uint8_t bits[FLW_N_BITS];
+  static int8_t samples[FLW_N_BITS];
+  flw_det_cfg_t active;
+  flw_det_cfg_t snapshot;
+  flw_train_cfg_t cfg;
+  flw_train_t train;
+  long updates;
+
+  memset(&active, 0, sizeof(active));
+  memset(&snapshot, 0, sizeof(snapshot));
+  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  for (int k = 0; k < FLW_N_BITS; k++) samples[k] = -12;
+  samples[4] = -10;
+  snapshot.g1 = 10;
+  snapshot.g2 = 1;
+  snapshot.erase_start = 5;
+  snapshot.erase_len = FLW_TRAIN_ROW_BITS - 5;
+  cfg.tap_step = 4;
+  cfg.var_step = 12;
+  cfg.rows = 1;
+
+  flw_train_load(&train, &active);
+  check("trainer: a load sets T = 4,096 P + 2,048", train.t1[0] == 2048 && train.t2[9] == 2048);
+  updates = flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  check("trainer: one trained bit before the erasure", updates == 1);
+  check("trainer: tap tie -7.5 goes to -8 (T 2,056)", train.t1[0] == 2056 && train.t2[0] == 2056);
+  check("trainer: variance tie -63.5 goes to -64 (V 262,080)",
+        train.variance[0] == 262080 && !train.fresh[0] && train.fresh[1]);
+  check("trainer: U 1,023 gives scale 65, bias 22", train.scale[0] == 65 && train.bias[0] == 22);
+}
+
+/* White noise of 0.15 NRZ, where the old arithmetic held every variance at
+ * 128 or more and pulled the taps down by about 3 register steps. The mean
+ * over the patterns is checked, which the LMS spread moves by about 0.2 steps
+ * and 1 table unit. */
+static void check_trainer_bias(void)
+{
+  static uint8_t bits[FLW_N_BITS];
+  static int8_t samples[FLW_N_BITS];
+  flw_det_cfg_t active;
+  flw_det_cfg_t snapshot;
+  flw_train_cfg_t cfg;
+  flw_train_t train;
+  flw_rng_t rng;
+  double sigma = 0.15;
+  double expected = 2048.0 * (sigma * sigma + 1.0 / (12.0 * 64.0)) + 8.0 / 3.0;
+  double tap1 = 0.0, tap2 = 0.0, variance = 0.0;
+
+  memset(&active, 0, sizeof(active));
+  memset(&snapshot, 0, sizeof(snapshot));
+  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  snapshot.g1 = 10;
+  snapshot.g2 = 1;
+  flw_train_default_cfg(&cfg);
+  cfg.rows = 144;
+  cfg.tap_step = 2;
+  flw_rng_seed(&rng, 11);
+  flw_train_load(&train, &active);
+
+  for (int pass = 0; pass < 4; pass++) {
+    ar_sector(&rng, 0.0, sigma, snapshot.g1, snapshot.g2, bits, samples);
+    flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  }
+  flw_train_result(&train, &active);
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    tap1 += active.p1[p] / (double)FLW_PATTERNS;
+    tap2 += active.p2[p] / (double)FLW_PATTERNS;
+    variance += train.variance[p] / 256.0 / FLW_PATTERNS;
+  }
+  printf("trainer: white noise, mean P1 %.2f P2 %.2f, mean U %.1f against %.1f\n", tap1, tap2,
+         variance, expected);
+  check("trainer: white noise leaves the mean taps within 1 of 0",
+        fabs(tap1) <= 1.0 && fabs(tap2) <= 1.0);
+  check("trainer: white noise trains U within 3 of 2,048 sigma^2 + 8/3",
+        fabs(variance - expected) <= 3.0);
+}
+
 /* LMS from the reset predictors on AR noise of a = 0.5. The best predictor
  * would be P1 = -0.5 (-32) and P2 = 0, but the rounding of the samples moves
  * the least-squares fit of these samples to P1 = -31.3 and P2 = -0.6. At a
@@ -108,6 +191,9 @@ static void check_trainer(void)
   check("trainer: an erasure of 100 bits skips 104 more", updates == 3 * 256 - 4 - 104);
   flw_train_load(&train, &active);
   check("trainer: a load drops the pending updates", !train.pending && train.fresh[0]);
+
+  check_trainer_rounding();
+  check_trainer_bias();
 }
 
 int main(void)

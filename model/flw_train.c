@@ -7,8 +7,12 @@
 
 #include "flw_train.h"
 
-#define TAP_MIN      (-32768)
-#define TAP_MAX      32767
+#define TAP_MIN      (-524288)
+#define TAP_MAX      524287
+#define TAP_SHIFT    12
+#define FINE_MIN     (-2048)
+#define FINE_MAX     2047
+#define VAR_SHIFT    8
 #define NOISE_MIN    (-128)
 #define NOISE_MAX    127
 #define SCALE_MAX    255
@@ -31,9 +35,14 @@ static int asr(int value, int shift)
   return value >= 0 ? value >> shift : -((-value + (1 << shift) - 1) >> shift);
 }
 
-static int rnd(int value, int shift)
+/* Nearest, ties to even */
+static int rne(int value, int shift)
 {
-  return shift > 0 ? asr(value + (1 << (shift - 1)), shift) : value;
+  int odd;
+
+  if (shift <= 0) return value;
+  odd = (int)(((unsigned)value >> shift) & 1u);
+  return asr(value + (1 << (shift - 1)) - 1 + odd, shift);
 }
 
 static int nrz(int bit)
@@ -108,8 +117,8 @@ int flw_train_rows(int rows)
 void flw_train_load(flw_train_t *train, const flw_det_cfg_t *active)
 {
   for (int p = 0; p < FLW_PATTERNS; p++) {
-    train->t1[p] = 256 * active->p1[p] + 128;
-    train->t2[p] = 256 * active->p2[p] + 128;
+    train->t1[p] = active->p1[p] * (1 << TAP_SHIFT) + (1 << (TAP_SHIFT - 1));
+    train->t2[p] = active->p2[p] * (1 << TAP_SHIFT) + (1 << (TAP_SHIFT - 1));
     train->scale[p] = active->scale[p];
     train->bias[p] = active->bias[p];
     train->variance[p] = 0;
@@ -122,8 +131,8 @@ void flw_train_load(flw_train_t *train, const flw_det_cfg_t *active)
 void flw_train_result(const flw_train_t *train, flw_det_cfg_t *active)
 {
   for (int p = 0; p < FLW_PATTERNS; p++) {
-    active->p1[p] = asr(train->t1[p], 8);
-    active->p2[p] = asr(train->t2[p], 8);
+    active->p1[p] = asr(train->t1[p], TAP_SHIFT);
+    active->p2[p] = asr(train->t2[p], TAP_SHIFT);
     active->scale[p] = train->scale[p];
     active->bias[p] = train->bias[p];
   }
@@ -131,8 +140,8 @@ void flw_train_result(const flw_train_t *train, flw_det_cfg_t *active)
 
 uint32_t flw_train_word(const flw_train_t *train, int pattern)
 {
-  return (uint32_t)(asr(train->t1[pattern], 8) & 0xFF)
-         | (uint32_t)(asr(train->t2[pattern], 8) & 0xFF) << 8
+  return (uint32_t)(asr(train->t1[pattern], TAP_SHIFT) & 0xFF)
+         | (uint32_t)(asr(train->t2[pattern], TAP_SHIFT) & 0xFF) << 8
          | (uint32_t)(train->scale[pattern] & 0xFF) << 16
          | (uint32_t)(train->bias[pattern] & 0xFF) << 24;
 }
@@ -168,7 +177,7 @@ long flw_train_pass(flw_train_t *train, const flw_train_cfg_t *cfg, const flw_de
 
   for (int k = 4; k < FLW_TRAIN_ROW_BITS * rows; k++) {
     int trained = 1;
-    int p, n0, n1, n2, q1, q2, error, magnitude, v0;
+    int p, n0, n1, n2, q1, q2, fine, error, magnitude, v0;
 
     for (int j = k - 4; j <= k && trained; j++) {
       trained = !erased(snapshot, j);
@@ -183,23 +192,25 @@ long flw_train_pass(flw_train_t *train, const flw_train_cfg_t *cfg, const flw_de
     n0 = noise(snapshot, samples, bits, k);
     n1 = noise(snapshot, samples, bits, k - 1);
     n2 = noise(snapshot, samples, bits, k - 2);
-    q1 = asr(p == last ? last_t1 : train->t1[p], 8);
-    q2 = asr(p == last ? last_t2 : train->t2[p], 8);
-    error = sat(asr(64 * n0 + q1 * n1 + q2 * n2, 7), -128, 127);
+    q1 = asr(p == last ? last_t1 : train->t1[p], TAP_SHIFT);
+    q2 = asr(p == last ? last_t2 : train->t2[p], TAP_SHIFT);
+    fine = sat(asr(64 * n0 + q1 * n1 + q2 * n2, 3), FINE_MIN, FINE_MAX);
+    error = asr(fine, 4);
 
     /* Tap update from the forwarded taps */
     last = p;
     last_t1 = train->t1[p];
     last_t2 = train->t2[p];
-    train->t1[p] = sat(train->t1[p] - rnd(error * n1, cfg->tap_step), TAP_MIN, TAP_MAX);
-    train->t2[p] = sat(train->t2[p] - rnd(error * n2, cfg->tap_step), TAP_MIN, TAP_MAX);
+    train->t1[p] = sat(train->t1[p] - rne(fine * n1, cfg->tap_step), TAP_MIN, TAP_MAX);
+    train->t2[p] = sat(train->t2[p] - rne(fine * n2, cfg->tap_step), TAP_MIN, TAP_MAX);
 
     /* Variance average, scale and bias */
     magnitude = abs(error) > 127 ? 127 : abs(error);
-    v0 = train->fresh[p] ? flw_train_variance_of(train->scale[p]) : train->variance[p];
-    train->variance[p] = v0 + rnd(8 * magnitude * magnitude - v0, cfg->var_step);
+    v0 = train->fresh[p] ? flw_train_variance_of(train->scale[p]) << VAR_SHIFT
+                         : train->variance[p];
+    train->variance[p] = v0 + rne((magnitude * magnitude << 11) - v0, cfg->var_step);
     train->fresh[p] = 0;
-    flw_train_scale_bias(train->variance[p], &train->scale[p], &train->bias[p]);
+    flw_train_scale_bias(train->variance[p] >> VAR_SHIFT, &train->scale[p], &train->bias[p]);
     updates++;
   }
 

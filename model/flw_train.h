@@ -26,9 +26,9 @@ typedef struct {
 
 /* Working set of the 16 patterns */
 typedef struct {
-  int t1[FLW_PATTERNS];     /* taps, 2^-14 units */
+  int t1[FLW_PATTERNS];     /* taps, 2^-18 units */
   int t2[FLW_PATTERNS];
-  int variance[FLW_PATTERNS];  /* 2^-11 NRZ^2 units */
+  int variance[FLW_PATTERNS];  /* 2^-19 NRZ^2 units */
   int scale[FLW_PATTERNS];
   int bias[FLW_PATTERNS];
   int fresh[FLW_PATTERNS];  /* variance not formed since the load */
@@ -42,10 +42,10 @@ void flw_train_default_cfg(flw_train_cfg_t *cfg);
 /* Rows a pass reads, from the register value */
 int flw_train_rows(int rows);
 
-/* Variance of a scale after a load, R(S) */
+/* Variance of a scale after a load, R(S), 2^-11 NRZ^2 units */
 int flw_train_variance_of(int scale);
 
-/* Scale and bias of a working variance */
+/* Scale and bias of a table variance U, 2^-11 NRZ^2 units */
 void flw_train_scale_bias(int variance, int *scale, int *bias);
 
 /* Loads the working set from the predictors of an active set */
