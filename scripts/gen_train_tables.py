@@ -14,8 +14,8 @@ import math
 import pathlib
 import sys
 
-VAR_W = 17              # working variance, units of 2^-11 NRZ^2
-VAR_MAX = 8 * 127 * 127  # largest working variance
+VAR_W = 17              # table variance, working variance >> 8, 2^-11 NRZ^2
+VAR_MAX = 8 * 127 * 127  # largest table variance
 EXP_FIRST = 6           # smallest exponent in the tables
 EXP_LAST = VAR_W - 1
 MANT_W = 4              # variance bits below the leading one

@@ -152,8 +152,9 @@ module tb_flw_det_train;
       return x < lo ? lo : (x > hi ? hi : x);
     endfunction
 
-    static function int rnd(int x, int s);
-      return s == 0 ? x : (x + (1 <<< (s - 1))) >>> s;
+    // Nearest, ties to even
+    static function int rne(int x, int s);
+      return s == 0 ? x : (x + (1 <<< (s - 1)) - 1 + ((x >>> s) & 1)) >>> s;
     endfunction
 
     static function int nrz(int b);
@@ -184,8 +185,8 @@ module tb_flw_det_train;
 
     function void load(predictor_set_t set);
       for (int p = 0; p < PATTERNS; p++) begin
-        tap1[p]  = 256 * int'($signed(set.pattern[p].p1)) + 128;
-        tap2[p]  = 256 * int'($signed(set.pattern[p].p2)) + 128;
+        tap1[p]  = 4096 * int'($signed(set.pattern[p].p1)) + 2048;
+        tap2[p]  = 4096 * int'($signed(set.pattern[p].p2)) + 2048;
         scale[p] = int'(set.pattern[p].inv_scale);
         bias[p]  = int'(set.pattern[p].bias);
         fresh[p] = 1'b1;
@@ -195,8 +196,8 @@ module tb_flw_det_train;
     function predictor_set_t register_set();
       predictor_set_t set;
       for (int p = 0; p < PATTERNS; p++) begin
-        set.pattern[p].p1 = PRED_W'(tap1[p] >>> 8);
-        set.pattern[p].p2 = PRED_W'(tap2[p] >>> 8);
+        set.pattern[p].p1 = PRED_W'(tap1[p] >>> 12);
+        set.pattern[p].p2 = PRED_W'(tap2[p] >>> 12);
         set.pattern[p].inv_scale = NOISE_W'(scale[p]);
         set.pattern[p].bias = NOISE_W'(bias[p]);
       end
@@ -227,27 +228,28 @@ module tb_flw_det_train;
         ideal = 32 * nrz(b[k]) + (k >= 1 ? g1 * nrz(b[k-1]) : 0) + (k >= 2 ? g2 * nrz(b[k-2]) : 0);
         noise[k] = sat(4 * y[k] - ideal, -128, 127);
         if (!erased && run_length >= 4) begin
-          int p, q1, q2, e, a, v0;
+          int p, q1, q2, f, e, a, v0;
           p = (b[k] << 3) | (b[k-1] << 2) | (b[k-2] << 1) | b[k-3];
           if (last_bit == k - 1 && last_pattern == p) begin
-            q1 = last_tap1 >>> 8;
-            q2 = last_tap2 >>> 8;
+            q1 = last_tap1 >>> 12;
+            q2 = last_tap2 >>> 12;
           end else begin
-            q1 = tap1[p] >>> 8;
-            q2 = tap2[p] >>> 8;
+            q1 = tap1[p] >>> 12;
+            q2 = tap2[p] >>> 12;
           end
+          f = sat((64 * noise[k] + q1 * noise[k-1] + q2 * noise[k-2]) >>> 3, -2048, 2047);
           e = sat((64 * noise[k] + q1 * noise[k-1] + q2 * noise[k-2]) >>> 7, -128, 127);
           last_bit = k;
           last_pattern = p;
           last_tap1 = tap1[p];
           last_tap2 = tap2[p];
-          tap1[p] = sat(tap1[p] - rnd(e * noise[k-1], tap_step), -32768, 32767);
-          tap2[p] = sat(tap2[p] - rnd(e * noise[k-2], tap_step), -32768, 32767);
+          tap1[p] = sat(tap1[p] - rne(f * noise[k-1], tap_step), -524288, 524287);
+          tap2[p] = sat(tap2[p] - rne(f * noise[k-2], tap_step), -524288, 524287);
           a = e < -127 ? 127 : (e < 0 ? -e : e);
-          v0 = fresh[p] ? variance_of(scale[p]) : variance[p];
-          variance[p] = v0 + rnd(8 * a * a - v0, var_step);
+          v0 = fresh[p] ? 256 * variance_of(scale[p]) : variance[p];
+          variance[p] = v0 + rne(2048 * a * a - v0, var_step);
           fresh[p] = 1'b0;
-          tables(variance[p], scale[p], bias[p]);
+          tables(variance[p] >>> 8, scale[p], bias[p]);
           updates++;
         end
         run_length = erased ? 0 : run_length + 1;

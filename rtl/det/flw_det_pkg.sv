@@ -155,7 +155,7 @@ package flw_det_pkg;
   localparam int unsigned TRAIN_FIELD_CYCLE = BUF_READ_LATENCY + 1;  // first field taken
   localparam int unsigned TRAIN_LATENCY = 4;  // field register to the done
   localparam int unsigned NOISE_SAMPLE_W = 8;  // noise sample, 1/32 units
-  localparam int unsigned WTAP_W = 16;  // working tap, 2^-14 units
+  localparam int unsigned WTAP_W = 20;  // working tap, 2^-18 units
   localparam int unsigned WTAP_FRAC = WTAP_W - PRED_W;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned TRAIN_RUN = 4;  // predecessors of a trained bit

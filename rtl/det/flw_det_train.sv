@@ -24,20 +24,30 @@ module flw_det_train
 
   localparam int unsigned PATTERN_W = $clog2(PATTERNS);
   localparam int unsigned RUN_W = $clog2(TRAIN_RUN + 1);
-  localparam int unsigned VAR_W = TRAIN_VAR_W;
+  localparam int unsigned FINE_W = 12;  // fine error, 1/256 units
+  localparam int unsigned FINE_SHIFT = 3;
+  localparam int unsigned VAR_FRAC = 8;  // variance bits below the table unit
+  localparam int unsigned VAR_W = TRAIN_VAR_W + VAR_FRAC;
   localparam int unsigned DIFF_W = IDEAL_W + 1;
   localparam int unsigned PROD_W = 2 * NOISE_SAMPLE_W;
   localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned GRAD_W = FINE_W + NOISE_SAMPLE_W;
   localparam int unsigned SQUARE_W = 2 * WHITE_W;
-  localparam int unsigned ROUND_W = 20;
+  localparam int unsigned SQUARE_SHIFT = 11;
+  localparam int unsigned TAP_ROUND_W = WTAP_W + 2;
+  localparam int unsigned VAR_ROUND_W = VAR_W + 2;
   localparam int unsigned WHITE_MAX = 2 ** WHITE_W - 1;
   localparam int unsigned FLOOR_VAR = 2 ** TRAIN_EXP_FIRST;
   localparam int unsigned EXP_W = $clog2(TRAIN_EXPS);
   localparam int WTAP_MAX = 2 ** (WTAP_W - 1) - 1;
   localparam int WTAP_MIN = -WTAP_MAX - 1;
+  localparam int FINE_MAX = 2 ** (FINE_W - 1) - 1;
+  localparam int FINE_MIN = -FINE_MAX - 1;
+  localparam longint VAR_MAX = longint'(TRAIN_VAR_MAX) <<< VAR_FRAC;
 
   typedef logic signed [NOISE_SAMPLE_W-1:0] noise_t;
   typedef logic signed [WTAP_W-1:0] wtap_t;
+  typedef logic signed [FINE_W-1:0] fine_t;
   typedef logic signed [ERR_W-1:0] error_t;
   typedef logic [PATTERN_W-1:0] pattern_t;
 
@@ -206,7 +216,7 @@ module flw_det_train
 
   logic s3_valid_r;
   pattern_t s3_pattern_r;
-  error_t s3_error_r;
+  fine_t s3_fine_r;
   noise_t s3_noise1_r;
   noise_t s3_noise2_r;
 
@@ -221,18 +231,18 @@ module flw_det_train
   always_ff @(posedge i_clk) begin
     logic signed [PROD_W-1:0] product1;
     logic signed [PROD_W-1:0] product2;
-    logic signed [ SUM_W-1:0] sum;
-    logic signed [ SUM_W-8:0] shifted;
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-FINE_SHIFT-1:0] shifted;
     product1 = s2_tap1_r * s2_noise1_r;
     product2 = s2_tap2_r * s2_noise2_r;
     sum = (SUM_W'(s2_noise0_r) <<< 6) + SUM_W'(product1) + SUM_W'(product2);
-    shifted = (SUM_W - 7)'(sum >>> 7);
-    if (int'(shifted) > 127) begin
-      s3_error_r <= 8'sd127;
-    end else if (int'(shifted) < -128) begin
-      s3_error_r <= -8'sd128;
+    shifted = (SUM_W - FINE_SHIFT)'(sum >>> FINE_SHIFT);
+    if (int'(shifted) > FINE_MAX) begin
+      s3_fine_r <= fine_t'(FINE_MAX);
+    end else if (int'(shifted) < FINE_MIN) begin
+      s3_fine_r <= fine_t'(FINE_MIN);
     end else begin
-      s3_error_r <= ERR_W'(shifted);
+      s3_fine_r <= fine_t'(shifted);
     end
     s3_pattern_r <= s2_pattern_r;
     s3_noise1_r  <= s2_noise1_r;
@@ -243,19 +253,30 @@ module flw_det_train
   // T3: tap update and squared error
   // ===========================================================================
 
-  // Round half up after an arithmetic shift right
-  function automatic logic signed [ROUND_W-1:0] round_shift(logic signed [ROUND_W-1:0] value,
-                                                            logic [STEP_W-1:0] shift);
-    logic signed [ROUND_W-1:0] half;
-    half = (shift == '0) ? '0 : (ROUND_W'(1) <<< (shift - 1'b1));
-    return (value + half) >>> shift;
+  // Round to nearest even after an arithmetic shift right
+  function automatic logic signed [TAP_ROUND_W-1:0] tap_round(logic signed [TAP_ROUND_W-1:0] value,
+                                                              logic [STEP_W-1:0] shift);
+    logic signed [TAP_ROUND_W-1:0] half;
+    logic signed [TAP_ROUND_W-1:0] odd;
+    half = (shift == '0) ? '0 : (TAP_ROUND_W'(1) <<< (shift - 1'b1)) - 1'b1;
+    odd  = (shift == '0) ? '0 : TAP_ROUND_W'((value >>> shift) & TAP_ROUND_W'(1));
+    return (value + half + odd) >>> shift;
   endfunction
 
-  function automatic wtap_t tap_update(wtap_t tap, logic signed [PROD_W-1:0] gradient,
+  function automatic logic signed [VAR_ROUND_W-1:0] var_round(logic signed [VAR_ROUND_W-1:0] value,
+                                                              logic [STEP_W-1:0] shift);
+    logic signed [VAR_ROUND_W-1:0] half;
+    logic signed [VAR_ROUND_W-1:0] odd;
+    half = (shift == '0) ? '0 : (VAR_ROUND_W'(1) <<< (shift - 1'b1)) - 1'b1;
+    odd  = (shift == '0) ? '0 : VAR_ROUND_W'((value >>> shift) & VAR_ROUND_W'(1));
+    return (value + half + odd) >>> shift;
+  endfunction
+
+  function automatic wtap_t tap_update(wtap_t tap, logic signed [GRAD_W-1:0] gradient,
                                        logic [STEP_W-1:0] shift);
-    logic signed [ROUND_W-1:0] moved;
+    logic signed [TAP_ROUND_W-1:0] moved;
     wtap_t result;
-    moved = ROUND_W'(tap) - round_shift(ROUND_W'(gradient), shift);
+    moved = TAP_ROUND_W'(tap) - tap_round(TAP_ROUND_W'(gradient), shift);
     if (int'(moved) > WTAP_MAX) begin
       result = wtap_t'(WTAP_MAX);
     end else if (int'(moved) < WTAP_MIN) begin
@@ -268,22 +289,26 @@ module flw_det_train
 
   wtap_t tap1_new;
   wtap_t tap2_new;
+  error_t error;
   logic [SQUARE_W-1:0] square;
 
+  // The whitened error is the fine error without its four lowest bits
+  assign error = s3_fine_r[FINE_W-1-:ERR_W];
+
   always_comb begin
-    logic signed [PROD_W-1:0] gradient1;
-    logic signed [PROD_W-1:0] gradient2;
+    logic signed [GRAD_W-1:0] gradient1;
+    logic signed [GRAD_W-1:0] gradient2;
     logic [WHITE_W-1:0] magnitude;
-    gradient1 = s3_error_r * s3_noise1_r;
-    gradient2 = s3_error_r * s3_noise2_r;
+    gradient1 = s3_fine_r * s3_noise1_r;
+    gradient2 = s3_fine_r * s3_noise2_r;
     tap1_new  = tap_update(tap1_r[s3_pattern_r], gradient1, tap_step_r);
     tap2_new  = tap_update(tap2_r[s3_pattern_r], gradient2, tap_step_r);
-    if (s3_error_r == -8'sd128) begin
+    if (error == -8'sd128) begin
       magnitude = WHITE_W'(WHITE_MAX);
-    end else if (s3_error_r[ERR_W-1]) begin
-      magnitude = WHITE_W'(-s3_error_r);
+    end else if (error[ERR_W-1]) begin
+      magnitude = WHITE_W'(-error);
     end else begin
-      magnitude = WHITE_W'(s3_error_r);
+      magnitude = WHITE_W'(error);
     end
     square = magnitude * magnitude;
   end
@@ -307,7 +332,7 @@ module flw_det_train
     if (write4 && (s4_pattern_r == s3_pattern_r)) begin
       var_old = var_new;
     end else if (fresh_r[s3_pattern_r]) begin
-      var_old = VAR_W'(TRAIN_VARIANCE[scale_r[s3_pattern_r]]);
+      var_old = VAR_W'(TRAIN_VARIANCE[scale_r[s3_pattern_r]]) <<< VAR_FRAC;
     end else begin
       var_old = var_r[s3_pattern_r];
     end
@@ -331,12 +356,12 @@ module flw_det_train
   // T4: variance average
   // ===========================================================================
 
-  logic signed [ROUND_W-1:0] var_sum;
+  logic signed [VAR_ROUND_W-1:0] var_sum;
 
   always_comb begin
-    logic signed [ROUND_W-1:0] var_diff;
-    var_diff = (ROUND_W'(s4_square_r) <<< 3) - ROUND_W'(s4_var_old_r);
-    var_sum  = ROUND_W'(s4_var_old_r) + round_shift(var_diff, var_step_r);
+    logic signed [VAR_ROUND_W-1:0] var_diff;
+    var_diff = (VAR_ROUND_W'(s4_square_r) <<< SQUARE_SHIFT) - VAR_ROUND_W'(s4_var_old_r);
+    var_sum  = VAR_ROUND_W'(s4_var_old_r) + var_round(var_diff, var_step_r);
     var_new  = VAR_W'(var_sum);
   end
 
@@ -344,7 +369,7 @@ module flw_det_train
 
   logic s5_valid_r;
   pattern_t s5_pattern_r;
-  logic [VAR_W-1:0] s5_var_r;
+  logic [TRAIN_VAR_W-1:0] s5_var_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -356,7 +381,7 @@ module flw_det_train
 
   always_ff @(posedge i_clk) begin
     s5_pattern_r <= s4_pattern_r;
-    s5_var_r     <= var_new;
+    s5_var_r     <= var_new[VAR_W-1:VAR_FRAC];
   end
 
   // ===========================================================================
@@ -376,7 +401,7 @@ module flw_det_train
     found = 1'b0;
     exponent = 0;
     mantissa = '0;
-    for (int b = VAR_W - 1; b >= int'(TRAIN_EXP_FIRST); b--) begin
+    for (int b = TRAIN_VAR_W - 1; b >= int'(TRAIN_EXP_FIRST); b--) begin
       if (!found && s5_var_r[b]) begin
         found = 1'b1;
         exponent = EXP_W'(b - int'(TRAIN_EXP_FIRST));
@@ -443,7 +468,7 @@ module flw_det_train
 
   a_variance_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write4 |-> (var_sum >= 0) && (int'(var_sum) <= int'(TRAIN_VAR_MAX)));
+      write4 |-> (var_sum >= 0) && (longint'(var_sum) <= VAR_MAX));
 
   a_table_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
