@@ -789,12 +789,14 @@ The test below is registered in ``dv/top/tests_train_model.mk``.
        steps of the fit, the LMS spread at mu = 2^-(TAP_STEP + 5) and the
        fit's error power J, plus 64 abs(P) exp(-mu lambda N) for the slowest
        mode after N updates of the pattern (lambda the smaller eigenvalue of
-       its noise correlation) and one step for the floor of T >> 8. The
-       variance, 2,048 J + 8/3 in the trainer's units (8/3 from the floor of
-       e to 1/16), gets 4 sqrt(w / (2 - w)) sd(8 a^2) + 3 with w =
+       its noise correlation) and one step for the floor of T >> 12. The
+       variance, 2,048 J + 8/3 in the units of the tables (8/3 from the
+       floor of e to 1/16), gets 4 sqrt(w / (2 - w)) sd(8 a^2) + 3 with w =
        2^-VAR_STEP and the spread sd of the squared error taken from the
        fit's residuals, and the scale and bias must lie between the table
-       entries of the two ends of that interval.
+       entries of the two ends of that interval. Both seeds pass, with all
+       16 patterns inside these limits and every write-back equal to the C
+       model's.
 
 Code coverage
 =============

@@ -453,7 +453,7 @@ endfunction
 // and lambda the smaller eigenvalue of the pattern's 2x2 noise correlation:
 //   tap, register steps: 4 * 64 * sqrt(mu J / 2) + 64 |P| exp(-mu lambda N) + 1
 //     (the LMS steady-state spread, the unfinished part of the slowest mode
-//     after N updates of the pattern, and the floor of T >> 8)
+//     after N updates of the pattern, and the floor of T >> 12)
 //   variance, 2^-11 NRZ^2: 4 * sqrt(w / (2 - w)) * sd(8 a^2) + 3, w = 2^-VAR_STEP
 //     (the spread of the leaky average over the squared error, with sd taken
 //     from the residuals of the fit, and the floor of e to 1/16, which adds
