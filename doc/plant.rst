@@ -148,10 +148,14 @@ for trained scales of about 130. The target asks for the gain in dB at the
 
 The gain was not measured. Full runs of three points a curve did not fit in
 the time of the machine, and single points at 400 sectors, seed 1, were run
-instead with ``make errate-train ERRATE_SECTORS=400`` and one SNR in each
-``TRAIN_SNRS_*`` variable, and at 3.0 and 4.0 dB (AWGN, zones 0 and 7) and
-5.5 dB (jitter, zone 0) with the runner by hand and the same options.
-They are given in the table below as failed sectors of 400.
+instead with the trainer of the detector section (Predictor training), whose
+taps and variance are kept in 2^-18 and 2^-19 units. They were run with
+``make errate-train ERRATE_SECTORS=400`` and 3.8, 4.6, 6.0 and 7.0 dB in
+``TRAIN_SNRS_0``, ``TRAIN_SNRS_7``, ``TRAIN_JITTER_SNRS_0`` and
+``TRAIN_JITTER_SNRS_7``, and again with 3.0 dB (AWGN) and 5.5 dB (jitter) in
+zone 0 alone. With one point a curve the target's gap step finds no crossing
+and the target fails. The points are given in the table below as failed
+sectors of 400.
 
 .. list-table:: Failed sectors of 400, reset and trained predictors
    :header-rows: 1
@@ -165,18 +169,13 @@ They are given in the table below as failed sectors of 400.
    * - AWGN, zone 0
      - 3.0 dB
      - 37
-     - 106
+     - 195
      - 10
    * - AWGN, zone 0
      - 3.8 dB
      - 4
      - 4
      - 4
-   * - AWGN, zone 7
-     - 4.0 dB
-     - 395
-     - 398
-     - 13
    * - AWGN, zone 7
      - 4.6 dB
      - 4
@@ -185,7 +184,7 @@ They are given in the table below as failed sectors of 400.
    * - Jitter, zone 0
      - 5.5 dB
      - 17
-     - 194
+     - 28
      - 11
    * - Jitter, zone 0
      - 6.0 dB
@@ -200,15 +199,17 @@ They are given in the table below as failed sectors of 400.
 
 Near the 1e-2 point both sets fail the same sectors, which have slipped or
 lost their sync mark, so training gives no gain there. Below it the trained
-set loses: at 3.0 dB in zone 0 it fails nearly three times as many sectors,
-and at 5.5 dB on the jitter plant 194 against 17, most of them released by
-force because their decoding takes longer. At 4.0 dB in zone 7 the decoder's
-throughput fails nearly every sector with either set. With K_EXT at its reset value
-of 8 the trained set also lost at 6.0 dB on the jitter plant in zone 0, 26
-failures of 200 against 6 with the reset set (runs of the runner by hand). The trained scales of 100 to
-180 make the branch cost reach its limit of 511 at an error of about 2 NRZ,
-where the reset scale reaches it at about 5.7 NRZ, which is the likely cause
-and is not yet confirmed.
+set still loses with K_EXT 2. At 3.0 dB in zone 0 it fails 195 sectors
+against 37 and releases 203 by force against 31, and at 5.5 dB on the jitter
+plant it fails 28 against 17. At 3.0 dB the set is trained on 11 of its 20 sectors, those
+that converged, and its scales come out at 91 to 108 rather than the 130 that
+K_EXT 2 was chosen for, so its LLRs are about 0.6 times those of the reset
+set. With K_EXT 3 the trained set fails the same 37 sectors as the reset set
+(the runner by hand with the same options). The branch cost reaches its
+limit at the same multiple of the noise sigma whatever the scale (detector
+section, Predictor training), so clipped costs no longer explain the loss.
+The point at 4.0 dB in zone 7, where the decoder's throughput failed nearly
+every sector with either set, was not run with this trainer.
 
 Operating point
 ---------------
