@@ -214,6 +214,6 @@ weakness, with its reason. The failing tests are listed in
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (`make model-eq-loops EQ_LOOPS_SECTORS=40`). `flw_eq` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
-- The top-level training tests `top_train_enable` and `top_train_erasure` fail on seed 1 (run by hand on the bench of this release) on their own expected write-back, while the trainer monitor finds every write-back equal to the C model's. They expect a pass at `TAP_STEP` and `VAR_STEP` 15 to leave each touched pattern at the table entry of its loaded scale, and the edge scales at `VAR_STEP` 12 to move only for a bit of a pop. With the variance in 2^-19 units no step size holds it still (C model: the reset scale 64 trains to 65 in 8 rows at step 15, the edge scales 74, 81, 88 and 97 move by one or two entries in 16 rows at step 12). Their expected sets need the trainer's arithmetic; the other training tests were not run with it.
+- The top-level training tests `top_train_enable`, `top_train_bank`, `top_train_read`, `top_train_skip`, `top_train_reset` and `top_train_erasure` fail on seed 1 (run by hand on the bench of this release) on their own expected write-back, while the trainer monitor finds every write-back equal to the C model's. They expect a pass at `TAP_STEP` and `VAR_STEP` 15 to leave each touched pattern at the table entry of its loaded scale, and the edge scales at `VAR_STEP` 12 to move only for a bit of a pop. With the variance in 2^-19 units no step size holds it still (C model: the reset scale 64 trains to 65 in 8 rows at step 15, the edge scales 74, 81, 88 and 97 move by one or two entries in 16 rows at step 12). Their expected sets need the trainer's arithmetic. Their other seeds were not run, and `top_train_load` passed on seed 1.
 - Trained predictors gave no gain in the error-rate runs that were made (`make errate-train` at single points of 400 sectors, plant description, Trained predictors): near the 1e-2 point both sets fail the same slipped sectors, and below it the trained set lost with K_EXT 2 (195 of 400 sectors against 37 at 3.0 dB in zone 0, 28 against 17 at 5.5 dB on the jitter plant). At 3.0 dB its scales of 91 to 108 ask for a K_EXT near 3, and with 3 it failed the same 37 sectors as the reset set. The gain in dB at the 1e-2 point was not measured.
 - CI time: the aim of ten minutes on 8 cores is not met. `.ci/run` on a clean clone of this release, with an empty ccache and an empty HOME, took 13.4 minutes (805 s) on the 8-core machine with nothing else running: lint and elaboration clean, 180 test runs passed, coverage met, 8 proofs passed, and of the mutants 35 killed, 2 proved equivalent and 1 waived. A 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
