@@ -241,8 +241,7 @@ weakness, with its reason. The failing tests are listed in
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (`make model-eq-loops EQ_LOOPS_SECTORS=40`). `flw_eq` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
 - Whole-block synthesis misses the clock: the estimate of `make synth-flw_top` is 88 ps short of 2,500 ps, where release 1.0 kept 129 ps. The latest path runs through one cycle of the interpolator acquisition's CORDIC, which takes three micro-rotations a cycle; `flw_itr` alone keeps 171 ps and its layout 317 ps at WC, so the miss comes from the larger block's wire estimate. Two micro-rotations a cycle would add cycles to the acquisition's timing in the specification and the C model, and were not tried. The block's netlist runs (`make gls`, `make xsim-netlist`) were not repeated on the new netlist.
-- `top_train_converge` fails on seeds 1 and 2 and is a known failure. Its trained set matches the C model's trainer at every write-back, but 7 and 9 of 16 patterns miss the least-squares fit of the same samples. The working variance cannot fall below about 128 at the reset `VAR_STEP` of 8, because rnd(8 a^2 - V, 8) is zero whenever 8 a^2 - V is -128 or more, so patterns with noise below about 0.25 NRZ keep a scale of 173 to 178 where the fit asks for 185 or more (C model: 132 against 51 expected at 0.15 NRZ, 91 against 87 at `VAR_STEP` 4). Taps of patterns 7, 10, 14 and 15 lie 6 to 10 register steps off the fit taken over all six training sectors, in the same direction on both seeds. A probe of the C model's trainer on strongly correlated small noise shows a bias of about 3 steps in the update's rounding, which explains part of it; the rest was not found.
-- Trained predictors gave no gain in the error-rate runs that were made (`make errate-train` at single points of 400 sectors, plant description, Trained predictors): near the 1e-2 point both sets fail the same slipped sectors, and below it the trained set lost (106 of 400 sectors against 37 at 3.0 dB in zone 0, 194 against 17 at 5.5 dB on the jitter plant). The gain in dB at the 1e-2 point was not measured. The trained scales of 100 to 180 bring the branch cost to its limit of 511 at an error of about 2 NRZ, against 5.7 NRZ at the reset scale, and `DET_CFG.K_EXT` must be lowered by about (64 / S)^2 for a mean trained scale S (detector section); the error-rate runs used `K_EXT` 2.
-- The cause of the convergence miss is the trainer's working resolution: the variance is kept in 2^-11 NRZ^2 units and moves by rnd(8 a^2 - V, VAR_STEP), which has a dead band of 2^(VAR_STEP-1), and the taps are kept in 2^-14 units, so small products of error and noise round to nothing in a biased way. A trainer with the variance kept in 2^-19 units without the floor and the taps in 2^-18 units moved by a finer error, both rounded to nearest even, was built with its C model and brought all 16 patterns of the convergence test inside the fit on seeds 1 and 2, with 82 working bits a pattern instead of 66 (1,486 registers, 132 ps to spare). It is not in the block, because six of the top-level training tests take their expected write-backs from step sizes that leave the present working set still, which the finer units never do, and those tests would first have to take their expected sets from the C model.
 - Training: the trainer has 1,218 registers against the plan's about 1,000, because the 16 scales and biases are held in flops. A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one (`top_train_load`: 3,321 cycles at most against a 2,056-cycle pass); the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. Not tested at the top level: a training pass stopped by pressure, a pass that ends in a boundary cycle, and the load of the working set at reset apart from the load of an enable write. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured.
 - CI time, against the requirements' aim of half an hour for the full set: a `.ci/run` of this tree as it stood before the testbench's CTLE codes were taken back and one bench connection was mended took 54 minutes on the 8-core machine, while other runs kept its load at 12 to 28. Lint, elaboration and all 8 proofs passed there, and the 38 mutant rows of that state gave 35 killed, 2 proved equivalent and 1 waived; 11 test runs failed, the ones those two changes mend. Release 1.0's clean run on the idle machine took 13.4 minutes (805 s). The final tree has not been timed on an idle machine, and a 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
+- The top-level training tests `top_train_enable`, `top_train_bank`, `top_train_read`, `top_train_skip`, `top_train_reset` and `top_train_erasure` fail on seed 1 (run by hand on the bench of this release) on their own expected write-back, while the trainer monitor finds every write-back equal to the C model's. They expect a pass at `TAP_STEP` and `VAR_STEP` 15 to leave each touched pattern at the table entry of its loaded scale, and the edge scales at `VAR_STEP` 12 to move only for a bit of a pop. With the variance in 2^-19 units no step size holds it still (C model: the reset scale 64 trains to 65 in 8 rows at step 15, the edge scales 74, 81, 88 and 97 move by one or two entries in 16 rows at step 12). Their expected sets need the trainer's arithmetic. Their other seeds were not run, and `top_train_load` passed on seed 1.
+- Trained predictors gave no gain in the error-rate runs that were made (`make errate-train` at single points of 400 sectors, plant description, Trained predictors): near the 1e-2 point both sets fail the same slipped sectors, and below it the trained set lost with K_EXT 2 (195 of 400 sectors against 37 at 3.0 dB in zone 0, 28 against 17 at 5.5 dB on the jitter plant). At 3.0 dB its scales of 91 to 108 ask for a K_EXT near 3, and with 3 it failed the same 37 sectors as the reset set. The gain in dB at the 1e-2 point was not measured.
