@@ -130,6 +130,196 @@ static void check_trainer_bias(void)
         fabs(variance - expected) <= 3.0);
 }
 
+/* Ties of both signs, odd and even, and the shift of zero */
+static void check_trainer_round(void)
+{
+  static const int cases[][3] = {
+    {24, 4, 2},   {40, 4, 2},   {-24, 4, -2}, {-40, 4, -2}, {8, 4, 0},     {-8, 4, 0},
+    {120, 4, 8},  {-104, 4, -6}, {7, 4, 0},   {9, 4, 1},    {-9, 4, -1},   {-7, 0, -7},
+    {6144, 12, 2}, {-6144, 12, -2}, {10240, 12, 2}, {3, 1, 2},  {-3, 1, -2}, {1, 1, 0}
+  };
+  int ok = 1;
+
+  for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    int seen = flw_train_round(cases[i][0], cases[i][1]);
+    if (seen != cases[i][2]) {
+      printf("trainer: rne(%d, %d) = %d, expected %d\n", cases[i][0], cases[i][1], seen,
+             cases[i][2]);
+      ok = 0;
+    }
+  }
+  check("trainer: rne ties to even on both signs, rne(x, 0) = x", ok);
+}
+
+/* Three trained bits 4 to 6 of pattern 0 on a zero target, every noise
+ * sample 20 (y = -3), TAP_STEP 0 and VAR_STEP 1. Bit 4 moves the taps by
+ * -3,200 to -1,152, a register tap of -1, which bit 5 must not see and bit 6
+ * must. Bit 5 thus predicts with 0 (f 160) and bit 6 with -1 (f 155). Seeing
+ * the update one bit early would leave T1 at -7,252. The variance runs
+ * 262,144, 233,472, 219,136, 192,512 from F set, so U ends at 752, entry
+ * (9, 7) with scale 75 and bias 20. */
+static void check_trainer_lag(void)
+{
+  static uint8_t bits[FLW_N_BITS];
+  static int8_t samples[FLW_N_BITS];
+  flw_det_cfg_t active;
+  flw_det_cfg_t snapshot;
+  flw_train_cfg_t cfg;
+  flw_train_t train;
+  long updates;
+
+  memset(&active, 0, sizeof(active));
+  memset(&snapshot, 0, sizeof(snapshot));
+  memset(bits, 0, sizeof(bits));
+  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  for (int k = 0; k < FLW_N_BITS; k++) samples[k] = -3;
+  snapshot.erase_start = 7;
+  snapshot.erase_len = FLW_TRAIN_ROW_BITS - 7;
+  cfg.tap_step = 0;
+  cfg.var_step = 1;
+  cfg.rows = 1;
+
+  flw_train_load(&train, &active);
+  updates = flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  check("trainer: lag case trains bits 4 to 6", updates == 3);
+  check("trainer: bit 6 sees the update of bit 4, not of bit 5 (T -7,452)",
+        train.t1[0] == -7452 && train.t2[0] == -7452);
+  check("trainer: variance from V after the first update (V 192,512)",
+        train.variance[0] == 192512 && !train.fresh[0]);
+  check("trainer: U 752 gives entry (9, 7), word 144BFEFE",
+        flw_train_word(&train, 0) == 0x144BFEFEu && flw_train_word(&train, 1) == 0x00400000u);
+}
+
+/* One trained bit at each rail, both steps 0 and g1 = 2, so that n = 4y + 34
+ * on zero bits and 4y - 34 on one bits. Pattern 0 is loaded with taps -128
+ * and 127 and sees n(2..4) = 127 (y 24, saturated from 130), 2, 127, so
+ * E = 24,001, f saturates at 2,047 and T1 at -524,288 from -526,334. Pattern
+ * 15 is loaded with taps 127 and 0 and sees n(2..4) = -66, -128 (saturated
+ * from -162), -128, so E = -24,448, f = -2,048 and e = -128, whose
+ * magnitude is taken as 127. Both variances reach 33,032,192, U 129,032 in
+ * entry (16, 15). */
+static void check_trainer_rails(void)
+{
+  static uint8_t bits[FLW_N_BITS];
+  static int8_t samples[FLW_N_BITS];
+  flw_det_cfg_t active;
+  flw_det_cfg_t snapshot;
+  flw_train_cfg_t cfg;
+  flw_train_t train;
+  long updates;
+
+  memset(&active, 0, sizeof(active));
+  memset(&snapshot, 0, sizeof(snapshot));
+  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  active.p1[0] = -128;
+  active.p2[0] = 127;
+  active.p1[15] = 127;
+  snapshot.g1 = 2;
+  snapshot.erase_start = 5;
+  snapshot.erase_len = FLW_TRAIN_ROW_BITS - 5;
+  cfg.tap_step = 0;
+  cfg.var_step = 0;
+  cfg.rows = 1;
+
+  /* Positive rail, pattern 0 */
+  memset(bits, 0, sizeof(bits));
+  memset(samples, 0, sizeof(samples));
+  samples[2] = 24;
+  samples[3] = -8;
+  samples[4] = 24;
+  flw_train_load(&train, &active);
+  flw_train_result(&train, &active);
+  check("trainer: taps loaded at the rails read back", active.p1[0] == -128 && active.p2[0] == 127);
+  updates = flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  check("trainer: T1 saturates at -524,288, T2 262,271",
+        updates == 1 && train.t1[0] == -524288 && train.t2[0] == 262271);
+  check("trainer: V 33,032,192 gives word 3D064080",
+        train.variance[0] == 33032192 && flw_train_word(&train, 0) == 0x3D064080u);
+
+  /* Negative rail, pattern 15 */
+  memset(bits, 1, sizeof(bits));
+  memset(samples, 0, sizeof(samples));
+  samples[2] = -8;
+  samples[3] = -32;
+  samples[4] = -32;
+  flw_train_load(&train, &active);
+  updates = flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  check("trainer: f -2,048 moves T1 to 260,096 and T2 to -133,120",
+        updates == 1 && train.t1[15] == 260096 && train.t2[15] == -133120);
+  check("trainer: e -128 counts as 127, word 3D06DF3F",
+        train.variance[15] == 33032192 && flw_train_word(&train, 15) == 0x3D06DF3Fu);
+}
+
+/* Bits trained on: the rows of the register and of a stop, spans at the
+ * start, at the end and past the rows read, and the pending flag */
+static void check_trainer_bits(void)
+{
+  static uint8_t bits[FLW_N_BITS];
+  static int8_t samples[FLW_N_BITS];
+  flw_det_cfg_t active;
+  flw_det_cfg_t snapshot;
+  flw_train_cfg_t cfg;
+  flw_train_t train;
+  int scale, bias, tables_ok = 1;
+  static const int entries[][3] = {
+    {64, 252, 0}, {127, 182, 5}, {128, 178, 6}, {1535, 53, 25}, {129032, 6, 61}
+  };
+
+  for (size_t i = 0; i < sizeof(entries) / sizeof(entries[0]); i++) {
+    flw_train_scale_bias(entries[i][0], &scale, &bias);
+    tables_ok &= scale == entries[i][1] && bias == entries[i][2];
+  }
+  check("trainer: table entries at U 64, 127, 128, 1,535, 129,032", tables_ok);
+  check("trainer: R(90) = 518 rounds up, R(181) = 128",
+        flw_train_variance_of(90) == 518 && flw_train_variance_of(181) == 128);
+
+  memset(&active, 0, sizeof(active));
+  memset(&snapshot, 0, sizeof(snapshot));
+  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    bits[k] = (uint8_t)((k * 7 + k / 3) & 1);
+    samples[k] = (int8_t)(bits[k] ? 4 : -4);
+  }
+  flw_train_default_cfg(&cfg);
+  flw_train_load(&train, &active);
+
+  cfg.rows = 0;
+  check("trainer: 0 rows act as 1 (252 updates)",
+        flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1) == 252);
+  cfg.rows = 200;
+  check("trainer: 200 rows act as 144 (36,860 updates)",
+        flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1) == 36860);
+  cfg.rows = 2;
+  check("trainer: a stop after the last row has no effect (508 updates)",
+        flw_train_pass(&train, &cfg, &snapshot, samples, bits, 5) == 508);
+
+  cfg.rows = 1;
+  snapshot.erase_start = 2;
+  snapshot.erase_len = 1;
+  check("trainer: a span at bit 2 skips bits up to 6 (249 updates)",
+        flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1) == 249);
+  snapshot.erase_start = 250;
+  snapshot.erase_len = 1000;
+  check("trainer: a span past the rows read leaves bits 4 to 249 (246 updates)",
+        flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1) == 246);
+  snapshot.erase_start = 10;
+  snapshot.erase_len = 0;
+  check("trainer: a span of length 0 is none (252 updates)",
+        flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1) == 252);
+
+  /* Pending after passes with and without updates */
+  snapshot.erase_start = 0;
+  snapshot.erase_len = FLW_TRAIN_ROW_BITS;
+  flw_train_load(&train, &active);
+  check("trainer: a pass without updates leaves pending clear",
+        flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1) == 0 && !train.pending);
+  snapshot.erase_len = 0;
+  flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  snapshot.erase_len = FLW_TRAIN_ROW_BITS;
+  flw_train_pass(&train, &cfg, &snapshot, samples, bits, -1);
+  check("trainer: a pass without updates keeps earlier updates pending", train.pending == 1);
+}
+
 /* LMS from the reset predictors on AR noise of a = 0.5. The best predictor
  * would be P1 = -0.5 (-32) and P2 = 0, but the rounding of the samples moves
  * the least-squares fit of these samples to P1 = -31.3 and P2 = -0.6. At a
@@ -193,6 +383,10 @@ static void check_trainer(void)
   check("trainer: a load drops the pending updates", !train.pending && train.fresh[0]);
 
   check_trainer_rounding();
+  check_trainer_round();
+  check_trainer_lag();
+  check_trainer_rails();
+  check_trainer_bits();
   check_trainer_bias();
 }
 

@@ -35,8 +35,7 @@ static int asr(int value, int shift)
   return value >= 0 ? value >> shift : -((-value + (1 << shift) - 1) >> shift);
 }
 
-/* Nearest, ties to even */
-static int rne(int value, int shift)
+int flw_train_round(int value, int shift)
 {
   int odd;
 
@@ -201,14 +200,16 @@ long flw_train_pass(flw_train_t *train, const flw_train_cfg_t *cfg, const flw_de
     last = p;
     last_t1 = train->t1[p];
     last_t2 = train->t2[p];
-    train->t1[p] = sat(train->t1[p] - rne(fine * n1, cfg->tap_step), TAP_MIN, TAP_MAX);
-    train->t2[p] = sat(train->t2[p] - rne(fine * n2, cfg->tap_step), TAP_MIN, TAP_MAX);
+    train->t1[p] = sat(train->t1[p] - flw_train_round(fine * n1, cfg->tap_step), TAP_MIN,
+                       TAP_MAX);
+    train->t2[p] = sat(train->t2[p] - flw_train_round(fine * n2, cfg->tap_step), TAP_MIN,
+                       TAP_MAX);
 
     /* Variance average, scale and bias */
     magnitude = abs(error) > 127 ? 127 : abs(error);
     v0 = train->fresh[p] ? flw_train_variance_of(train->scale[p]) << VAR_SHIFT
                          : train->variance[p];
-    train->variance[p] = v0 + rne((magnitude * magnitude << 11) - v0, cfg->var_step);
+    train->variance[p] = v0 + flw_train_round((magnitude * magnitude << 11) - v0, cfg->var_step);
     train->fresh[p] = 0;
     flw_train_scale_bias(train->variance[p] >> VAR_SHIFT, &train->scale[p], &train->bias[p]);
     updates++;

@@ -42,6 +42,9 @@ void flw_train_default_cfg(flw_train_cfg_t *cfg);
 /* Rows a pass reads, from the register value */
 int flw_train_rows(int rows);
 
+/* value / 2^shift to nearest, ties to even */
+int flw_train_round(int value, int shift);
+
 /* Variance of a scale after a load, R(S), 2^-11 NRZ^2 units */
 int flw_train_variance_of(int scale);
 
