@@ -412,9 +412,10 @@ The working set is loaded from ``i_pred_active`` in every cycle in which
 ``i_train_load`` is high. It has no reset of its own. The register block
 holds ``i_train_load`` high during reset, so the working set leaves reset
 with the reset predictors. A load in a training pass, from the cycle after its
-``i_start`` to its ``o_done``, ends its updates. Updates still in the
-pipeline are dropped, and no later bit of the pass is trained on. A load in
-the cycle of ``i_start`` comes before the pass.
+``i_start`` up to and including the cycle of its ``o_done``, ends its updates.
+Updates still in the pipeline are dropped, and no later bit of the pass is
+trained on, so the working set leaves the pass as loaded. A load in the cycle
+of ``i_start`` comes before the pass.
 
 3. Interfaces
 =============
