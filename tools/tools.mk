@@ -218,6 +218,7 @@ PNR_CONFIG := syn/config.mk
 # which are far past 40,000 cells and are laid out module by module
 PNR_UNITS ?= flw_fe flw_servo flw_fmt flw_sync flw_regs flw_sched flw_eq flw_wr flw_itr flw_buf \
              flw_det_bm flw_det_acs flw_det_llr flw_det_store flw_det_const flw_det_pass flw_det_window \
+             flw_det_train \
              flw_ldpc_shifter flw_ldpc_rebuild flw_ldpc_sum flw_ldpc_cnu flw_ldpc_syndrome flw_ldpc_ctrl \
              flw_ldpc_pipe flw_ldpc_bank
 
