@@ -641,3 +641,38 @@ check that the window stores load and turn round only between windows.
 Those of the trainer check that it writes only in a training pass, that the
 variance stays in range, that the pipeline is empty at ``o_done`` and that
 ``o_train_set`` holds still outside training passes and loads.
+
+6. Implementation
+=================
+
+The detector and its trainer are synthesized for the ASAP7 regular-Vt cells
+at the slow corner and a clock of 2,500 ps, and 125 ps of the slack is kept
+for layout. The results are given in the table below.
+
+=============== ========== ======== ========= ========== ==============================
+Top             Area (um2) Cells    Registers Slack (ps) Make target
+=============== ========== ======== ========= ========== ==============================
+flw_det_train   1,075.1    7,545    1,486     132        ``make synth-flw_det_train``
+flw_det         95,923.6   671,242  73,265    127        ``make synth-flw_det``
+=============== ========== ======== ========= ========== ==============================
+
+The working set holds 1,312 of the trainer's registers and the pipeline the
+rest. The latest path of the trainer runs from the fine error through the tap
+update and its forwarding into the tap read of the next bit. The latest path
+of the detector lies outside the trainer, from the pass control into a
+backward branch metric of engine 1.
+
+The trainer is laid out alone at the slow (WC) and fast (BC) corners with
+``make pnr-flw_det_train``. It has 8,924 cells without fill and tap cells,
+every net is routed and the router leaves no DRC violation. Its slacks are
+given in the table below.
+
+======  ================  ===============
+Corner  Setup slack (ps)  Hold slack (ps)
+======  ================  ===============
+WC      381.8             54.9
+BC      1,449.3           24.9
+======  ================  ===============
+
+The routed netlist is proved equivalent to the RTL from reset by
+``make equiv-flw_det_train EQUIV_ROUTED=1``.
