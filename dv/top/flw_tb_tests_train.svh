@@ -19,18 +19,17 @@ localparam int TRAIN_END_CYCLES = 8;
 localparam int TRAIN_MAX_ROWS = 144;
 localparam int TRAIN_ROWS = 8;
 
-// Both steps at 15. At 24 dB no trained bit then moves a tap, and none moves
-// the variance by rnd(8 a^2 - V, 15), so a pass only turns the scale and bias
-// of each pattern it touches into the table entry of its loaded scale's
-// variance. The written set thus shows which set the working set was loaded
-// from, and the tests expect it exactly.
-localparam int TRAIN_STILL = 15;
+// Step sizes of the tests. At a tap step of 15 no register tap moves at
+// 24 dB, so every trained set keeps the taps of the set it was loaded from.
+// A variance step of 10 moves each touched pattern by several table units a
+// pass, so that one pass more or less changes the written scale and bias.
+localparam int TRAIN_TAP_STEP = 15;
+localparam int TRAIN_VAR_STEP = 10;
 
-// Scales whose variance lies one or two units below an edge of the table, so
-// that any bit of a pop that the trainer took would change the written scale
-localparam int TRAIN_EDGE_SCALES[4] = '{74, 81, 88, 97};
-localparam int TRAIN_EDGE_VAR_STEP = 12;
+// The erasure test trains 16 rows with a tap step of 0. A bit of a pop, or
+// a bit whose predecessors lie in the span, then moves a register tap.
 localparam int TRAIN_POP_ROWS = 16;
+localparam int TRAIN_POP_TAP_STEP = 0;
 
 localparam real    TRAIN_SNR_DB = 24.0;
 localparam longint TRAIN_GAP_BITS = 24_000;  // head travel while the bench waits
@@ -65,18 +64,166 @@ localparam int TRAIN_BIAS_TABLE[11][16] = '{
 };
 
 typedef logic [PATTERNS-1:0][31:0] train_set_t;
+typedef int train_state_t[4*PATTERNS+1];
 
-// Set the working set was last loaded from, and the patterns touched since
-train_set_t          train_loaded;
-logic [PATTERNS-1:0] train_touched;
+// =============================================================================
+// Training passes at the detector
+// =============================================================================
+
+// One training pass as the detector read it, with the monitor's capture of
+// its sample and LLR rows
+class train_pass_record;
+  int  g1;
+  int  g2;
+  int  erase_start;
+  int  erase_len;
+  int  tap_step;
+  int  var_step;
+  int  rows;
+  int  rows_read;
+  bit  loaded;
+  byte samples[];
+  bit  bits[];
+endclass
+
+train_pass_record train_log[$];
+train_pass_record train_current;
+longint           train_cycle;
+bit               train_stopped;
+
+// Working set as the bench expects it: the set last loaded, the first logged
+// pass after that load, and the next logged pass to be matched to a sector
+train_set_t       train_loaded;
+int               train_from;
+int               train_next;
+
+// The rows of a pass have all been captured by the monitor at its o_done,
+// since the last row arrives 255 cycles before it
+function automatic void train_record_edge();
+  if (train_current != null) begin
+    train_cycle++;
+    if (dut.u_det.i_train_load) train_current.loaded = 1'b1;
+    if (dut.u_det.i_stop && dut.u_det.o_busy && !train_stopped) begin
+      int rows = int'((train_cycle - 1) / TRAIN_ROW_BITS) + 1;
+      train_stopped = 1'b1;
+      if (rows < train_current.rows_read) train_current.rows_read = rows;
+    end
+    if (dut.u_det.o_done) begin
+      int length = TRAIN_ROW_BITS * train_current.rows_read;
+      train_current.samples = new[length];
+      train_current.bits = new[length];
+      for (int k = 0; k < length; k++) begin
+        train_current.samples[k] = trainer_samples[k];
+        train_current.bits[k] = trainer_bits[k];
+      end
+      train_log.push_back(train_current);
+      train_current = null;
+    end
+  end
+
+  if (dut.u_det.i_start && dut.u_det.i_cmd.train) begin
+    det_cmd_t   command = dut.u_det.i_cmd;
+    train_cfg_t cfg = dut.u_det.i_train_cfg;
+    int         rows = int'(command.train_rows);
+
+    train_current             = new();
+    train_current.g1          = int'($signed(command.target.g1));
+    train_current.g2          = int'($signed(command.target.g2));
+    train_current.erase_start = int'(command.erasure.erase_start);
+    train_current.erase_len   = int'(command.erasure.erase_len);
+    train_current.tap_step    = int'(cfg.tap_step);
+    train_current.var_step    = int'(cfg.var_step);
+    train_current.rows        = (rows < 1) ? 1 : (rows > TRAIN_MAX_ROWS) ? TRAIN_MAX_ROWS : rows;
+    train_current.rows_read   = train_current.rows;
+    train_current.loaded      = 1'b0;
+    train_cycle               = 0;
+    train_stopped             = 1'b0;
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (!tb.rst_n) train_current = null;
+  else if (trainer_on) train_record_edge();
+end
+
+// =============================================================================
+// Expected sets from the model trainer
+// =============================================================================
+
+function automatic train_state_t train_model_state();
+  train_state_t state;
+  for (int p = 0; p < PATTERNS; p++) begin
+    for (int which = 0; which < 4; which++) state[4*p+which] = flw_dpi_train_state(which, p);
+  end
+  state[4*PATTERNS] = flw_dpi_train_pending();
+  return state;
+endfunction
+
+// Model trainer loaded from a set and run over logged passes. A negative
+// erase_start keeps each pass's own erasure span. Passes ended by a load
+// made no updates and are left out.
+function automatic train_set_t train_model_run(train_set_t loaded, int first, int count,
+                                               int erase_start, int erase_len);
+  train_set_t set;
+
+  for (int p = 0; p < PATTERNS; p++) flw_dpi_train_set_active(p, int'(loaded[p]));
+  flw_dpi_train_load();
+  for (int i = first; i < first + count; i++) begin
+    train_pass_record pass = train_log[i];
+    if (pass.loaded) continue;
+    for (int k = 0; k < pass.bits.size(); k++) begin
+      flw_dpi_train_set_sample(k, int'(pass.samples[k]));
+      flw_dpi_train_set_bit(k, int'(pass.bits[k]));
+    end
+    void'(flw_dpi_train_pass(pass.g1, pass.g2, (erase_start < 0) ? pass.erase_start : erase_start,
+                             (erase_start < 0) ? pass.erase_len : erase_len, pass.tap_step,
+                             pass.var_step, pass.rows, pass.rows_read));
+  end
+  for (int p = 0; p < PATTERNS; p++) set[p] = 32'(flw_dpi_train_word(p));
+  return set;
+endfunction
+
+// Set that the model trains from `loaded` over `count` logged passes from
+// `first`. The model has a single working set, which the trainer monitor
+// uses too. It is therefore trained again afterwards over the bench's history
+// since the last load, and must come out as the monitor left it.
+task automatic train_model(train_set_t loaded, int first, int count, string name,
+                           output train_set_t set, input int erase_start = -1,
+                           input int erase_len = 0);
+  train_state_t monitor_state;
+  train_state_t replay_state;
+  int           differ = 0;
+
+  set = loaded;
+  @(negedge clk);
+  if (first < 0 || count < 1 || first + count > train_log.size()) begin
+    fail($sformatf("%s: passes %0d to %0d asked of a log of %0d", name, first, first + count - 1,
+                   train_log.size()));
+    return;
+  end
+  for (int i = first; i < first + count; i++) begin
+    if (train_log[i].loaded) fail($sformatf("%s: pass %0d was ended by a load", name, i));
+  end
+
+  monitor_state = train_model_state();
+  set = train_model_run(loaded, first, count, erase_start, erase_len);
+  void'(train_model_run(train_loaded, train_from, train_log.size() - train_from, -1, 0));
+  if (monitor_state[4*PATTERNS] == 0) flw_dpi_train_taken();
+  replay_state = train_model_state();
+  foreach (replay_state[i]) differ += (replay_state[i] != monitor_state[i]);
+  if (differ != 0) begin
+    fail($sformatf("%s: %0d words of the model's working set differ from the monitor's after %0d passes since the last load",
+                   name, differ, train_log.size() - train_from));
+  end
+endtask
 
 // =============================================================================
 // Trainer arithmetic
 // =============================================================================
 
 function automatic logic [31:0] train_ctrl(bit enable, int rows = TRAIN_ROWS,
-                                           int tap_step = TRAIN_STILL,
-                                           int var_step = TRAIN_STILL);
+                                           int tap_step = TRAIN_TAP_STEP,
+                                           int var_step = TRAIN_VAR_STEP);
   return {8'h00, 8'(rows), 4'h0, 4'(var_step), 4'(tap_step), 3'b000, enable};
 endfunction
 
@@ -119,48 +266,17 @@ function automatic void train_check_tables();
   end
 endfunction
 
-// Register set written after still-step passes since a load
-function automatic train_set_t train_image(train_set_t loaded, logic [PATTERNS-1:0] touched);
-  train_set_t image = loaded;
-
-  for (int p = 0; p < PATTERNS; p++) begin
-    int scale;
-    int bias;
-
-    if (!touched[p]) continue;
-    train_lookup(train_variance(int'(loaded[p][23:16])), scale, bias);
-    image[p][23:16] = 8'(scale);
-    image[p][31:24] = 8'(bias);
-  end
-  return image;
-endfunction
-
-// Patterns of the trained bits in the first `rows` rows of a decoded sector
-function automatic logic [PATTERNS-1:0] train_patterns(flw_tb_sector sector, int rows,
-                                                       status_t word);
-  logic [PATTERNS-1:0] touched = '0;
-  int                  first = int'(word.erase_start);
-  int                  length = int'(word.erase_len);
-
-  for (int k = 4; k < TRAIN_ROW_BITS * rows && k < N_BITS; k++) begin
-    if (length != 0 && k >= first && k - 4 < first + length) continue;
-    touched[{sector.codeword[k][0], sector.codeword[k-1][0], sector.codeword[k-2][0],
-             sector.codeword[k-3][0]}] = 1'b1;
-  end
-  return touched;
-endfunction
-
 function automatic int train_pass_cycles(int rows);
   return TRAIN_ROW_BITS * rows + TRAIN_END_CYCLES;
 endfunction
 
-// A set that a still-step pass changes in every pattern, with scales near
-// the reset value and small biases, so that sectors still decode at 24 dB
-function automatic train_set_t train_random_set(bit edge_scales = 1'b0);
+// A set with scales near the reset value and biases off their table entries,
+// so that sectors still decode at 24 dB and a pass changes every pattern
+function automatic train_set_t train_random_set();
   train_set_t set;
 
   for (int p = 0; p < PATTERNS; p++) begin
-    int scale = edge_scales ? TRAIN_EDGE_SCALES[$urandom_range(3)] : $urandom_range(80, 52);
+    int scale = $urandom_range(80, 52);
     int table_scale;
     int table_bias;
     int bias;
@@ -186,7 +302,7 @@ task automatic train_check_active(train_set_t expected_set, string name);
 
   train_read_active(seen);
   for (int p = 0; p < PATTERNS; p++) begin
-    if (seen[p] != expected_set[p]) begin
+    if (seen[p] !== expected_set[p]) begin
       if (wrong < 4) begin
         fail($sformatf("%s: PRED_ACTIVE[%0d] %08h, expected %08h", name, p, seen[p],
                        expected_set[p]));
@@ -216,14 +332,19 @@ task automatic train_expect_counts(int passes, int skipped, string name);
   end
 endtask
 
+// Working set loaded from `set` now
+function automatic void train_mark_load(train_set_t set);
+  train_loaded = set;
+  train_from   = train_log.size();
+endfunction
+
 // Enable written from 0 to 1, which loads the working set from the active set
 task automatic train_enable(logic [31:0] ctrl);
   train_set_t active;
 
   apb.write(REG_TRAIN_CTRL, ctrl);
   train_read_active(active);
-  train_loaded  = active;
-  train_touched = '0;
+  train_mark_load(active);
 endtask
 
 // Shadow set and predictor bank switch with the gate low
@@ -237,8 +358,7 @@ task automatic train_switch(train_set_t set);
   if (value[2]) fail("predictor bank switch still pending with the gate low");
   train_check_active(set, "predictors after a switch with the gate low");
   apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_BANK));
-  train_loaded  = set;
-  train_touched = '0;
+  train_mark_load(set);
 endtask
 
 task automatic train_limits(logic [31:0] limits);
@@ -246,6 +366,96 @@ task automatic train_limits(logic [31:0] limits);
   apb.write(REG_BANK_SWITCH, BANK_LIMIT);
   wait_cycles(4);
   check_register(REG_LIMIT_ACTIVE, limits, "LIMIT_ACTIVE after a switch with the gate low");
+endtask
+
+// =============================================================================
+// Expected outcomes
+// =============================================================================
+
+// The logged pass of a sector against what the bench set up: its rows, steps
+// and erasure span, and the written bits as its decoded bits. Returns its
+// index in the log, or -1 when no pass is left to match.
+function automatic int train_take_pass(flw_tb_sector sector, status_t word, string name,
+                                       logic [31:0] ctrl = train_ctrl(1'b1));
+  int               index = train_next;
+  int               rows = int'(ctrl[23:16]);
+  train_pass_record pass;
+
+  if (index >= train_log.size()) begin
+    fail($sformatf("%s: no training pass of the sector", name));
+    return -1;
+  end
+  train_next++;
+  pass = train_log[index];
+  rows = (rows < 1) ? 1 : (rows > TRAIN_MAX_ROWS) ? TRAIN_MAX_ROWS : rows;
+  if (pass.rows != rows || pass.tap_step != int'(ctrl[7:4]) || pass.var_step != int'(ctrl[11:8]))
+  begin
+    fail($sformatf("%s: pass of %0d rows with steps %0d and %0d, TRAIN_CTRL gives %0d, %0d and %0d",
+                   name, pass.rows, pass.tap_step, pass.var_step, rows, ctrl[7:4], ctrl[11:8]));
+  end
+  if (pass.erase_len != int'(word.erase_len)
+      || (pass.erase_len != 0 && pass.erase_start != int'(word.erase_start))) begin
+    fail($sformatf("%s: pass with erasure span %0d+%0d, status word %0d+%0d", name,
+                   pass.erase_start, pass.erase_len, word.erase_start, word.erase_len));
+  end
+  for (int k = 0; k < pass.bits.size(); k++) begin
+    if (pass.bits[k] != sector.codeword[k][0]) begin
+      fail($sformatf("%s: decoded bit %0d of the pass is %0d, written %0d", name, k, pass.bits[k],
+                     sector.codeword[k][0]));
+      break;
+    end
+  end
+  return index;
+endfunction
+
+// Good delivery of a trained sector, and the index of its pass
+function automatic int train_note_pass(flw_tb_sector sector, string name,
+                                       logic [31:0] ctrl = train_ctrl(1'b1));
+  status_t word = expect_good(sector, name);
+  return train_take_pass(sector, word, name, ctrl);
+endfunction
+
+function automatic void train_expect_no_pass(string name);
+  if (train_log.size() != train_next) begin
+    fail($sformatf("%s: %0d training passes at the detector, expected none", name,
+                   train_log.size() - train_next));
+    train_next = train_log.size();
+  end
+endfunction
+
+// A write-back of the model's set over the given passes, which must differ
+// from the set loaded before them so that a lost write-back shows
+task automatic train_expect_trained(train_set_t loaded, int first, int count, string name,
+                                    output train_set_t trained);
+  train_model(loaded, first, count, name, trained);
+  if (trained === loaded) begin
+    fail($sformatf("%s: the model's trained set equals the loaded set, so a lost write-back would pass",
+                   name));
+  end
+  train_check_active(trained, name);
+endtask
+
+// No write-back, although the model's set over the given passes differs from
+// the set that PRED_ACTIVE must keep
+task automatic train_expect_kept(train_set_t kept, train_set_t loaded, int first, int count,
+                                 string name);
+  train_set_t written;
+
+  train_check_active(kept, name);
+  train_model(loaded, first, count, name, written);
+  if (written === kept) begin
+    fail($sformatf("%s: a write-back would give the kept set, so the check cannot fail", name));
+  end
+endtask
+
+// A second model set that the trained one must differ from, to show what the
+// written set tells apart
+task automatic train_expect_apart(train_set_t trained, train_set_t loaded, int first, int count,
+                                  string name, string what);
+  train_set_t other;
+
+  train_model(loaded, first, count, name, other);
+  if (other === trained) fail($sformatf("%s: the trained set is also that of %s", name, what));
 endtask
 
 // =============================================================================
@@ -259,6 +469,8 @@ task automatic train_setup(int zone, int sectors, logic [31:0] ctrl_extra = '0);
   load_begin(zone, TRAIN_SNR_DB, offset);
   case_setup(zone, TRAIN_SNR_DB, offset, ctrl_extra);
   train_check_tables();
+  train_mark_load({PATTERNS{PRED_RESET}});
+  train_next = train_log.size();
 endtask
 
 function automatic flw_tb_sector train_place(longint gap_after = TRAIN_GAP_BITS,
@@ -323,11 +535,14 @@ task automatic train_drop_gate(output longint fall_time);
   fall_time = $time;
 endtask
 
-// Good delivery of a trained sector, and the patterns its pass touched
-function automatic void train_note_pass(flw_tb_sector sector, string what,
-                                        int rows = TRAIN_ROWS);
-  status_t word = expect_good(sector, what);
-  train_touched |= train_patterns(sector, rows, word);
+// A pattern whose words differ between the given sets, -1 when there is none
+function automatic int train_pick_pattern(train_set_t trained, train_set_t earlier,
+                                          train_set_t later);
+  int choices[$];
+  for (int p = 0; p < PATTERNS; p++) begin
+    if (trained[p] !== earlier[p] && trained[p] !== later[p]) choices.push_back(p);
+  end
+  return (choices.size() == 0) ? -1 : choices[$urandom_range(choices.size() - 1)];
 endfunction
 
 // =============================================================================
@@ -341,8 +556,10 @@ endfunction
 task automatic test_train_enable();
   flw_tb_sector sectors[$];
   train_set_t   set;
+  train_set_t   trained;
   longint       fall_time;
   int           seen;
+  int           pass;
   logic [31:0]  value;
   int           waited;
 
@@ -357,6 +574,7 @@ task automatic test_train_enable();
   train_read_alone(sectors[0]);
   void'(expect_good(sectors[0], "sector read with training disabled"));
   train_expect_counts(0, 0, "training disabled");
+  train_expect_no_pass("training disabled");
   train_check_active(set, "predictors with training disabled");
 
   // Enabled in mid-sector: the sector is trained from the active set
@@ -367,10 +585,10 @@ task automatic test_train_enable();
       train_enable(train_ctrl(1'b1));
     end
   join
-  train_note_pass(sectors[1], "sector with the enable set in its data field");
+  pass = train_note_pass(sectors[1], "sector with the enable set in its data field");
   train_expect_counts(1, 0, "enable set in mid-sector");
-  train_check_active(train_image(train_loaded, train_touched),
-                     "write-back after the enable was set in mid-sector");
+  train_expect_trained(train_loaded, pass, 1, "write-back after the enable was set in mid-sector",
+                       trained);
 
   // Cleared in mid-sector: neither trained nor skipped
   fork
@@ -382,8 +600,8 @@ task automatic test_train_enable();
   join
   void'(expect_good(sectors[2], "sector with the enable cleared in its data field"));
   train_expect_counts(1, 0, "enable cleared in mid-sector");
-  train_check_active(train_image(train_loaded, train_touched),
-                     "predictors after the enable was cleared in mid-sector");
+  train_expect_no_pass("enable cleared in mid-sector");
+  train_check_active(trained, "predictors after the enable was cleared in mid-sector");
 
   // Cleared in a long pass, which runs to its end without a write-back
   set = train_random_set();
@@ -406,9 +624,10 @@ task automatic test_train_enable();
       end
     end
   join
-  void'(expect_good(sectors[3], "sector with the enable cleared in its training pass"));
+  pass = train_note_pass(sectors[3], "sector with the enable cleared in its training pass",
+                         train_ctrl(1'b1, 40));
   train_expect_counts(2, 0, "enable cleared in a training pass");
-  train_check_active(set, "predictors after a pass that ended with the enable clear");
+  train_expect_kept(set, set, pass, 1, "predictors after a pass that ended with the enable clear");
 
   // A pass that ended while the enable was clear, then the enable set in the
   // boundary cycle and one cycle before it, which makes the boundary the load
@@ -419,6 +638,7 @@ task automatic test_train_enable();
     string        name = $sformatf("enable set %0d edges before the boundary", offset);
     int           passes;
     int           skipped;
+    int           first_pass;
 
     set = train_random_set();
     train_switch(set);
@@ -437,18 +657,21 @@ task automatic test_train_enable();
         apb.write(REG_TRAIN_CTRL, train_ctrl(1'b0));
       end
     join
-    void'(expect_good(first, $sformatf("%s: sector whose pass ended with the enable clear",
-                                       name)));
+    first_pass = train_note_pass(first, $sformatf("%s: sector whose pass ended with the enable clear",
+                                                  name));
     gate_at_write(1'b0, offset, REG_TRAIN_CTRL, train_ctrl(1'b1), -1.0, seen, fall_time);
     if (seen != offset) fail($sformatf("%s: placed %0d edges before", name, seen));
-    train_check_active(set, $sformatf("%s: predictors after the boundary", name));
-    train_loaded  = set;
-    train_touched = '0;
+    train_mark_load(set);
+    train_expect_kept(set, set, first_pass, 1, $sformatf("%s: predictors after the boundary", name));
     train_close_pair();
-    train_note_pass(held, $sformatf("%s: held sector", name));
+    pass = train_note_pass(held, $sformatf("%s: held sector", name));
     train_expect_counts(passes + 2, skipped, name);
-    train_check_active(train_image(train_loaded, train_touched),
-                       $sformatf("%s: write-back of the held sector", name));
+    train_expect_trained(set, pass, 1, $sformatf("%s: write-back of the held sector", name),
+                         trained);
+    if (pass == first_pass + 1) begin
+      train_expect_apart(trained, set, first_pass, 2, $sformatf("%s: held sector", name),
+                         "both passes, without the load");
+    end
   end
 
   // Cleared at the boundary of a write-back (made) and one cycle before it
@@ -466,16 +689,19 @@ task automatic test_train_enable();
     train_enable(train_ctrl(1'b1));
     train_counts(passes, skipped);
     train_hold_pair(first, held);
-    train_note_pass(first, $sformatf("%s: first sector", name));
+    pass = train_note_pass(first, $sformatf("%s: first sector", name));
+    train_model(set, pass, 1, name, trained);
+    if (trained === set) fail($sformatf("%s: the model's trained set equals the loaded set", name));
     train_check_active(set, $sformatf("%s: predictors before the boundary", name));
     gate_at_write(1'b0, offset, REG_TRAIN_CTRL, train_ctrl(1'b0), -1.0, seen, fall_time);
     if (seen != offset) fail($sformatf("%s: placed %0d edges before", name, seen));
-    train_check_active((offset == 0) ? train_image(train_loaded, train_touched) : set,
+    train_check_active((offset == 0) ? trained : set,
                        $sformatf("%s: predictors after the boundary", name));
     train_close_pair();
     void'(expect_good(held, $sformatf("%s: held sector", name)));
     train_expect_counts(passes + 1, skipped, name);
-    train_check_active((offset == 0) ? train_image(train_loaded, train_touched) : set,
+    train_expect_no_pass($sformatf("%s: held sector", name));
+    train_check_active((offset == 0) ? trained : set,
                        $sformatf("%s: predictors after the held sector", name));
   end
   check_delivery_order();
@@ -510,8 +736,11 @@ task automatic test_train_bank();
                                       : "switch written in the write-back boundary cycle";
     int           passes;
     int           skipped;
-    int           pattern = $urandom_range(PATTERNS - 1);
+    int           pattern;
+    int           first_pass;
+    int           pass;
     train_set_t   trained;
+    train_set_t   held_set;
     logic [31:0]  meeting;
 
     set = train_random_set();
@@ -522,8 +751,13 @@ task automatic test_train_bank();
     if (tb.irq !== 1'b0) fail($sformatf("%s: o_irq high before the switch", name));
 
     train_hold_pair(first, held);
-    train_note_pass(first, $sformatf("%s: first sector", name));
-    trained = train_image(train_loaded, train_touched);
+    first_pass = train_note_pass(first, $sformatf("%s: first sector", name));
+    train_model(set, first_pass, 1, name, trained);
+    pattern = train_pick_pattern(trained, set, shadow);
+    if (pattern < 0) begin
+      fail($sformatf("%s: no pattern whose trained word differs from both sets", name));
+      pattern = 0;
+    end
     for (int p = 0; p < PATTERNS; p++) apb.write(REG_PRED_SHADOW + 12'(4 * p), shadow[p]);
     train_check_active(set, $sformatf("%s: predictors before the boundary", name));
 
@@ -552,13 +786,13 @@ task automatic test_train_bank();
         fail($sformatf("%s: bank copied at edge %s from the gate fall, expected 1", name,
                        edge_text(copy_time, fall_time)));
       end
-      if (meeting != trained[pattern]) begin
+      if (meeting !== trained[pattern]) begin
         fail($sformatf("%s: PRED_ACTIVE[%0d] set up in the switch's boundary cycle %08h, the write-back gives %08h",
                        name, pattern, meeting, trained[pattern]));
       end
     end
-    train_loaded  = shadow;
-    train_touched = '0;
+    train_mark_load(shadow);
+    if (shadow === trained) fail($sformatf("%s: the shadow set equals the trained set", name));
     train_check_active(shadow, $sformatf("%s: predictors after the switch", name));
     check_register(REG_BANK_SWITCH, 32'h0, $sformatf("%s: BANK_SWITCH after the switch", name));
     for (int p = 0; p < PATTERNS; p++) begin
@@ -571,10 +805,14 @@ task automatic test_train_bank();
 
     // The held sector is trained from the copied set
     train_close_pair();
-    train_note_pass(held, $sformatf("%s: held sector", name));
+    pass = train_note_pass(held, $sformatf("%s: held sector", name));
     train_expect_counts(passes + 2, skipped, name);
-    train_check_active(train_image(train_loaded, train_touched),
-                       $sformatf("%s: write-back of the held sector", name));
+    train_expect_trained(shadow, pass, 1, $sformatf("%s: write-back of the held sector", name),
+                         held_set);
+    if (pass == first_pass + 1) begin
+      train_expect_apart(held_set, set, first_pass, 2, $sformatf("%s: held sector", name),
+                         "both passes from the set before the switch");
+    end
     check_irq_status('0, 32'(1 << IRQ_BANK), $sformatf("%s: after the held sector", name));
   end
   check_delivery_order();
@@ -602,30 +840,49 @@ task automatic test_train_read();
     int           setup_cycle = -offsets[i] - 1;  // from the boundary cycle
     string        name = $sformatf("read set up %0d cycles after the write-back boundary",
                                    setup_cycle);
-    int           pattern = $urandom_range(PATTERNS - 1);
+    int           pattern;
+    int           first_pass;
+    int           pass;
     train_set_t   set = train_random_set();
     train_set_t   trained;
+    train_set_t   held_set;
     logic [31:0]  value;
     longint       fall_time;
     int           seen;
 
     train_switch(set);
     train_hold_pair(first, held);
-    train_note_pass(first, $sformatf("%s: first sector", name));
-    trained = train_image(train_loaded, train_touched);
+    first_pass = train_note_pass(first, $sformatf("%s: first sector", name));
+    train_model(set, first_pass, 1, name, trained);
+    pattern = train_pick_pattern(trained, set, set);
+    if (pattern < 0) begin
+      fail($sformatf("%s: the model's trained set equals the loaded set", name));
+      pattern = 0;
+    end
     train_check_active(set, $sformatf("%s: predictors before the boundary", name));
     gate_at_access(1'b0, offsets[i], 1'b0, REG_PRED_ACTIVE + 12'(4 * pattern), '0, -1.0, seen,
                    fall_time, value);
     if (seen != offsets[i]) fail($sformatf("%s: placed at offset %0d", name, seen));
     $display("%s: PRED_ACTIVE[%0d] %08h, before %08h, trained %08h", name, pattern, value,
              set[pattern], trained[pattern]);
-    if (value != ((setup_cycle <= 0) ? set[pattern] : trained[pattern])) begin
+    if (value !== ((setup_cycle <= 0) ? set[pattern] : trained[pattern])) begin
       fail($sformatf("%s: PRED_ACTIVE[%0d] %08h, expected the %s value", name, pattern, value,
                      (setup_cycle <= 0) ? "earlier" : "trained"));
     end
     train_check_active(trained, $sformatf("%s: predictors after the boundary", name));
+
+    // The held sector goes on training the same working set
     train_close_pair();
-    train_note_pass(held, $sformatf("%s: held sector", name));
+    pass = train_note_pass(held, $sformatf("%s: held sector", name));
+    if (pass == first_pass + 1) begin
+      train_model(set, first_pass, 2, name, held_set);
+      if (held_set === trained) begin
+        fail($sformatf("%s: the held sector's pass leaves the trained set unchanged", name));
+      end
+      train_check_active(held_set, $sformatf("%s: write-back of the held sector", name));
+    end else begin
+      fail($sformatf("%s: the held sector's pass does not follow the first one", name));
+    end
   end
   train_expect_counts(2 * $size(offsets), 0, "read at the write-back");
   check_delivery_order();
@@ -745,7 +1002,10 @@ task automatic test_train_skip();
   flw_tb_sector pressure[$];
   status_t      word;
   train_set_t   set = train_random_set();
+  train_set_t   trained;
   string        kinds;
+  int           pass;
+  int           stopped = 0;
 
   train_setup(7, 12);
   for (int i = 0; i < 3; i++) sectors.push_back(train_place());
@@ -758,6 +1018,7 @@ task automatic test_train_skip();
   word = check_word(sectors[0].tag, "sector that cannot converge", '0);
   if (word.syndrome_zero || word.result != RESULT_FAILED) fail("spoiled sector not failed");
   train_expect_counts(0, 0, "failed sector");
+  train_expect_no_pass("failed sector");
   train_check_active(set, "predictors after a failed sector");
 
   // Zero syndrome with the CRC failed on a wrong LBA. The round ends with
@@ -770,10 +1031,10 @@ task automatic test_train_skip();
   if (!word.syndrome_zero || word.crc_ok || word.result != RESULT_FAILED) begin
     fail("sector with a wrong LBA not failed with syndrome_zero");
   end
-  train_touched |= train_patterns(sectors[1], TRAIN_ROWS, word);
+  pass = train_take_pass(sectors[1], word, "sector read with a wrong LBA");
   train_expect_counts(1, 0, "sector with zero syndrome and a wrong LBA");
-  train_check_active(train_image(train_loaded, train_touched),
-                     "write-back after a sector with a wrong LBA");
+  train_expect_trained(train_loaded, pass, 1, "write-back after a sector with a wrong LBA",
+                       trained);
 
   // Pass limit of one: the sample array is gone when the round converges
   set = train_random_set();
@@ -783,20 +1044,27 @@ task automatic test_train_skip();
   void'(expect_good(sectors[2], "sector with a pass limit of one"));
   train_limits(LIMIT_RESET);
   train_expect_counts(1, 1, "pass limit of one");
+  train_expect_no_pass("pass limit of one");
   train_check_active(set, "predictors after a sector with a pass limit of one");
 
   // Under the pressure condition: the second sector skipped, and the third
-  // and fourth trained on
+  // and fourth trained on, each pass up to its stop if pressure stops it
   train_pressure(26, "pressure", pressure);
   word = check_word(pressure[1].tag, "pressure: sector finished in the capture", '0, FLAG_ALL,
                     pressure[1]);
   if (word.forced || !word.syndrome_zero) fail("pressure: second sector not converged unforced");
-  for (int i = 2; i < 4; i++) train_note_pass(pressure[i], $sformatf("pressure: sector %0d", i));
+  pass = train_note_pass(pressure[2], "pressure: sector 2");
+  void'(train_note_pass(pressure[3], "pressure: sector 3"));
   if (train_kinds() != "spp") begin
     fail($sformatf("pressure: events%s, expected a skip and two passes", train_event_text()));
   end
   train_expect_counts(2, 1, "pressure");
-  train_check_active(train_image(train_loaded, train_touched), "pressure: predictors");
+  train_expect_no_pass("pressure");
+  for (int i = pass; i >= 0 && i < pass + 2 && i < train_log.size(); i++) begin
+    if (train_log[i].rows_read < train_log[i].rows) stopped++;
+  end
+  $display("pressure: %0d of the two passes stopped", stopped);
+  train_expect_trained(train_loaded, pass, 2, "pressure: predictors", trained);
 
   // Released by force in its wait for the decoder, so skipped when its single
   // iteration converges. The third sector then finds the fourth waiting for
@@ -805,14 +1073,15 @@ task automatic test_train_skip();
   word = check_word(pressure[1].tag, "forced: sector released in its wait for the decoder",
                     FLAG_FORCED, FLAG_FORCED);
   void'(expect_good(pressure[2], "forced: third sector"));
-  train_note_pass(pressure[3], "forced: fourth sector");
+  pass = train_note_pass(pressure[3], "forced: fourth sector");
   kinds = word.syndrome_zero ? "ssp" : "sp";
   if (train_kinds() != kinds) begin
     fail($sformatf("forced: events%s, expected %s for syndrome_zero %0d of the forced sector",
                    train_event_text(), kinds, word.syndrome_zero));
   end
   train_expect_counts(1, kinds.len() - 1, "forced");
-  train_check_active(train_image(train_loaded, train_touched), "forced: predictors");
+  train_expect_no_pass("forced");
+  train_expect_trained(train_loaded, pass, 1, "forced: predictors", trained);
   check_delivery_order();
 endtask
 
@@ -821,18 +1090,18 @@ endtask
 // =============================================================================
 
 // A pop and a wedge inside the trained rows, and a plain sector, each trained
-// from the same set with the variance step at 12. A bit outside the span then
-// moves the variance only with a = |e| of 20 or more, at 24 dB far beyond
-// the noise, while a bit inside the pop reaches it.
+// from the same set at a tap step of 0. The model's pass over the pop without
+// the span, and the one that also trains the four bits after the span, must
+// each give another set than the pass that leaves them out.
 task automatic test_train_erasure();
   flw_tb_sector sectors[$];
-  train_set_t   set = train_random_set(1'b1);
+  train_set_t   set = train_random_set();
   int           pop_bit = $urandom_range(1400, 900);
   real          decay = 300.0 + real'($urandom_range(100));
   real          amplitude = ($urandom_range(1) ? 1.0 : -1.0) * (4.0 + uniform());
   int           length = 8 * $urandom_range(200, 60);
   string        names[3] = '{"sector with a TA pop", "split sector", "plain sector"};
-  logic [31:0]  ctrl = train_ctrl(1'b1, TRAIN_POP_ROWS, TRAIN_STILL, TRAIN_EDGE_VAR_STEP);
+  logic [31:0]  ctrl = train_ctrl(1'b1, TRAIN_POP_ROWS, TRAIN_POP_TAP_STEP, TRAIN_VAR_STEP);
 
   train_setup($urandom_range(5), 4, CTRL_TA_EN);
   sectors.push_back(train_place());
@@ -844,29 +1113,57 @@ task automatic test_train_erasure();
   train_enable(ctrl);
 
   foreach (sectors[i]) begin
-    status_t word;
+    status_t    word;
+    train_set_t trained;
+    train_set_t whole;
+    train_set_t after_span;
+    int         pass;
+    int         start;
+    int         span;
 
     train_switch(set);
     train_read_alone(sectors[i]);
     word = expect_good(sectors[i], names[i]);
-    train_touched = train_patterns(sectors[i], TRAIN_POP_ROWS, word);
+    pass = train_take_pass(sectors[i], word, names[i], ctrl);
     train_expect_counts(i + 1, 0, names[i]);
-    train_check_active(train_image(set, train_touched), $sformatf("%s: write-back", names[i]));
-    if (i == 0) begin
-      if (!word.ta || word.erase_len == 0) fail("sector with a TA pop has no erasure span");
-      if (int'(word.erase_start) > pop_bit
-          || int'(word.erase_start) + int'(word.erase_len) < pop_bit + int'(decay)) begin
-        fail($sformatf("erasure span %0d+%0d does not cover the pop at %0d to %0d",
-                       word.erase_start, word.erase_len, pop_bit, pop_bit + int'(decay)));
-      end
-      if (int'(word.erase_start) + int'(word.erase_len) >= TRAIN_ROW_BITS * TRAIN_POP_ROWS) begin
-        fail("erasure span reaches past the trained rows");
-      end
-    end
+    if (pass < 0) continue;
+    train_expect_trained(set, pass, 1, $sformatf("%s: write-back", names[i]), trained);
     if (i == 1 && !word.split) fail("split sector lacks split");
+    if (i != 0) continue;
+
+    start = int'(word.erase_start);
+    span  = int'(word.erase_len);
+    if (!word.ta || span == 0) begin
+      fail("sector with a TA pop has no erasure span");
+      continue;
+    end
+    if (start > pop_bit || start + span < pop_bit + int'(decay)) begin
+      fail($sformatf("erasure span %0d+%0d does not cover the pop at %0d to %0d", start, span,
+                     pop_bit, pop_bit + int'(decay)));
+    end
+    if (start + span + 4 >= TRAIN_ROW_BITS * TRAIN_POP_ROWS) begin
+      fail("erasure span reaches past the trained rows");
+    end
+
+    // The span (start, span - 4) leaves out the span's bits and trains the
+    // four bits after it, which the rule skips for want of predecessors
+    train_model(set, pass, 1, names[i], whole, 0, 0);
+    train_model(set, pass, 1, names[i], after_span, start, span - 4);
+    $display("erasure span %0d+%0d: %0d patterns differ without the span, %0d with the four bits after it",
+             start, span, train_count_apart(trained, whole), train_count_apart(trained, after_span));
+    if (whole === trained) fail("the model trains the same set without the erasure span");
+    if (after_span === trained) begin
+      fail("the model trains the same set with the four bits after the erasure span");
+    end
   end
   check_delivery_order();
 endtask
+
+function automatic int train_count_apart(train_set_t one, train_set_t other);
+  int count = 0;
+  for (int p = 0; p < PATTERNS; p++) count += (one[p] !== other[p]);
+  return count;
+endfunction
 
 // =============================================================================
 // Reset in a training pass
@@ -904,11 +1201,14 @@ endtask
 task automatic test_train_reset();
   flw_tb_sector sectors[$];
   train_set_t   set;
+  train_set_t   trained;
+  train_set_t   reset_set = {PATTERNS{PRED_RESET}};
   logic [31:0]  value;
   int           zone = $urandom_range(2);
   int           delivered;
   int           passes;
   int           skipped;
+  int           pass;
   int           waited = 0;
   int           reset_after = $urandom_range(30_000, 300);
 
@@ -935,26 +1235,28 @@ task automatic test_train_reset();
   delivered = keep_delivered();
   $display("reset %0d cycles into a training pass of %0d cycles", reset_after,
            train_pass_cycles(TRAIN_MAX_ROWS));
+  train_expect_no_pass("reset in a training pass");
   train_end_reset(1'b0, REG_TRAIN_CTRL, '0, value);
   if (value != TRAIN_CTRL_RESET) fail($sformatf("TRAIN_CTRL %08h in the first cycle after reset", value));
   train_after_reset("reset in a training pass");
-  train_loaded  = {PATTERNS{PRED_RESET}};
-  train_touched = '0;
+  train_mark_load(reset_set);
 
   case_setup(zone, TRAIN_SNR_DB, media.read_offset);
   train_enable(train_ctrl(1'b1));
   train_read_alone(sectors[1]);
-  train_note_pass(sectors[1], "sector after the reset in a training pass");
+  pass = train_note_pass(sectors[1], "sector after the reset in a training pass");
   train_expect_counts(1, 0, "sector after the reset in a training pass");
-  train_check_active(train_image(train_loaded, train_touched),
-                     "write-back after the reset in a training pass");
+  train_expect_trained(reset_set, pass, 1, "write-back after the reset in a training pass",
+                       trained);
+  train_expect_apart(trained, set, pass, 1, "write-back after the reset in a training pass",
+                     "the set before the reset");
 
   // Reset with a write-back due, ended with the enable written in the first
-  // cycle after it
+  // cycle after it. The held sector is dropped by the reset.
   set = train_random_set();
   train_switch(set);
   train_hold_pair(sectors[2], sectors[3]);
-  void'(expect_good(sectors[2], "sector whose write-back was due at the reset"));
+  pass = train_note_pass(sectors[2], "sector whose write-back was due at the reset");
   train_check_active(set, "predictors with the write-back due");
   tb.rst_n     <= 1'b0;
   tb.read_gate <= 1'b0;
@@ -963,17 +1265,20 @@ task automatic test_train_reset();
   delivered = keep_delivered();
   train_end_reset(1'b1, REG_TRAIN_CTRL, train_ctrl(1'b1), value);
   train_after_reset("reset with a write-back due", train_ctrl(1'b1));
-  train_loaded  = {PATTERNS{PRED_RESET}};
-  train_touched = '0;
+  train_mark_load(reset_set);
+  train_next = train_log.size();
+  train_expect_kept(reset_set, set, pass, 1, "reset with a write-back due");
 
   case_setup(zone, TRAIN_SNR_DB, media.read_offset);
   train_read_alone(sectors[4]);
-  train_note_pass(sectors[4], "sector after the reset with a write-back due");
+  pass = train_note_pass(sectors[4], "sector after the reset with a write-back due");
   train_read_alone(sectors[5]);
-  train_note_pass(sectors[5], "second sector after the reset with a write-back due");
+  void'(train_note_pass(sectors[5], "second sector after the reset with a write-back due"));
   train_expect_counts(2, 0, "sectors after the reset with a write-back due");
-  train_check_active(train_image(train_loaded, train_touched),
-                     "write-back after the reset with a write-back due");
+  train_expect_trained(reset_set, pass, 2, "write-back after the reset with a write-back due",
+                       trained);
+  train_expect_apart(trained, set, pass, 2, "write-back after the reset with a write-back due",
+                     "the set before the reset");
   check_delivery_order();
 endtask
 
