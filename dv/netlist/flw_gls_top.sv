@@ -97,6 +97,7 @@ module flw_top (
   flw_gls_itr_view u_itr ();
   flw_gls_eq_view u_eq ();
   flw_gls_sync_view u_sync ();
+  flw_gls_det_view u_det ();
 
 endmodule
 
@@ -122,4 +123,21 @@ module flw_gls_sync_view;
   flw_pkg::read_mode_e o_mode;
   logic o_hold;
   flw_pkg::sample_req_t o_sample_req;
+endmodule
+
+module flw_gls_det_view;
+  logic i_start;
+  flw_pkg::det_cmd_t i_cmd;
+  logic o_busy;
+  logic o_done;
+  flw_pkg::sample_req_t o_sample_req;
+  logic [flw_pkg::SAMPLE_ROW_W-1:0] i_sample_rdata;
+  flw_pkg::llr_req_t o_llr_req;
+  logic [flw_pkg::LLR_ROW_W-1:0] i_llr_rdata;
+  flw_pkg::train_cfg_t i_train_cfg;
+  flw_pkg::predictor_set_t i_pred_active;
+  logic i_train_load;
+  logic i_train_taken;
+  logic o_train_pending;
+  flw_pkg::predictor_set_t o_train_set;
 endmodule
