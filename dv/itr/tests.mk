@@ -25,3 +25,11 @@ itr_loop_delay_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
 itr_loop_delay_C     := -GLOOP_DELAY_TEST=1
 itr_loop_delay_ARGS  :=
 itr_loop_delay_SEEDS := 1 2
+
+TESTS += itr_cordic
+
+itr_cordic_TOP   := tb_flw_itr_cordic
+itr_cordic_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr_cordic.f
+itr_cordic_C     :=
+itr_cordic_ARGS  :=
+itr_cordic_SEEDS := 1

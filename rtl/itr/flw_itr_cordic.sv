@@ -15,8 +15,11 @@ module flw_itr_cordic
 );
 
   localparam int unsigned ITERATIONS = 9;
-  localparam int unsigned PER_CYCLE = 3;
-  localparam int unsigned ROUNDS = ITERATIONS / PER_CYCLE;
+  localparam int unsigned STAGES = 3;
+  localparam int unsigned X_W = CORDIC_W - 1;
+  localparam int ERROR_MAX = (1 << (TERR_W - 1)) - 1;
+  localparam int ERROR_MIN = -(1 << (TERR_W - 1));
+
   localparam logic signed [ANGLE_W-1:0] ANGLE[ITERATIONS] = '{
       14'sd2048,
       14'sd1209,
@@ -29,127 +32,137 @@ module flw_itr_cordic
       14'sd10
   };
 
+  // Signed width of y before each rotation. The bounds hold for every pair
+  // of 14-bit inputs (checked over all of them), so each subtraction is
+  // taken modulo its own width and its carry chain ends there. x is never
+  // negative and stays below 2^17.
+  localparam int unsigned Y_W[ITERATIONS+1] = '{17, 16, 16, 15, 14, 14, 13, 12, 11, 10};
+
+  // Rotations taken in the cycles after the load
+  localparam int unsigned STAGE_FIRST[STAGES+1] = '{1, 3, 6, ITERATIONS};
+
+  // The angle is held less the 2048 of the first rotation and plus the 8 of
+  // the rounding, so the error is a plain shift of it
+  localparam logic signed [ANGLE_W-1:0] ANGLE_START = ANGLE_W'(8);
+
   typedef logic signed [CORDIC_W-1:0] vector_t;
+  typedef logic signed [ANGLE_W-1:0] angle_t;
 
-  vector_t x_r;
-  vector_t y_r;
-  logic signed [ANGLE_W-1:0] z_r;
-  logic [ROUNDS-1:0] round_r;
-  logic busy_r;
+  typedef struct packed {
+    vector_t x;
+    vector_t y;
+    angle_t  z;
+  } state_t;
+
+  function automatic vector_t narrow(input vector_t value, input int unsigned width);
+    return (value <<< (CORDIC_W - width)) >>> (CORDIC_W - width);
+  endfunction
+
+  function automatic state_t rotate(input state_t state, input int unsigned i);
+    state_t  next;
+    vector_t x_shifted;
+    vector_t y_shifted;
+    x_shifted = state.x >>> i;
+    y_shifted = state.y >>> i;
+    if (state.y >= 0) begin
+      next.x = state.x + y_shifted;
+      next.y = state.y - x_shifted;
+      next.z = state.z + ANGLE[i];
+    end else begin
+      next.x = state.x - y_shifted;
+      next.y = state.y + x_shifted;
+      next.z = state.z - ANGLE[i];
+    end
+    next.x = vector_t'({1'b0, next.x[X_W-1:0]});
+    next.y = narrow(next.y, Y_W[i+1]);
+    return next;
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Quadrant fold
+  // Quadrant fold and first rotation
   // ---------------------------------------------------------------------------
 
+  // The fold leaves y >= 0, so the first rotation always takes the y >= 0
+  // branch and is folded in here as a sum and a difference of the inputs
+  vector_t real_wide;
+  vector_t imag_wide;
   vector_t fold_x;
   vector_t fold_y;
+  state_t  load;
+
+  assign real_wide = CORDIC_W'(i_real);
+  assign imag_wide = CORDIC_W'(i_imag);
 
   always_comb begin
     if ((i_real > 0) && (i_imag >= 0)) begin
-      fold_x = CORDIC_W'(i_real);
-      fold_y = CORDIC_W'(i_imag);
+      fold_x = real_wide + imag_wide;
+      fold_y = imag_wide - real_wide;
     end else if ((i_real <= 0) && (i_imag > 0)) begin
-      fold_x = CORDIC_W'(i_imag);
-      fold_y = -CORDIC_W'(i_real);
+      fold_x = imag_wide - real_wide;
+      fold_y = -real_wide - imag_wide;
     end else if ((i_real < 0) && (i_imag <= 0)) begin
-      fold_x = -CORDIC_W'(i_real);
-      fold_y = -CORDIC_W'(i_imag);
+      fold_x = -real_wide - imag_wide;
+      fold_y = real_wide - imag_wide;
     end else begin
-      fold_x = -CORDIC_W'(i_imag);
-      fold_y = CORDIC_W'(i_real);
+      fold_x = real_wide - imag_wide;
+      fold_y = real_wide + imag_wide;
     end
+    load.x = fold_x <<< 2;
+    load.y = narrow(fold_y <<< 2, Y_W[1]);
+    load.z = ANGLE_START;
   end
 
   // ---------------------------------------------------------------------------
-  // Three micro-rotations per cycle
+  // Rotations 1 to 8, two, three and three a cycle
   // ---------------------------------------------------------------------------
 
-  vector_t x_nxt;
-  vector_t y_nxt;
-  logic signed [ANGLE_W-1:0] z_nxt;
+  state_t stage_r[STAGES];
+  state_t stage_out[STAGES];
+  logic [STAGES-1:0] valid_r;
+  angle_t z_r;
 
   always_comb begin
-    x_nxt = x_r;
-    y_nxt = y_r;
-    z_nxt = z_r;
-    for (int i = 0; i < PER_CYCLE; i++) begin
-      vector_t x_shifted;
-      vector_t y_shifted;
-      vector_t mask;
-      logic signed [ANGLE_W-1:0] angle;
-
-      // The round is kept one-hot, so each shift select is a plain AND-OR
-      // of fixed shifts and no decode sits ahead of the adders. The mask is
-      // signed to keep the shifts arithmetic.
-      x_shifted = '0;
-      y_shifted = '0;
-      angle     = '0;
-      for (int r = 0; r < ROUNDS; r++) begin
-        mask = vector_t'({CORDIC_W{round_r[r]}});
-        x_shifted |= mask & (x_nxt >>> (r * PER_CYCLE + i));
-        y_shifted |= mask & (y_nxt >>> (r * PER_CYCLE + i));
-        angle |= ANGLE_W'(mask) & ANGLE[r*PER_CYCLE+i];
-      end
-
-      if (y_nxt >= 0) begin
-        x_nxt = x_nxt + y_shifted;
-        y_nxt = y_nxt - x_shifted;
-        z_nxt = z_nxt + angle;
-      end else begin
-        x_nxt = x_nxt - y_shifted;
-        y_nxt = y_nxt + x_shifted;
-        z_nxt = z_nxt - angle;
+    for (int s = 0; s < STAGES; s++) begin
+      stage_out[s] = stage_r[s];
+      for (int i = STAGE_FIRST[s]; i < STAGE_FIRST[s+1]; i++) begin
+        stage_out[s] = rotate(stage_out[s], i);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      x_r <= fold_x <<< 2;
-      y_r <= fold_y <<< 2;
-      z_r <= '0;
-    end else if (busy_r) begin
-      x_r <= x_nxt;
-      y_r <= y_nxt;
-      z_r <= z_nxt;
+    stage_r[0] <= load;
+    for (int s = 1; s < STAGES; s++) begin
+      stage_r[s] <= stage_out[s-1];
+    end
+    if (valid_r[STAGES-1]) begin
+      z_r <= stage_out[STAGES-1].z;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Control and result
-  // ---------------------------------------------------------------------------
-
-  logic signed [  ANGLE_W:0] centered;
-  logic signed [ANGLE_W-4:0] error;
-
-  assign centered = (ANGLE_W + 1)'(z_r) - (ANGLE_W + 1)'(2048) + (ANGLE_W + 1)'(8);
-  assign error = (ANGLE_W - 3)'(centered >>> 4);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r  <= 1'b0;
-      round_r <= '0;
+      valid_r <= '0;
       o_done  <= 1'b0;
     end else begin
-      o_done <= 1'b0;
-      if (i_start) begin
-        busy_r  <= 1'b1;
-        round_r <= ROUNDS'(1);
-      end else if (busy_r) begin
-        round_r <= round_r << 1;
-        if (round_r[ROUNDS-1]) begin
-          busy_r <= 1'b0;
-          o_done <= 1'b1;
-        end
-      end
+      valid_r <= {valid_r[STAGES-2:0], i_start};
+      o_done  <= valid_r[STAGES-1];
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Timing error
+  // ---------------------------------------------------------------------------
+
+  angle_t error;
+
+  assign error = z_r >>> 4;
+
   always_comb begin
-    if (error > (ANGLE_W - 3)'(127)) begin
-      o_error = TERR_W'(127);
-    end else if (error < -(ANGLE_W - 3)'(128)) begin
-      o_error = TERR_W'(-128);
+    if (error > ANGLE_W'(ERROR_MAX)) begin
+      o_error = TERR_W'(ERROR_MAX);
+    end else if (error < ANGLE_W'(ERROR_MIN)) begin
+      o_error = TERR_W'(ERROR_MIN);
     end else begin
       o_error = TERR_W'(error);
     end
@@ -160,12 +173,12 @@ module flw_itr_cordic
   // ---------------------------------------------------------------------------
 
   a_no_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
-
-  a_round_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> $onehot(round_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (valid_r == '0));
 
   a_done_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(ROUNDS+1) o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(STAGES+1) o_done);
+
+  a_x_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> !stage_r[0].x[CORDIC_W-1]);
 
 endmodule

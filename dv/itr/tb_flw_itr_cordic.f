@@ -1,0 +1,1 @@
+dv/itr/tb_flw_itr_cordic.sv
