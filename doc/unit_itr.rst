@@ -58,7 +58,7 @@ Port              Dir   Type                         Description
 ``i_error_clear`` in    logic                        clears the sticky error
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
 ``o_acq_done``    out   logic                        acquisition loaded
-``o_error``       out   logic                        sticky timing error (sections 3, 5.1, 6)
+``o_error``       out   logic                        sticky timing error (sections 3, 5.1, 5.2, 6)
 ================= ===== ============================ =========================================
 
 3. Phase accumulator
@@ -407,6 +407,19 @@ cycles after E for ``i_freq`` of 1.0 and above, because step 1 is taken at
 E + 18 at the earliest. With P = 64 the drift ``d``
 is unambiguous for frequency offsets up to 1/128 (0.78%). A larger offset
 aliases, and the loop then cannot pull in (section 6).
+
+An offset beyond that range is reported at step 1 of a preamble acquisition.
+The span is split at window 4 into two halves of 32 bits, whose drifts
+``a = wrap_8(e_4 - e_1)`` and ``b = wrap_8(e_2 - e_4)`` are each unambiguous up
+to 1/64 (1.56%). Their sum, formed without wrap, is then the drift over the
+span before it wraps, and when ``a + b`` lies outside -128 to 127 the drift
+``d`` has aliased and ``o_error`` is set. The check covers offsets from 0.78% to
+about 2.3%, beyond which the halves alias too. The tracking clamp of section
+6.3 cannot be relied on for such an offset, because the short path's detector
+is centred: over a phase that slips through every bit its mean output is close
+to zero, so the loop does not walk ``w`` to the clamp. Window 4 ends 32 bits
+before window 2 and its CORDIC runs beside that of window 2, so ``e_4`` is held
+by step 1. A continuation has no window 4 and is not checked.
 Because the load acts on the delayed samples, it lands at the interpolator
 about ``(16 - 12) * 8 / w`` bits before the end of window 2. ``o_acq_done``
 falls at the delayed entry edge and in delayed ``MODE_IDLE``.
@@ -518,7 +531,8 @@ whatever its ``D``. The count (13 bits) stops once it reaches ``G``, so it ends
 at most 7 above it, and it restarts at step 3 of section 5.2. The history of
 the pre-filter, the slicer and the lane terms is cleared by reset only. A tracking update whose unclamped
 ``w`` lies outside its range sets ``o_error``, because the offset is then beyond
-the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the
+the loop's range. Step 1 of section 5.2 checks the acquisition's drift for the
+same reason. In delayed ``MODE_IDLE`` and at the delayed entry edge the
 loop loads ``w`` from ``i_freq``, and at the delayed entry edge of a
 continuation it also keeps the old ``w`` for step 3 (section 5.2). When the
 delayed hold is high or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and

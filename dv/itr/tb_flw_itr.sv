@@ -3,7 +3,8 @@
 // =============================================================================
 
 module tb_flw_itr #(
-    parameter bit LOOP_DELAY_TEST = 1'b0
+    parameter bit LOOP_DELAY_TEST = 1'b0,
+    parameter bit RANGE_TEST = 1'b0
 );
 
   import flw_pkg::*;
@@ -309,11 +310,16 @@ module tb_flw_itr #(
     refine_r <= dut.acq_refine;
   end
 
+  // The sticky error at the load comes from the acquisition alone, because
+  // tracking starts after it
+  bit error_at_load_flag;
+
   always @(negedge clk) begin
     real error;
     error = real'(dut.step_r) / (samples_per_bit * real'(1 << PH_FRAC)) - 1.0;
     if (measuring && load_r) load_freq_error = error;
     if (measuring && refine_r) refined_freq_error = error;
+    if (measuring && load_r) error_at_load_flag = itr_error;
   end
 
   always @(posedge clk) begin
@@ -441,6 +447,7 @@ module tb_flw_itr #(
     load_seen = 1'b0;
     load_freq_error = 1.0;
     refined_freq_error = 1.0;
+    error_at_load_flag = 1'b0;
 
     rst_n = 1'b0;
     mode = MODE_IDLE;
@@ -502,6 +509,24 @@ module tb_flw_itr #(
     mode = MODE_IDLE;
     hold = 1'b0;
     twin_hold = 1'b0;
+
+    // Offsets beyond the 0.78% of the span must set the error at the load,
+    // and those inside it must not
+    if (RANGE_TEST) begin
+      real spb[6] = '{2.0, 2.0, 8.0 / 7.0, 8.0 / 7.0, 2.0, 8.0 / 7.0};
+      real offset[6] = '{+0.02, -0.02, +0.02, -0.012, +0.006, -0.006};
+      for (int k = 0; k < 6; k++) begin
+        bit beyond;
+        beyond = (offset[k] > 0.0078) || (offset[k] < -0.0078);
+        run_case(k, spb[k], offset[k], 1'b0, passed);
+        $display("case %0d: itr_error at the load %0d, expected %0d", k, error_at_load_flag,
+                 beyond);
+        if (error_at_load_flag != beyond) all_passed = 1'b0;
+      end
+      if (!all_passed) $fatal(1, "range error at the load differs from the offset");
+      $display("PASS itr_range");
+      $finish;
+    end
 
     if (LOOP_DELAY_TEST) begin
       run_case(0, 8.0 / 7.0, +0.002, 1'b0, passed);

@@ -33,3 +33,11 @@ itr_cordic_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr_cordic.f
 itr_cordic_C     :=
 itr_cordic_ARGS  :=
 itr_cordic_SEEDS := 1
+
+TESTS += itr_range
+
+itr_range_TOP   := tb_flw_itr
+itr_range_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
+itr_range_C     := -GRANGE_TEST=1
+itr_range_ARGS  :=
+itr_range_SEEDS := 1 2

@@ -373,6 +373,20 @@ module flw_itr
 
   assign measure_ready = (acq_done || measured_r) && grid_fresh_r;
 
+  // Each half of the span is unambiguous to twice the offset of the whole,
+  // so the sum of their drifts is the span's drift before it wraps. Outside
+  // eight bits it has aliased, and the offset is beyond the loop's range.
+  logic signed [TERR_W-1:0] first_half;
+  logic signed [TERR_W-1:0] second_half;
+  logic signed [TERR_W:0] span_drift;
+  logic alias_fault;
+
+  assign first_half = error_4 - error_1;
+  assign second_half = error_2 - error_4;
+  assign span_drift = (TERR_W + 1)'(first_half) + (TERR_W + 1)'(second_half);
+  assign alias_fault = (acq_state_r == ACQ_MEASURE) && measure_ready && !resync_r && !acq_entry
+                     && !acq_stop && (span_drift[TERR_W] != span_drift[TERR_W-1]);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acq_state_r      <= ACQ_IDLE;
@@ -732,7 +746,7 @@ module flw_itr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_error <= 1'b0;
-    end else if (count_mismatch || range_fault || freq_fault || acq_early) begin
+    end else if (count_mismatch || range_fault || freq_fault || alias_fault || acq_early) begin
       o_error <= 1'b1;
     end else if (i_error_clear) begin
       o_error <= 1'b0;
