@@ -99,6 +99,7 @@ module tb_flw_itr_cordic;
   task automatic check(input int i_value, input int q_value);
     logic signed [DFT_W-1:0] i_sum;
     logic signed [DFT_W-1:0] q_sum;
+    logic signed [TERR_W-1:0] result;
     int expected;
     i_sum = DFT_W'(i_value);
     q_sum = DFT_W'(q_value);
@@ -122,10 +123,10 @@ module tb_flw_itr_cordic;
       end
     end
     checked++;
+    result = error;
     repeat (GAP) begin
       @(negedge clk);
-      if (int'(error) != expected)
-        $fatal(1, "error not held after done for (%0d, %0d)", i_sum, q_sum);
+      if (error != result) $fatal(1, "error not held after done for (%0d, %0d)", i_sum, q_sum);
     end
   endtask
 
