@@ -459,6 +459,12 @@ void flw_rfe_residuals(int e2, int e3, int e4, int e5, int drift, int residual[3
   residual[2] = wrap8(e5 - e2 - (int)floor_div((int64_t)drift * ACQ_END_LAG, ACQ_SPAN));
 }
 
+int flw_rfe_drift_aliased(int e1, int e4, int e2)
+{
+  int sum = wrap8(e4 - e1) + wrap8(e2 - e4);
+  return sum < -128 || sum > 127;
+}
+
 void flw_rfe_refine(const int residual[3], int index_m, int w8, int *phase, int64_t *freq_step)
 {
   int64_t p[3];
@@ -1020,6 +1026,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     {
       int64_t before_bits = next->kappa >> 20;
       next->kappa += 8 * recip;
+      if (span == ACQ_SPAN && before_bits < skip + ACQ_MID + ACQ_LEN
+          && (next->kappa >> 20) >= skip + ACQ_MID + ACQ_LEN)
+        next->e4 = flw_rfe_cordic((int)scale_down(next->sum_i[3], 256), (int)scale_down(next->sum_q[3], 256));
       if (before_bits < skip + span + len && (next->kappa >> 20) >= skip + span + len) {
         next->e1 = flw_rfe_cordic((int)scale_down(next->sum_i[0], 256), (int)scale_down(next->sum_q[0], 256));
         next->e2 = flw_rfe_cordic((int)scale_down(next->sum_i[1], 256), (int)scale_down(next->sum_q[1], 256));
@@ -1027,10 +1036,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
         next->step1_edge = t + 10 > next->acq_entry + 18 ? t + 10 : next->acq_entry + 18;
         if (span != ACQ_SPAN) next->acq_active = 0;
       } else if ((next->kappa >> 20) >= skip + ACQ_GAP + ACQ_GAP_LEN) {
-        /* windows 4 and 5 ended earlier, so their phases are ready by now */
+        /* window 5 ended earlier, so its phase is ready by now */
         next->acq_active = 0;
         next->e3 = flw_rfe_cordic((int)scale_down(next->sum_i[2], 256), (int)scale_down(next->sum_q[2], 256));
-        next->e4 = flw_rfe_cordic((int)scale_down(next->sum_i[3], 256), (int)scale_down(next->sum_q[3], 256));
         next->e5 = flw_rfe_cordic((int)scale_down(next->sum_i[4], 256), (int)scale_down(next->sum_q[4], 256));
         next->refine_edge = t + 10;
       }
@@ -1042,6 +1050,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     int64_t j_count = itr->cum[(t - 2) & (HIST - 1)] - itr->cum[(itr->acq_entry + 16) & (HIST - 1)];
     int64_t n_last = itr->cum[(t - 1) & (HIST - 1)] - itr->cum[(t - 2) & (HIST - 1)];
     next->drift = wrap8(itr->e2 - itr->e1);
+    if (itr->acq_span == ACQ_SPAN && flw_rfe_drift_aliased(itr->e1, itr->e4, itr->e2)) next->error = 1;
     int len = itr->acq_span == RESYNC_SPAN ? RESYNC_LEN : ACQ_LEN;
     next->index_m = (int)clamp64(j_count + 5 * n_last - skip - itr->acq_span - len / 2, -128, 127);
   }

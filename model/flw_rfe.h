@@ -166,6 +166,10 @@ int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu);
  * Kaiser window over x[0] to x[255], at frac (0 to 1) after x[127] */
 double flw_rfe_sinc(const double x[FLW_SINC_TAPS], double frac);
 
+/* 1 when the drifts of the span's halves, windows 1 to 4 and 4 to 2, add
+ * without wrap to a value outside -128 to 127 */
+int flw_rfe_drift_aliased(int e1, int e4, int e2);
+
 /* Refinement: residuals of windows 3, 4 and 5 against the line of windows 1
  * and 2, then the phase step g and the frequency step F */
 void flw_rfe_residuals(int e2, int e3, int e4, int e5, int drift, int residual[3]);

@@ -250,6 +250,20 @@ static void test_refine(void)
   check("refinement phase and frequency steps, hand-computed", ok);
 }
 
+static void test_drift_range(void)
+{
+  int ok;
+
+  /* Halves of 64 and 63 or 64 units reach the bounds 127 and 128 */
+  ok = !flw_rfe_drift_aliased(0, 64, 127) && flw_rfe_drift_aliased(0, 64, -128);
+  ok = ok && !flw_rfe_drift_aliased(0, -64, -128) && flw_rfe_drift_aliased(0, -64, 127);
+
+  /* Halves that wrap alike, then halves of opposite sign */
+  ok = ok && flw_rfe_drift_aliased(100, 30, -40) && flw_rfe_drift_aliased(-100, -30, 40);
+  ok = ok && !flw_rfe_drift_aliased(-120, 120, -120) && !flw_rfe_drift_aliased(127, -128, 127);
+  check("span drift range, hand-computed", ok);
+}
+
 /* ============================================================================
  * Adaptation
  * ========================================================================== */
@@ -320,7 +334,16 @@ static void push_tone(uint8_t *bits, int *count, int length)
   for (int i = 0; i < length; i++) bits[(*count)++] = (uint8_t)(i % 4 >= 2);
 }
 
-static int run_sector(double samples_per_bit, double offset, unsigned seed)
+typedef struct {
+  int rows;
+  int row_errors;
+  int ends;
+  int flags;
+  int64_t load_edge;   /* first rise of o_acq_done, -1 when none */
+  int64_t error_edge;  /* first rise of the sticky timing error, -1 when none */
+} sector_result_t;
+
+static int run_sector(double samples_per_bit, double offset, unsigned seed, sector_result_t *result)
 {
   enum { SECTOR = 37072, PAD = 64, DRAIN = 512 };
   static uint8_t bits[SECTOR + 2 * PAD];
@@ -340,6 +363,8 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed)
   double position;
   double step = (1.0 + offset) / samples_per_bit;
   int64_t edges;
+  int64_t load_edge = -1;
+  int64_t error_edge = -1;
 
   if (rfe == NULL) return 0;
   srand(seed);
@@ -385,6 +410,8 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed)
       position += step;
     }
     flw_rfe_edge(rfe, adc, gate, 5, 0, 0, 0);
+    if (load_edge < 0 && flw_rfe_acq_done(rfe)) load_edge = flw_rfe_edges(rfe);
+    if (error_edge < 0 && flw_rfe_probe(rfe, FLW_PROBE_ITR_ERROR, 0)) error_edge = flw_rfe_edges(rfe);
     while (flw_rfe_pop_row(rfe, &row)) {
       if (row.row != rows) row_errors += 256;
       for (int i = 0; i < FLW_ROW_SAMPLES; i++) {
@@ -402,10 +429,37 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed)
     }
   }
   printf("  %.3f samples per bit, offset %+.3f: %d rows, %d sample signs off, %d ends, flags %02x,"
-         " VGA %d\n",
-         samples_per_bit, offset, rows, row_errors, ends, flags, flw_rfe_vga(rfe));
+         " VGA %d, load at %lld, timing error at %lld\n",
+         samples_per_bit, offset, rows, row_errors, ends, flags, flw_rfe_vga(rfe), (long long)load_edge,
+         (long long)error_edge);
   flw_rfe_free(rfe);
+  if (result != NULL) {
+    result->rows = rows;
+    result->row_errors = row_errors;
+    result->ends = ends;
+    result->flags = flags;
+    result->load_edge = load_edge;
+    result->error_edge = error_edge;
+  }
   return rows == 144 && ends == 1 && flags == 0 && row_errors < 400;
+}
+
+/* Step 1 comes two edges before o_acq_done rises, and the error must be
+ * raised there and nowhere earlier */
+static void check_range(double samples_per_bit, double offset, unsigned seed, int expect_error)
+{
+  sector_result_t result;
+  char name[96];
+  int ok;
+
+  run_sector(samples_per_bit, offset, seed, &result);
+  if (expect_error)
+    ok = result.load_edge >= 0 && result.error_edge == result.load_edge - 2;
+  else
+    ok = result.load_edge >= 0 && result.error_edge < 0 && result.rows == 144 && result.flags == 0;
+  snprintf(name, sizeof(name), "%s at %.3f samples per bit, %+.1f%%",
+           expect_error ? "range error at step 1" : "no range error", samples_per_bit, 100.0 * offset);
+  check(name, ok);
 }
 
 int main(void)
@@ -415,9 +469,21 @@ int main(void)
   test_interp();
   test_sinc();
   test_refine();
+  test_drift_range();
   test_lms();
-  check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1));
-  check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2));
+  check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1, NULL));
+  check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2, NULL));
+
+  /* Offsets beyond the acquisition's range, and inside it */
+  check_range(2.0, 0.02, 3, 1);
+  check_range(2.0, -0.02, 4, 1);
+  check_range(8.0 / 7.0, 0.02, 5, 1);
+  check_range(8.0 / 7.0, -0.02, 6, 1);
+  check_range(8.0 / 7.0, -0.012, 7, 1);
+  check_range(2.0, 0.006, 8, 0);
+  check_range(2.0, -0.006, 9, 0);
+  check_range(8.0 / 7.0, 0.006, 10, 0);
+  check_range(8.0 / 7.0, -0.006, 11, 0);
   printf("%d failures\n", failures);
   return failures != 0;
 }
