@@ -36,6 +36,9 @@ typedef struct {
   double phase_square;
   double jitter_square;
   long jitter_count;
+  long timing_error;
+  long timing_error_step1;
+  long timing_error_late;
 } tally_t;
 
 static long bit_of(long index)
@@ -90,6 +93,8 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   int acq_before = 0;
   int64_t refine_before = -1;
   int drain = 0;
+  int raised[SECTORS] = {0};
+  int raised_step1[SECTORS] = {0};
 
   if (media == NULL || rfe == NULL) {
     fprintf(stderr, "out of memory\n");
@@ -131,7 +136,21 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     place_outputs(rfe, media, &placed);
     flw_media_adc(media, flw_rfe_vga(rfe), flw_rfe_ctle(rfe), adc);
 
-    flw_rfe_edge(rfe, adc, gate, 1 + sector, 0, 0, 0);
+    /* The sticky error is cleared once counted, so that every sector can raise it */
+    {
+      int step1 = rfe->itr.step1_edge == flw_rfe_edges(rfe);
+      int error_before = rfe->itr.error;
+      flw_rfe_edge(rfe, adc, gate, 1 + sector, 0, 0, 0);
+      if (rfe->itr.error && !error_before) {
+        if (sector < SECTORS) {
+          raised[sector] = 1;
+          raised_step1[sector] |= step1;
+        } else {
+          tally->timing_error_late++;
+        }
+        flw_rfe_clear_error(rfe);
+      }
+    }
 
     if (flw_rfe_acq_done(rfe) && !acq_before) {
       load_w = rfe->itr.w;
@@ -225,6 +244,10 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       }
     }
   }
+  for (int s = 0; s < SECTORS; s++) {
+    tally->timing_error += raised[s];
+    tally->timing_error_step1 += raised_step1[s];
+  }
   flw_rfe_free(rfe);
   flw_media_free(media);
 }
@@ -265,21 +288,26 @@ int main(int argc, char **argv)
   if (draws != NULL) fclose(draws);
   measured = tally.sectors - tally.no_data;
   if (measured == 0) {
-    printf("zone %d, offset %+.2f%%, %.2f dB: no sector reached its data field\n", zone,
-           100.0 * offset, snr_db);
+    printf("zone %d, offset %+.2f%%, %.2f dB: no sector reached its data field; %ld of %d sectors"
+           " read raised the sticky timing error, %ld at step 1, and it rose %ld times after the"
+           " last gate\n",
+           zone, 100.0 * offset, snr_db, tally.timing_error, tracks * SECTORS, tally.timing_error_step1,
+           tally.timing_error_late);
     return 1;
   }
   printf("zone %d, offset %+.2f%%, %.2f dB: %ld sectors, %ld without data, %ld slipped"
          " (%ld before the data, %ld in its first %d bits, %ld later), %ld flagged cycle_slip,"
          " %ld flagged without a slip, %ld slipped without the flag; frequency error at load"
          " %.4f%% RMS, refined %.4f%% RMS; phase after load %+.3f mean, %.3f SD bit;"
-         " timing error of unslipped sectors %.4f bit RMS\n",
+         " timing error of unslipped sectors %.4f bit RMS; %ld of %d sectors read raised the"
+         " sticky timing error, %ld at step 1, and it rose %ld times after the last gate\n",
          zone, 100.0 * offset, snr_db, tally.sectors, tally.no_data, tally.slipped,
          tally.slip_before_data, tally.slip_early, EARLY_BITS, tally.slip_late, tally.flagged,
          tally.flag_only, tally.slip_only, 100.0 * sqrt(tally.load_square / measured),
          100.0 * sqrt(tally.refine_square / measured), tally.phase_sum / measured,
          sqrt(tally.phase_square / measured
               - (tally.phase_sum / measured) * (tally.phase_sum / measured)),
-         tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0);
+         tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0,
+         tally.timing_error, tracks * SECTORS, tally.timing_error_step1, tally.timing_error_late);
   return 0;
 }
