@@ -304,13 +304,14 @@ Then x and y are multiplied by 4 and z starts at 0. For i = 0 to 8, if
 ``e = clamp(floor((z - 2048 + 8) / 16), -128, 127)`` in units of 1/256 bit.
 A positive ``e`` means the outputs fall after the bit centres.
 
-The fold leaves ``y >= 0``, so micro-rotation 0 always takes the first branch
-and is taken as a sum and a difference of the folded inputs when the CORDIC is
-loaded. The other eight follow two, three and three to a cycle, each with its
-own fixed shift. For every pair of 14-bit inputs, y before micro-rotations 1 to
-8 lies within 16, 16, 15, 14, 14, 13, 12 and 11 bits (two's complement) and x
-is never negative and below 2^17, so each difference is formed only in the
-width of its result.
+The fold leaves ``y >= 0``, so micro-rotation 0 always takes the first branch.
+Its results are multiples of 4, so micro-rotation 1 drops no bit either, and
+both are taken as sums of multiples of the folded inputs when the CORDIC is
+loaded. Micro-rotations 2 to 7 follow two to a cycle, each with its own fixed
+shift, and micro-rotation 8 only chooses between the two angles it can give.
+For every pair of 14-bit inputs, y before micro-rotations 2 to 8 lies within
+16, 15, 14, 14, 13, 12 and 11 bits (two's complement) and x is never negative
+and below 2^17, so each difference is formed only in the width of its result.
 
 The pipeline from a word to the load is given below for the word sampled at
 edge t that holds the last sample of window 2 (the word in which
@@ -329,9 +330,9 @@ t+2         products registered (8 x 8 bits)
 t+3         sums of lanes 0 to 3 and 4 to 7 of each window registered
 t+4         lane sums of each window registered
 t+5         window sums complete
-t+6         CORDIC loaded, micro-rotation 0 taken
-t+7         micro-rotations 1 and 2
-t+8         micro-rotations 3 to 5
+t+6         CORDIC loaded after micro-rotations 0 and 1
+t+7         micro-rotations 2 and 3
+t+8         micro-rotations 4 and 5
 t+9         micro-rotations 6 to 8, angle registered
 t+10        ``e_2``, ``d`` and ``M`` registered (step 1, at E+18 at the earliest)
 t+11        ``f`` registered (step 2)

@@ -33,13 +33,13 @@ module flw_itr_cordic
   };
 
   // Signed width of y before each rotation. The bounds hold for every pair
-  // of 14-bit inputs (checked over all of them), so each subtraction is
-  // taken modulo its own width and its carry chain ends there. x is never
-  // negative and stays below 2^17.
+  // of 14-bit inputs, so each difference is taken modulo its own width and
+  // its carry chain ends there. x is never negative and stays below 2^17.
   localparam int unsigned Y_W[ITERATIONS+1] = '{17, 16, 16, 15, 14, 14, 13, 12, 11, 10};
 
-  // Rotations taken in the cycles after the load
-  localparam int unsigned STAGE_FIRST[STAGES+1] = '{1, 3, 6, ITERATIONS};
+  // Rotations taken in the cycles after the load. The last one only turns
+  // the angle.
+  localparam int unsigned STAGE_FIRST[STAGES+1] = '{2, 4, 6, ITERATIONS - 1};
 
   // The angle is held less the 2048 of the first rotation and plus the 8 of
   // the rounding, so the error is a plain shift of it
@@ -79,15 +79,16 @@ module flw_itr_cordic
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Quadrant fold and first rotation
+  // Quadrant fold and the first two rotations
   // ---------------------------------------------------------------------------
 
-  // The fold leaves y >= 0, so the first rotation always takes the y >= 0
-  // branch and is folded in here as a sum and a difference of the inputs
+  // The fold leaves y >= 0, so rotation 0 always takes the y >= 0 branch and
+  // gives 4 (x + y) and 4 (y - x). Their shifts by one drop no bit, so
+  // rotation 1 is a sum of multiples of the folded inputs as well.
   vector_t real_wide;
   vector_t imag_wide;
-  vector_t fold_x;
-  vector_t fold_y;
+  vector_t fold_sum;
+  vector_t fold_difference;
   state_t  load;
 
   assign real_wide = CORDIC_W'(i_real);
@@ -95,30 +96,39 @@ module flw_itr_cordic
 
   always_comb begin
     if ((i_real > 0) && (i_imag >= 0)) begin
-      fold_x = real_wide + imag_wide;
-      fold_y = imag_wide - real_wide;
+      fold_sum        = real_wide + imag_wide;
+      fold_difference = imag_wide - real_wide;
     end else if ((i_real <= 0) && (i_imag > 0)) begin
-      fold_x = imag_wide - real_wide;
-      fold_y = -real_wide - imag_wide;
+      fold_sum        = imag_wide - real_wide;
+      fold_difference = -real_wide - imag_wide;
     end else if ((i_real < 0) && (i_imag <= 0)) begin
-      fold_x = -real_wide - imag_wide;
-      fold_y = real_wide - imag_wide;
+      fold_sum        = -real_wide - imag_wide;
+      fold_difference = real_wide - imag_wide;
     end else begin
-      fold_x = real_wide - imag_wide;
-      fold_y = real_wide + imag_wide;
+      fold_sum        = real_wide - imag_wide;
+      fold_difference = real_wide + imag_wide;
     end
-    load.x = fold_x <<< 2;
-    load.y = narrow(fold_y <<< 2, Y_W[1]);
-    load.z = ANGLE_START;
+    if (fold_difference >= 0) begin
+      load.x = (fold_sum <<< 2) + (fold_difference <<< 1);
+      load.y = (fold_difference <<< 2) - (fold_sum <<< 1);
+      load.z = ANGLE_START + ANGLE[1];
+    end else begin
+      load.x = (fold_sum <<< 2) - (fold_difference <<< 1);
+      load.y = (fold_difference <<< 2) + (fold_sum <<< 1);
+      load.z = ANGLE_START - ANGLE[1];
+    end
+    load.y = narrow(load.y, Y_W[2]);
   end
 
   // ---------------------------------------------------------------------------
-  // Rotations 1 to 8, two, three and three a cycle
+  // Rotations 2 to 8, two a cycle
   // ---------------------------------------------------------------------------
 
   state_t stage_r[STAGES];
   state_t stage_out[STAGES];
   logic [STAGES-1:0] valid_r;
+  angle_t last_plus;
+  angle_t last_minus;
   angle_t z_r;
 
   always_comb begin
@@ -130,13 +140,17 @@ module flw_itr_cordic
     end
   end
 
+  // Both angles of the last rotation are formed while its sign settles
+  assign last_plus  = stage_out[STAGES-1].z + ANGLE[ITERATIONS-1];
+  assign last_minus = stage_out[STAGES-1].z - ANGLE[ITERATIONS-1];
+
   always_ff @(posedge i_clk) begin
     stage_r[0] <= load;
     for (int s = 1; s < STAGES; s++) begin
       stage_r[s] <= stage_out[s-1];
     end
     if (valid_r[STAGES-1]) begin
-      z_r <= stage_out[STAGES-1].z;
+      z_r <= (stage_out[STAGES-1].y >= 0) ? last_plus : last_minus;
     end
   end
 
