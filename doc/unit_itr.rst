@@ -408,22 +408,23 @@ cycles after E for ``i_freq`` of 1.0 and above, because step 1 is taken at
 E + 18 at the earliest. With P = 64 the drift ``d``
 is unambiguous for frequency offsets up to 1/128 (0.78%). A larger offset
 aliases, and the loop then cannot pull in (section 6).
-
-An offset beyond that range is reported at step 1 of a preamble acquisition.
-The span is split at window 4 into two halves of 32 bits, whose drifts
-``a = wrap_8(e_4 - e_1)`` and ``b = wrap_8(e_2 - e_4)`` are each unambiguous up
-to 1/64 (1.56%). Their sum, formed without wrap, is then the drift over the
-span before it wraps, and when ``a + b`` lies outside -128 to 127 the drift
-``d`` has aliased and ``o_error`` is set. The check covers offsets from 0.78% to
-about 2.3%, beyond which the halves alias too. The tracking clamp of section
-6.3 cannot be relied on for such an offset, because the short path's detector
-is centred: over a phase that slips through every bit its mean output is close
-to zero, so the loop does not walk ``w`` to the clamp. Window 4 ends 32 bits
-before window 2 and its CORDIC runs beside that of window 2, so ``e_4`` is held
-by step 1. A continuation has no window 4 and is not checked.
 Because the load acts on the delayed samples, it lands at the interpolator
 about ``(16 - 12) * 8 / w`` bits before the end of window 2. ``o_acq_done``
 falls at the delayed entry edge and in delayed ``MODE_IDLE``.
+
+An offset beyond the 0.78% of the span is reported at step 1 of a preamble
+acquisition. The span is split at window 4 into two halves of 32 bits, whose
+drifts ``a = wrap_8(e_4 - e_1)`` and ``b = wrap_8(e_2 - e_4)`` are each
+unambiguous up to 1/64 (1.56%). Their sum, formed without wrap, is then the
+drift over the span before it wraps, and when ``a + b`` lies outside -128 to
+127 the drift ``d`` has aliased and ``o_error`` is set. The check covers
+offsets from 0.78% to about 2.3%, beyond which the halves alias too. The
+tracking clamp of section 6.3 cannot be relied on for such an offset, because
+the short path's detector is centred: over a phase that slips through every bit
+its mean output is close to zero, so the loop does not walk ``w`` to the clamp.
+Window 4 ends 32 bits before window 2 and its CORDIC runs beside that of window
+2, so ``e_4`` is held by step 1. A continuation has no window 4 and is not
+checked.
 
 6. Tracking
 ===========
