@@ -58,7 +58,7 @@ Port              Dir   Type                         Description
 ``i_error_clear`` in    logic                        clears the sticky error
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
 ``o_acq_done``    out   logic                        acquisition loaded
-``o_error``       out   logic                        sticky timing error (sections 3, 5.1, 6)
+``o_error``       out   logic                        sticky timing error (sections 3, 5.1, 5.2, 6)
 ================= ===== ============================ =========================================
 
 3. Phase accumulator
@@ -304,6 +304,15 @@ Then x and y are multiplied by 4 and z starts at 0. For i = 0 to 8, if
 ``e = clamp(floor((z - 2048 + 8) / 16), -128, 127)`` in units of 1/256 bit.
 A positive ``e`` means the outputs fall after the bit centres.
 
+The fold leaves ``y >= 0``, so micro-rotation 0 always takes the first branch.
+Its results are multiples of 4, so micro-rotation 1 drops no bit either, and
+both are taken as sums of multiples of the folded inputs when the CORDIC is
+loaded. Micro-rotations 2 to 7 follow two to a cycle, each with its own fixed
+shift, and micro-rotation 8 only chooses between the two angles it can give.
+For every pair of 14-bit inputs, y before micro-rotations 2 to 8 lies within
+16, 15, 14, 14, 13, 12 and 11 bits (two's complement) and x is never negative
+and below 2^17, so each difference is formed only in the width of its result.
+
 The pipeline from a word to the load is given below for the word sampled at
 edge t that holds the last sample of window 2 (the word in which
 ``floor(kappa)`` of the next word's lane 0 reaches ``S + P + N``). Window 1 runs
@@ -321,7 +330,10 @@ t+2         products registered (8 x 8 bits)
 t+3         sums of lanes 0 to 3 and 4 to 7 of each window registered
 t+4         lane sums of each window registered
 t+5         window sums complete
-t+6         CORDIC loaded, three micro-rotations at each of t+7 to t+9
+t+6         CORDIC loaded after micro-rotations 0 and 1
+t+7         micro-rotations 2 and 3
+t+8         micro-rotations 4 and 5
+t+9         micro-rotations 6 to 8, angle registered
 t+10        ``e_2``, ``d`` and ``M`` registered (step 1, at E+18 at the earliest)
 t+11        ``f`` registered (step 2)
 t+12        ``w`` and ``D`` written, ``o_acq_done`` rises (step 3)
@@ -399,6 +411,20 @@ aliases, and the loop then cannot pull in (section 6).
 Because the load acts on the delayed samples, it lands at the interpolator
 about ``(16 - 12) * 8 / w`` bits before the end of window 2. ``o_acq_done``
 falls at the delayed entry edge and in delayed ``MODE_IDLE``.
+
+An offset beyond the 0.78% of the span is reported at step 1 of a preamble
+acquisition. The span is split at window 4 into two halves of 32 bits, whose
+drifts ``a = wrap_8(e_4 - e_1)`` and ``b = wrap_8(e_2 - e_4)`` are each
+unambiguous up to 1/64 (1.56%). Their sum, formed without wrap, is then the
+drift over the span before it wraps, and when ``a + b`` lies outside -128 to
+127 the drift ``d`` has aliased and ``o_error`` is set. The check covers
+offsets from 0.78% to about 2.3%, beyond which the halves alias too. The
+tracking clamp of section 6.3 cannot be relied on for such an offset, because
+the short path's detector is centred: over a phase that slips through every bit
+its mean output is close to zero, so the loop does not walk ``w`` to the clamp.
+Window 4 ends 32 bits before window 2 and its CORDIC runs beside that of window
+2, so ``e_4`` is held by step 1. A continuation has no window 4 and is not
+checked.
 
 6. Tracking
 ===========
@@ -507,7 +533,8 @@ whatever its ``D``. The count (13 bits) stops once it reaches ``G``, so it ends
 at most 7 above it, and it restarts at step 3 of section 5.2. The history of
 the pre-filter, the slicer and the lane terms is cleared by reset only. A tracking update whose unclamped
 ``w`` lies outside its range sets ``o_error``, because the offset is then beyond
-the loop's range. In delayed ``MODE_IDLE`` and at the delayed entry edge the
+the loop's range. Step 1 of section 5.2 checks the acquisition's drift for the
+same reason. In delayed ``MODE_IDLE`` and at the delayed entry edge the
 loop loads ``w`` from ``i_freq``, and at the delayed entry edge of a
 continuation it also keeps the old ``w`` for step 3 (section 5.2). When the
 delayed hold is high or the delayed mode is ``MODE_HOLD``, ``D`` stays zero and
