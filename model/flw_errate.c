@@ -77,6 +77,7 @@ typedef struct {
   int alpha;
   int k_dec;
   int k_ext;
+  int k_ap;
   int path;
   int zone;
   double offset;
@@ -125,7 +126,7 @@ static void usage(const char *name)
   fprintf(stderr,
           "usage: %s --snr DB [--path bitrate|ideal|frontend] [--sectors N] [--seed S]\n"
           "          [--passes P] [--round-iters I] [--total-iters T] [--alpha A] [--k-dec K]\n"
-          "          [--k-ext K]\n"
+          "          [--k-ext K] [--k-ap K]\n"
           "          [--zone Z] [--offset F] [--load 0|1] [--pw50 X] [--trace 0|1]\n"
           "          [--max-failures N] [--timing loop|known] [--phase BITS]\n"
           "          [--tap head|adc|fe|itr|eq] [--jitter-share S]\n"
@@ -148,6 +149,7 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->alpha = RESET_ALPHA;
   opt->k_dec = RESET_K_DEC;
   opt->k_ext = RESET_K_EXT;
+  opt->k_ap = RESET_K_AP;
   opt->path = PATH_BITRATE;
   opt->zone = 7;
   opt->offset = 0.002;
@@ -195,6 +197,8 @@ static void parse(int argc, char **argv, options_t *opt)
       opt->alpha = atoi(value);
     } else if (!strcmp(argv[i - 1], "--k-ext")) {
       opt->k_ext = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--k-ap")) {
+      opt->k_ap = atoi(value);
     } else if (!strcmp(argv[i - 1], "--k-dec")) {
       opt->k_dec = atoi(value);
     } else if (!strcmp(argv[i - 1], "--zone")) {
@@ -269,7 +273,7 @@ static void parse(int argc, char **argv, options_t *opt)
   if (isnan(opt->train_snr_db)) opt->train_snr_db = opt->snr_db;
   if (isnan(opt->snr_db) || opt->sectors < 0 || (opt->sectors == 0 && opt->train == 0)
       || opt->passes <= 0 || opt->zone < 0 || opt->zone > 7 || opt->k_dec < 0 || opt->k_dec > 15
-      || opt->k_ext < 0 || opt->k_ext > 255
+      || opt->k_ext < 0 || opt->k_ext > 255 || opt->k_ap < 0 || opt->k_ap > 63
       || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND) || opt->jitter < 0.0
       || opt->jitter >= 1.0 || (opt->jitter > 0.0 && opt->path == PATH_BITRATE)
       || opt->train_sectors < 0 || opt->first_sector < 0
@@ -432,7 +436,7 @@ static void det_cfg_reset(const options_t *opt, flw_det_cfg_t *cfg)
     cfg->scale[p] = RESET_SCALE;
   }
   cfg->k_ext = opt->train_sectors > 0 ? RESET_K_EXT : opt->k_ext;
-  cfg->k_ap = RESET_K_AP;
+  cfg->k_ap = opt->train_sectors > 0 ? RESET_K_AP : opt->k_ap;
   cfg->k_dec = opt->k_dec;
 }
 
@@ -867,7 +871,7 @@ static void draw_sector(const options_t *opt, int index, sector_t *sector)
 }
 
 /* Predictor set written back by training, taken by every later sector
- * together with the K_EXT of the options */
+ * together with the K_EXT and K_AP of the options */
 static int trained;
 static flw_det_cfg_t trained_set;
 
@@ -880,6 +884,7 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
     memcpy(sector->cfg.scale, trained_set.scale, sizeof(trained_set.scale));
     memcpy(sector->cfg.bias, trained_set.bias, sizeof(trained_set.bias));
     sector->cfg.k_ext = opt->k_ext;
+    sector->cfg.k_ap = opt->k_ap;
   }
 }
 
@@ -1390,6 +1395,7 @@ int main(int argc, char **argv)
   if (opt.jitter > 0.0) printf("-jitter");
   if (opt.train_sectors > 0) printf("-predictors");
   if (opt.k_ext != RESET_K_EXT) printf("-kext%d", opt.k_ext);
+  if (opt.k_ap != RESET_K_AP) printf("-kap%d", opt.k_ap);
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
          " forced %d slips %d no_data %d k_dec %d slip_failures %d",
          opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,
