@@ -360,35 +360,52 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 
 # Trained against reset predictors in zones 0 and 7, on the AWGN plant and on
 # a plant that moves half of the noise power into transition jitter, outside
-# CI. The trained runs first train on TRAIN_SECTORS sectors of their own and
-# then count the same sectors as the reset runs. The trained scales are about
-# twice the reset one, which multiplies the detector's LLRs by about four, so
-# the trained set is run with DET_CFG.K_EXT at TRAIN_K_EXT.
+# CI. The trained runs first train on TRAIN_SECTORS sectors of their own at
+# the point's SNR and then count the same sectors as the reset runs. The
+# trained scales are 1.5 to 2 times the reset one, which multiplies the
+# channel costs by 2.3 to 4, so the trained set is run with K_EXT lowered
+# and K_AP raised by about that factor. K_EXT 2 would match the jitter plant
+# better, but the extrinsic clamp of 255 then leaves the detector only
+# magnitudes up to 8, and it failed more sectors than K_EXT 3.
 TRAIN_SECTORS       ?= 20
 TRAIN_ARGS          ?= --train-rows 144 --tap-step 2 --var-step 8
-TRAIN_K_EXT         ?= 2
+TRAIN_K_EXT         ?= 3
+TRAIN_K_AP          ?= 21
 TRAIN_JITTER_SHARE  ?= 0.5
 TRAIN_ERRATE_ARGS   ?= --path frontend --load 1
-TRAIN_SNRS_0        ?= 3.4 3.8 4.2
-TRAIN_SNRS_7        ?= 4.3 4.6 4.9
-TRAIN_JITTER_SNRS_0 ?= 5.5 6.0 6.5
-TRAIN_JITTER_SNRS_7 ?= 6.5 7.0 7.5
+TRAIN_ZONES         ?= 0 7
+TRAIN_PLANTS        ?= awgn jitter
+TRAIN_OUT           ?= $(MODEL_BUILD)/errate_train.txt
 
-train_run    = $(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(2) \
-  --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(if $(3),--jitter-share $(TRAIN_JITTER_SHARE))
-train_points = $(foreach snr,$(TRAIN_$(if $(2),JITTER_)SNRS_$(1)), \
-  "$(call train_run,$(1),$(snr),$(2))" \
-  "$(call train_run,$(1),$(snr),$(2)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT)")
+# Points of each zone, plant and set
+TRAIN_SNRS_0                ?= 3.0 3.4 3.8
+TRAIN_SNRS_7                ?= 4.25 4.35 4.45
+TRAIN_JITTER_SNRS_0         ?= 5.5 6.0 6.8
+TRAIN_JITTER_SNRS_7         ?= 5.7 6.0 6.3
+TRAIN_TRAINED_SNRS_0        ?= $(TRAIN_SNRS_0)
+TRAIN_TRAINED_SNRS_7        ?= $(TRAIN_SNRS_7)
+TRAIN_JITTER_TRAINED_SNRS_0 ?= 5.2 6.0 6.8
+TRAIN_JITTER_TRAINED_SNRS_7 ?= 5.4 5.7 6.0
+
+train_jitter  = $(if $(filter jitter,$(1)),JITTER_)
+train_suffix  = $(if $(filter jitter,$(1)),-jitter)
+train_trained = $(call train_suffix,$(1))-predictors$(if $(filter-out 8,$(TRAIN_K_EXT)),-kext$(TRAIN_K_EXT))$(if \
+                  $(filter-out 8,$(TRAIN_K_AP)),-kap$(TRAIN_K_AP))
+
+train_run    = $(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(2) --sectors $(ERRATE_SECTORS) \
+  --seed $(ERRATE_SEED)$(if $(filter jitter,$(3)), --jitter-share $(TRAIN_JITTER_SHARE))
+train_points = $(foreach snr,$(TRAIN_$(call train_jitter,$(2))SNRS_$(1)),"$(call train_run,$(1),$(snr),$(2))") \
+  $(foreach snr,$(TRAIN_$(call train_jitter,$(2))TRAINED_SNRS_$(1)),"$(call train_run,$(1),$(snr),$(2)) \
+    --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT) --k-ap $(TRAIN_K_AP)")
 
 errate-train: $(MODEL_BUILD)/errate_fixed
-	$(call errate_runs,$(MODEL_BUILD)/errate_train.txt,\
-	  $(foreach zone,0 7,$(call train_points,$(zone)) $(call train_points,$(zone),jitter)))
-	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 0 7 \
-	  --row "reset predictors, AWGN" fixed-frontend-zone{zone} \
-	  --row "trained predictors, AWGN" fixed-frontend-zone{zone}-predictors-kext$(TRAIN_K_EXT) \
-	  --row "reset predictors, jitter" fixed-frontend-zone{zone}-jitter \
-	  --row "trained predictors, jitter" fixed-frontend-zone{zone}-jitter-predictors-kext$(TRAIN_K_EXT) \
-	  $(MODEL_BUILD)/errate_train.txt
+	$(call errate_runs,$(TRAIN_OUT),\
+	  $(foreach zone,$(TRAIN_ZONES),$(foreach plant,$(TRAIN_PLANTS),$(call train_points,$(zone),$(plant)))))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(TRAIN_ZONES) \
+	  $(foreach plant,$(TRAIN_PLANTS),--row "reset predictors, $(plant)" \
+	    fixed-frontend-zone{zone}$(call train_suffix,$(plant)) \
+	    --row "trained predictors, $(plant)" fixed-frontend-zone{zone}$(call train_trained,$(plant))) \
+	  $(TRAIN_OUT)
 
 # ============================================================================
 # Error-rate budget
