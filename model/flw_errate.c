@@ -90,6 +90,8 @@ typedef struct {
   double jitter;
   int train_sectors;
   flw_train_cfg_t predictor;
+  const char *predictors_in;
+  const char *predictors_out;
   uint64_t seed;
   int first_sector;
   const char *draws;
@@ -131,6 +133,7 @@ static void usage(const char *name)
           "          [--max-failures N] [--timing loop|known] [--phase BITS]\n"
           "          [--tap head|adc|fe|itr|eq] [--jitter-share S]\n"
           "          [--train-sectors N] [--train-rows R] [--tap-step M] [--var-step M]\n"
+          "          [--predictors FILE] [--predictors-out FILE]\n"
           "          [--first-sector N] [--draws FILE] [--refined-error PERCENT]\n"
           "          [--ctle C] [--taps FILE] [--taps-out FILE]\n"
           "          [--train N] [--train-fine M] [--fine-step S] [--train-snr DB] [--adapt 0|1]\n",
@@ -162,6 +165,8 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->jitter = 0.0;
   opt->train_sectors = 0;
   flw_train_default_cfg(&opt->predictor);
+  opt->predictors_in = NULL;
+  opt->predictors_out = NULL;
   opt->seed = 1;
   opt->first_sector = 0;
   opt->draws = NULL;
@@ -224,6 +229,10 @@ static void parse(int argc, char **argv, options_t *opt)
       opt->predictor.tap_step = atoi(value);
     } else if (!strcmp(argv[i - 1], "--var-step")) {
       opt->predictor.var_step = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--predictors")) {
+      opt->predictors_in = value;
+    } else if (!strcmp(argv[i - 1], "--predictors-out")) {
+      opt->predictors_out = value;
     } else if (!strcmp(argv[i - 1], "--phase")) {
       opt->phase = atof(value);
     } else if (!strcmp(argv[i - 1], "--tap")) {
@@ -277,6 +286,8 @@ static void parse(int argc, char **argv, options_t *opt)
       || (opt->tap != TAP_EQ && opt->path != PATH_FRONTEND) || opt->jitter < 0.0
       || opt->jitter >= 1.0 || (opt->jitter > 0.0 && opt->path == PATH_BITRATE)
       || opt->train_sectors < 0 || opt->first_sector < 0
+      || (opt->predictors_in != NULL && opt->train_sectors > 0)
+      || (opt->predictors_out != NULL && opt->train_sectors == 0)
       || ((opt->draws != NULL || !isnan(opt->refined_error)) && opt->path != PATH_FRONTEND)
       || opt->ctle < -1 || opt->ctle > 15
       || opt->train < 0 || opt->train_fine < 0 || opt->fine_step < 0 || opt->fine_step > 11
@@ -1047,6 +1058,47 @@ static void run_training(const options_t *opt)
 #endif
 }
 
+/* Trained set as one line a pattern: p1, p2, scale and bias in register units.
+ * The floating-point build cannot train, so it reads the fixed point's set. */
+static void read_predictors(const char *path)
+{
+  FILE *file = fopen(path, "r");
+  int count = 0;
+
+  if (file == NULL) {
+    fprintf(stderr, "cannot open %s\n", path);
+    exit(2);
+  }
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    count += fscanf(file, "%d %d %d %d", &trained_set.p1[p], &trained_set.p2[p],
+                    &trained_set.scale[p], &trained_set.bias[p]) == 4;
+  }
+  fclose(file);
+  if (count != FLW_PATTERNS) {
+    fprintf(stderr, "%s does not hold %d patterns\n", path, FLW_PATTERNS);
+    exit(2);
+  }
+  trained = 1;
+}
+
+static void write_predictors(const char *path)
+{
+  FILE *file = fopen(path, "w");
+
+  if (file == NULL || !trained) {
+    fprintf(stderr, "cannot write %s%s\n", path, trained ? "" : ", no sector trained");
+    exit(2);
+  }
+  for (int p = 0; p < FLW_PATTERNS; p++) {
+    fprintf(file, "%d %d %d %d\n", trained_set.p1[p], trained_set.p2[p], trained_set.scale[p],
+            trained_set.bias[p]);
+  }
+  if (fclose(file) != 0) {
+    fprintf(stderr, "cannot write %s\n", path);
+    exit(2);
+  }
+}
+
 /* ============================================================================
  * Back-to-back sectors under the scheduler's rules
  * ========================================================================== */
@@ -1367,6 +1419,9 @@ int main(int argc, char **argv)
   if (opt.sectors == 0) return 0;
   if (opt.train_sectors > 0) {
     run_training(&opt);
+    if (opt.predictors_out != NULL) write_predictors(opt.predictors_out);
+  } else if (opt.predictors_in != NULL) {
+    read_predictors(opt.predictors_in);
   }
 
   if (opt.load) {
@@ -1393,7 +1448,7 @@ int main(int argc, char **argv)
     if (opt.adapt) printf("-live");
   }
   if (opt.jitter > 0.0) printf("-jitter");
-  if (opt.train_sectors > 0) printf("-predictors");
+  if (opt.train_sectors > 0 || opt.predictors_in != NULL) printf("-predictors");
   if (opt.k_ext != RESET_K_EXT) printf("-kext%d", opt.k_ext);
   if (opt.k_ap != RESET_K_AP) printf("-kap%d", opt.k_ap);
   printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
