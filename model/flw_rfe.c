@@ -399,7 +399,7 @@ int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu)
   return sat(floor_div(y + 4, 8), 8);
 }
 
-#define SINC_BETA  2.0
+#define SINC_BETA  0.5
 #define SINC_PI    3.14159265358979323846
 #define SINC_STEPS 256  /* window table points a sample */
 
