@@ -108,7 +108,7 @@ endif
 
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
         model-rfe-draws model-rfe-hold errate-known errate errate-bitrate errate-kdec \
-        errate-budget errate-train model-eq-loops errate-live errate-ctle
+        errate-budget errate-train model-eq-loops errate-live errate-ctle errate-chain-predictors
 
 # ============================================================================
 # Builds
@@ -338,6 +338,25 @@ errate-ctle: $(MODEL_BUILD)/errate_fixed
 	  "$(MODEL_BUILD)/errate_fixed --zone $(zone) --ctle $(code) --snr $(ERRATE_CTLE_SNR_$(zone)) $(ERRATE_TRAIN_ARGS) --path frontend --load 1 --sectors $(ERRATE_CTLE_SECTORS) --seed $(ERRATE_SEED)")))
 	$(PYTHON) -P model/py/errate_ctle.py $(ERRATE_CTLE_OUT)
 
+# The floating-point chain in zone 7 with the predictor set that the fixed
+# point of make errate-train trains at each SNR, against the reset set on the
+# same sectors, outside CI. The floating-point build cannot train, so the
+# fixed point writes its set to a file and the chain reads it.
+ERRATE_PRED_SNRS_7 ?= 4.25 4.35
+errate_pred_set     = $(MODEL_BUILD)/errate_predictors_zone7_$(1).txt
+
+errate-chain-predictors: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
+	$(foreach snr,$(ERRATE_PRED_SNRS_7),$(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone 7 --snr $(snr) \
+	  --sectors 1 --seed $(ERRATE_SEED) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT) \
+	  --k-ap $(TRAIN_K_AP) --predictors-out $(call errate_pred_set,$(snr)) > /dev/null$(newline))
+	$(call errate_runs,$(MODEL_BUILD)/errate_chain_predictors.txt,$(foreach snr,$(ERRATE_PRED_SNRS_7),\
+	  "$(MODEL_BUILD)/errate_chain --zone 7 --snr $(snr) --sectors $(ERRATE_CHAIN_SECTORS) $(ERRATE_RUN) $(ERRATE_CHAIN_ARGS)" \
+	  "$(MODEL_BUILD)/errate_chain --zone 7 --snr $(snr) --sectors $(ERRATE_CHAIN_SECTORS) $(ERRATE_RUN) $(ERRATE_CHAIN_ARGS) --predictors $(call errate_pred_set,$(snr)) --k-ext $(TRAIN_K_EXT) --k-ap $(TRAIN_K_AP)"))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 7 \
+	  --row "floating-point chain, reset predictors" float-chain-zone{zone} \
+	  --row "floating-point chain, trained predictors" float-chain-zone{zone}-predictors-kext$(TRAIN_K_EXT)-kap$(TRAIN_K_AP) \
+	  $(MODEL_BUILD)/errate_chain_predictors.txt
+
 # Fixed point through the front end with known timing, every output after the
 # load placed ERRATE_KNOWN_PHASE bit after its cell start at the true frequency
 errate-known: $(MODEL_BUILD)/errate_fixed
@@ -366,9 +385,11 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 # channel costs by 2.3 to 4, so the trained set is run with K_EXT lowered
 # and K_AP raised by about that factor. K_EXT 2 would match the jitter plant
 # better, but the extrinsic clamp of 255 then leaves the detector only
-# magnitudes up to 8, and it failed more sectors than K_EXT 3.
+# magnitudes up to 8, and it failed more sectors than K_EXT 3. VAR_STEP is
+# 10 rather than the reset 8, because the shorter average left trained
+# scales up to 10% off the noise of their patterns.
 TRAIN_SECTORS       ?= 20
-TRAIN_ARGS          ?= --train-rows 144 --tap-step 2 --var-step 8
+TRAIN_ARGS          ?= --train-rows 144 --tap-step 4 --var-step 10
 TRAIN_K_EXT         ?= 3
 TRAIN_K_AP          ?= 21
 TRAIN_JITTER_SHARE  ?= 0.5
