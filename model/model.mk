@@ -338,11 +338,12 @@ errate-ctle: $(MODEL_BUILD)/errate_fixed
 	  "$(MODEL_BUILD)/errate_fixed --zone $(zone) --ctle $(code) --snr $(ERRATE_CTLE_SNR_$(zone)) $(ERRATE_TRAIN_ARGS) --path frontend --load 1 --sectors $(ERRATE_CTLE_SECTORS) --seed $(ERRATE_SEED)")))
 	$(PYTHON) -P model/py/errate_ctle.py $(ERRATE_CTLE_OUT)
 
-# The floating-point chain in zone 7 with the predictor set that the fixed
-# point of make errate-train trains at each SNR, against the reset set on the
-# same sectors, outside CI. The floating-point build cannot train, so the
-# fixed point writes its set to a file and the chain reads it.
-ERRATE_PRED_SNRS_7 ?= 4.25 4.35
+# The floating-point chain in zone 7 at the reset settings with the predictor
+# set that the fixed point trains at each SNR as in make errate-train, against
+# the reset set on the same sectors, outside CI. The floating-point build
+# cannot train, so the fixed point writes its set to a file and the chain
+# reads it.
+ERRATE_PRED_SNRS_7 ?= 3.85 4.0
 errate_pred_set     = $(MODEL_BUILD)/errate_predictors_zone7_$(1).txt
 
 errate-chain-predictors: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
