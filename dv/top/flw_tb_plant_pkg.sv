@@ -15,9 +15,10 @@ package flw_tb_plant_pkg;
   localparam int SERVO_LEAD_BITS = 8;
 
   // 0.5 dB above the SNR of the plant description at which the fixed-point C
-  // model, read through its front end at zone 7, fails one sector in a
-  // hundred. That point is 4.56 dB (make errate).
-  localparam real OPERATING_SNR_DB = 5.06;
+  // model, read through its front end with the short timing-error path at
+  // zone 7 and the reset settings, fails one sector in a hundred. That point
+  // is 4.37 dB (make errate ERRATE_SETTINGS=reset).
+  localparam real OPERATING_SNR_DB = 4.87;
   // Noise of the earlier read-back runs, which took the SNR on the transition
   localparam real HIGH_SNR_DB = 17.8;
   localparam int NOISE_LOBES = 8;
