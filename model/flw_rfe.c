@@ -401,7 +401,7 @@ int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu)
 
 #define SINC_BETA  0.5
 #define SINC_PI    3.14159265358979323846
-#define SINC_STEPS 256  /* window table points a sample */
+#define SINC_STEPS 65536  /* window table points over a half-window */
 
 static double bessel_i0(double x)
 {
@@ -414,26 +414,26 @@ static double bessel_i0(double x)
   return sum;
 }
 
-/* The Kaiser window is tabulated and read with linear interpolation, which
- * is within 1e-7 of it, because evaluating the Bessel function at every tap
- * took most of a floating-point run. */
-static double kaiser(double distance)
+/* The Kaiser window is tabulated over the ratio r of distance to half-window
+ * and read with linear interpolation, which is within 1e-7 of it, because
+ * evaluating the Bessel function at every tap took most of a floating-point
+ * run. */
+static double kaiser(double r)
 {
-  static double table[FLW_SINC_TAPS / 2 * SINC_STEPS + 2];
+  static double table[SINC_STEPS + 2];
   static int ready;
-  double u = fabs(distance) * SINC_STEPS;
+  double u = r * SINC_STEPS;
   int index = (int)u;
 
   if (!ready) {
-    int last = FLW_SINC_TAPS / 2 * SINC_STEPS;
-    for (int i = 0; i <= last; i++) {
-      double r = (double)i / last;
-      table[i] = bessel_i0(SINC_BETA * sqrt(1.0 - r * r)) / bessel_i0(SINC_BETA);
+    for (int i = 0; i <= SINC_STEPS; i++) {
+      double v = (double)i / SINC_STEPS;
+      table[i] = bessel_i0(SINC_BETA * sqrt(1.0 - v * v)) / bessel_i0(SINC_BETA);
     }
-    table[last + 1] = 0.0;
+    table[SINC_STEPS + 1] = 0.0;
     ready = 1;
   }
-  if (index >= FLW_SINC_TAPS / 2 * SINC_STEPS) return 0.0;
+  if (index >= SINC_STEPS) return 0.0;
   return table[index] + (u - index) * (table[index + 1] - table[index]);
 }
 
@@ -442,12 +442,13 @@ double flw_rfe_sinc(const double x[FLW_SINC_TAPS], double frac)
   double sine = sin(SINC_PI * frac);
   double sum = 0.0;
 
-  /* Distance d = frac + n from sample x[127 - n], where sin(pi d) = (-1)^n sin(pi frac) */
+  /* Distance d = frac + n from sample x[319 - n], where sin(pi d) = (-1)^n sin(pi frac) */
   for (int i = 0; i < FLW_SINC_TAPS; i++) {
-    int n = FLW_SINC_TAPS / 2 - 1 - i;
+    int n = FLW_SINC_BEHIND - 1 - i;
     double d = frac + n;
     double kernel = d == 0.0 ? 1.0 : ((n & 1) ? -sine : sine) / (SINC_PI * d);
-    sum += kernel * kaiser(d) * x[i];
+    double half = n >= 0 ? FLW_SINC_BEHIND : FLW_SINC_AHEAD;
+    sum += kernel * kaiser(fabs(d) / half) * x[i];
   }
   return sum;
 }
@@ -846,11 +847,12 @@ static void kernel_weights(int64_t kappa, int *re, int *im)
 
 #ifdef FLW_RFE_FLOAT
 /* The sinc reaches past the three words of the Farrow filter into the
- * history, up to the newest word of the delay line */
+ * history, up to the newest word of the delay line and back to the word of
+ * 58 edges before, which the 64 edges of history still hold */
 static flw_value_t itr_interp(const itr_t *itr, int64_t t, const flw_value_t *x, int base, int64_t q)
 {
   double window[FLW_SINC_TAPS];
-  int64_t first = base - FLW_SINC_TAPS / 2 + 1;
+  int64_t first = base - FLW_SINC_BEHIND + 1;
   (void)x;
   for (int i = 0; i < FLW_SINC_TAPS; i++) {
     int64_t j = first + i;

@@ -60,7 +60,9 @@ typedef struct {
 
 #define FLW_ROW_SAMPLES 256
 #define FLW_FARROW_TAPS 14
-#define FLW_SINC_TAPS   256
+#define FLW_SINC_AHEAD  128
+#define FLW_SINC_BEHIND 320
+#define FLW_SINC_TAPS   (FLW_SINC_AHEAD + FLW_SINC_BEHIND)
 
 typedef struct {
   int64_t edge;  /* edge at which flw_buf samples the request */
@@ -163,7 +165,8 @@ int flw_rfe_cordic(int i_sum, int q_sum);
 int flw_rfe_interp(const int x[FLW_FARROW_TAPS], int mu);
 
 /* Band-limited interpolation of the floating-point build, a sinc with a
- * Kaiser window over x[0] to x[255], at frac (0 to 1) after x[127] */
+ * Kaiser window over x[0] to x[447], at frac (0 to 1) after x[319]. The delay
+ * line holds only 128 samples ahead, so the window is longer behind. */
 double flw_rfe_sinc(const double x[FLW_SINC_TAPS], double frac);
 
 /* Refinement: residuals of windows 3, 4 and 5 against the line of windows 1

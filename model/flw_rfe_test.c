@@ -190,22 +190,19 @@ static double sinc_loss(double samples_per_bit, double snr_db, unsigned seed)
       double kernel = d == 0.0 ? 1.0 : sin(M_PI * d) / (M_PI * d);
       reference += track[n] * kernel * (r * r < 1.0 ? 0.5 * (1.0 + cos(M_PI * r)) : 0.0);
     }
-    error = flw_rfe_sinc(&track[m - FLW_SINC_TAPS / 2 + 1], frac) - reference;
+    error = flw_rfe_sinc(&track[m - FLW_SINC_BEHIND + 1], frac) - reference;
     square += error * error;
   }
   return 10.0 * log10(1.0 + square / SINC_POINTS / (sigma * sigma));
 }
 
-/* Zone 7 misses the 0.01 dB aim, because the delay line lets the sinc see
- * only 128 samples ahead and the readback at 1.14 samples a bit holds much
- * power near half the sample rate. Its loss is printed, not checked. */
 static void test_sinc(void)
 {
   double x[FLW_SINC_TAPS];
   double loss;
   int ok;
 
-  for (int i = 0; i < FLW_SINC_TAPS; i++) x[i] = i == FLW_SINC_TAPS / 2 - 1 ? 1.0 : 0.0;
+  for (int i = 0; i < FLW_SINC_TAPS; i++) x[i] = i == FLW_SINC_BEHIND - 1 ? 1.0 : 0.0;
   ok = fabs(flw_rfe_sinc(x, 0.0) - 1.0) < 1e-12 && fabs(flw_rfe_sinc(x, 0.5) - 2.0 / M_PI) < 1e-3;
   check("sinc interpolator impulse at 0 and 0.5", ok);
 
@@ -213,8 +210,8 @@ static void test_sinc(void)
   printf("  sinc interpolator loss in zone 0 at %.2f dB: %.5f dB\n", SINC_SNR_0, loss);
   check("sinc interpolator loss under 0.01 dB in zone 0", loss < 0.01);
   loss = sinc_loss(8.0 / 7.0, SINC_SNR_7, 3);
-  printf("  sinc interpolator loss in zone 7 at %.2f dB: %.5f dB, %s the 0.01 dB aim\n", SINC_SNR_7,
-         loss, loss < 0.01 ? "within" : "over");
+  printf("  sinc interpolator loss in zone 7 at %.2f dB: %.5f dB\n", SINC_SNR_7, loss);
+  check("sinc interpolator loss under 0.01 dB in zone 7", loss < 0.01);
 }
 
 /* ============================================================================
