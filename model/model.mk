@@ -108,7 +108,7 @@ endif
 
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
         model-rfe-draws model-rfe-hold errate-known errate errate-bitrate errate-kdec \
-        errate-budget errate-train model-eq-loops errate-live errate-ctle
+        errate-budget errate-train model-eq-loops errate-live errate-ctle errate-chain-predictors
 
 # ============================================================================
 # Builds
@@ -338,6 +338,26 @@ errate-ctle: $(MODEL_BUILD)/errate_fixed
 	  "$(MODEL_BUILD)/errate_fixed --zone $(zone) --ctle $(code) --snr $(ERRATE_CTLE_SNR_$(zone)) $(ERRATE_TRAIN_ARGS) --path frontend --load 1 --sectors $(ERRATE_CTLE_SECTORS) --seed $(ERRATE_SEED)")))
 	$(PYTHON) -P model/py/errate_ctle.py $(ERRATE_CTLE_OUT)
 
+# The floating-point chain in zone 7 at the reset settings with the predictor
+# set that the fixed point trains at each SNR as in make errate-train, against
+# the reset set on the same sectors, outside CI. The floating-point build
+# cannot train, so the fixed point writes its set to a file and the chain
+# reads it.
+ERRATE_PRED_SNRS_7 ?= 3.85 4.0
+errate_pred_set     = $(MODEL_BUILD)/errate_predictors_zone7_$(1).txt
+
+errate-chain-predictors: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
+	$(foreach snr,$(ERRATE_PRED_SNRS_7),$(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone 7 --snr $(snr) \
+	  --sectors 1 --seed $(ERRATE_SEED) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT) \
+	  --k-ap $(TRAIN_K_AP) --predictors-out $(call errate_pred_set,$(snr)) > /dev/null$(newline))
+	$(call errate_runs,$(MODEL_BUILD)/errate_chain_predictors.txt,$(foreach snr,$(ERRATE_PRED_SNRS_7),\
+	  "$(MODEL_BUILD)/errate_chain --zone 7 --snr $(snr) --sectors $(ERRATE_CHAIN_SECTORS) $(ERRATE_RUN) $(ERRATE_CHAIN_ARGS)" \
+	  "$(MODEL_BUILD)/errate_chain --zone 7 --snr $(snr) --sectors $(ERRATE_CHAIN_SECTORS) $(ERRATE_RUN) $(ERRATE_CHAIN_ARGS) --predictors $(call errate_pred_set,$(snr)) --k-ext $(TRAIN_K_EXT) --k-ap $(TRAIN_K_AP)"))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 7 \
+	  --row "floating-point chain, reset predictors" float-chain-zone{zone} \
+	  --row "floating-point chain, trained predictors" float-chain-zone{zone}-predictors-kext$(TRAIN_K_EXT)-kap$(TRAIN_K_AP) \
+	  $(MODEL_BUILD)/errate_chain_predictors.txt
+
 # Fixed point through the front end with known timing, every output after the
 # load placed ERRATE_KNOWN_PHASE bit after its cell start at the true frequency
 errate-known: $(MODEL_BUILD)/errate_fixed
@@ -360,35 +380,54 @@ errate-bitrate: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float
 
 # Trained against reset predictors in zones 0 and 7, on the AWGN plant and on
 # a plant that moves half of the noise power into transition jitter, outside
-# CI. The trained runs first train on TRAIN_SECTORS sectors of their own and
-# then count the same sectors as the reset runs. The trained scales are about
-# twice the reset one, which multiplies the detector's LLRs by about four, so
-# the trained set is run with DET_CFG.K_EXT at TRAIN_K_EXT.
+# CI. The trained runs first train on TRAIN_SECTORS sectors of their own at
+# the point's SNR and then count the same sectors as the reset runs. The
+# trained scales are 1.5 to 2 times the reset one, which multiplies the
+# channel costs by 2.3 to 4, so the trained set is run with K_EXT lowered
+# and K_AP raised by about that factor. K_EXT 2 would match the jitter plant
+# better, but the extrinsic clamp of 255 then leaves the detector only
+# magnitudes up to 8, and it failed more sectors than K_EXT 3. VAR_STEP is
+# 10 rather than the reset 8, because the shorter average left trained
+# scales up to 10% off the noise of their patterns.
 TRAIN_SECTORS       ?= 20
-TRAIN_ARGS          ?= --train-rows 144 --tap-step 2 --var-step 8
-TRAIN_K_EXT         ?= 2
+TRAIN_ARGS          ?= --train-rows 144 --tap-step 4 --var-step 10
+TRAIN_K_EXT         ?= 3
+TRAIN_K_AP          ?= 21
 TRAIN_JITTER_SHARE  ?= 0.5
 TRAIN_ERRATE_ARGS   ?= --path frontend --load 1
-TRAIN_SNRS_0        ?= 3.4 3.8 4.2
-TRAIN_SNRS_7        ?= 4.3 4.6 4.9
-TRAIN_JITTER_SNRS_0 ?= 5.5 6.0 6.5
-TRAIN_JITTER_SNRS_7 ?= 6.5 7.0 7.5
+TRAIN_ZONES         ?= 0 7
+TRAIN_PLANTS        ?= awgn jitter
+TRAIN_OUT           ?= $(MODEL_BUILD)/errate_train.txt
 
-train_run    = $(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(2) \
-  --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(if $(3),--jitter-share $(TRAIN_JITTER_SHARE))
-train_points = $(foreach snr,$(TRAIN_$(if $(2),JITTER_)SNRS_$(1)), \
-  "$(call train_run,$(1),$(snr),$(2))" \
-  "$(call train_run,$(1),$(snr),$(2)) --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT)")
+# Points of each zone, plant and set
+TRAIN_SNRS_0                ?= 3.0 3.4 3.8
+TRAIN_SNRS_7                ?= 4.25 4.35 4.45
+TRAIN_JITTER_SNRS_0         ?= 5.5 6.0 6.8
+TRAIN_JITTER_SNRS_7         ?= 5.7 6.0 6.3
+TRAIN_TRAINED_SNRS_0        ?= $(TRAIN_SNRS_0)
+TRAIN_TRAINED_SNRS_7        ?= $(TRAIN_SNRS_7)
+TRAIN_JITTER_TRAINED_SNRS_0 ?= $(TRAIN_JITTER_SNRS_0)
+TRAIN_JITTER_TRAINED_SNRS_7 ?= 5.4 5.7 6.0
+
+train_jitter  = $(if $(filter jitter,$(1)),JITTER_)
+train_suffix  = $(if $(filter jitter,$(1)),-jitter)
+train_trained = $(call train_suffix,$(1))-predictors$(if $(filter-out 8,$(TRAIN_K_EXT)),-kext$(TRAIN_K_EXT))$(if \
+                  $(filter-out 8,$(TRAIN_K_AP)),-kap$(TRAIN_K_AP))
+
+train_run    = $(MODEL_BUILD)/errate_fixed $(TRAIN_ERRATE_ARGS) --zone $(1) --snr $(2) --sectors $(ERRATE_SECTORS) \
+  --seed $(ERRATE_SEED)$(if $(filter jitter,$(3)), --jitter-share $(TRAIN_JITTER_SHARE))
+train_points = $(foreach snr,$(TRAIN_$(call train_jitter,$(2))SNRS_$(1)),"$(call train_run,$(1),$(snr),$(2))") \
+  $(foreach snr,$(TRAIN_$(call train_jitter,$(2))TRAINED_SNRS_$(1)),"$(call train_run,$(1),$(snr),$(2)) \
+    --train-sectors $(TRAIN_SECTORS) $(TRAIN_ARGS) --k-ext $(TRAIN_K_EXT) --k-ap $(TRAIN_K_AP)")
 
 errate-train: $(MODEL_BUILD)/errate_fixed
-	$(call errate_runs,$(MODEL_BUILD)/errate_train.txt,\
-	  $(foreach zone,0 7,$(call train_points,$(zone)) $(call train_points,$(zone),jitter)))
-	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones 0 7 \
-	  --row "reset predictors, AWGN" fixed-frontend-zone{zone} \
-	  --row "trained predictors, AWGN" fixed-frontend-zone{zone}-predictors-kext$(TRAIN_K_EXT) \
-	  --row "reset predictors, jitter" fixed-frontend-zone{zone}-jitter \
-	  --row "trained predictors, jitter" fixed-frontend-zone{zone}-jitter-predictors-kext$(TRAIN_K_EXT) \
-	  $(MODEL_BUILD)/errate_train.txt
+	$(call errate_runs,$(TRAIN_OUT),\
+	  $(foreach zone,$(TRAIN_ZONES),$(foreach plant,$(TRAIN_PLANTS),$(call train_points,$(zone),$(plant)))))
+	$(PYTHON) -P model/py/errate_gap.py --target $(ERRATE_TARGET) --zones $(TRAIN_ZONES) \
+	  $(foreach plant,$(TRAIN_PLANTS),--row "reset predictors, $(plant)" \
+	    fixed-frontend-zone{zone}$(call train_suffix,$(plant)) \
+	    --row "trained predictors, $(plant)" fixed-frontend-zone{zone}$(call train_trained,$(plant))) \
+	  $(TRAIN_OUT)
 
 # ============================================================================
 # Error-rate budget
