@@ -796,7 +796,7 @@ below.
        read with all four quarters, nothing is written, and ``o_done`` comes
        in cycle 256 R' + 8.
 
-The test below is registered in ``dv/top/tests_train_model.mk``.
+The tests below are registered in ``dv/top/tests_train_model.mk``.
 
 .. list-table:: Training tests against the reference model
    :header-rows: 1
@@ -830,6 +830,42 @@ The test below is registered in ``dv/top/tests_train_model.mk``.
        entries of the two ends of that interval. Both seeds pass, with all
        16 patterns inside these limits and every write-back equal to the C
        model's.
+   * - ``top_train_stop``
+     - Three sectors back to back from a random set, with ``TAP_STEP`` 4,
+       ``VAR_STEP`` 8 and 144 rows. The first is trained, the second waits
+       for the detector behind its pass, and the capture of the third into
+       the last free sample array must stop the pass, which then reads
+       fewer than 144 rows and ends at its next row. A pass limit of one
+       from the second sector on makes both later sectors skipped, so the
+       counters must read one pass and two skips. The first sector is
+       delivered good and not forced, and the write-back at the gate fall
+       after the third must equal the model's set of the rows read, differ
+       from the loaded set and differ from the model's set of one row fewer.
+   * - ``top_train_boundary``
+     - A sector trained while the gate stays high over the sector behind it,
+       three times, with the rows chosen by zone so that the pass ends about
+       1,200 cycles after the field of that sector. The gate falls in the
+       cycle of ``o_done`` of the pass, where no write-back may be made, so a
+       read of a changed ``PRED_ACTIVE`` register set up in the next cycle
+       returns the earlier value and one set up a cycle later the trained
+       value. With the gate falling two cycles after ``o_done`` a read set up
+       in the fall cycle returns the earlier value. Every write-back equals
+       the model's. The test fails and is listed as a known failure. On
+       seeds 1 and 2 every read against ``o_done`` gave the expected value,
+       but the first sector of the third pair ended with ``no_sync``, so its
+       pass and write-back are missing from the counts.
+   * - ``top_train_reset_load``
+     - Two resets, each after a write-back that left the working set away
+       from the reset predictors. ``i_train_load`` must be high with the
+       reset predictors in every reset cycle after the first. The first reset
+       is ended with a read of a trained ``PRED_ACTIVE`` register set up at
+       the edge that ends it, which returns the reset value, and ``EN`` stays
+       clear, so ``o_train_set`` must show the reset predictors and
+       ``o_train_pending`` stay low for 200 cycles without a load of an
+       ``EN`` write. The second is ended with the write that sets ``EN``,
+       and ``o_train_set`` must show the reset predictors before that write's
+       load. The sector after each reset is trained from the reset
+       predictors and written back as the model gives.
 
 Code coverage
 =============

@@ -111,6 +111,19 @@ void flw_dpi_train_taken(void)
   train.pending = 0;
 }
 
+/* Copy of the working set, for a side pass that must not disturb it */
+static flw_train_t saved;
+
+void flw_dpi_train_save(void)
+{
+  saved = train;
+}
+
+void flw_dpi_train_restore(void)
+{
+  train = saved;
+}
+
 /* Working set of one pattern: 0 T1, 1 T2, 2 V, 3 F */
 int flw_dpi_train_state(int which, int pattern)
 {

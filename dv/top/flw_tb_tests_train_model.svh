@@ -36,6 +36,8 @@ import "DPI-C" function int flw_dpi_train_state(
   input int which,
   input int pattern
 );
+import "DPI-C" function void flw_dpi_train_save();
+import "DPI-C" function void flw_dpi_train_restore();
 
 localparam logic [11:0] TRAINER_CTRL = 12'h03C;
 localparam logic [11:0] TRAINER_PASSES = 12'h238;
@@ -82,6 +84,11 @@ int                 trainer_llr_rows;
 trainer_capture_t     trainer_captures       [$];
 byte                trainer_samples        [N_BITS];
 bit                 trainer_bits           [N_BITS];
+
+// Edges of the last stop, o_done and write-back
+longint             trainer_stop_edge = -1;
+longint             trainer_done_edge = -1;
+longint             trainer_taken_edge = -1;
 
 // Write-back seen at i_train_taken, settled at the next edge
 bit                 trainer_taken;
@@ -243,6 +250,7 @@ function automatic void trainer_done(longint cycle);
   int updates;
 
   trainer_running = 1'b0;
+  trainer_done_edge = trainer_edge;
   trainer_take_rows();
   if (cycle != longint'(TRAINER_ROW_BITS * trainer_rows_read + 8)) begin
     trainer_report($sformatf("edge %0d: training pass of %0d rows done in cycle %0d, expected %0d",
@@ -287,6 +295,7 @@ function automatic void trainer_check_taken();
     end
   end
   trainer_taken = 1'b1;
+  trainer_taken_edge = trainer_edge;
   trainer_taken_enable = trainer_enable;
   flw_dpi_train_taken();
 endfunction
@@ -330,6 +339,7 @@ function automatic void trainer_monitor_edge();
     if (dut.u_det.i_stop && dut.u_det.o_busy && !trainer_stopped) begin
       int rows = int'((cycle - 1) / TRAINER_ROW_BITS) + 1;
       trainer_stopped = 1'b1;
+      trainer_stop_edge = trainer_edge;
       if (rows < trainer_rows_read) trainer_rows_read = rows;
     end
     if (dut.u_det.o_done) trainer_done(cycle);
@@ -633,10 +643,408 @@ task automatic test_train_converge();
   check_delivery_order();
 endtask
 
+// ===========================================================================
+// Shared steps of the pass, boundary and reset tests
+// ===========================================================================
+
+localparam int MODEL_TAP_STEP = 4;
+localparam int MODEL_VAR_STEP = 8;
+localparam int STOP_ROWS = 144;
+localparam int BOUNDARY_HELD_ROWS = 8;
+localparam int BOUNDARY_DECODE_CYCLES = 3_400;  // end of the data field to the training pass
+localparam int BOUNDARY_MARGIN_CYCLES = 1_200;  // end of the held field to o_done
+
+typedef logic [31:0] trainer_words_t[PATTERNS];
+
+function automatic trainer_words_t trainer_working_set();
+  trainer_words_t words;
+  foreach (words[p]) words[p] = trainer_word(dut.u_det.o_train_set.pattern[p]);
+  return words;
+endfunction
+
+function automatic bit trainer_is_reset_set(trainer_words_t words);
+  foreach (words[p]) if (words[p] != TRAINER_RESET_WORD) return 1'b0;
+  return 1'b1;
+endfunction
+
+// The model's set after the last pass run again over `rows_read` rows from
+// `loaded`, without disturbing the monitor's working set
+function automatic trainer_words_t trainer_side_pass(trainer_words_t loaded, int rows_read);
+  trainer_words_t words;
+
+  flw_dpi_train_save();
+  foreach (loaded[p]) flw_dpi_train_set_active(p, int'(loaded[p]));
+  flw_dpi_train_load();
+  void'(flw_dpi_train_pass(int'($signed(trainer_cmd.target.g1)), int'($signed(trainer_cmd.target.g2)),
+                           int'(trainer_cmd.erasure.erase_start), int'(trainer_cmd.erasure.erase_len),
+                           int'(trainer_cfg.tap_step), int'(trainer_cfg.var_step), trainer_rows,
+                           rows_read));
+  foreach (words[p]) words[p] = 32'(flw_dpi_train_word(p));
+  flw_dpi_train_restore();
+  return words;
+endfunction
+
+task automatic trainer_wait_pass(int passes_before, string name);
+  int waited = 0;
+  while (trainer_passes_seen <= passes_before && waited < TRAIN_WAIT_CYCLES) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (trainer_passes_seen <= passes_before) fail($sformatf("%s: no training pass began", name));
+endtask
+
+task automatic trainer_wait_edge(longint edge_number);
+  while (trainer_edge < edge_number) @(negedge clk);
+endtask
+
+// ===========================================================================
+// Training pass stopped by pressure
+// ===========================================================================
+
+// Three sectors back to back. The first is trained with 144 rows from a
+// random set, the second waits for the detector behind that pass, and the
+// capture of the third into the last free sample array stops the pass. The
+// second and third have a pass limit of one, so both are skipped and the
+// write-back at the gate fall after the third holds the stopped pass alone.
+task automatic test_train_stop();
+  flw_tb_sector   sectors[$];
+  logic [31:0]    limits = {9'h0, 7'd30, 2'h0, 6'd10, 4'h0, 4'd1};
+  trainer_words_t loaded;
+  trainer_words_t shorter;
+  longint         second_end;
+  longint         third_end;
+  int             passes_before;
+  int             writebacks_before;
+  int             wrong_before;
+  status_t        word;
+
+  train_setup($urandom_range(7), 3);
+  for (int i = 0; i < 3; i++) sectors.push_back(train_place((i == 2) ? TRAIN_GAP_BITS : 64));
+  train_switch(train_random_set());
+  train_enable(train_ctrl(1'b1, STOP_ROWS, MODEL_TAP_STEP, MODEL_VAR_STEP));
+  loaded = trainer_active;
+  passes_before = trainer_passes_seen;
+  writebacks_before = trainer_writebacks;
+  wrong_before = trainer_words_wrong;
+
+  fork
+    begin
+      start_track_read(sectors[0], media.read_offset);
+      read_sector(sectors[0], sectors[0].lba);
+      read_sector(sectors[1], sectors[1].lba);
+      second_end = trainer_edge;
+      read_sector(sectors[2], sectors[2].lba);
+      third_end = trainer_edge;
+      media.reading = 1'b0;
+    end
+    begin
+      train_wait_bit(sectors[0], 4000);
+      apb.write(REG_LIMIT_SHADOW, limits);
+      apb.write(REG_BANK_SWITCH, BANK_LIMIT);
+      train_wait_bit(sectors[1], 1000);
+      check_register(REG_LIMIT_ACTIVE, limits, "stop: LIMIT_ACTIVE for the sectors behind");
+    end
+  join
+  wait_delivered(announced.size());
+  wait_cycles(20);
+
+  // The pass, its stop in the third capture and its rows
+  $display("stop: third capture from edge %0d to %0d, stop at edge %0d, %0d of %0d rows read, done at edge %0d, write-back at edge %0d",
+           second_end, third_end, trainer_stop_edge, trainer_rows_read, trainer_rows,
+           trainer_done_edge, trainer_taken_edge);
+  if (trainer_passes_seen != passes_before + 1 || trainer_passes_compared != passes_before + 1) begin
+    fail($sformatf("stop: %0d training passes seen and %0d compared, expected one",
+                   trainer_passes_seen - passes_before, trainer_passes_compared - passes_before));
+  end
+  if (!trainer_stopped || trainer_rows_read >= trainer_rows) begin
+    fail($sformatf("stop: pass not stopped, %0d of %0d rows read", trainer_rows_read, trainer_rows));
+  end else if (trainer_stop_edge < second_end || trainer_stop_edge > third_end) begin
+    fail($sformatf("stop: i_stop at edge %0d, outside the third capture (edges %0d to %0d)",
+                   trainer_stop_edge, second_end, third_end));
+  end
+
+  // Sectors and counters: one pass and two skips
+  word = expect_good(sectors[0], "stop: sector of the stopped pass");
+  if (word.forced) fail("stop: sector of the stopped pass carries forced");
+  void'(expect_good(sectors[1], "stop: second sector"));
+  void'(expect_good(sectors[2], "stop: third sector"));
+  train_expect_counts(1, 2, "stop");
+
+  // Write-back of the stopped pass
+  if (trainer_writebacks != writebacks_before + 1) begin
+    fail($sformatf("stop: %0d write-backs after the stopped pass, expected one",
+                   trainer_writebacks - writebacks_before));
+  end
+  if (trainer_words_wrong != wrong_before) fail("stop: write-back differs from the model");
+  trainer_check_active("stop: PRED_ACTIVE after the write-back");
+  if (trainer_active == loaded) fail("stop: write-back equals the loaded set");
+
+  // The last row read must show in the set, or a pass cut one row short
+  // would pass unseen
+  shorter = trainer_side_pass(loaded, trainer_rows_read - 1);
+  if (shorter == trainer_active) begin
+    fail($sformatf("stop: %0d and %0d rows give the same set", trainer_rows_read - 1,
+                   trainer_rows_read));
+  end
+  check_delivery_order();
+endtask
+
+// ===========================================================================
+// Training pass that ends in a boundary cycle
+// ===========================================================================
+
+typedef struct {
+  int fall;      // first edge with the gate low, from the edge of o_done
+  int setup;     // setup phase of the PRED_ACTIVE read, from the edge of o_done
+  bit trained;   // read returns the trained value
+} boundary_case_t;
+
+// A sector trained while the gate stays high over the sector behind it. The
+// gate falls in the cycle of o_done, so the write-back waits for the next
+// boundary, the cycle after. A read set up in that cycle returns the earlier
+// value and one set up a cycle later the trained value. With the fall two
+// cycles after o_done the write-back waits for it.
+//
+// The rows are chosen so that the pass ends about 1,200 cycles after the held
+// sector's field. A gate held high much longer, over the next sector's place
+// on the track, was followed by no_sync on that sector's own read.
+task automatic test_train_boundary();
+  boundary_case_t cases[3] = '{'{0, 1, 1'b0}, '{0, 2, 1'b1}, '{2, 2, 1'b0}};
+  flw_tb_sector   sectors[$];
+  int             writebacks_before;
+  int             zone = $urandom_range(7);
+  real            field_cycles = real'(SECTOR_BITS) / zone_bits_per_cycle(zone);
+  int             rows = int'($ceil((field_cycles + real'(BOUNDARY_MARGIN_CYCLES
+                                     - BOUNDARY_DECODE_CYCLES)) / real'(TRAIN_ROW_BITS)));
+  logic [31:0]    ctrl = train_ctrl(1'b1, rows, MODEL_TAP_STEP, MODEL_VAR_STEP);
+
+  train_setup(zone, 2 * $size(cases));
+  for (int i = 0; i < 2 * $size(cases); i++) begin
+    sectors.push_back(train_place((i % 2 == 0) ? 64 : TRAIN_GAP_BITS));
+  end
+  train_switch(train_random_set());
+  train_enable(ctrl);
+  writebacks_before = trainer_writebacks;
+  $display("boundary: zone %0d, %0d rows a pass", zone, rows);
+
+  foreach (cases[i]) begin
+    flw_tb_sector   first = sectors[2*i];
+    flw_tb_sector   held = sectors[2*i+1];
+    string          name = $sformatf("gate fall %0d and read set up %0d cycles after o_done",
+                                     cases[i].fall, cases[i].setup);
+    int             passes = trainer_passes_seen;
+    int             pattern = -1;
+    longint         done_edge;
+    longint         first_end;
+    longint         held_end;
+    trainer_words_t earlier;
+    trainer_words_t trained;
+    logic [31:0]    value;
+    bit             slverr;
+
+    // First sector, and the gate raised over the held one
+    start_track_read(first, media.read_offset);
+    read_sector(first, first.lba);
+    first_end = trainer_edge;
+    wait_field(real'(held.track_start));
+    tb.frag_tag  <= held.tag;
+    tb.frag_lba  <= held.lba;
+    tb.frag_cont <= 1'b0;
+    tb.frag_len  <= '0;
+    tb.read_gate <= 1'b1;
+    announced.push_back(held.tag);
+
+    // The held sector's own pass is cut to 8 rows, which needs no load
+    trainer_wait_pass(passes, name);
+    done_edge = trainer_start_edge + longint'(train_pass_cycles(rows));
+    apb.write(REG_TRAIN_CTRL, train_ctrl(1'b1, BOUNDARY_HELD_ROWS, MODEL_TAP_STEP,
+                                         MODEL_VAR_STEP));
+    wait_head(real'(held.track_start + SECTOR_BITS) + BANK_TAIL_BITS);
+    held_end = trainer_edge;
+    $display("%s: pass started %0d edges after the first field, held field over %0d edges before o_done",
+             name, trainer_start_edge - first_end, done_edge - held_end);
+    if (trainer_edge >= done_edge + cases[i].fall - 1) begin
+      fail($sformatf("%s: held sector still under the head at the end of the pass", name));
+    end
+
+    // Gate fall against o_done
+    trainer_wait_edge(done_edge + cases[i].fall - 1);
+    tb.read_gate <= 1'b0;
+
+    // Read against o_done, of a pattern that the write-back changes
+    trainer_wait_edge(done_edge);
+    if (trainer_done_edge != done_edge) begin
+      fail($sformatf("%s: o_done at edge %0d, expected %0d", name, trainer_done_edge, done_edge));
+    end
+    earlier = trainer_active;
+    foreach (trained[p]) trained[p] = 32'(flw_dpi_train_word(p));
+    foreach (trained[p]) begin
+      if (trained[p] != earlier[p]) begin
+        pattern = p;
+        break;
+      end
+    end
+    if (pattern < 0) begin
+      fail($sformatf("%s: the pass changes no pattern", name));
+      pattern = 0;
+    end
+    trainer_wait_edge(done_edge + cases[i].setup - 1);
+    apb.access(1'b0, REG_PRED_ACTIVE + 12'(4 * pattern), '0, 4'h0, value, slverr);
+    $display("%s: PRED_ACTIVE[%0d] %08h, earlier %08h, trained %08h, write-back %0d edges after o_done",
+             name, pattern, value, earlier[pattern], trained[pattern],
+             trainer_taken_edge - done_edge);
+    if (slverr) fail($sformatf("%s: PSLVERR", name));
+    if (value != (cases[i].trained ? trained[pattern] : earlier[pattern])) begin
+      fail($sformatf("%s: PRED_ACTIVE[%0d] %08h, expected the %s value", name, pattern, value,
+                     cases[i].trained ? "trained" : "earlier"));
+    end
+    trainer_check_active($sformatf("%s: PRED_ACTIVE after the boundary", name));
+    if (trainer_active != trained) fail($sformatf("%s: write-back not made", name));
+
+    // Held sector, trained and written back at the gate-low boundary
+    train_close_pair();
+    void'(expect_good(first, $sformatf("%s: first sector", name)));
+    void'(expect_good(held, $sformatf("%s: held sector", name)));
+    apb.write(REG_TRAIN_CTRL, ctrl);
+  end
+
+  train_expect_counts(2 * $size(cases), 0, "boundary");
+  if (trainer_writebacks != writebacks_before + 2 * $size(cases)) begin
+    fail($sformatf("boundary: %0d write-backs for %0d training passes",
+                   trainer_writebacks - writebacks_before, 2 * $size(cases)));
+  end
+  trainer_check_active("boundary: PRED_ACTIVE at the end");
+  check_delivery_order();
+endtask
+
+// ===========================================================================
+// Load of the working set at reset
+// ===========================================================================
+
+// Reset with the working set trained, ended with an APB access whose setup
+// phase the edge that ends it samples. The working set must hold the reset
+// predictors from that edge on, before any load of an EN write, and
+// i_train_load must be high with the reset predictors through the reset.
+task automatic trainer_reset(bit write, logic [11:0] address, logic [31:0] data, int watch,
+                             string name, output logic [31:0] rdata);
+  int cycles = $urandom_range(40, 3);
+  int load_low = 0;
+  int wrong_set = 0;
+  int delivered;
+
+  @(negedge clk);
+  tb.rst_n     <= 1'b0;
+  tb.read_gate <= 1'b0;
+  media.reading = 1'b0;
+  for (int c = 0; c < cycles; c++) begin
+    @(negedge clk);
+    if (c == 0) continue;
+    if (dut.u_det.i_train_load !== 1'b1) load_low++;
+    for (int p = 0; p < PATTERNS; p++) begin
+      if (trainer_word(dut.u_det.i_pred_active.pattern[p]) != TRAINER_RESET_WORD) begin
+        wrong_set++;
+        break;
+      end
+    end
+  end
+  if (load_low != 0) fail($sformatf("%s: i_train_load low in %0d reset cycles", name, load_low));
+  if (wrong_set != 0) begin
+    fail($sformatf("%s: i_pred_active not the reset predictors in %0d reset cycles", name,
+                   wrong_set));
+  end
+  delivered = keep_delivered();
+
+  fork
+    train_end_reset(write, address, data, rdata);
+    begin
+      int wrong = 0;
+      int pending = 0;
+      @(negedge clk);
+      for (int c = 0; c < watch; c++) begin
+        @(negedge clk);
+        if (!trainer_is_reset_set(trainer_working_set())) wrong++;
+        if (dut.u_det.o_train_pending !== 1'b0) pending++;
+      end
+      if (wrong != 0) begin
+        fail($sformatf("%s: working set not the reset predictors in %0d of the first %0d cycles",
+                       name, wrong, watch));
+      end
+      if (pending != 0) fail($sformatf("%s: o_train_pending high after the reset", name));
+    end
+  join
+endtask
+
+// The first reset is ended with a read of a trained PRED_ACTIVE register and
+// leaves EN clear for 200 cycles, so no load of an EN write follows. The
+// second is ended with the EN write, whose load comes two edges later. Each
+// reset follows a write-back, and the sector after it must be trained from
+// the reset predictors.
+task automatic test_train_reset_load();
+  flw_tb_sector sectors[$];
+  int           zone = $urandom_range(7);
+  logic [31:0]  ctrl = train_ctrl(1'b1, TRAIN_ROWS, MODEL_TAP_STEP, MODEL_VAR_STEP);
+  logic [31:0]  value;
+  int           pattern = -1;
+  int           writebacks;
+
+  train_setup(zone, 3);
+  for (int i = 0; i < 3; i++) sectors.push_back(train_place());
+  sink.ready_percent = 100;
+
+  // Trained set written back before the first reset
+  train_enable(ctrl);
+  train_read_alone(sectors[0]);
+  void'(expect_good(sectors[0], "sector before the first reset"));
+  wait_cycles(20);
+  trainer_check_active("before the first reset");
+  foreach (trainer_active[p]) begin
+    if (trainer_active[p] != TRAINER_RESET_WORD) begin
+      pattern = p;
+      break;
+    end
+  end
+  if (pattern < 0 || trainer_is_reset_set(trainer_working_set())) begin
+    fail("before the first reset: the working set holds the reset predictors");
+    pattern = 0;
+  end
+
+  trainer_reset(1'b0, TRAINER_ACTIVE + 12'(4 * pattern), '0, 200, "reset with EN clear after it",
+                value);
+  if (value != TRAINER_RESET_WORD) begin
+    fail($sformatf("PRED_ACTIVE[%0d] %08h in the first cycle after reset", pattern, value));
+  end
+  train_after_reset("reset with EN clear after it");
+
+  // Trained again from the reset predictors, then the reset ended by EN
+  case_setup(zone, TRAIN_SNR_DB, media.read_offset);
+  train_enable(ctrl);
+  train_read_alone(sectors[1]);
+  void'(expect_good(sectors[1], "sector after the first reset"));
+  wait_cycles(20);
+  trainer_check_active("after the first reset");
+  if (trainer_is_reset_set(trainer_working_set())) fail("after the first reset: nothing trained");
+
+  trainer_reset(1'b1, TRAINER_CTRL, ctrl, 2, "reset ended by an EN write", value);
+  train_after_reset("reset ended by an EN write", ctrl);
+
+  case_setup(zone, TRAIN_SNR_DB, media.read_offset);
+  writebacks = trainer_writebacks;
+  train_read_alone(sectors[2]);
+  void'(expect_good(sectors[2], "sector after the second reset"));
+  wait_cycles(20);
+  train_expect_counts(1, 0, "sector after the second reset");
+  trainer_check_active("after the second reset");
+  if (trainer_writebacks != writebacks + 1) fail("no write-back after the second reset");
+  check_delivery_order();
+endtask
+
 task automatic run_train_model_test(string name, inout bit found);
   found = 1'b1;
   case (name)
-    "top_train_converge": test_train_converge();
-    default:              found = 1'b0;
+    "top_train_converge":   test_train_converge();
+    "top_train_stop":       test_train_stop();
+    "top_train_boundary":   test_train_boundary();
+    "top_train_reset_load": test_train_reset_load();
+    default:                found = 1'b0;
   endcase
 endtask
