@@ -26,10 +26,13 @@ localparam int TRAIN_ROWS = 8;
 localparam int TRAIN_TAP_STEP = 15;
 localparam int TRAIN_VAR_STEP = 10;
 
-// The erasure test trains 16 rows with a tap step of 0. A bit of a pop, or
-// a bit whose predecessors lie in the span, then moves a register tap.
+// The erasure test trains 16 rows with a tap step of 0, so that a bit of a
+// pop moves a register tap. The noise after a span is too small for the four
+// bits after it to do so, so one sector gets random bits written over the
+// span end that a sector with the same pop was read with.
 localparam int TRAIN_POP_ROWS = 16;
 localparam int TRAIN_POP_TAP_STEP = 0;
+localparam int TRAIN_POP_NOISE_BITS = 128;
 
 localparam real    TRAIN_SNR_DB = 24.0;
 localparam longint TRAIN_GAP_BITS = 24_000;  // head travel while the bench waits
@@ -1089,10 +1092,11 @@ endtask
 // Erasure span and servo wedge in a trained sector
 // =============================================================================
 
-// A pop and a wedge inside the trained rows, and a plain sector, each trained
-// from the same set at a tap step of 0. The model's pass over the pop without
-// the span, and the one that also trains the four bits after the span, must
-// each give another set than the pass that leaves them out.
+// Two sectors with the same pop, a sector split by a wedge and a plain sector,
+// each trained from the same set. The model's pass over a pop sector without
+// its span must give another set than the pass with it. The second pop sector
+// has random bits written over the span end of the first, and the model's
+// pass that also trains the four bits after its span must give another set.
 task automatic test_train_erasure();
   flw_tb_sector sectors[$];
   train_set_t   set = train_random_set();
@@ -1100,15 +1104,20 @@ task automatic test_train_erasure();
   real          decay = 300.0 + real'($urandom_range(100));
   real          amplitude = ($urandom_range(1) ? 1.0 : -1.0) * (4.0 + uniform());
   int           length = 8 * $urandom_range(200, 60);
-  string        names[3] = '{"sector with a TA pop", "split sector", "plain sector"};
+  int           first_end = -1;
+  string        names[4] = '{"sector with a TA pop", "sector with a TA pop and noise after its span",
+                             "split sector", "plain sector"};
   logic [31:0]  ctrl = train_ctrl(1'b1, TRAIN_POP_ROWS, TRAIN_POP_TAP_STEP, TRAIN_VAR_STEP);
 
-  train_setup($urandom_range(5), 4, CTRL_TA_EN);
+  train_setup($urandom_range(5), 5, CTRL_TA_EN);
+  sectors.push_back(train_place());
   sectors.push_back(train_place());
   sectors.push_back(train_place(TRAIN_GAP_BITS, '{length}));
   sectors.push_back(train_place());
-  media.add_ta(real'(sectors[0].track_start + HEADER_BITS + pop_bit), amplitude, decay);
-  $display("pop at data bit %0d, amplitude %0.2f, decay %0.0f bits; first fragment of %0d bits",
+  for (int i = 0; i < 2; i++) begin
+    media.add_ta(real'(sectors[i].track_start + HEADER_BITS + pop_bit), amplitude, decay);
+  end
+  $display("pops at data bit %0d, amplitude %0.2f, decay %0.0f bits; first fragment of %0d bits",
            pop_bit, amplitude, decay, length);
   train_enable(ctrl);
 
@@ -1120,6 +1129,16 @@ task automatic test_train_erasure();
     int         pass;
     int         start;
     int         span;
+    int         whole_apart;
+    int         after_apart;
+
+    // Random bits around the first span's end, which the decoder corrects
+    if (i == 1 && first_end > 0) begin
+      bits_t bits;
+      for (int b = 0; b < TRAIN_POP_NOISE_BITS; b++) bits.push_back(1'($urandom));
+      media_overwrite(sectors[1].track_start + HEADER_BITS + first_end - TRAIN_POP_NOISE_BITS / 2,
+                      bits);
+    end
 
     train_switch(set);
     train_read_alone(sectors[i]);
@@ -1128,32 +1147,36 @@ task automatic test_train_erasure();
     train_expect_counts(i + 1, 0, names[i]);
     if (pass < 0) continue;
     train_expect_trained(set, pass, 1, $sformatf("%s: write-back", names[i]), trained);
-    if (i == 1 && !word.split) fail("split sector lacks split");
-    if (i != 0) continue;
+    if (i == 2 && !word.split) fail("split sector lacks split");
+    if (i >= 2) continue;
 
     start = int'(word.erase_start);
     span  = int'(word.erase_len);
-    if (!word.ta || span == 0) begin
-      fail("sector with a TA pop has no erasure span");
+    if (!word.ta || span < 8) begin
+      fail($sformatf("%s: no erasure span", names[i]));
       continue;
     end
+    if (i == 0) first_end = start + span;
     if (start > pop_bit || start + span < pop_bit + int'(decay)) begin
-      fail($sformatf("erasure span %0d+%0d does not cover the pop at %0d to %0d", start, span,
-                     pop_bit, pop_bit + int'(decay)));
+      fail($sformatf("%s: erasure span %0d+%0d does not cover the pop at %0d to %0d", names[i],
+                     start, span, pop_bit, pop_bit + int'(decay)));
     end
     if (start + span + 4 >= TRAIN_ROW_BITS * TRAIN_POP_ROWS) begin
-      fail("erasure span reaches past the trained rows");
+      fail($sformatf("%s: erasure span reaches past the trained rows", names[i]));
     end
 
     // The span (start, span - 4) leaves out the span's bits and trains the
     // four bits after it, which the rule skips for want of predecessors
     train_model(set, pass, 1, names[i], whole, 0, 0);
     train_model(set, pass, 1, names[i], after_span, start, span - 4);
-    $display("erasure span %0d+%0d: %0d patterns differ without the span, %0d with the four bits after it",
-             start, span, train_count_apart(trained, whole), train_count_apart(trained, after_span));
-    if (whole === trained) fail("the model trains the same set without the erasure span");
-    if (after_span === trained) begin
-      fail("the model trains the same set with the four bits after the erasure span");
+    whole_apart = train_count_apart(trained, whole);
+    after_apart = train_count_apart(trained, after_span);
+    $display("%s: erasure span %0d+%0d, %0d patterns differ without the span and %0d with the four bits after it",
+             names[i], start, span, whole_apart, after_apart);
+    if (whole_apart == 0) fail($sformatf("%s: the model trains the same set without the span", names[i]));
+    if (i == 1 && after_apart == 0) begin
+      fail($sformatf("%s: the model trains the same set with the four bits after the span",
+                     names[i]));
     end
   end
   check_delivery_order();
