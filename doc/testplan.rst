@@ -647,14 +647,20 @@ Predictor training tests
 
 The tests below are registered in ``dv/top/tests_train.mk``. Apart from the
 load test they put their sectors straight onto the track, as the load tests
-do, and read them at 24 dB with ``TRAIN_CTRL.ROWS`` at 8, ``TAP_STEP`` and
-``VAR_STEP`` at 15 and random predictor sets loaded through the bank. At
-24 dB these steps move neither a tap nor a variance, so a training pass
-turns the scale and bias of each pattern it touches into the table entries
-of its loaded scale's variance (detector section, Predictor training) and
-leaves the rest of the set as loaded. Each write-back is expected exactly
-from the set last loaded and the written bits of the trained rows, which
-tells which set the working set was loaded from. A held sector is one whose
+do, and read them at 24 dB with ``TRAIN_CTRL.ROWS`` at 8, ``TAP_STEP`` at
+15, ``VAR_STEP`` at 10 and random predictor sets loaded through the bank.
+The bench logs every training pass at the detector's ports with the rows
+that the trainer monitor captures, and checks each pass against its sector:
+rows and steps against ``TRAIN_CTRL``, the erasure span against the status
+word and the decoded bits against the written bits. An expected set is the
+set of the C model's trainer, loaded from the set that the test last loaded
+and run over the logged passes since that load. A write-back must equal it,
+and it must differ from the loaded set, so that a lost write-back fails.
+Where no write-back may be made, ``PRED_ACTIVE`` must equal the loaded or
+copied set exactly, and the model's set over the passes must differ from it.
+At a tap step of 15 no register tap moves at 24 dB, so the taps of a trained
+set show which set it was loaded from, and a variance step of 10 moves the
+scale and bias of a pattern by several table entries a pass. A held sector is one whose
 read gate stays high past its postamble until the sector ahead of it has
 been delivered, so that the first boundary after that sector's training
 pass is the gate fall, which the test places against a register access.
@@ -667,56 +673,73 @@ pass is the gate fall, which the test places against a register access.
      - Stimulus and expected outcome
    * - ``top_train_enable``
      - ``EN`` clear: no pass and no write-back. ``EN`` set at data bit
-       12,000: the sector is trained from the active set and written back.
-       ``EN`` cleared at data bit 12,000: neither trained nor skipped.
-       ``EN`` cleared in a 40-row pass: the sector is delivered after the
-       pass, ``TRAIN_PASSES`` counts it and no write-back follows. ``EN`` set
-       in the boundary cycle after a pass that ended while it was clear, or
-       one cycle before it, so that the boundary is the load cycle: no
-       write-back, and the held sector is trained from the active set.
-       ``EN`` cleared in the boundary cycle of a write-back: made, and one
-       cycle earlier: dropped, and the held sector is neither trained nor
-       skipped. No write-back sets ``IRQ.BANK``.
+       12,000: the write-back is the model's set over the sector's pass from
+       the active set. ``EN`` cleared at data bit 12,000: neither trained nor
+       skipped, and the trained set stays. ``EN`` cleared in a 40-row pass:
+       the sector is delivered after the pass, ``TRAIN_PASSES`` counts it and
+       the loaded set stays. ``EN`` set in the boundary cycle after a pass
+       that ended while it was clear, or one cycle before it, so that the
+       boundary is the load cycle: the loaded set stays, and the held
+       sector's write-back is the model's set over its own pass, which must
+       differ from the set over both passes. ``EN`` cleared in the boundary
+       cycle of a write-back: made, and one cycle earlier: dropped, and the
+       held sector is neither trained nor skipped. No write-back sets
+       ``IRQ.BANK``.
    * - ``top_train_bank``
      - A predictor switch pending at the boundary of a write-back: the
        shadow set is copied at the gate fall with ``IRQ.BANK``, and the held
-       sector is trained from it. A switch written in the boundary cycle of a
+       sector's write-back is the model's set over its pass from the copied
+       set, which must differ from the set over both passes from the set
+       before the switch. A switch written in the boundary cycle of a
        write-back: the write-back is made, the copy follows one edge later,
-       and a read of ``PRED_ACTIVE`` set up in that cycle returns the trained
-       value. ``PRED_SHADOW`` keeps its value and ``BANK_SWITCH`` reads zero
-       after the copy.
+       and a read of ``PRED_ACTIVE`` set up in that cycle returns the model's
+       trained word, for a pattern whose trained word differs from both the
+       loaded and the shadow word. ``PRED_SHADOW`` keeps its value and
+       ``BANK_SWITCH`` reads zero after the copy.
    * - ``top_train_read``
      - A read of one ``PRED_ACTIVE`` register set up from one cycle before
-       the boundary of a write-back to two cycles after it. Reads set up in
-       the boundary cycle or before return the earlier value, later ones the
-       trained value.
+       the boundary of a write-back to two cycles after it, for a pattern
+       whose word in the model's trained set differs from the loaded word.
+       Reads set up in the boundary cycle or before return the loaded value,
+       later ones the trained value. The held sector's write-back is the
+       model's set over both passes.
    * - ``top_train_skip``
-     - A failed sector: neither counter moves and no write-back. A sector
-       read with a wrong LBA: trained, because its round ends with zero
-       syndrome. A pass limit of one: skipped. Four sectors back to back at
+     - A failed sector: neither counter moves, no pass and no write-back. A
+       sector read with a wrong LBA: trained, because its round ends with
+       zero syndrome, and written back as the model's set over its pass. A
+       pass limit of one: skipped, and the loaded set stays. Four sectors back to back at
        zone 7, the first spoiled with random bits and given one pass and a
        round of 26 iterations: the second sector's round ends while the
        fourth is captured into the last free sample array, so it is skipped,
        and the third and fourth are trained (counter events skip, pass,
-       pass). With 34 iterations the second sector is released by force at
-       the release row and skipped when its round of one iteration converges,
-       the third is skipped and the fourth is trained.
+       pass), and the write-back is the model's set over the two passes with
+       the rows each read. With 34 iterations the second sector is released
+       by force at the release row and skipped when its round of one
+       iteration converges, the third is skipped and the fourth is trained,
+       with the model's set over its pass written back.
    * - ``top_train_erasure``
-     - With ``CTRL.TA_EN`` and ``VAR_STEP`` 12, and scales whose variances
-       lie one or two units below an edge of the tables: a sector with a pop
-       at data bit 900 to 1,400 inside 16 trained rows, a sector split by a
-       wedge after 480 to 1,600 data bits and a plain sector, each trained
-       from the same set. Each is delivered good, and its write-back equals
-       the expected set with the bits of the erasure span and the four after
-       it left out, which a bit with an error of 20 or more in 1/16 units
-       would change.
+     - With ``CTRL.TA_EN`` and ``TAP_STEP`` 0 over 16 trained rows: two
+       sectors with the same pop at data bit 900 to 1,400, a sector split by
+       a wedge after 480 to 1,600 data bits and a plain sector, each trained
+       from the same set. Before the second pop sector is read, 128 random
+       bits are written over the end of the first one's erasure span, which
+       the decoder corrects. Each sector is delivered good, and its
+       write-back is the model's set over its pass with the erasure span of
+       its status word. For both pop sectors the model's set without the
+       span must differ from the written set, and for the second one also
+       the set with the span four bits shorter, which trains the four bits
+       after the span. The first four bits of a sector are checked only
+       through the match with the model.
    * - ``top_train_reset``
      - A reset in a 144-row pass, 300 to 30,000 cycles in, with a read of
        ``TRAIN_CTRL`` set up at the edge that ends it, and a reset with a
        write-back due, ended with a write of ``EN`` set up at that edge. The
        sector in the pass is not delivered, the registers hold their reset
        values, no write-back follows, and the next sectors are delivered and
-       trained from the reset predictors.
+       trained from the reset predictors. Each later write-back is the
+       model's set over the passes since the reset from the reset predictors,
+       and must differ from the set that the same passes give from the set
+       loaded before the reset.
    * - ``top_train_load``
      - The sectors of ``top_load`` read twice at the operating SNR, with
        ``EN`` clear and then set at the register's steps, 20 sectors in CI
