@@ -660,10 +660,11 @@ Where no write-back may be made, ``PRED_ACTIVE`` must equal the loaded or
 copied set exactly, and the model's set over the passes must differ from it.
 At a tap step of 15 no register tap moves at 24 dB, so the taps of a trained
 set show which set it was loaded from, and a variance step of 10 moves the
-scale and bias of a pattern by several table entries a pass. A held sector is one whose
-read gate stays high past its postamble until the sector ahead of it has
-been delivered, so that the first boundary after that sector's training
-pass is the gate fall, which the test places against a register access.
+scale and bias of a pattern by several table entries a pass. A held sector
+is one whose read gate stays high past its postamble until the sector ahead
+of it has been delivered, so that the first boundary after that sector's
+training pass is the gate fall, which the test places against a register
+access.
 
 .. list-table:: Predictor training tests
    :header-rows: 1
@@ -707,13 +708,13 @@ pass is the gate fall, which the test places against a register access.
      - A failed sector: neither counter moves, no pass and no write-back. A
        sector read with a wrong LBA: trained, because its round ends with
        zero syndrome, and written back as the model's set over its pass. A
-       pass limit of one: skipped, and the loaded set stays. Four sectors back to back at
-       zone 7, the first spoiled with random bits and given one pass and a
-       round of 26 iterations: the second sector's round ends while the
-       fourth is captured into the last free sample array, so it is skipped,
-       and the third and fourth are trained (counter events skip, pass,
-       pass), and the write-back is the model's set over the two passes with
-       the rows each read. With 34 iterations the second sector is released
+       pass limit of one: skipped, and the loaded set stays. Four sectors
+       back to back at zone 7, the first spoiled with random bits and given
+       one pass and a round of 26 iterations: the second sector's round ends
+       while the fourth is captured into the last free sample array, so it is
+       skipped, and the third and fourth are trained (counter events skip,
+       pass, pass), and the write-back is the model's set over the two passes
+       with the rows each read. With 34 iterations the second sector is released
        by force at the release row and skipped when its round of one
        iteration converges, the third is skipped and the fourth is trained,
        with the model's set over its pass written back.
@@ -722,14 +723,17 @@ pass is the gate fall, which the test places against a register access.
        sectors with the same pop at data bit 900 to 1,400, a sector split by
        a wedge after 480 to 1,600 data bits and a plain sector, each trained
        from the same set. Before the second pop sector is read, 128 random
-       bits are written over the end of the first one's erasure span, which
-       the decoder corrects. Each sector is delivered good, and its
+       bits are written around the end of the first one's erasure span, and
+       the decoder corrects them. Each sector is delivered good, and its
        write-back is the model's set over its pass with the erasure span of
        its status word. For both pop sectors the model's set without the
        span must differ from the written set, and for the second one also
        the set with the span four bits shorter, which trains the four bits
-       after the span. The first four bits of a sector are checked only
-       through the match with the model.
+       after the span. That check depends on the data after the second span.
+       The two span ends differed by 48 and 72 bits on seeds 1 and 2, so on
+       seed 2 the second span ended outside the overwritten bits, and the two
+       sets differed in 3 and 1 patterns. The first four bits of a sector are
+       checked only through the match with the model.
    * - ``top_train_reset``
      - A reset in a 144-row pass, 300 to 30,000 cycles in, with a read of
        ``TRAIN_CTRL`` set up at the edge that ends it, and a reset with a
