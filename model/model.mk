@@ -403,11 +403,11 @@ TRAIN_OUT           ?= $(MODEL_BUILD)/errate_train.txt
 TRAIN_SNRS_0                ?= 3.0 3.4 3.8
 TRAIN_SNRS_7                ?= 4.25 4.35 4.45
 TRAIN_JITTER_SNRS_0         ?= 5.5 6.0 6.8
-TRAIN_JITTER_SNRS_7         ?= 5.7 6.0 6.3
+TRAIN_JITTER_SNRS_7         ?= 6.0 6.3 6.6
 TRAIN_TRAINED_SNRS_0        ?= $(TRAIN_SNRS_0)
 TRAIN_TRAINED_SNRS_7        ?= $(TRAIN_SNRS_7)
 TRAIN_JITTER_TRAINED_SNRS_0 ?= $(TRAIN_JITTER_SNRS_0)
-TRAIN_JITTER_TRAINED_SNRS_7 ?= 5.4 5.7 6.0
+TRAIN_JITTER_TRAINED_SNRS_7 ?= 5.7 6.0 6.3
 
 train_jitter  = $(if $(filter jitter,$(1)),JITTER_)
 train_suffix  = $(if $(filter jitter,$(1)),-jitter)
