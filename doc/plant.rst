@@ -125,7 +125,13 @@ where g is the mean noise power at a bit centre per unit of jitter variance
 on random data. The shift of a transition moves the readback by the slope of
 its erf, and half of the cell boundaries carry a transition. At PW50/T of
 1.0, g is 0.8825, so a share of 0.5 gives :math:`\sigma_j` = 0.185 T at
-6.0 dB and 0.165 T at 7.0 dB. The mix of ``make errate-train`` is J = 0.5.
+6.0 dB and 0.165 T at 7.0 dB. The mix of ``make errate-train`` is J = 0.5,
+which gives 0.196 T to 0.169 T over its points of 5.5 to 6.8 dB. The
+equalized noise then depends on the pattern. At 5.5 dB in zone 0 with the
+reset equalizer its standard deviation is 0.30 to 0.32 NRZ at a bit without
+a transition from the bit before and 0.44 NRZ at a bit with one, where the
+AWGN plant gives 0.45 to 0.48 NRZ for every pattern at 3.0 dB. These figures
+come from the sector statistics of the section Trained predictors below.
 Samples away from the bit centres see more of the jitter, because the slope
 is steeper there, so the share at the ADC instants is larger than J.
 
@@ -137,79 +143,183 @@ bit centres by the gain above.
 Trained predictors
 ------------------
 
-``make errate-train`` runs the fixed point through the front end, back to
-back, with the reset predictors and with a set trained by the C model's
-trainer on 20 sectors of their own (144 rows a pass, ``TAP_STEP`` 2,
-``VAR_STEP`` 8), each on the AWGN plant and on the jitter plant with J = 0.5.
-The trained set is frozen before the counted sectors, which are the same in
-both runs, and is used with K_EXT 2, which the detector section's rule gives
-for trained scales of about 130. The target asks for the gain in dB at the
-1e-2 point in zones 0 and 7.
+``make errate-train`` compares the reset predictors with a set trained by the
+C model's trainer in zones 0 and 7, on the AWGN plant and on the jitter plant
+with J = 0.5. Every run goes through the front end at the reset settings, with
+sectors back to back. A trained run first reads 20 sectors of its own at the
+point's SNR, each alone with up to three detector passes, and trains on every
+one that ends with zero syndrome before its last pass (144 rows a pass,
+``TAP_STEP`` 4, ``VAR_STEP`` 10). The set is written back after each training
+pass and is frozen before the counted sectors, which are the same as those of
+the reset run. The reset set runs at the reset ``DET_CFG`` (K_EXT 8, K_AP 8)
+and the trained set at K_EXT 3 and K_AP 21 (``TRAIN_K_EXT`` and
+``TRAIN_K_AP``).
 
-The gain was not measured. Full runs of three points a curve did not fit in
-the time of the machine, and single points at 400 sectors, seed 1, were run
-instead with the trainer of the detector section (Predictor training), whose
-taps and variance are kept in 2^-18 and 2^-19 units. They were run with
-``make errate-train ERRATE_SECTORS=400`` and 3.8, 4.6, 6.0 and 7.0 dB in
-``TRAIN_SNRS_0``, ``TRAIN_SNRS_7``, ``TRAIN_JITTER_SNRS_0`` and
-``TRAIN_JITTER_SNRS_7``, and again with 3.0 dB (AWGN) and 5.5 dB (jitter) in
-zone 0 alone. With one point a curve the target's gap step finds no crossing
-and the target fails. The points are given in the table below as failed
-sectors of 400.
+The reset scale of 64 whitens noise of 0.71 NRZ, while the equalized noise
+near the 1e-2 points is smaller. The trained scales follow the noise, so the
+trained set multiplies the channel costs and LLRs by about 2.3 on the AWGN
+plant and 3.6 on the jitter plant. K_EXT is lowered and K_AP raised by about
+that factor, which keeps the decoder's LLR unit and the weight of its
+extrinsic on later passes close to those of the reset set. K_EXT 3 is used
+on both plants. K_EXT 2 fits the jitter plant's factor better, but the
+extrinsic clamp of 255 then limits the detector's magnitudes to 8.
 
-.. list-table:: Failed sectors of 400, reset and trained predictors
+The crossings are given in the table below, measured by ``make errate-train
+ERRATE_SECTORS=1000`` with seed 1 and 1,000 sectors a point. Each zone and
+plant was run on its own by ``TRAIN_ZONES`` and ``TRAIN_PLANTS``, at the
+points of the target's lists (``TRAIN_SNRS_7`` and the others). The failed
+sectors are given with the slipped ones in parentheses. The target prints each
+crossing with its 95% interval. The gain is the reset crossing minus the
+trained one, and its interval is the widest that the two crossings'
+intervals allow.
+
+.. list-table:: Sector failure rate of 1e-2 with reset and trained predictors
    :header-rows: 1
-   :widths: 34 12 18 18 18
+   :widths: 14 22 22 14 14 14
 
    * - Plant and zone
-     - SNR
+     - Reset, failed of 1,000
+     - Trained, failed of 1,000
      - Reset
      - Trained
-     - Slipped (both)
-   * - AWGN, zone 0
-     - 3.0 dB
-     - 37
-     - 195
-     - 10
-   * - AWGN, zone 0
-     - 3.8 dB
-     - 4
-     - 4
-     - 4
+     - Gain
    * - AWGN, zone 7
-     - 4.6 dB
-     - 4
-     - 4
-     - 4
+     - 209 (3), 19 (2) and 1 (1) at 4.25, 4.35 and 4.45 dB
+     - 66 (2), 2 (2) and 1 (1) at the same points
+     - 4.37 dB (4.35 to 4.42)
+     - 4.30 dB (4.29 to 4.34)
+     - 0.07 dB (0.02 to 0.13)
    * - Jitter, zone 0
-     - 5.5 dB
-     - 17
-     - 28
-     - 11
-   * - Jitter, zone 0
-     - 6.0 dB
-     - 9
-     - 9
-     - 6
+     - 28 (25), 8 (8) and 2 (2) at 5.5, 6.0 and 6.8 dB
+     - 26 (24), 8 (8) and 2 (2) at the same points
+     - 5.91 dB (5.71 to 6.47)
+     - 5.91 dB (5.70 to 6.47)
+     - 0.01 dB (-0.76 to 0.77)
    * - Jitter, zone 7
-     - 7.0 dB
-     - 2
-     - 2
-     - 2
+     - 920 (13), 22 (6) and 4 (4) at 6.0, 6.3 and 6.6 dB
+     - 1,000 (26), 78 (9) and 4 (4) at 5.7, 6.0 and 6.3 dB
+     - 6.44 dB (from 6.35, open above)
+     - 6.21 dB (from 6.15, open above)
+     - 0.23 dB (open)
+   * - AWGN, zone 0
+     - not run
+     - not run
+     -
+     -
+     -
 
-Near the 1e-2 point both sets fail the same sectors, which have slipped or
-lost their sync mark, so training gives no gain there. Below it the trained
-set still loses with K_EXT 2. At 3.0 dB in zone 0 it fails 195 sectors
-against 37 and releases 203 by force against 31, and at 5.5 dB on the jitter
-plant it fails 28 against 17. At 3.0 dB the set is trained on 11 of its 20 sectors, those
-that converged, and its scales come out at 91 to 108 rather than the 130 that
-K_EXT 2 was chosen for, so its LLRs are about 0.6 times those of the reset
-set. With K_EXT 3 the trained set fails the same 37 sectors as the reset set
-(the runner by hand with the same options). The branch cost reaches its
-limit at the same multiple of the noise sigma whatever the scale (detector
-section, Predictor training), so clipped costs no longer explain the loss.
-The point at 4.0 dB in zone 7, where the decoder's throughput failed nearly
-every sector with either set, was not run with this trainer.
+In zone 7 the failures near 1e-2 are sectors released by force, because the
+back-to-back load gives way when a sector needs too many decoder iterations.
+The trained set needs fewer, and gains 0.07 dB on the AWGN plant and 0.23 dB
+on the jitter plant. The intervals of the jitter plant stay open above,
+because the upper bound of the rate at the highest point of each curve (4
+failures of 1,000) is 1.02%. At 5.7 dB no training sector decoded with the
+reset set, so the trained run kept the reset set and failed every sector
+exactly as the reset run did. A set that is to serve below the reset set's own
+waterfall must therefore be trained at a higher SNR. The reset points at 6.0
+and 6.3 dB were measured by the target with its earlier lists (5.7, 6.0 and
+6.3 dB for both sets), which was then stopped, and the other points of this
+curve are the runner lines that the target gives at the present lists, run by
+hand.
+
+In zone 0 the slips of timing recovery set the failure rate near 1e-2, and
+they do not depend on the predictors. On the jitter plant 24 of the trained
+set's 26 failures at 5.5 dB and every failure at 6.0 and 6.8 dB had slipped,
+and the reset set's failures likewise, so the two crossings coincide although
+the trained set needs 7.1 decoder iterations a sector at 5.5 dB against 9.7.
+Below 5.5 dB the back-to-back load gives way. In the target's first run of
+this curve, whose trained points were 5.2, 6.0 and 6.8 dB, the trained set
+failed 206 sectors at 5.2 dB, 199 of them released by force. The trained
+point at 5.5 dB is the runner line that the target gives at the present
+points, run by hand. The AWGN curves of zone 0 were not run, because the
+machine time went to the other three. At 3.0 dB (300 sectors, by hand) every
+failure of either set had slipped, so slips set that crossing as well.
+
+The sector statistics in the table below show where the gain comes from and
+where it does not. They were taken in zone 0 with seed 1, the sectors read
+alone, by a copy of the runner that adds them and is not kept in the
+repository: 40 sectors at 3.0 dB on the AWGN plant and 30 at 5.5 dB on the
+jitter plant, with the set that ``make errate-train`` trains at the same
+point.
+
+.. list-table:: Sector statistics of the reset and trained predictors in zone 0
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Statistic
+     - AWGN, 3.0 dB
+     - Jitter, 5.5 dB
+   * - Equalized noise by pattern, without prediction
+     - 0.45 to 0.48 NRZ
+     - 0.30 to 0.32 NRZ without a transition at the bit, 0.44 NRZ with one
+   * - Prediction error with the trained taps
+     - 0.45 to 0.48 NRZ
+     - 0.30 to 0.32 and 0.42 NRZ
+   * - Trained scales
+     - 94 to 101
+     - 143 to 156 and 103 to 110
+   * - Mean cost of the written bits' branch without the bias, reset and
+       trained (8 when the scale matches the noise)
+     - 3.3 and 7.4
+     - 2.1 and 7.4
+   * - Branch costs at the limit of 511, whitened errors at a rail
+     - none
+     - none
+   * - First-pass magnitudes at the largest value, reset (15) and trained (12)
+     - 5% and 10%
+     - 2% and 45%
+   * - Training sectors trained on
+     - 20 of 20
+     - 19 of 20
+   * - Mean decoder iterations, reset and trained
+     - 11.4 and 10.5
+     - 10.3 and 7.3
+
+On the AWGN plant the reset equalizer leaves the noise nearly white and
+nearly equal in every pattern, so the trained taps lower the prediction error
+by about 1% and the trained set gains little beyond matching its scale to the
+noise. On the jitter plant the noise of a bit with a transition is about 1.4
+times that of one without, and the trained scales and biases follow it. That
+is where the gain comes from, and not from the LLR scale. The runs of 300
+sectors in this section were made with the runner by hand at the options of
+the target, and their sets were trained with ``TAP_STEP`` 2 and ``VAR_STEP``
+8. At 5.3 dB in zone 0 on the jitter plant (seed 2) the reset set failed 144
+of 300 sectors and the trained set 13. The reset set with K_EXT 11 and K_AP 6,
+which gives its LLRs the decoder unit of the trained set, still failed 127.
+No branch cost was clipped with either set.
+
+The earlier runs of this target, at single points of 400 sectors, showed no
+gain for three reasons, each of them a setting of the run.
+
+#. The trained set ran at K_EXT 2 with K_AP left at 8. K_EXT 2 limits the
+   detector's magnitudes to 8, and K_AP 8 gave the decoder's extrinsic 2.3 to
+   3.6 times less weight against the channel than the reset set gives it. In
+   zone 0 at 3.0 dB on the AWGN plant (300 sectors) the trained set failed 8
+   sectors with K_EXT 3 and K_AP 8 and 5 with K_AP 21, as many as the reset
+   set, and every failure had slipped. On the jitter plant at 5.3 dB in zone 0
+   (300 sectors, seed 2) the trained set failed 20 with K_EXT 2 and K_AP 32
+   and 13 with K_EXT 3 and K_AP 21.
+#. ``VAR_STEP`` 8 averages the variance over too few updates. With it and
+   ``TAP_STEP`` 2 the trained scales lay at 91 to 108 where the noise of
+   their patterns gives 94 to 100, and at 4.25 dB in zone 7 on the AWGN plant
+   that set failed 122 of 1,000 sectors, against 66 with ``TAP_STEP`` 4 and
+   ``VAR_STEP`` 10 and 209 with the reset set.
+#. Their points lay where slips decide the failure rate, which is the same
+   for both sets.
+
+These reasons were measured on the present build, which fails fewer sectors
+at 3.0 dB in zone 0 than the build of the earlier runs did (5 of the first
+300 against 37 of 400 with the reset set), for a reason that was not looked
+into.
+
+The following were also checked. A set trained at 6.0 dB and used at 5.3 dB
+on the jitter plant in zone 0 failed 12 of 300 sectors (seed 2), against 13
+for the set trained at 5.3 dB, so the set does not have to be trained at the
+SNR where it is used. An extrinsic clamp of 511 in place of 255, in a copy of
+the detector model outside the repository, took the failures of K_EXT 2 at
+the same point from 20 to 19 only, so the clamp is not what limits K_EXT 2.
+The acquisition recursion, which uses the mean scale and no bias or
+prediction, was not changed and its part was not measured.
 
 Operating point
 ---------------
