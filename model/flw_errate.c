@@ -1003,8 +1003,9 @@ static void run_alone(const options_t *opt, tally_t *tally)
 
 /* Training sectors are read alone, and every one that ends with zero
  * syndrome trains the working set, which is written back before the next.
- * The set is then frozen for the counted sectors. */
-static void run_training(const options_t *opt)
+ * The set is then frozen for the counted sectors. Returns the sectors
+ * trained on. */
+static int run_training(const options_t *opt)
 {
 #ifdef FLW_FLOAT
   (void)opt;
@@ -1055,6 +1056,7 @@ static void run_training(const options_t *opt)
               trained_set.p2[p], trained_set.scale[p], trained_set.bias[p]);
     }
   }
+  return passes_trained;
 #endif
 }
 
@@ -1386,6 +1388,7 @@ int main(int argc, char **argv)
   tally_t tally = {0};
   flw_rfe_cfg_t reset;
   int train_lost = 0;
+  int trained_on = 0;
 
   parse(argc, argv, &opt);
   tally.trace = opt.trace;
@@ -1418,7 +1421,7 @@ int main(int argc, char **argv)
   if (opt.taps_out != NULL) write_taps(opt.taps_out);
   if (opt.sectors == 0) return 0;
   if (opt.train_sectors > 0) {
-    run_training(&opt);
+    trained_on = run_training(&opt);
     if (opt.predictors_out != NULL) write_predictors(opt.predictors_out);
   } else if (opt.predictors_in != NULL) {
     read_predictors(opt.predictors_in);
@@ -1461,6 +1464,7 @@ int main(int argc, char **argv)
   if (opt.train > 0) {
     printf(" train_lost %d of %d", train_lost, opt.train + opt.train_fine);
   }
+  if (opt.train_sectors > 0) printf(" trained_on %d of %d", trained_on, opt.train_sectors);
   printf("\n");
   return opt.max_failures >= 0 && tally.failures > opt.max_failures;
 }
