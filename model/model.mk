@@ -19,10 +19,10 @@ ERRATE_SEED          ?= 1
 ERRATE_JOBS          ?= 2
 ERRATE_TARGET        ?= 1e-2
 ERRATE_ZONES         ?= 0 7
-ERRATE_FIXED_SNRS_0  ?= 3.2 3.3 3.4 3.7
-ERRATE_FIXED_SNRS_7  ?= 4.0 4.1 4.2 4.3
-ERRATE_CHAIN_SNRS_0  ?= 2.9 3.1 3.3 3.5
-ERRATE_CHAIN_SNRS_7  ?= 4.0 4.2 4.4
+ERRATE_FIXED_SNRS_0  ?= 3.1 3.3 3.5
+ERRATE_FIXED_SNRS_7  ?= 3.75 3.82 3.9
+ERRATE_CHAIN_SNRS_0  ?= 3.5 3.7
+ERRATE_CHAIN_SNRS_7  ?= 3.62 3.7
 ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
 ERRATE_CHAIN_ARGS    ?= --passes 1 --round-iters 50 --total-iters 50
 
@@ -343,7 +343,7 @@ errate-ctle: $(MODEL_BUILD)/errate_fixed
 # the reset set on the same sectors, outside CI. The floating-point build
 # cannot train, so the fixed point writes its set to a file and the chain
 # reads it.
-ERRATE_PRED_SNRS_7 ?= 3.85 4.0
+ERRATE_PRED_SNRS_7 ?= 4.0 4.15
 errate_pred_set     = $(MODEL_BUILD)/errate_predictors_zone7_$(1).txt
 
 errate-chain-predictors: $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_chain
