@@ -350,8 +350,8 @@ The drive settings, the floating-point build of the chain and the lines that
 compare the two builds below were measured on release 1.0's tracking loop,
 whose detector read the equalizer. The short timing-error path of the
 timing-recovery section came after them, and on it only the fixed-point build
-at the reset settings has been measured so far (zone 7, last line of the
-table of the error-rate target).
+at the reset settings has been measured so far (zones 0 and 7, the
+short-path line of the table of the error-rate target).
 
 Drive settings
 --------------
@@ -514,7 +514,7 @@ whose rate falls slowly.
      - below 0.09 dB
      - 0.16 dB
    * - Fixed point, reset settings, back to back, short timing-error path
-     - not measured
+     - 3.05 dB, 2.99 to 3.19 dB
      - 4.37 dB, 4.35 to 4.39 dB
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB, 2.70 to 2.72 dB
@@ -580,15 +580,66 @@ They are the fixed-point runner lines that ``make errate ERRATE_SETTINGS=reset
 ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"`` gives, run before the drive
 settings were merged. The run had points at 4.6 and 4.75 dB as well, which
 were stopped unfinished to free the machine, so the line rests on two points.
+In zone 0 the points failed 456, 35 and 19 sectors at 2.9, 3.0 and 3.2 dB, of
+which 31, 26 and 18 had slipped, and cross at 3.05 dB, 0.64 dB below release
+1.0's loop. At 2.9 dB 470 sectors were released by force, so below the
+crossing the back-to-back load gives way. They are the fixed-point runner lines of ``make errate
+ERRATE_SETTINGS=reset ERRATE_ZONES=0 ERRATE_FIXED_SNRS_0="2.9 3.0 3.2"``, run
+without the floating-point lines, with the 2.9 dB point run as two halves of
+1,500 sectors (``--first-sector 1500`` for the second).
 With release 1.0's tracking loop, whose lock point lay 0.39 bit after the cell
 start, zone 7 crossed at 4.56 dB, and its points failed 80, 33, 28 and 24
 sectors at 4.4, 4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped.
 In zone 0 that loop failed 59, 44, 35 and 21 at 3.2, 3.4, 3.6 and 3.9 dB, of
 which 51, 37, 34 and 20 had slipped. The timing recovery before it (eight-tap
 cubic interpolator and a refinement on the gap tone alone) crossed at 5.20 dB
-in zone 7 and 4.11 dB in zone 0 with the same runner. The failure rate and
-slip share at 0.5 and 1.0 dB above the zone 7 and zone 0 points were not
-measured on the short path.
+in zone 7 and 4.11 dB in zone 0 with the same runner.
+
+The table below gives the short path 0.5 and 1.0 dB above each zone's point
+at the reset settings, measured by the fixed-point runner lines of ``make
+errate ERRATE_SETTINGS=reset ERRATE_ZONES="0 7" ERRATE_FIXED_SNRS_0="3.55
+4.05" ERRATE_FIXED_SNRS_7="4.87 5.37"`` (3,000 sectors a point, seed 1). A
+slipped failure is one counted in ``slip_failures``. The flagged sectors are
+those with ``cycle_slip``, whether they decoded or not.
+
+.. list-table:: Short path above the 1e-2 point, reset settings
+   :header-rows: 1
+   :widths: 10 22 14 18 18 18
+
+   * - Zone
+     - SNR
+     - Failed
+     - Failure rate
+     - Slipped failures
+     - Flagged
+   * - 0
+     - 3.55 dB (point + 0.5)
+     - 12
+     - 4.0e-3
+     - 12 (100%)
+     - 15
+   * - 0
+     - 4.05 dB (point + 1.0)
+     - 5
+     - 1.7e-3
+     - 5 (100%)
+     - 5
+   * - 7
+     - 4.87 dB (point + 0.5)
+     - 2
+     - 6.7e-4
+     - 2 (100%)
+     - 8
+   * - 7
+     - 5.37 dB (point + 1.0)
+     - 1
+     - 3.3e-4
+     - 1 (100%)
+     - 4
+
+Above either point every failure had slipped, so the failure rate there is
+the loop's slip floor. It falls by only a factor of 2.4 (zone 0) and 2 (zone
+7) over the second 0.5 dB. The zone 7 failures were released by force.
 
 On the short path at the chosen CTLE code of zone 7 (code 3) with the reset
 equalizer, the fixed point failed 5, 3, 3, 2, 2, 2 and 1 of 3,000 sectors at
@@ -601,9 +652,75 @@ floor of two or three slipped sectors in 3,000 stays over 0.6 dB.
 The operating SNR is 4.87 dB, 0.5 dB above the fixed-point zone 7 point of
 the short timing-error path at the reset settings, which are the settings
 that the testbench reads at. The testbench names it ``OPERATING_SNR_DB``, and
-the top-level read-back and load tests run there. That constant still holds
-5.06 dB, the value of release 1.0's loop, so those tests run 0.19 dB above the
-operating SNR, and they have not been run at 4.87 dB.
+the top-level read-back and load tests run there (test plan).
+
+The testbench's back-to-back reads slip more often than the C model's runs.
+The table below compares the plants of the error-rate runner (``make
+errate``), the slip runner (``make model-rfe-slip``) and the testbench's load
+tests. All three define the SNR on h(0) with the same band-limited noise and
+read sectors of 37,072 bits at PW50/T 1.0 and the reset CTLE code.
+
+.. list-table:: Plants of the slip comparison
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Property
+     - Error-rate runner
+     - Slip runner
+     - Testbench load tests
+   * - Jitter, NLTS, precompensation
+     - none
+     - 0.02 T, 0.05 T, ``ZONE_PRECOMP`` reset table
+     - as the slip runner
+   * - Frequency offset
+     - drawn for each sector within 0.2% either way
+     - +0.2% or -0.2%
+     - one draw for the whole run (-0.138% on seed 1)
+   * - Front end between sectors
+     - reset before every sector
+     - 928 bits from postamble to preamble
+     - 64 bits from postamble to preamble, gate low for about 40
+
+Jitter, NLTS and the reset precompensation table add about 1.6% to the noise
+power at the lock phase of 0.375 bit at 4.87 dB, so about 0.07 dB, by an
+estimate from the readback law outside make. That does not account for the
+difference, but the gap does. A copy of the slip runner with the sector pitch
+cut from 38,000 to the testbench's 37,136 bits, run outside make on the same
+400 tracks at zone 7 and -0.138%, gave the results below. In the testbench
+at 5.06 dB ``make train-load-long`` failed 3 of 200 sectors with
+``cycle_slip`` in its read without training. At 4.87 dB it flagged 2 of 200
+sectors without training and 4 with training, one of which failed, while
+``make load-long`` flagged none of its 200.
+
+.. list-table:: Slip runner at zone 7 and -0.138%, 2,000 sectors a line
+   :header-rows: 1
+   :widths: 16 24 20 40
+
+   * - SNR
+     - Pitch (bits)
+     - Slipped
+     - Flagged ``cycle_slip``
+   * - 5.06 dB
+     - 38,000
+     - 0
+     - 1, without a slip
+   * - 5.06 dB
+     - 37,136
+     - 4 (1 before the data, 3 in the first 2,000 data bits)
+     - 12, 8 of them without a slip
+   * - 4.87 dB
+     - 38,000
+     - 0
+     - 1, without a slip
+   * - 4.87 dB
+     - 37,136
+     - 6 (1 before the data, 5 in the first 2,000 data bits)
+     - 11, 6 of them without a slip, and 1 slip without the flag
+
+The error-rate runner, which reads every sector from the reset state, does
+not see the slips of a sector that follows another within 64 bits, so the
+operating SNR taken from it is optimistic for back-to-back reads. The cause
+inside the front end was not examined, and the design was not changed.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true
@@ -625,13 +742,13 @@ bound at 2.95 dB lies above 1e-2.
      - Timing loop
    * - 0
      - 2.93 dB (interval open)
-     - 3.69 dB (release 1.0's loop)
+     - 3.05 dB (2.99 to 3.19 dB)
    * - 7
      - 4.28 dB (4.26 to 4.33 dB)
      - 4.37 dB (4.35 to 4.39 dB)
 
-In zone 7 the short path's acquisition and tracking therefore cost about
-0.09 dB against known timing. Known timing is steep in phase. With the
+The short path's acquisition and tracking therefore cost about 0.09 dB
+against known timing in zone 7 and about 0.12 dB in zone 0. Known timing is steep in phase. With the
 runner's command of ``make errate-known`` run by hand (seed 1), zone 7 at
 4.3 dB failed 41 of 300, 10 of 600, 21 of 300, 167 of 600 and 599 of 600
 sectors at phases of 0.33, 0.37, 0.40, 0.42 and 0.47, and zone 0 at 3.0 dB

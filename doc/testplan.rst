@@ -302,8 +302,8 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        the failed ones must stay within the 1e-2 point. ``make sweep-long``
        runs 50 sectors at each of the four points.
 
-The long runs gave the results below on seed 1, ``make load-long`` at the
-operating SNR of 5.06 dB and ``make sweep-long`` at the earlier 7.6 dB.
+The long runs gave the results below on seed 1 at the operating SNR of
+4.87 dB.
 
 .. list-table:: Results of the long runs
    :header-rows: 1
@@ -311,16 +311,21 @@ operating SNR of 5.06 dB and ``make sweep-long`` at the earlier 7.6 dB.
 
    * - Run
      - Result
-   * - ``make load-long``, 200 sectors at zone 7
+   * - ``make load-long``, 200 sectors at zone 7, -0.138% offset
      - 200 delivered exactly once and in order, all corrected with the
        payload as written, none flagged ``cycle_slip`` and none released by
-       force. 1.00 passes and 4.55 iterations a sector on average (4 to 6).
-       Decoder occupancy 35.9% (``LDPC_BUSY`` 383,064 of 1,068,173 cycles),
-       detector 45.3% (``DET_BUSY`` 484,000). The run took 295 s.
+       force. 1.00 passes and 5.11 iterations a sector on average (4 to 7).
+       Decoder occupancy 39.8% (``LDPC_BUSY`` 424,777 of 1,068,459 cycles),
+       detector 45.3% (``DET_BUSY`` 484,000). The run took 1,550 s on a
+       loaded machine.
    * - ``make sweep-long``, 50 sectors at each point
-     - Stopped after its first point. Zone 0 at +0.2%: 50 delivered, all
-       corrected, none flagged, 2.00 iterations on average. Its short
-       version, ``top_sweep``, passes (3 sectors at each point).
+     - Fails, and is listed as a known failure. All 200 delivered once and
+       in order. Zone 0 corrected all 50 at each sign, none flagged, 3.02 and
+       3.04 iterations on average. Zone 7 at +0.2% failed sector 32 with
+       ``cycle_slip``, released by force after 2 passes and 18 iterations,
+       and at -0.2% corrected sector 40 with ``cycle_slip``. The run took
+       1,584 s. Its short version, ``top_sweep``, passes (3 sectors at each
+       point).
 
 Read-side case tests
 ====================
@@ -728,8 +733,9 @@ pass is the gate fall, which the test places against a register access.
        end of the data field to the last beat, and fails when the mean delay
        exceeds one pass and one decoder iteration.
 
-The training load test gave the results below on seed 1 at zone 7 and
-5.06 dB, with the register's steps and 8 rows a pass of 2,056 cycles.
+The training load test gave the results below on seed 1 at zone 7, -0.138%
+offset and the operating SNR of 4.87 dB, with the register's steps and 8 rows
+a pass of 2,056 cycles.
 
 .. list-table:: Results of the training load test
    :header-rows: 1
@@ -738,24 +744,26 @@ The training load test gave the results below on seed 1 at zone 7 and
    * - Run
      - Result
    * - ``make test-top_train_load``, 20 sectors
-     - All 20 delivered once and in order and corrected in both reads. With
-       training, 20 trained on and none skipped. Delay from the end of the
-       data field to the last beat 5,684 cycles on average without training
-       and 6,997 with it, so 1,313 cycles added on average and 3,321 at most
-       for one sector. Detector occupancy 43.2% without and 61.4% with
-       training.
+     - All 20 delivered once and in order and corrected in both reads, none
+       flagged ``cycle_slip``. With training, 20 trained on and none skipped.
+       Delay from the end of the data field to the last beat 5,880 cycles on
+       average without training and 7,039 with it, so 1,159 cycles added on
+       average and 3,272 at most for one sector. Detector occupancy 43.0%
+       without and 57.8% with training.
    * - ``make train-load-long``, 200 sectors
-     - Fails, and is listed as a known failure. The read without training
-       failed 3 of the 200 sectors, each with ``cycle_slip`` and released by
-       force, one more than the 1e-2 point allows. The read with training
-       delivered all 200 once and in order and corrected, but sector 156 with
-       ``cycle_slip``, which the test now counts as a failure as
-       ``top_load`` does (the run was made before that check was added),
-       200 trained on and
-       none skipped, 4.62 iterations a sector on average against 4.88
-       without. 769 cycles added to the delay on average (6,084 to 6,852)
-       and 3,219 at most for one sector. Detector occupancy 46.0% without
-       and 63.5% with training. The run took 761 s.
+     - Fails, and is listed as a known failure. Both reads delivered all 200
+       once and in order. The read without training corrected all 200, but
+       sectors 31 and 107 with ``cycle_slip``. The read with training
+       corrected 199 and failed sector 58 with ``cycle_slip``, released by
+       force after 2 passes and 19 iterations, and it corrected sectors 97,
+       163 and 169 with ``cycle_slip``. Each sector reported good with
+       ``cycle_slip`` fails the test. 196 sectors trained on and 3 skipped of
+       the 199 with ``syndrome_zero``, 4.67 iterations a sector on average
+       against 5.09 without. 1,053 cycles added to the delay on average and
+       11,274 at most for one sector. Detector occupancy 45.3% without and
+       63.6% with training. The run took 2,795 s on a loaded machine. At
+       5.06 dB the read without training had failed 3 sectors with
+       ``cycle_slip``.
 
 Training against the reference model
 ====================================

@@ -882,8 +882,33 @@ draws of these runs were not recorded, so the two slips have not been sorted
 by cause as in section 8.2. At 5.9 dB none of the 4,000 sectors slipped. The
 cause of the flags without a slip at 4.87 dB was not examined.
 
-``make errate`` in zone 7 with the reset values crosses 1e-2 at 4.37 dB, 0.19
-dB below release 1.0's loop, and at its points of 4.30 and 4.45 dB only 5 of
-212 and 3 of 3 failed sectors had slipped (Plant models, Operating point). The
-points of zone 0 and those 0.5 and 1.0 dB above each zone's point were not
-measured on the short path.
+``make errate`` with the reset values crosses 1e-2 at 4.37 dB in zone 7 and
+at 3.05 dB in zone 0, 0.19 and 0.64 dB below release 1.0's loop (Plant
+models, Error-rate target). At the zone 7 points of 4.30 and 4.45 dB only 5 of
+212 and 3 of 3 failed sectors had slipped, and at the zone 0 points of 2.9,
+3.0 and 3.2 dB 31 of 456, 26 of 35 and 18 of 19. The table below gives the
+points 0.5 and 1.0 dB above each zone's crossing, measured by the fixed-point
+runner lines of ``make errate ERRATE_SETTINGS=reset ERRATE_ZONES="0 7"
+ERRATE_FIXED_SNRS_0="3.55 4.05" ERRATE_FIXED_SNRS_7="4.87 5.37"`` with 3,000
+sectors a point. Flagged counts every sector with ``cycle_slip``.
+
+===== ======== ======= ============== ========
+Zone  SNR (dB) Failed  Failed with a  Flagged
+                       slip
+===== ======== ======= ============== ========
+0     3.55     12      12             15
+0     4.05     5       5              5
+7     4.87     2       2              8
+7     5.37     1       1              4
+===== ======== ======= ============== ========
+
+Above the crossing every failure is a slip, so the slip floor sets the
+failure rate at the operating SNR. The zone 7 flags at 4.87 dB, 8 in 3,000
+with the offset drawn anew for each sector, agree with the 2 and 3 in 1,000
+that ``make model-rfe-slip`` flags at the offset extremes.
+
+The testbench's back-to-back reads slip more often than these runs, because
+their sectors follow each other within 64 bits (Plant models, Operating
+point). A copy of the slip runner with its sector pitch cut to the
+testbench's, run outside make at zone 7 and -0.138%, slipped 6 of 2,000
+sectors at 4.87 dB, against none at the full pitch on the same tracks.
