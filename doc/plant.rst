@@ -202,11 +202,11 @@ intervals allow.
      - 6.21 dB (from 6.15, open above)
      - 0.23 dB (open)
    * - AWGN, zone 0
-     - not run
-     - not run
-     -
-     -
-     -
+     - 13 (11), 8 (8) and 3 (3) at 3.0, 3.4 and 3.8 dB
+     - 11 (11), 8 (8) and 3 (3) at the same points
+     - 3.22 dB (open below, to 3.71)
+     - 3.12 dB (open below, to 3.71)
+     - 0.10 dB (open)
 
 In zone 7 the failures near 1e-2 are sectors released by force, because the
 back-to-back load gives way when a sector needs too many decoder iterations.
@@ -216,7 +216,8 @@ because the upper bound of the rate at the highest point of each curve (4
 failures of 1,000) is 1.02%. At 5.7 dB no training sector decoded with the
 reset set, so the trained run kept the reset set and failed every sector
 exactly as the reset run did. A set that is to serve below the reset set's own
-waterfall must therefore be trained at a higher SNR. The reset points at 6.0
+waterfall must therefore be trained at a higher SNR. The runner's line gives
+the training sectors trained on as ``trained_on``. The reset points at 6.0
 and 6.3 dB were measured by the target with its earlier lists (5.7, 6.0 and
 6.3 dB for both sets), which was then stopped, and the other points of this
 curve are the runner lines that the target gives at the present lists, run by
@@ -231,9 +232,10 @@ Below 5.5 dB the back-to-back load gives way. In the target's first run of
 this curve, whose trained points were 5.2, 6.0 and 6.8 dB, the trained set
 failed 206 sectors at 5.2 dB, 199 of them released by force. The trained
 point at 5.5 dB is the runner line that the target gives at the present
-points, run by hand. The AWGN curves of zone 0 were not run, because the
-machine time went to the other three. At 3.0 dB (300 sectors, by hand) every
-failure of either set had slipped, so slips set that crossing as well.
+points, run by hand. On the AWGN plant the two sets differ by two sectors
+that had not slipped, at 3.0 dB, and the 0.10 dB between their crossings
+rests on those two. Both intervals stay open below, because the lower bound
+of the rate at 3.0 dB lies under 1e-2.
 
 The sector statistics in the table below show where the gain comes from and
 where it does not. They were taken in zone 0 with seed 1, the sectors read
