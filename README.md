@@ -86,8 +86,7 @@ above the SNR at which the fixed-point C model, read through its own front
 end at the top zone with sectors back to back, fails one sector in a hundred.
 It is 4.87 dB, from the zone-7 point of 4.37 dB on the short timing-error
 path at the reset settings, at which the testbench reads (plant description,
-Operating point). The testbench's constant still holds release 1.0's 5.06 dB,
-so the tests at the operating SNR below ran 0.19 dB above it.
+Operating point).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -99,13 +98,14 @@ so the tests at the operating SNR below ran 0.19 dB above it.
 | Predictor trainer against the C model's trainer | bit-exact | every trained set equal after every pass, with back-to-back updates of one pattern, stops, loads and taps at both rails (seeds 1 to 3); at the top level a monitor runs the C model's trainer on every training pass of every `top_train*` test and compares every write-back; in `top_train_converge` all 6 write-backs of each of seeds 1 and 2 are equal | `make test-det_train`, `make test-top_train_converge` |
 | Training from reset predictors on jittered media against the bench's least-squares fit of the same samples | trained set within the fit's tolerance | missed (known failure): 7 and 9 of 16 patterns outside on seeds 1 and 2; later sectors decode with the trained set | `make test-top_train_converge` |
 | Training at the top level: enable and bank switch at a write-back, APB read in its cycle, failed, forced and pressured sectors, a pop and a wedge in a trained sector, reset in a pass | outcomes of the interface and scheduler sections | all seven tests pass (11 seeded runs, expected values from the specification with step sizes that hold the working set still); 20 back-to-back sectors all trained, delivery delayed by 1,313 cycles on average and 3,321 at most, detector occupancy 43.2% without and 61.4% with training | `make test-top_train_enable top_train_bank top_train_read top_train_skip top_train_erasure top_train_reset top_train_load` |
-| 200 back-to-back sectors with training, zone 7, 5.06 dB, release 1.0's loop | delivered once and in order | all 200 delivered in order and trained on, 4.62 iterations a sector against 4.88 without, 769 cycles of delay on average; one corrected sector with `cycle_slip`; the read without training failed 3 with `cycle_slip` (known failure) | `make train-load-long` |
+| 200 back-to-back sectors with training, zone 7, 4.87 dB | delivered once and in order | all 200 delivered in order in both reads, 196 trained on and 3 skipped, 4.67 iterations a sector against 5.09 without, 1,053 cycles of delay added on average; known failure: without training 2 sectors corrected with `cycle_slip`, with training 1 failed with `cycle_slip` and 3 corrected with it | `make train-load-long` |
 | Trained against reset predictors, 400 sectors a point | a gain in dB at the 1e-2 point | none seen: both fail the same 4 of 400 at 3.8 dB (zone 0) and 4.6 dB (zone 7), 9 and 2 on the jitter plant at 6.0 and 7.0 dB; below the point the trained set loses (106 against 37 at 3.0 dB in zone 0, 194 against 17 at 5.5 dB with jitter); the gain at the 1e-2 point was not measured | `make errate-train` |
 | Scheduler proofs with the training pass | ownership, order, nothing lost, release bound | pass at 4 entries (98 s) and at the block's 8 entries (600 s), covers reach a delivery after training and a stopped training pass at step 13 | `make formal-sched formal-sched8 formal-sched_cover formal-sched8_cover` |
 | Equalizer adaptation against the C model | bit-exact | every coefficient of every word and `LAST_MSE` of every sector equal, through hold, erasures, `LMS_EN` toggled and a bank switch (seeds 1 and 2) | `make test-eq_lms` |
 | Adaptation with the gain and timing loops, front-end model at 24 dB, PW50/T 0.9 and 1.15, zones 0 and 7, +-0.1% | adapted squared error below the fixed taps', no sector lost | worst adapted `LAST_MSE` 0.14 to 0.49 of the fixed taps' over 6 sectors a case; over 40 sectors a case and seeds 1 to 4, one slipped sector of 1,280 | `make model-eq-loops`, `make model-eq-loops EQ_LOOPS_SECTORS=40 EQ_LOOPS_SEED=N` |
 | Read front end (fe, itr, eq, sync) at the top level against the C model | bit-exact | every sample row at the same edge, the VGA code at every edge and every front-end unit port equal, zones 0 and 7 at +-0.2% offset, and through a thermal asperity, split sectors, a reset in mid-read and the range error with its clear | `make test-top_frontend_rows test-top_frontend_ta test-top_frontend_split test-top_frontend_reset test-top_frontend_range` |
 | Fixed-point C model against the floating-point build of the same read chain (sinc interpolation in place of the Farrow filter, floating-point loops, equalizer and LLRs, one pass of 50 iterations, each sector alone), each closed loop on its own plant with the same draws, at the calibrated settings (CTLE code per zone from a sweep, equalizer and target trained and frozen), sector failure rate 1e-2, PW50/T 1.0 | within 0.3 dB | on the tracking loop of release 1.0: met in zone 7, gap -0.02 dB (fixed 4.18 dB back to back, floating point 4.20 dB), and 0.16 dB at the reset settings (4.56 and 4.40 dB); in zone 0 the fixed point crosses at 3.48 dB and the floating point does not reach 1e-2 below 3.5 dB (12 of 1,000), so no crossing and no closed interval. Not run again on the short timing-error path | `make errate ERRATE_CHAIN_SECTORS=1000` (plant description, Error-rate target) |
+| Fixed point on the short timing-error path at the reset settings, 3,000 sectors a point | | zone 0 3.05 dB (2.99 to 3.19 dB; 456, 35 and 19 failed at 2.9, 3.0 and 3.2 dB); 0.5 and 1.0 dB above each point 12 and 5 failed in zone 0 (3.55 and 4.05 dB), 2 and 1 in zone 7 (4.87 and 5.37 dB), every one slipped | fixed-point lines of `make errate ERRATE_SETTINGS=reset ERRATE_FIXED_SNRS_0="2.9 3.0 3.2 3.55 4.05" ERRATE_FIXED_SNRS_7="4.87 5.37"` |
 | Fixed point on the short timing-error path, zone 7 | | 4.37 dB at the reset settings (212 and 3 of 3,000 failed at 4.30 and 4.45 dB, 5 and 3 of them slipped); at the chosen CTLE code 3 with the reset equalizer 5, 3, 3 and 2 of 3,000 failed at 3.9, 4.0, 4.1 and 4.2 dB, every one slipped and released by force, so that crossing lies below 3.9 dB and was not measured | `make errate ERRATE_SETTINGS=reset ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"`, `make errate ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2"` (fixed-point lines) |
 | The same with known timing at 0.37 bit, 1,000 sectors a point | | 4.28 dB in zone 7 and 2.93 dB in zone 0 (interval open) | `make errate-known ERRATE_SECTORS=1000 ERRATE_KNOWN_SNRS_0="2.8 2.95" ERRATE_KNOWN_SNRS_7="4.2 4.35"` |
 | Floating-point detector and decoder on ideal bit-centre samples (first stage of the loss budget) | | 2.71 dB (2.70 to 2.72 dB) | `make errate-budget` stage 1 |
@@ -122,8 +122,8 @@ so the tests at the operating SNR below ran 0.19 dB above it.
 | Residual timing error | under 5% RMS of a bit | 0.4% to 0.8% over the data field; 0.1% to 3.6% over the end of the preamble and SM1, and up to 3.5% over bits 112 to 143 from the start of a continuation's resync field, which are early data (seeds 1 to 4) | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Interpolator error at 0.4375 of the sample rate | | 0.044 to 0.048 of the amplitude, every output equal to the bench's model of the arithmetic (seeds 1 to 4); 0.038 for the rounded table over all fractions; the eight-tap cubic it replaced gave 0.270 | `make seeds-itr_interp_band SEEDS="1 2 3 4"`, `make farrow-gen` |
 | Sectors written and read back through the plant at 17.8 dB, PW50/T 1.0, random phase and up to +-0.2% offset | every sector as written | 28 of 28 clean with the written payload; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7) | `make test-top_readback` |
-| Sectors read back at the operating SNR | every sector that decodes as written | 12 of 12 corrected with the written payload; the 3 read with a wrong LBA failed on the CRC (seeds 1 to 3, 5.06 dB) | `make test-top_readback_operating` |
-| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | on release 1.0's loop, not run again: 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged `cycle_slip` or released by force; 1.00 detector passes and 4.55 iterations a sector on average (4 to 6); decoder occupancy 35.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 5.06 dB, 295 s) | `make load-long` |
+| Sectors read back at the operating SNR | every sector that decodes as written | 12 of 12 corrected with the written payload; the 3 read with a wrong LBA failed on the CRC (seeds 1 to 3, zones 5, 1 and 7, 4.87 dB) | `make seeds-top_readback_operating SEEDS="1 2 3"` |
+| 200 back-to-back sectors at 2.8 Gb/s at the operating SNR | none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported | 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged `cycle_slip` or released by force; 1.00 detector passes and 5.11 iterations a sector on average (4 to 7); decoder occupancy 39.8%, detector 45.3% (seed 1, zone 7, -0.14% offset, 4.87 dB) | `make load-long` |
 | Thermal-asperity pop of four units mid-sector | span covers the pop, loops held, next sectors unharmed | flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2) | `make seeds-top_case_ta SEEDS="1 2 3 4 5 6 7 8"`, `make test-top_adapt_ta` |
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
 | Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (4,429 of 4,499) and 98.6% of branches (1,595 of 1,617) over 207 merged seed runs; all 96 cover properties hit | `make coverage` |
@@ -216,8 +216,8 @@ weakness, with its reason. The failing tests are listed in
 `dv/known_failures.txt`, which CI reports apart.
 
 - The 0.3 dB target is now measured against the floating-point build of the same read chain. It is met in zone 7 on release 1.0's tracking loop (gap -0.02 dB at the calibrated settings, 0.16 dB at the reset settings, `make errate`), but in zone 0 the floating-point build does not cross 1e-2 below 3.5 dB, so there is no gap figure there, and no calibrated crossing has a closed interval. Both builds were measured on release 1.0's loop only: neither the calibrated settings nor the floating-point chain were run again on the short timing-error path, and the loss budget was not run again with its new stages. The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, while the fixed point runs back to back with three passes. It shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. Its sinc interpolator loses 0.013 dB in zone 7, over the 0.01 dB asked of it, because the interpolator's delay line holds only 128 samples ahead. The floating-point detector and decoder on ideal bit-centre samples stay 1.47 dB below the calibrated fixed point in zone 7.
-- The operating SNR is 4.87 dB, from the short path's zone-7 point at the reset settings, but the testbench's `OPERATING_SNR_DB` still holds release 1.0's 5.06 dB, so `top_readback_operating`, `top_load`, `top_train_load` and `make load-long` ran 0.19 dB above it; none of them was run at 4.87 dB. `top_load` and `make load-long` passed at 5.06 dB on release 1.0's loop with no failed sector on seed 1, and other seeds were not run there. The testbench reads at the reset CTLE code, because five top-level tests failed with the swept codes written (plant description, Drive settings). At the swept code of zone 7 the short path's failures sit on a floor of two or three slipped sectors in 3,000 from 3.9 to 4.5 dB.
-- The short timing-error path misses the binding no-slip figure: at 4.87 dB each zone-7 case slipped 1 sector of 1,000, both flagged (`make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87`), after two attempts, the short path with its gains, gears and taps swept in the model, and a variant that also took the frequency changes in flight off the error, which slipped more (29 of 50 at `KI_SHIFT` 9). The draws of those two slips were not recorded. The first gear holds only about 0.12 to 0.15% of refined frequency error against the 0.175% asked (`make model-rfe-hold`): with every step in flight taken off, the proportional path's hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11), and a frequency step is unseen for 12 cycles. The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side at the lock point of about 0.375 bit that the data path needs. The failure rate and slip share 0.5 and 1.0 dB above each zone's point, and zone 0's point, were not measured on the short path. At 4.6 dB some sectors were flagged `cycle_slip` without a slip in their output positions, which was not examined. The reset gains and taps were set on the reset equalizer and target at PW50/T 1.0.
+- The operating SNR is 4.87 dB, from the short path's zone-7 point at the reset settings, and the testbench reads there. `top_readback_operating` (seeds 1 to 3), `top_load`, `top_train_load`, `top_llr_release`, `top_sweep` and `make load-long` pass at it on their listed seeds, and other seeds were not run. `make train-load-long` and `make sweep-long` fail there and are known failures: back-to-back sectors are flagged `cycle_slip` in zone 7 (6 of the 400 reads of `make train-load-long` and 2 of the 100 zone-7 sectors of `make sweep-long`, one failed in each). The testbench's sectors follow each other within 64 bits, while the error-rate runner reads each sector from reset and the slip runner 928 bits apart. A copy of the slip runner with the testbench's pitch slipped 6 of 2,000 zone-7 sectors at 4.87 dB and -0.138% against none at its own pitch, so the operating SNR from the error-rate runner is optimistic for back-to-back reads, and the cause inside the front end was not examined (plant description, Operating point). The testbench reads at the reset CTLE code, because five top-level tests failed with the swept codes written (plant description, Drive settings). At the swept code of zone 7 the short path's failures sit on a floor of two or three slipped sectors in 3,000 from 3.9 to 4.5 dB.
+- The short timing-error path misses the binding no-slip figure: at 4.87 dB each zone-7 case slipped 1 sector of 1,000, both flagged (`make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87`), after two attempts, the short path with its gains, gears and taps swept in the model, and a variant that also took the frequency changes in flight off the error, which slipped more (29 of 50 at `KI_SHIFT` 9). The draws of those two slips were not recorded. The first gear holds only about 0.12 to 0.15% of refined frequency error against the 0.175% asked (`make model-rfe-hold`): with every step in flight taken off, the proportional path's hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11), and a frequency step is unseen for 12 cycles. The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side at the lock point of about 0.375 bit that the data path needs. 0.5 and 1.0 dB above each zone's point every failure is a slip, and the failure rate falls only by about a factor of 2 over the second 0.5 dB. At 4.6 dB some sectors were flagged `cycle_slip` without a slip in their output positions, which was not examined. The reset gains and taps were set on the reset equalizer and target at PW50/T 1.0.
 - The five-window refinement assumes that the preamble starts between 8 bits before and 4 bits after the cycle after the read gate, as the interface section asks. A gate placed outside that window loads a wrong refinement.
 - The error-rate harness leaves out precompensation and nonlinear transition shift, takes jitter only as an option of `make errate-train`, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate. Zones 1 to 6 have not been swept for their CTLE code and keep code 6.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return time of review row 18 is measured on the scheduler bench's stand-in engines only (1,240 to 1,274 cycles, 33 to 34 rows, `make test-sched_llr_release_timed`), and no timed run reaches a release in `WAIT_LDPC`, whose return the section puts at up to 1,650 cycles. A formal cover of this release was not reached within 19 cycles; `sched_llr_release*` and `top_llr_release` reach it in simulation.
