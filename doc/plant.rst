@@ -584,11 +584,12 @@ settings were merged. The run had points at 4.6 and 4.75 dB as well, which
 were stopped unfinished to free the machine, so the line rests on two points.
 In zone 0 the points failed 456, 35 and 19 sectors at 2.9, 3.0 and 3.2 dB, of
 which 31, 26 and 18 had slipped, and cross at 3.05 dB, 0.64 dB below release
-1.0's loop. At 2.9 dB 470 sectors were released by force, so below the
-crossing the back-to-back load gives way. They are the fixed-point runner lines of ``make errate
+1.0's loop. They are the fixed-point runner lines of ``make errate
 ERRATE_SETTINGS=reset ERRATE_ZONES=0 ERRATE_FIXED_SNRS_0="2.9 3.0 3.2"``, run
 without the floating-point lines, with the 2.9 dB point run as two halves of
-1,500 sectors (``--first-sector 1500`` for the second).
+1,500 sectors (``--first-sector 1500`` for the second). At 2.9 dB 470
+sectors were released by force, so below the crossing the back-to-back load
+gives way.
 With release 1.0's tracking loop, whose lock point lay 0.39 bit after the cell
 start, zone 7 crossed at 4.56 dB, and its points failed 80, 33, 28 and 24
 sectors at 4.4, 4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped.
@@ -641,7 +642,8 @@ those with ``cycle_slip``, whether they decoded or not.
 
 Above either point every failure had slipped, so the failure rate there is
 the loop's slip floor. It falls by only a factor of 2.4 (zone 0) and 2 (zone
-7) over the second 0.5 dB. The zone 7 failures were released by force.
+7) over the second 0.5 dB. The zone 7 failures were released by force and
+the zone 0 ones were not.
 
 On the short path at the chosen CTLE code of zone 7 (code 3) with the reset
 equalizer, the fixed point failed 5, 3, 3, 2, 2, 2 and 1 of 3,000 sectors at
