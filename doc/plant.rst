@@ -340,7 +340,7 @@ run three passes, 10 iterations a round and 30 a sector, on sectors that
 arrive back to back, and the scheduler section decides when each pass and
 round runs and which sector is released by force. The floating-point build
 shares the control flow of every unit and computes in floating point. A
-windowed sinc of 256 taps takes the place of the Farrow interpolator, and the
+windowed sinc of 448 taps takes the place of the Farrow interpolator, and the
 detector and decoder run one pass of 50 iterations with floating-point LLRs,
 each sector alone. A round of 50 iterations does not fit the sector period,
 so under the scheduler most of its sectors would be released by force. Each
@@ -473,6 +473,26 @@ register units (Q1.6 taps, Q2.5 target).
      - 0 -1 -1 0 0 1 0 -7 82 20 0 1 -2 0 -1 -2
      - 13, -1
 
+The sets above were trained on release 1.0's tracking loop. On the short
+timing-error path the training lines of ``make errate`` give the sets below,
+at the same codes and from the same training sectors. The CTLE sweep has not
+been run again on the short path, so the codes are still those chosen on
+release 1.0's loop.
+
+.. list-table:: Trained equalizer and target on the short timing-error path
+   :header-rows: 1
+   :widths: 20 64 16
+
+   * - Set
+     - Taps h0 to h15
+     - g1, g2
+   * - Zone 0, code 10
+     - 0 -2 -1 -2 1 -2 2 -7 82 20 -3 0 -1 0 0 0
+     - 8, -2
+   * - Zone 7, code 3
+     - 1 -2 -1 1 0 1 0 -11 82 16 -4 2 -1 0 1 -2
+     - 9, -2
+
 Error-rate target
 -----------------
 
@@ -566,7 +586,8 @@ crossing there and fails. The fixed-point build crosses first in that zone.
 Note that the floating-point build runs one detector pass against three for
 the fixed-point build, and at its slip floor its failures fall by only 2 in
 1,000 sectors from 3.3 to 3.5 dB. Every calibrated crossing has an open
-interval, so no gap has a closed one.
+interval, so no gap has a closed one. The zone 0 line is explained with the
+short-path lines below.
 
 With adaptation live from the trained values through the measured sectors,
 at the reset steps, the fixed-point build failed 946, 850, 724 and 576 of
@@ -575,6 +596,142 @@ ERRATE_ZONES=7 ERRATE_SECTORS=1000``), and 930, 847, 714 and 563 of them
 were released by force. It does not reach 1e-2 in that range. The
 reset steps leave the taps as noisy as in training, and ``LMS_EN`` also
 removes the detector offset. Zone 0 was not run with adaptation live.
+
+On the short timing-error path both builds were run at the calibrated
+settings by the runner lines of ``make errate ERRATE_CHAIN_SECTORS=1000``,
+3,000 sectors a point for the fixed point and 1,000 for the floating point,
+seed 1, at the points of ``ERRATE_FIXED_SNRS_0`` (3.1, 3.3 and 3.5 dB),
+``ERRATE_FIXED_SNRS_7`` (3.75, 3.82 and 3.9 dB), ``ERRATE_CHAIN_SNRS_0`` (3.5
+and 3.7 dB) and ``ERRATE_CHAIN_SNRS_7`` (3.62 and 3.7 dB). The lines were run
+in batches, and the gap step of the target was run on the joined lines. The
+floating-point reset lines are the chain's runner lines of ``make errate
+ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000`` at ``ERRATE_CHAIN_SNRS_0="3.8 4.1"`` and ``ERRATE_CHAIN_SNRS_7="4.0 4.15
+4.3"``, with points at 3.4 and 3.6 dB in zone 0 added on 500 sectors each
+(``ERRATE_CHAIN_SECTORS=500``). The
+fixed-point reset line of zone 7 is the short-path line of the table above,
+and the zone 0 one was not part of these runs. Every floating-point point was
+measured with the sinc of 256 taps at a Kaiser beta of 0.5, before the sinc
+was widened to 448 taps as described below. The table below gives the
+crossings.
+
+.. list-table:: Sector failure rate of 1e-2 on the short timing-error path
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and settings
+     - Zone 0
+     - Zone 7
+   * - Fixed point, calibrated, back to back
+     - 3.20 dB, interval open
+     - 3.87 dB, 3.86 to 3.89 dB
+   * - Floating-point chain, calibrated, alone
+     - 3.56 dB, interval open
+     - 3.67 dB, 3.65 to 3.69 dB
+   * - Gap, calibrated
+     - -0.36 dB, interval open
+     - 0.20 dB, 0.16 to 0.23 dB
+   * - Floating-point chain, reset settings, alone
+     - below 3.4 dB, the lowest point
+     - 4.21 dB, 4.18 to 4.26 dB
+   * - Gap, reset settings
+     - not formed here
+     - 0.16 dB, 0.09 to 0.21 dB
+
+The failed sectors of each point are given in the table below, with the
+sectors that had slipped (``slip_failures`` of the runner's line) and those
+released by force in parentheses.
+
+.. list-table:: Failed sectors on the short timing-error path, slipped and forced in parentheses
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and settings
+     - Zone 0
+     - Zone 7
+   * - Fixed point, calibrated, 3,000 sectors
+     - 36 (35, 3) at 3.1 dB, 25 (25, 0) at 3.3 dB, 21 (21, 0) at 3.5 dB
+     - 619 (6, 620) at 3.75 dB, 127 (4, 127) at 3.82 dB, 12 (3, 12) at
+       3.9 dB
+   * - Floating-point chain, calibrated, 1,000 sectors
+     - 11 (11, 0) at 3.5 dB, 8 (8, 0) at 3.7 dB
+     - 53 (3, 0) at 3.62 dB, 3 (1, 0) at 3.7 dB
+   * - Floating-point chain, reset settings, 1,000 sectors
+     - 4 (4, 0) at 3.4 dB and 1 (1, 0) at 3.6 dB of 500, 2 (2, 0) at 3.8 dB, 2 (2, 0)
+       at 4.1 dB
+     - 509 (9, 0) at 4.0 dB, 43 (1, 0) at 4.15 dB, 1 (1, 0) at 4.3 dB
+   * - Floating-point chain, reset settings, trained predictors, 1,000 sectors
+     - not run
+     - 36 (1, 0) at 4.0 dB, 4 (1, 0) at 4.15 dB
+
+In zone 7 the fixed point's failures near its crossing are sectors released
+by force (127 of 127 at 3.82 dB and 12 of 12 at 3.9 dB), because the
+back-to-back load gives way, while the floating-point chain decodes each
+sector alone and slipped on 3 of its 53 failed sectors at 3.62 dB. The
+calibrated gap of zone 7 is therefore the cost of the scheduler's limits on
+the fixed point's detector and decoder, stage 8 of the loss budget, and not a
+rounding or word length. The RTL cannot remove it by a fixed-point change.
+Only more decoder iterations within the sector period, an architecture
+decision, would move it. In zone 0 every failure of either build has
+slipped, so both builds meet the same slip floor there, and the zone 0 gap
+measures that floor rather than the detector and decoder. With the trained
+taps the fixed point failed 12 of 3,000 sectors at 3.9 dB in zone 7, against
+5 of 3,000 at the same code with the reset equalizer (the short-path lines of
+``ERRATE_SETTINGS=ctle`` below), so on the short path the trained taps of
+zone 7 did not lower the failure rate there.
+
+On release 1.0's loop the floating-point chain in zone 0 did not cross 1e-2
+below 3.5 dB, its highest point, while the fixed point crossed at 3.48 dB.
+Its 12 failed sectors of 1,000 at 3.5 dB (95% interval 0.7% to 2.1%) held the
+fixed point's 1.1% at 3.4 dB, so that line did not show the reference to be
+worse. Its points stopped below its crossing. To find the cause, the same 300
+sectors were read at 3.3 dB in zone 0 at the calibrated settings by the
+fixed point, by the floating-point chain, and by the floating-point chain
+with the Farrow interpolator computed in floating point in place of the sinc
+(a build of a copy of the model, the runner by hand with ``--trace 1``). The
+fixed point failed 5 sectors, and each floating-point chain failed the same 5
+and one more, all of them slipped. The sinc is therefore not the cause. The
+extra slip comes from the floating-point front-end loops or from the values
+that timing recovery reads in that build, and it was not isolated further.
+On the short path the floating-point chain again crosses above the fixed
+point in zone 0 (3.56 against 3.20 dB, both intervals open), with 11 slipped
+sectors of 1,000 at 3.5 dB against 21 of 3,000 for the fixed point. At the
+reset settings the chain failed only 2 of 1,000 sectors at 3.8 and at 4.1 dB
+in zone 0, so its slips at the calibrated settings come with CTLE code 10 or
+the trained taps.
+The LLR scaling cannot move the floating-point build, because its decoder is
+a normalized min-sum, which does not change with a common scale of its
+inputs, and its single pass takes no a-priori values. Decoding alone does not
+explain the line either, because its failures in zone 0 are slips. No fault
+of the floating-point build was located, so it was not changed for zone 0,
+and its higher slip rate in zone 0 remains an open issue.
+
+The floating-point chain was also run in zone 7 at the reset settings with
+the predictor set that the fixed point trains at each point's SNR, on 20
+sectors of their own with the options of ``make errate-train`` (144 rows,
+``TAP_STEP`` 4, ``VAR_STEP`` 10, K_EXT 3 and K_AP 21). The floating-point
+build cannot train, so the fixed point writes the set with the runner's
+``--predictors-out`` and the chain reads it with ``--predictors``. These are
+the runner lines of ``make errate-chain-predictors
+ERRATE_CHAIN_SECTORS=1000``, run in the same batches, and the reset-predictor
+points are those of the reset line. At 4.0 and 4.15 dB the chain failed 509 and 43 of 1,000 sectors with the
+reset predictors and 36 and 4 with the trained sets, which cross 1e-2 at
+4.09 dB (interval open), 0.12 dB below the reset predictors' 4.21 dB. K_EXT and K_AP do not act on the
+floating-point build's single pass.
+
+The sinc of the floating-point build is measured by the front-end model test
+of ``make model-test``, which compares it on noiseless readback at the ADC
+rate with a sinc 16 times as wide and takes the difference as noise added at
+3.7 dB in zone 0 and 4.4 dB in zone 7. The aim is a loss under 0.01 dB in
+each zone. The sinc of 256 taps, 128 samples either side, with a Kaiser beta
+of 2.0 lost 0.0137 dB in zone 7, and no window of that width met the aim in a
+copy of the test run by hand with other windows (0.0120 dB at a beta of 0.5,
+0.0120 dB rectangular, 0.025 dB Hann). The delay line holds only 128 samples
+ahead of the interpolated point, so the window was lengthened behind it to
+320 samples, 448 taps in all, at a beta of 0.5. That sinc loses 0.0089 dB in
+zone 7 and 0.0001 dB in zone 0, and the test now checks both zones. The
+oldest sample that it reads lies 58 edges back, within the 64 edges of
+history. The error-rate points of the floating-point chain in this section
+have not been measured again with it.
 
 On the short path, at the reset settings, the zone 7 points failed 212 and 3 sectors of 3,000 at 4.30 and
 4.45 dB, of which 5 and 3 had slipped (``slip_failures`` of the runner's line).
@@ -920,6 +1077,62 @@ chain then failed 119 of 3,000 sectors at 4.9 dB, 101 of them without data,
 against 46 with code 6. The Farrow interpolator (the previous, eight-tap cubic
 one), the front-end loops, the equalizer's rounding and the fixed-point
 detector and decoder cost 0.10 dB or less each.
+
+On the short timing-error path ``make errate-budget`` has not been run in
+full, because its 11 stages in two zones did not fit the machine time. Every
+stage runs. The runner line of each stage and zone that the target gives was
+run at 30 dB on 2 sectors without a failure. The table below gives the stages
+that have been measured on the short path, each from the target named in its
+row, and its gaps are taken from stage 1. Stages 1 to 4 do not depend on
+timing recovery and keep their values above. Stages 5 and 6 were measured
+with the previous eight-tap cubic interpolator and have not been measured
+with the present Farrow interpolator. Stage 7 was not measured on the short
+path, and stage 8 in zone 0 was not part of these runs. Stage 9 holds the
+interpolator at the known timing, so timing recovery does not act on it.
+
+.. list-table:: Loss budget on the short timing-error path, sector failure rate of 1e-2
+   :header-rows: 1
+   :widths: 34 14 14 14 24
+
+   * - Stage
+     - Zone 0
+     - Zone 7
+     - Gap to stage 1
+     - Measured by
+   * - 1 Floating point at the bit centres
+     - 2.70 dB
+     - 2.70 dB
+     -
+     - ``make errate-budget``, above
+   * - 8 Fixed-point detector and decoder, back to back
+     - not measured
+     - 4.37 dB
+     - none / 1.67
+     - ``make errate ERRATE_SETTINGS=reset``
+   * - 9 Stage 8 at the known timing
+     - 2.93 dB (interval open)
+     - 4.28 dB
+     - 0.23 / 1.58
+     - ``make errate-known ERRATE_SECTORS=1000``
+   * - 10 Stage 8 at the calibrated settings
+     - 3.20 dB, interval open
+     - 3.87 dB, 3.86 to 3.89 dB
+     - 0.50 / 1.17
+     - ``make errate ERRATE_CHAIN_SECTORS=1000``
+   * - 11 Floating-point build of the chain at the calibrated settings
+     - 3.56 dB, interval open
+     - 3.67 dB, 3.65 to 3.69 dB
+     - 0.86 / 0.97
+     - ``make errate ERRATE_CHAIN_SECTORS=1000``
+
+Between the two builds at the calibrated settings, from stage 11 to stage 10,
+the fixed point loses 0.20 dB in zone 7, and its failures there are sectors
+released by force under the back-to-back load of stage 8. In zone 0 the fixed point crosses 0.36 dB below the floating-point
+chain, both crossings are set by slips, and both intervals are open. No gap
+on the short path exceeds the 0.3 dB of the requirements. In zone 7 the
+known timing of stage 9 lies 0.09 dB below stage 8, which is what the short
+path's acquisition and tracking cost at the reset settings.
+
 
 Timing
 ------
