@@ -125,7 +125,13 @@ where g is the mean noise power at a bit centre per unit of jitter variance
 on random data. The shift of a transition moves the readback by the slope of
 its erf, and half of the cell boundaries carry a transition. At PW50/T of
 1.0, g is 0.8825, so a share of 0.5 gives :math:`\sigma_j` = 0.185 T at
-6.0 dB and 0.165 T at 7.0 dB. The mix of ``make errate-train`` is J = 0.5.
+6.0 dB and 0.165 T at 7.0 dB. The mix of ``make errate-train`` is J = 0.5,
+which gives 0.196 T to 0.169 T over its points of 5.5 to 6.8 dB. The
+equalized noise then depends on the pattern. At 5.5 dB in zone 0 with the
+reset equalizer its standard deviation is 0.30 to 0.32 NRZ at a bit without
+a transition from the bit before and 0.44 NRZ at a bit with one, where the
+AWGN plant gives 0.45 to 0.48 NRZ for every pattern at 3.0 dB. These figures
+come from the sector statistics of the section Trained predictors below.
 Samples away from the bit centres see more of the jitter, because the slope
 is steeper there, so the share at the ADC instants is larger than J.
 
@@ -137,79 +143,185 @@ bit centres by the gain above.
 Trained predictors
 ------------------
 
-``make errate-train`` runs the fixed point through the front end, back to
-back, with the reset predictors and with a set trained by the C model's
-trainer on 20 sectors of their own (144 rows a pass, ``TAP_STEP`` 2,
-``VAR_STEP`` 8), each on the AWGN plant and on the jitter plant with J = 0.5.
-The trained set is frozen before the counted sectors, which are the same in
-both runs, and is used with K_EXT 2, which the detector section's rule gives
-for trained scales of about 130. The target asks for the gain in dB at the
-1e-2 point in zones 0 and 7.
+``make errate-train`` compares the reset predictors with a set trained by the
+C model's trainer in zones 0 and 7, on the AWGN plant and on the jitter plant
+with J = 0.5. Every run goes through the front end at the reset settings, with
+sectors back to back. A trained run first reads 20 sectors of its own at the
+point's SNR, each alone with up to three detector passes, and trains on every
+one that ends with zero syndrome before its last pass (144 rows a pass,
+``TAP_STEP`` 4, ``VAR_STEP`` 10). The set is written back after each training
+pass and is frozen before the counted sectors, which are the same as those of
+the reset run. The reset set runs at the reset ``DET_CFG`` (K_EXT 8, K_AP 8)
+and the trained set at K_EXT 3 and K_AP 21 (``TRAIN_K_EXT`` and
+``TRAIN_K_AP``).
 
-The gain was not measured. Full runs of three points a curve did not fit in
-the time of the machine, and single points at 400 sectors, seed 1, were run
-instead with the trainer of the detector section (Predictor training), whose
-taps and variance are kept in 2^-18 and 2^-19 units. They were run with
-``make errate-train ERRATE_SECTORS=400`` and 3.8, 4.6, 6.0 and 7.0 dB in
-``TRAIN_SNRS_0``, ``TRAIN_SNRS_7``, ``TRAIN_JITTER_SNRS_0`` and
-``TRAIN_JITTER_SNRS_7``, and again with 3.0 dB (AWGN) and 5.5 dB (jitter) in
-zone 0 alone. With one point a curve the target's gap step finds no crossing
-and the target fails. The points are given in the table below as failed
-sectors of 400.
+The reset scale of 64 whitens noise of 0.71 NRZ, while the equalized noise
+near the 1e-2 points is smaller. The trained scales follow the noise, so the
+trained set multiplies the channel costs and LLRs by about 2.3 on the AWGN
+plant and 3.6 on the jitter plant. K_EXT is lowered and K_AP raised by about
+that factor, which keeps the decoder's LLR unit and the weight of its
+extrinsic on later passes close to those of the reset set. K_EXT 3 is used
+on both plants. K_EXT 2 fits the jitter plant's factor better, but the
+extrinsic clamp of 255 then limits the detector's magnitudes to 8.
 
-.. list-table:: Failed sectors of 400, reset and trained predictors
+The crossings are given in the table below, measured by ``make errate-train
+ERRATE_SECTORS=1000`` with seed 1 and 1,000 sectors a point. Each zone and
+plant was run on its own by ``TRAIN_ZONES`` and ``TRAIN_PLANTS``, at the
+points of the target's lists (``TRAIN_SNRS_7`` and the others). The failed
+sectors are given with the slipped ones in parentheses. The target prints each
+crossing with its 95% interval. The gain is the reset crossing minus the
+trained one, and its interval is the widest that the two crossings'
+intervals allow.
+
+.. list-table:: Sector failure rate of 1e-2 with reset and trained predictors
    :header-rows: 1
-   :widths: 34 12 18 18 18
+   :widths: 14 22 22 14 14 14
 
    * - Plant and zone
-     - SNR
+     - Reset, failed of 1,000
+     - Trained, failed of 1,000
      - Reset
      - Trained
-     - Slipped (both)
-   * - AWGN, zone 0
-     - 3.0 dB
-     - 37
-     - 195
-     - 10
-   * - AWGN, zone 0
-     - 3.8 dB
-     - 4
-     - 4
-     - 4
+     - Gain
    * - AWGN, zone 7
-     - 4.6 dB
-     - 4
-     - 4
-     - 4
+     - 209 (3), 19 (2) and 1 (1) at 4.25, 4.35 and 4.45 dB
+     - 66 (2), 2 (2) and 1 (1) at the same points
+     - 4.37 dB (4.35 to 4.42)
+     - 4.30 dB (4.29 to 4.34)
+     - 0.07 dB (0.02 to 0.13)
    * - Jitter, zone 0
-     - 5.5 dB
-     - 17
-     - 28
-     - 11
-   * - Jitter, zone 0
-     - 6.0 dB
-     - 9
-     - 9
-     - 6
+     - 28 (25), 8 (8) and 2 (2) at 5.5, 6.0 and 6.8 dB
+     - 26 (24), 8 (8) and 2 (2) at the same points
+     - 5.91 dB (5.71 to 6.47)
+     - 5.91 dB (5.70 to 6.47)
+     - 0.01 dB (-0.76 to 0.77)
    * - Jitter, zone 7
-     - 7.0 dB
-     - 2
-     - 2
-     - 2
+     - 920 (13), 22 (6) and 4 (4) at 6.0, 6.3 and 6.6 dB
+     - 1,000 (26), 78 (9) and 4 (4) at 5.7, 6.0 and 6.3 dB
+     - 6.44 dB (from 6.35, open above)
+     - 6.21 dB (from 6.15, open above)
+     - 0.23 dB (open)
+   * - AWGN, zone 0
+     - 13 (11), 8 (8) and 3 (3) at 3.0, 3.4 and 3.8 dB
+     - 11 (11), 8 (8) and 3 (3) at the same points
+     - 3.22 dB (open below, to 3.71)
+     - 3.12 dB (open below, to 3.71)
+     - 0.10 dB (open)
 
-Near the 1e-2 point both sets fail the same sectors, which have slipped or
-lost their sync mark, so training gives no gain there. Below it the trained
-set still loses with K_EXT 2. At 3.0 dB in zone 0 it fails 195 sectors
-against 37 and releases 203 by force against 31, and at 5.5 dB on the jitter
-plant it fails 28 against 17. At 3.0 dB the set is trained on 11 of its 20 sectors, those
-that converged, and its scales come out at 91 to 108 rather than the 130 that
-K_EXT 2 was chosen for, so its LLRs are about 0.6 times those of the reset
-set. With K_EXT 3 the trained set fails the same 37 sectors as the reset set
-(the runner by hand with the same options). The branch cost reaches its
-limit at the same multiple of the noise sigma whatever the scale (detector
-section, Predictor training), so clipped costs no longer explain the loss.
-The point at 4.0 dB in zone 7, where the decoder's throughput failed nearly
-every sector with either set, was not run with this trainer.
+In zone 7 the failures near 1e-2 are sectors released by force, because the
+back-to-back load gives way when a sector needs too many decoder iterations.
+The trained set needs fewer, and gains 0.07 dB on the AWGN plant and 0.23 dB
+on the jitter plant. The intervals of the jitter plant stay open above,
+because the upper bound of the rate at the highest point of each curve (4
+failures of 1,000) is 1.02%. At 5.7 dB no training sector decoded with the
+reset set, so the trained run kept the reset set and failed every sector
+exactly as the reset run did. A set that is to serve below the reset set's own
+waterfall must therefore be trained at a higher SNR. The runner's line gives
+the training sectors trained on as ``trained_on``. The reset points at 6.0
+and 6.3 dB were measured by the target with its earlier lists (5.7, 6.0 and
+6.3 dB for both sets), which was then stopped, and the other points of this
+curve are the runner lines that the target gives at the present lists, run by
+hand.
+
+In zone 0 the slips of timing recovery set the failure rate near 1e-2, and
+they do not depend on the predictors. On the jitter plant 24 of the trained
+set's 26 failures at 5.5 dB and every failure at 6.0 and 6.8 dB had slipped,
+and the reset set's failures likewise, so the two crossings coincide although
+the trained set needs 7.1 decoder iterations a sector at 5.5 dB against 9.7.
+Below 5.5 dB the back-to-back load gives way. In the target's first run of
+this curve, whose trained points were 5.2, 6.0 and 6.8 dB, the trained set
+failed 206 sectors at 5.2 dB, 199 of them released by force. The trained
+point at 5.5 dB is the runner line that the target gives at the present
+points, run by hand. On the AWGN plant the two sets differ by two sectors
+that had not slipped, at 3.0 dB, and the 0.10 dB between their crossings
+rests on those two. Both intervals stay open below, because the lower bound
+of the rate at 3.0 dB lies under 1e-2.
+
+The sector statistics in the table below show where the gain comes from and
+where it does not. They were taken in zone 0 with seed 1, the sectors read
+alone, by a copy of the runner that adds them and is not kept in the
+repository: 40 sectors at 3.0 dB on the AWGN plant and 30 at 5.5 dB on the
+jitter plant, with the set that ``make errate-train`` trains at the same
+point.
+
+.. list-table:: Sector statistics of the reset and trained predictors in zone 0
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Statistic
+     - AWGN, 3.0 dB
+     - Jitter, 5.5 dB
+   * - Equalized noise by pattern, without prediction
+     - 0.45 to 0.48 NRZ
+     - 0.30 to 0.32 NRZ without a transition at the bit, 0.44 NRZ with one
+   * - Prediction error with the trained taps
+     - 0.45 to 0.48 NRZ
+     - 0.30 to 0.32 and 0.42 NRZ
+   * - Trained scales
+     - 94 to 101
+     - 143 to 156 and 103 to 110
+   * - Mean cost of the written bits' branch without the bias, reset and
+       trained (8 when the scale matches the noise)
+     - 3.3 and 7.4
+     - 2.1 and 7.4
+   * - Branch costs at the limit of 511, whitened errors at a rail
+     - none
+     - none
+   * - First-pass magnitudes at the largest value, reset (15) and trained (12)
+     - 5% and 10%
+     - 2% and 45%
+   * - Training sectors trained on
+     - 20 of 20
+     - 19 of 20
+   * - Mean decoder iterations, reset and trained
+     - 11.4 and 10.5
+     - 10.3 and 7.3
+
+On the AWGN plant the reset equalizer leaves the noise nearly white and
+nearly equal in every pattern, so the trained taps lower the prediction error
+by about 1% and the trained set gains little beyond matching its scale to the
+noise. On the jitter plant the noise of a bit with a transition is about 1.4
+times that of one without, and the trained scales and biases follow it. That
+is where the gain comes from, and not from the LLR scale. The runs of 300
+sectors in this section were made with the runner by hand at the options of
+the target, and their sets were trained with ``TAP_STEP`` 2 and ``VAR_STEP``
+8. At 5.3 dB in zone 0 on the jitter plant (seed 2) the reset set failed 144
+of 300 sectors and the trained set 13. The reset set with K_EXT 11 and K_AP 6,
+which gives its LLRs the decoder unit of the trained set, still failed 127.
+No branch cost was clipped with either set.
+
+The earlier runs of this target, at single points of 400 sectors, showed no
+gain for three reasons, each of them a setting of the run.
+
+#. The trained set ran at K_EXT 2 with K_AP left at 8. K_EXT 2 limits the
+   detector's magnitudes to 8, and K_AP 8 gave the decoder's extrinsic 2.3 to
+   3.6 times less weight against the channel than the reset set gives it. In
+   zone 0 at 3.0 dB on the AWGN plant (300 sectors) the trained set failed 8
+   sectors with K_EXT 3 and K_AP 8 and 5 with K_AP 21, as many as the reset
+   set, and every failure had slipped. On the jitter plant at 5.3 dB in zone 0
+   (300 sectors, seed 2) the trained set failed 20 with K_EXT 2 and K_AP 32
+   and 13 with K_EXT 3 and K_AP 21.
+#. ``VAR_STEP`` 8 averages the variance over too few updates. With it and
+   ``TAP_STEP`` 2 the trained scales lay at 91 to 108 where the noise of
+   their patterns gives 94 to 100, and at 4.25 dB in zone 7 on the AWGN plant
+   that set failed 122 of 1,000 sectors, against 66 with ``TAP_STEP`` 4 and
+   ``VAR_STEP`` 10 and 209 with the reset set.
+#. Their points lay where slips decide the failure rate, which is the same
+   for both sets.
+
+These reasons were measured on the present build, which fails fewer sectors
+at 3.0 dB in zone 0 than the build of the earlier runs did (5 of the first
+300 against 37 of 400 with the reset set), for a reason that was not looked
+into.
+
+The following were also checked. A set trained at 6.0 dB and used at 5.3 dB
+on the jitter plant in zone 0 failed 12 of 300 sectors (seed 2), against 13
+for the set trained at 5.3 dB, so the set does not have to be trained at the
+SNR where it is used. An extrinsic clamp of 511 in place of 255, in a copy of
+the detector model outside the repository, took the failures of K_EXT 2 at
+the same point from 20 to 19 only, so the clamp is not what limits K_EXT 2.
+The acquisition recursion, which uses the mean scale and no bias or
+prediction, was not changed and its part was not measured.
 
 Operating point
 ---------------
@@ -228,7 +340,7 @@ run three passes, 10 iterations a round and 30 a sector, on sectors that
 arrive back to back, and the scheduler section decides when each pass and
 round runs and which sector is released by force. The floating-point build
 shares the control flow of every unit and computes in floating point. A
-windowed sinc of 256 taps takes the place of the Farrow interpolator, and the
+windowed sinc of 448 taps takes the place of the Farrow interpolator, and the
 detector and decoder run one pass of 50 iterations with floating-point LLRs,
 each sector alone. A round of 50 iterations does not fit the sector period,
 so under the scheduler most of its sectors would be released by force. Each
@@ -240,8 +352,8 @@ The drive settings, the floating-point build of the chain and the lines that
 compare the two builds below were measured on release 1.0's tracking loop,
 whose detector read the equalizer. The short timing-error path of the
 timing-recovery section came after them, and on it only the fixed-point build
-at the reset settings has been measured so far (zone 7, last line of the
-table of the error-rate target).
+at the reset settings has been measured so far (zones 0 and 7, the
+short-path line of the table of the error-rate target).
 
 Drive settings
 --------------
@@ -361,6 +473,26 @@ register units (Q1.6 taps, Q2.5 target).
      - 0 -1 -1 0 0 1 0 -7 82 20 0 1 -2 0 -1 -2
      - 13, -1
 
+The sets above were trained on release 1.0's tracking loop. On the short
+timing-error path the training lines of ``make errate`` give the sets below,
+at the same codes and from the same training sectors. The CTLE sweep has not
+been run again on the short path, so the codes are still those chosen on
+release 1.0's loop.
+
+.. list-table:: Trained equalizer and target on the short timing-error path
+   :header-rows: 1
+   :widths: 20 64 16
+
+   * - Set
+     - Taps h0 to h15
+     - g1, g2
+   * - Zone 0, code 10
+     - 0 -2 -1 -2 1 -2 2 -7 82 20 -3 0 -1 0 0 0
+     - 8, -2
+   * - Zone 7, code 3
+     - 1 -2 -1 1 0 1 0 -11 82 16 -4 2 -1 0 1 -2
+     - 9, -2
+
 Error-rate target
 -----------------
 
@@ -404,7 +536,7 @@ whose rate falls slowly.
      - below 0.09 dB
      - 0.16 dB
    * - Fixed point, reset settings, back to back, short timing-error path
-     - not measured
+     - 3.05 dB, 2.99 to 3.19 dB
      - 4.37 dB, 4.35 to 4.39 dB
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB, 2.70 to 2.72 dB
@@ -454,7 +586,8 @@ crossing there and fails. The fixed-point build crosses first in that zone.
 Note that the floating-point build runs one detector pass against three for
 the fixed-point build, and at its slip floor its failures fall by only 2 in
 1,000 sectors from 3.3 to 3.5 dB. Every calibrated crossing has an open
-interval, so no gap has a closed one.
+interval, so no gap has a closed one. The zone 0 line is explained with the
+short-path lines below.
 
 With adaptation live from the trained values through the measured sectors,
 at the reset steps, the fixed-point build failed 946, 850, 724 and 576 of
@@ -464,21 +597,210 @@ were released by force. It does not reach 1e-2 in that range. The
 reset steps leave the taps as noisy as in training, and ``LMS_EN`` also
 removes the detector offset. Zone 0 was not run with adaptation live.
 
+On the short timing-error path both builds were run at the calibrated
+settings by the runner lines of ``make errate ERRATE_CHAIN_SECTORS=1000``,
+3,000 sectors a point for the fixed point and 1,000 for the floating point,
+seed 1, at the points of ``ERRATE_FIXED_SNRS_0`` (3.1, 3.3 and 3.5 dB),
+``ERRATE_FIXED_SNRS_7`` (3.75, 3.82 and 3.9 dB), ``ERRATE_CHAIN_SNRS_0`` (3.5
+and 3.7 dB) and ``ERRATE_CHAIN_SNRS_7`` (3.62 and 3.7 dB). The lines were run
+in batches, and the gap step of the target was run on the joined lines. The
+floating-point reset lines are the chain's runner lines of ``make errate
+ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000`` at ``ERRATE_CHAIN_SNRS_0="3.8 4.1"`` and ``ERRATE_CHAIN_SNRS_7="4.0 4.15
+4.3"``, with points at 3.4 and 3.6 dB in zone 0 added on 500 sectors each
+(``ERRATE_CHAIN_SECTORS=500``). The
+fixed-point reset line of zone 7 is the short-path line of the table above,
+and the zone 0 one was not part of these runs. Every floating-point point was
+measured with the sinc of 256 taps at a Kaiser beta of 0.5, before the sinc
+was widened to 448 taps as described below. The table below gives the
+crossings.
+
+.. list-table:: Sector failure rate of 1e-2 on the short timing-error path
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and settings
+     - Zone 0
+     - Zone 7
+   * - Fixed point, calibrated, back to back
+     - 3.20 dB, interval open
+     - 3.87 dB, 3.86 to 3.89 dB
+   * - Floating-point chain, calibrated, alone
+     - 3.56 dB, interval open
+     - 3.67 dB, 3.65 to 3.69 dB
+   * - Gap, calibrated
+     - -0.36 dB, interval open
+     - 0.20 dB, 0.16 to 0.23 dB
+   * - Floating-point chain, reset settings, alone
+     - below 3.4 dB, the lowest point
+     - 4.21 dB, 4.18 to 4.26 dB
+   * - Gap, reset settings
+     - not formed here
+     - 0.16 dB, 0.09 to 0.21 dB
+
+The failed sectors of each point are given in the table below, with the
+sectors that had slipped (``slip_failures`` of the runner's line) and those
+released by force in parentheses.
+
+.. list-table:: Failed sectors on the short timing-error path, slipped and forced in parentheses
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and settings
+     - Zone 0
+     - Zone 7
+   * - Fixed point, calibrated, 3,000 sectors
+     - 36 (35, 3) at 3.1 dB, 25 (25, 0) at 3.3 dB, 21 (21, 0) at 3.5 dB
+     - 619 (6, 620) at 3.75 dB, 127 (4, 127) at 3.82 dB, 12 (3, 12) at
+       3.9 dB
+   * - Floating-point chain, calibrated, 1,000 sectors
+     - 11 (11, 0) at 3.5 dB, 8 (8, 0) at 3.7 dB
+     - 53 (3, 0) at 3.62 dB, 3 (1, 0) at 3.7 dB
+   * - Floating-point chain, reset settings, 1,000 sectors
+     - 4 (4, 0) at 3.4 dB and 1 (1, 0) at 3.6 dB of 500, 2 (2, 0) at 3.8 dB, 2 (2, 0)
+       at 4.1 dB
+     - 509 (9, 0) at 4.0 dB, 43 (1, 0) at 4.15 dB, 1 (1, 0) at 4.3 dB
+   * - Floating-point chain, reset settings, trained predictors, 1,000 sectors
+     - not run
+     - 36 (1, 0) at 4.0 dB, 4 (1, 0) at 4.15 dB
+
+In zone 7 the fixed point's failures near its crossing are sectors released
+by force (127 of 127 at 3.82 dB and 12 of 12 at 3.9 dB), because the
+back-to-back load gives way, while the floating-point chain decodes each
+sector alone and slipped on 3 of its 53 failed sectors at 3.62 dB. The
+calibrated gap of zone 7 is therefore the cost of the scheduler's limits on
+the fixed point's detector and decoder, stage 8 of the loss budget, and not a
+rounding or word length. The RTL cannot remove it by a fixed-point change.
+Only more decoder iterations within the sector period, an architecture
+decision, would move it. In zone 0 every failure of either build has
+slipped, so both builds meet the same slip floor there, and the zone 0 gap
+measures that floor rather than the detector and decoder. With the trained
+taps the fixed point failed 12 of 3,000 sectors at 3.9 dB in zone 7, against
+5 of 3,000 at the same code with the reset equalizer (the short-path lines of
+``ERRATE_SETTINGS=ctle`` below), so on the short path the trained taps of
+zone 7 did not lower the failure rate there.
+
+On release 1.0's loop the floating-point chain in zone 0 did not cross 1e-2
+below 3.5 dB, its highest point, while the fixed point crossed at 3.48 dB.
+Its 12 failed sectors of 1,000 at 3.5 dB (95% interval 0.7% to 2.1%) held the
+fixed point's 1.1% at 3.4 dB, so that line did not show the reference to be
+worse. Its points stopped below its crossing. To find the cause, the same 300
+sectors were read at 3.3 dB in zone 0 at the calibrated settings by the
+fixed point, by the floating-point chain, and by the floating-point chain
+with the Farrow interpolator computed in floating point in place of the sinc
+(a build of a copy of the model, the runner by hand with ``--trace 1``). The
+fixed point failed 5 sectors, and each floating-point chain failed the same 5
+and one more, all of them slipped. The sinc is therefore not the cause. The
+extra slip comes from the floating-point front-end loops or from the values
+that timing recovery reads in that build, and it was not isolated further.
+On the short path the floating-point chain again crosses above the fixed
+point in zone 0 (3.56 against 3.20 dB, both intervals open), with 11 slipped
+sectors of 1,000 at 3.5 dB against 21 of 3,000 for the fixed point. At the
+reset settings the chain failed only 2 of 1,000 sectors at 3.8 and at 4.1 dB
+in zone 0, so its slips at the calibrated settings come with CTLE code 10 or
+the trained taps.
+The LLR scaling cannot move the floating-point build, because its decoder is
+a normalized min-sum, which does not change with a common scale of its
+inputs, and its single pass takes no a-priori values. Decoding alone does not
+explain the line either, because its failures in zone 0 are slips. No fault
+of the floating-point build was located, so it was not changed for zone 0,
+and its higher slip rate in zone 0 remains an open issue.
+
+The floating-point chain was also run in zone 7 at the reset settings with
+the predictor set that the fixed point trains at each point's SNR, on 20
+sectors of their own with the options of ``make errate-train`` (144 rows,
+``TAP_STEP`` 4, ``VAR_STEP`` 10, K_EXT 3 and K_AP 21). The floating-point
+build cannot train, so the fixed point writes the set with the runner's
+``--predictors-out`` and the chain reads it with ``--predictors``. These are
+the runner lines of ``make errate-chain-predictors
+ERRATE_CHAIN_SECTORS=1000``, run in the same batches, and the reset-predictor
+points are those of the reset line. At 4.0 and 4.15 dB the chain failed 509 and 43 of 1,000 sectors with the
+reset predictors and 36 and 4 with the trained sets, which cross 1e-2 at
+4.09 dB (interval open), 0.12 dB below the reset predictors' 4.21 dB. K_EXT and K_AP do not act on the
+floating-point build's single pass.
+
+The sinc of the floating-point build is measured by the front-end model test
+of ``make model-test``, which compares it on noiseless readback at the ADC
+rate with a sinc 16 times as wide and takes the difference as noise added at
+3.7 dB in zone 0 and 4.4 dB in zone 7. The aim is a loss under 0.01 dB in
+each zone. The sinc of 256 taps, 128 samples either side, with a Kaiser beta
+of 2.0 lost 0.0137 dB in zone 7, and no window of that width met the aim in a
+copy of the test run by hand with other windows (0.0120 dB at a beta of 0.5,
+0.0120 dB rectangular, 0.025 dB Hann). The delay line holds only 128 samples
+ahead of the interpolated point, so the window was lengthened behind it to
+320 samples, 448 taps in all, at a beta of 0.5. That sinc loses 0.0089 dB in
+zone 7 and 0.0001 dB in zone 0, and the test now checks both zones. The
+oldest sample that it reads lies 58 edges back, within the 64 edges of
+history. The error-rate points of the floating-point chain in this section
+have not been measured again with it.
+
 On the short path, at the reset settings, the zone 7 points failed 212 and 3 sectors of 3,000 at 4.30 and
 4.45 dB, of which 5 and 3 had slipped (``slip_failures`` of the runner's line).
 They are the fixed-point runner lines that ``make errate ERRATE_SETTINGS=reset
 ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"`` gives, run before the drive
 settings were merged. The run had points at 4.6 and 4.75 dB as well, which
 were stopped unfinished to free the machine, so the line rests on two points.
+In zone 0 the points failed 456, 35 and 19 sectors at 2.9, 3.0 and 3.2 dB, of
+which 31, 26 and 18 had slipped, and cross at 3.05 dB, 0.64 dB below release
+1.0's loop. They are the fixed-point runner lines of ``make errate
+ERRATE_SETTINGS=reset ERRATE_ZONES=0 ERRATE_FIXED_SNRS_0="2.9 3.0 3.2"``, run
+without the floating-point lines, with the 2.9 dB point run as two halves of
+1,500 sectors (``--first-sector 1500`` for the second). At 2.9 dB 470
+sectors were released by force, so below the crossing the back-to-back load
+gives way.
 With release 1.0's tracking loop, whose lock point lay 0.39 bit after the cell
 start, zone 7 crossed at 4.56 dB, and its points failed 80, 33, 28 and 24
 sectors at 4.4, 4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped.
 In zone 0 that loop failed 59, 44, 35 and 21 at 3.2, 3.4, 3.6 and 3.9 dB, of
 which 51, 37, 34 and 20 had slipped. The timing recovery before it (eight-tap
 cubic interpolator and a refinement on the gap tone alone) crossed at 5.20 dB
-in zone 7 and 4.11 dB in zone 0 with the same runner. The failure rate and
-slip share at 0.5 and 1.0 dB above the zone 7 and zone 0 points were not
-measured on the short path.
+in zone 7 and 4.11 dB in zone 0 with the same runner.
+
+The table below gives the short path 0.5 and 1.0 dB above each zone's point
+at the reset settings, measured by the fixed-point runner lines of ``make
+errate ERRATE_SETTINGS=reset ERRATE_ZONES="0 7" ERRATE_FIXED_SNRS_0="3.55
+4.05" ERRATE_FIXED_SNRS_7="4.87 5.37"`` (3,000 sectors a point, seed 1). A
+slipped failure is one counted in ``slip_failures``. The flagged sectors are
+those with ``cycle_slip``, whether they decoded or not.
+
+.. list-table:: Short path above the 1e-2 point, reset settings
+   :header-rows: 1
+   :widths: 10 22 14 18 18 18
+
+   * - Zone
+     - SNR
+     - Failed
+     - Failure rate
+     - Slipped failures
+     - Flagged
+   * - 0
+     - 3.55 dB (point + 0.5)
+     - 12
+     - 4.0e-3
+     - 12 (100%)
+     - 15
+   * - 0
+     - 4.05 dB (point + 1.0)
+     - 5
+     - 1.7e-3
+     - 5 (100%)
+     - 5
+   * - 7
+     - 4.87 dB (point + 0.5)
+     - 2
+     - 6.7e-4
+     - 2 (100%)
+     - 8
+   * - 7
+     - 5.37 dB (point + 1.0)
+     - 1
+     - 3.3e-4
+     - 1 (100%)
+     - 4
+
+Above either point every failure had slipped, so the failure rate there is
+the loop's slip floor. It falls by only a factor of 2.4 (zone 0) and 2 (zone
+7) over the second 0.5 dB. The zone 7 failures were released by force and
+the zone 0 ones were not.
 
 On the short path at the chosen CTLE code of zone 7 (code 3) with the reset
 equalizer, the fixed point failed 5, 3, 3, 2, 2, 2 and 1 of 3,000 sectors at
@@ -491,9 +813,75 @@ floor of two or three slipped sectors in 3,000 stays over 0.6 dB.
 The operating SNR is 4.87 dB, 0.5 dB above the fixed-point zone 7 point of
 the short timing-error path at the reset settings, which are the settings
 that the testbench reads at. The testbench names it ``OPERATING_SNR_DB``, and
-the top-level read-back and load tests run there. That constant still holds
-5.06 dB, the value of release 1.0's loop, so those tests run 0.19 dB above the
-operating SNR, and they have not been run at 4.87 dB.
+the top-level read-back and load tests run there (test plan).
+
+The testbench's back-to-back reads slip more often than the C model's runs.
+The table below compares the plants of the error-rate runner (``make
+errate``), the slip runner (``make model-rfe-slip``) and the testbench's load
+tests. All three define the SNR on h(0) with the same band-limited noise and
+read sectors of 37,072 bits at PW50/T 1.0 and the reset CTLE code.
+
+.. list-table:: Plants of the slip comparison
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Property
+     - Error-rate runner
+     - Slip runner
+     - Testbench load tests
+   * - Jitter, NLTS, precompensation
+     - none
+     - 0.02 T, 0.05 T, ``ZONE_PRECOMP`` reset table
+     - as the slip runner
+   * - Frequency offset
+     - drawn for each sector within 0.2% either way
+     - +0.2% or -0.2%
+     - one draw for the whole run (-0.138% on seed 1)
+   * - Front end between sectors
+     - reset before every sector
+     - 928 bits from postamble to preamble
+     - 64 bits from postamble to preamble, gate low for about 40
+
+Jitter, NLTS and the reset precompensation table add about 1.6% to the noise
+power at the lock phase of 0.375 bit at 4.87 dB, so about 0.07 dB, by an
+estimate from the readback law outside make. That does not account for the
+difference, but the gap does. A copy of the slip runner with the sector pitch
+cut from 38,000 to the testbench's 37,136 bits, run outside make on the same
+400 tracks at zone 7 and -0.138%, gave the results below. In the testbench
+at 5.06 dB ``make train-load-long`` failed 3 of 200 sectors with
+``cycle_slip`` in its read without training. At 4.87 dB it flagged 2 of 200
+sectors without training and 4 with training, one of which failed, while
+``make load-long`` flagged none of its 200.
+
+.. list-table:: Slip runner at zone 7 and -0.138%, 2,000 sectors a line
+   :header-rows: 1
+   :widths: 16 24 20 40
+
+   * - SNR
+     - Pitch (bits)
+     - Slipped
+     - Flagged ``cycle_slip``
+   * - 5.06 dB
+     - 38,000
+     - 0
+     - 1, without a slip
+   * - 5.06 dB
+     - 37,136
+     - 4 (1 before the data, 3 in the first 2,000 data bits)
+     - 12, 8 of them without a slip
+   * - 4.87 dB
+     - 38,000
+     - 0
+     - 1, without a slip
+   * - 4.87 dB
+     - 37,136
+     - 6 (1 before the data, 5 in the first 2,000 data bits)
+     - 11, 6 of them without a slip, and 1 slip without the flag
+
+The error-rate runner, which reads every sector from the reset state, does
+not see the slips of a sector that follows another within 64 bits, so the
+operating SNR taken from it is optimistic for back-to-back reads. The cause
+inside the front end was not examined, and the design was not changed.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true
@@ -515,13 +903,13 @@ bound at 2.95 dB lies above 1e-2.
      - Timing loop
    * - 0
      - 2.93 dB (interval open)
-     - 3.69 dB (release 1.0's loop)
+     - 3.05 dB (2.99 to 3.19 dB)
    * - 7
      - 4.28 dB (4.26 to 4.33 dB)
      - 4.37 dB (4.35 to 4.39 dB)
 
-In zone 7 the short path's acquisition and tracking therefore cost about
-0.09 dB against known timing. Known timing is steep in phase. With the
+The short path's acquisition and tracking therefore cost about 0.09 dB
+against known timing in zone 7 and about 0.12 dB in zone 0. Known timing is steep in phase. With the
 runner's command of ``make errate-known`` run by hand (seed 1), zone 7 at
 4.3 dB failed 41 of 300, 10 of 600, 21 of 300, 167 of 600 and 599 of 600
 sectors at phases of 0.33, 0.37, 0.40, 0.42 and 0.47, and zone 0 at 3.0 dB
@@ -689,6 +1077,62 @@ chain then failed 119 of 3,000 sectors at 4.9 dB, 101 of them without data,
 against 46 with code 6. The Farrow interpolator (the previous, eight-tap cubic
 one), the front-end loops, the equalizer's rounding and the fixed-point
 detector and decoder cost 0.10 dB or less each.
+
+On the short timing-error path ``make errate-budget`` has not been run in
+full, because its 11 stages in two zones did not fit the machine time. Every
+stage runs. The runner line of each stage and zone that the target gives was
+run at 30 dB on 2 sectors without a failure. The table below gives the stages
+that have been measured on the short path, each from the target named in its
+row, and its gaps are taken from stage 1. Stages 1 to 4 do not depend on
+timing recovery and keep their values above. Stages 5 and 6 were measured
+with the previous eight-tap cubic interpolator and have not been measured
+with the present Farrow interpolator. Stage 7 was not measured on the short
+path, and stage 8 in zone 0 was not part of these runs. Stage 9 holds the
+interpolator at the known timing, so timing recovery does not act on it.
+
+.. list-table:: Loss budget on the short timing-error path, sector failure rate of 1e-2
+   :header-rows: 1
+   :widths: 34 14 14 14 24
+
+   * - Stage
+     - Zone 0
+     - Zone 7
+     - Gap to stage 1
+     - Measured by
+   * - 1 Floating point at the bit centres
+     - 2.70 dB
+     - 2.70 dB
+     -
+     - ``make errate-budget``, above
+   * - 8 Fixed-point detector and decoder, back to back
+     - not measured
+     - 4.37 dB
+     - none / 1.67
+     - ``make errate ERRATE_SETTINGS=reset``
+   * - 9 Stage 8 at the known timing
+     - 2.93 dB (interval open)
+     - 4.28 dB
+     - 0.23 / 1.58
+     - ``make errate-known ERRATE_SECTORS=1000``
+   * - 10 Stage 8 at the calibrated settings
+     - 3.20 dB, interval open
+     - 3.87 dB, 3.86 to 3.89 dB
+     - 0.50 / 1.17
+     - ``make errate ERRATE_CHAIN_SECTORS=1000``
+   * - 11 Floating-point build of the chain at the calibrated settings
+     - 3.56 dB, interval open
+     - 3.67 dB, 3.65 to 3.69 dB
+     - 0.86 / 0.97
+     - ``make errate ERRATE_CHAIN_SECTORS=1000``
+
+Between the two builds at the calibrated settings, from stage 11 to stage 10,
+the fixed point loses 0.20 dB in zone 7, and its failures there are sectors
+released by force under the back-to-back load of stage 8. In zone 0 the fixed point crosses 0.36 dB below the floating-point
+chain, both crossings are set by slips, and both intervals are open. No gap
+on the short path exceeds the 0.3 dB of the requirements. In zone 7 the
+known timing of stage 9 lies 0.09 dB below stage 8, which is what the short
+path's acquisition and tracking cost at the reset settings.
+
 
 Timing
 ------
