@@ -128,6 +128,7 @@ endmodule
 module flw_gls_det_view;
   logic i_start;
   flw_pkg::det_cmd_t i_cmd;
+  logic i_stop;
   logic o_busy;
   logic o_done;
   flw_pkg::sample_req_t o_sample_req;
