@@ -468,7 +468,11 @@ shorter delay alone.
        media against the bench's least-squares fit of the same samples);
        ``top_train_skip`` (failed, forced and pressured sectors);
        ``make errate-train``
-     - ``top_train_converge`` fails on seeds 1 and 2 (known failure): 7 and 9 of 16 patterns lie outside the fit, because of the trainer's working resolution (README, known issues), not its decisions. ``top_train_skip`` passes. ``make errate-train`` showed no gain
+     - ``top_train_converge`` passes on seeds 1 and 2 with the taps kept in
+       2^-18 and the variance in 2^-19 units. ``top_train_skip`` and
+       ``top_train_stop`` pass. ``make errate-train`` gives 0.07 dB in
+       zone 7 on AWGN and 0.23 dB on the jitter plant (interval open),
+       and nothing in zone 0, where slips set both crossings.
    * - 23
      - The floating-point reference shares acquisition and the loop with the
        fixed-point build, so the tails of the refined frequency error make
@@ -482,7 +486,13 @@ shorter delay alone.
        adaptation live.
      - ``make model-rfe-slip RFE_SLIP_TRACKS=200`` at the operating SNR and at
        5.9 dB; ``make errate-known``; ``make errate-live``
-     - Missed: at 4.87 dB zone 7 slipped 1 of 1,000 sectors at each offset sign, zone 0 none, and at 5.9 dB none of 4,000 slipped. Known timing crosses at 4.28 dB (zone 7) and 2.93 dB (zone 0), the loop at 4.37 dB in zone 7. With adaptation live the fixed point does not reach 1e-2 from 4.0 to 4.3 dB (release 1.0's loop)
+     - Missed: at 4.87 dB zone 7 slipped 1 of 1,000 sectors at each offset
+       sign, zone 0 none, and at 5.9 dB none of 4,000 slipped. 0.5 and
+       1.0 dB above each zone's point every failure is a slip (12 and 5
+       of 3,000 in zone 0, 2 and 1 in zone 7). Known timing crosses at
+       4.28 dB (zone 7) and 2.93 dB (zone 0), the loop at 4.37 dB and
+       3.05 dB. With adaptation live the fixed point does not reach 1e-2
+       from 4.0 to 4.3 dB (release 1.0's loop).
    * - 24
      - A floating-point build that replays the fixed build's ADC codes steps
        a VGA code that its own samples never got, where the two gain
@@ -493,7 +503,11 @@ shorter delay alone.
        plant, with the same data, noise, phase and offset draws.
      - ``make errate``, which runs both builds from the same seeds, each on
        its own plant (plant description, Error-rate target)
-     - Both builds run from the same seeds, each on its own plant. On release 1.0's loop the zone 7 gap is -0.02 dB at the calibrated settings, and in zone 0 the floating-point build does not cross 1e-2 below 3.5 dB
+     - Both builds run from the same seeds, each on its own plant. On the short
+       timing-error path the zone 7 gap is 0.20 dB at the calibrated
+       settings and 0.16 dB at the reset settings, and in zone 0 the
+       floating-point chain crosses 0.36 dB above the fixed point, both
+       on slips.
    * - 25
      - A tap step along the prediction error times the noise sample. Under
        F = 64 y(t) + P1 y(t-1) + P2 y(t-2) the gradient is +e n, so that
@@ -504,7 +518,8 @@ shorter delay alone.
        Predictor training).
      - ``det_train`` (taps driven to both rails, every pass against the C
        model's trainer); ``top_train_converge``
-     - ``det_train`` passes on seeds 1 to 3. In ``top_train_converge`` the taps move toward the fit from the reset predictors and none runs to a rail, but 7 and 9 patterns miss its tolerance (row 22)
+     - ``det_train`` passes on seeds 1 to 3, and ``top_train_converge`` on
+       seeds 1 and 2, with every pattern inside the fit's tolerance.
    * - 26
      - The trainer needs five products for one update, not one shared
        multiplier, its working set is about 740 flops before the pipeline, a
@@ -517,7 +532,9 @@ shorter delay alone.
        table from scale to variance.
      - ``det_train`` (back-to-back updates of one pattern against the C
        model); ``make synth-flw_det_train``
-     - ``det_train`` passes on seeds 1 to 3. The trainer is 872 um2 with 1,218 registers, over the plan's about 1,000, and keeps 133 ps
+     - ``det_train`` passes on seeds 1 to 3. The trainer is 1,075 um2 with
+       1,486 registers, over the plan's about 1,000, and keeps 132 ps;
+       its layout is routed clean and equivalent to its RTL.
    * - 27
      - The timing-recovery paragraph of the plan still said that the
        equalizer's slicer feeds the timing detector, while the new timing

@@ -411,18 +411,13 @@ delivered clean or corrected carries the written payload.
        ``itr_error`` must have set both. When the error has fired,
        ``IRQ.ITR`` is raised, masked and cleared, and ``STAT_CLEAR`` must
        clear ``STATUS.ITR_ERROR`` without raising ``IRQ.ITR`` again. The
-       timing-recovery section raises the error on a tracking update that
-       crosses the clamp, and it does not say that an offset beyond the range
-       raises it in every sector, so the error must fire at least once in the
-       run. On seeds 1 and 2 (``make test-top_case_range``) every sector at
-       -2% ends ``failed`` with ``cycle_slip`` and ``itr_error``, and every
-       sector at +2% ends ``truncated``, because the gate falls before the
-       block has counted the data field, with ``itr_error`` in none of the
-       three on seed 1 and in one on seed 2. Those runs were made with the
-       tracking loop of release 1.0. With the short timing-error path the
-       error fires in no sector, because the centred detector no longer walks
-       the frequency word to its clamp, so the test and ``top_frontend_range``
-       fail and are known failures.
+       timing-recovery section raises the error at step 1 of a preamble
+       acquisition when the drifts of the span's two halves add up beyond
+       the loop's range, and on a tracking update that crosses the clamp,
+       so the error must fire at least once in the run. On seeds 1 and 2
+       (``make seeds-top_case_range SEEDS="1 2"``) it fired in 3 of 3
+       sectors at each sign, and ``top_frontend_range`` found the front end
+       equal to the C model at every edge of the same reads.
    * - ``top_case_stats``
      - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
        one read with a wrong LBA, a short write packet, a bank switch with the
