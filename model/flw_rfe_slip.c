@@ -14,9 +14,8 @@
 
 #define SECTOR_BITS   37072
 #define HEADER_BITS   192
-#define PITCH         38000
+#define GAP_BITS      928      /* unwritten bits between sectors, by default */
 #define SECTORS       5
-#define TRACK_BITS    (2000 + SECTORS * PITCH + 2000)
 #define LOCK_POINT    0.375    /* tracking lock point after the cell start, in bits */
 #define EARLY_BITS    2000
 
@@ -52,8 +51,44 @@ static double error_of(long index)
   return x - (double)lround(x);
 }
 
+/* Loop state that a sector finds at its entry edge, before the write of that edge */
+typedef struct {
+  long idle_edges;
+  int64_t w;
+  int64_t p;
+  int64_t step_sum;
+  int64_t steps_abs;
+  int gear_fill;
+  int tracked;
+  int acq_done;
+} entry_t;
+
+static void take_entry(const flw_rfe_t *rfe, entry_t *entry, long idle_edges)
+{
+  const itr_t *itr = &rfe->itr;
+  entry->idle_edges = idle_edges;
+  entry->w = itr->w - (int64_t)rfe->cfg.zone_freq;
+  entry->p = itr->p;
+  entry->step_sum = itr->step_sum;
+  entry->steps_abs = 0;
+  for (int k = 0; k < PREDICT_LAG; k++) entry->steps_abs += llabs(itr->steps[k]);
+  entry->gear_fill = itr->gear_fill;
+  entry->tracked = itr->tracked;
+  entry->acq_done = itr->acq_done;
+}
+
+static void print_entry(const entry_t *entry)
+{
+  printf("entry after %ld idle edges: w %+lld, p %lld, step sum %lld, steps |%lld|, gear fill %d,"
+         " tracked %d, acq_done %d",
+         entry->idle_edges, (long long)entry->w, (long long)entry->p, (long long)entry->step_sum,
+         (long long)entry->steps_abs, entry->gear_fill, entry->tracked, entry->acq_done);
+}
+
 /* One media of SECTORS sectors read back to back */
-static uint8_t track_bits[TRACK_BITS];
+static long pitch = SECTOR_BITS + GAP_BITS;
+static long track_length;
+static uint8_t *track_bits;
 static draw_stream_t stream;
 
 /* Slicer decisions and positions of the outputs around a data field */
@@ -76,7 +111,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
 {
   static uint8_t bits[SECTOR_BITS];
   double samples_per_bit = 8.0 / (4.0 + 3.0 * zone / 7.0);
-  flw_media_t *media = flw_media_new(TRACK_BITS, 1.0, snr_db, 0.02, 0.05, seed);
+  flw_media_t *media = flw_media_new(track_length, 1.0, snr_db, 0.02, 0.05, seed);
   flw_rfe_t *rfe = flw_rfe_new();
   flw_rfe_cfg_t cfg;
   long start[SECTORS];
@@ -95,6 +130,10 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   int drain = 0;
   int raised[SECTORS] = {0};
   int raised_step1[SECTORS] = {0};
+  entry_t entry[SECTORS];
+  int64_t entry_edge = -1;
+  int entered = 0;
+  long idle_edges = 0;
 
   if (media == NULL || rfe == NULL) {
     fprintf(stderr, "out of memory\n");
@@ -102,7 +141,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   }
   for (int s = 0; s < SECTORS; s++) {
     int count;
-    start[s] = 2000 + (long)s * PITCH;
+    start[s] = 2000 + (long)s * pitch;
     count = push_sector(media, bits);
     flw_media_write(media, start[s], bits, count, 0x0220);
     memcpy(track_bits + start[s], bits, (size_t)count);
@@ -136,6 +175,14 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     place_outputs(rfe, media, &placed);
     flw_media_adc(media, flw_rfe_vga(rfe), flw_rfe_ctle(rfe), adc);
 
+    /* Entry state, taken where the delayed mode reaches gain acquisition */
+    if (rfe->fe.mode_pipe[2] == FLW_MODE_IDLE) idle_edges++;
+    if (entry_edge >= 0 && flw_rfe_edges(rfe) == entry_edge + SAMPLE_DELAY && entered < SECTORS) {
+      take_entry(rfe, &entry[entered++], idle_edges);
+      idle_edges = 0;
+      entry_edge = -1;
+    }
+
     /* The sticky error is cleared once counted, so that every sector can raise it */
     {
       int step1 = rfe->itr.step1_edge == flw_rfe_edges(rfe);
@@ -151,6 +198,8 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
         flw_rfe_clear_error(rfe);
       }
     }
+
+    if (rfe->itr.acq_active && rfe->itr.acq_entry == flw_rfe_edges(rfe) - 1) entry_edge = rfe->itr.acq_entry;
 
     if (flw_rfe_acq_done(rfe) && !acq_before) {
       load_w = rfe->itr.w;
@@ -229,18 +278,24 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
         draw_slip_t slip;
         char line[400];
         copy_stream(rfe, first - 512, post);
-        draw_find(&stream, first, FLW_N_BITS, data_bit, LOCK_POINT, track_bits, TRACK_BITS, &slip);
+        draw_find(&stream, first, FLW_N_BITS, data_bit, LOCK_POINT, track_bits, track_length, &slip);
         draw_format(line, sizeof(line), "slip", (unsigned long long)track, event.tag - 1, zone,
                     snr_db, offset, phase_start, load_w / true_w - 1.0, refine_w / true_w - 1.0,
                     flag, &slip);
         fprintf(draws, "%s failed %d\n", line, slipped);
         fflush(draws);
       }
-      if (verbose && (slipped || flag)) {
+      if (verbose > 1 || (verbose && (slipped || flag))) {
         printf("  seed %llu sector %d: flags %02x, bit offset %ld at data start, %ld at postamble,"
-               " first change at data bit %ld, frequency error %+.4f%% at load, %+.4f%% refined\n",
+               " first change at data bit %ld, frequency error %+.4f%% at load, %+.4f%% refined,"
+               " phase after load %+.3f bit",
                (unsigned long long)seed, event.tag - 1, event.flags, offset_first, offset_post, slip_at,
-               100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0));
+               100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0), phase);
+        if (event.tag - 1 < entered) {
+          printf("; ");
+          print_entry(&entry[event.tag - 1]);
+        }
+        printf("\n");
       }
     }
   }
@@ -259,17 +314,33 @@ int main(int argc, char **argv)
   double snr_db = argc > 3 ? atof(argv[3]) : 5.9;
   int tracks = argc > 4 ? atoi(argv[4]) : 20;
   int first_seed = argc > 5 ? atoi(argv[5]) : 1;
-  int verbose = getenv("FLW_SLIP_VERBOSE") != NULL;
+  long gap = argc > 6 ? atol(argv[6]) : GAP_BITS;
+  int verbose = getenv("FLW_SLIP_VERBOSE") == NULL ? 0 : (atoi(getenv("FLW_SLIP_VERBOSE")) > 1 ? 2 : 1);
   const char *draw_path = getenv("FLW_SLIP_DRAWS");
   FILE *draws = NULL;
   const char *force = getenv("FLW_SLIP_REFINED");
   tally_t tally = {0};
   long measured;
 
-  if (argc > 6 || tracks < 1) {
-    fprintf(stderr, "usage: %s [zone offset snr_db tracks first_seed]\n", argv[0]);
+  if (argc > 7 || tracks < 1) {
+    fprintf(stderr, "usage: %s [zone offset snr_db tracks first_seed gap_bits]\n", argv[0]);
     return 2;
   }
+
+  /* The gap must hold the gate's 24-bit tail and its lead of up to 4 bits, so
+   * that the gate falls between every two sectors */
+  if (gap < 32) {
+    fprintf(stderr, "the gap between sectors takes at least 32 bits\n");
+    return 2;
+  }
+  pitch = SECTOR_BITS + gap;
+  track_length = 2000 + SECTORS * pitch + 2000;
+  track_bits = calloc((size_t)track_length, 1);
+  if (track_bits == NULL) {
+    fprintf(stderr, "out of memory\n");
+    return 2;
+  }
+
   if (force != NULL) {
     force_all = sscanf(force, "all %lf", &force_error) == 1;
     if (!force_all && sscanf(force, "%d %lf", &force_sector, &force_error) != 2) {

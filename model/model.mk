@@ -205,15 +205,17 @@ model-tables:
 model-tables-check:
 	$(PYTHON) -P model/gen_code_tables.py --check
 
-# Acquisition errors and cycle slips at 5.9 dB, outside CI
+# Acquisition errors and cycle slips at 5.9 dB, outside CI. RFE_SLIP_GAP is
+# the unwritten gap between sectors in bits (64 where they are back to back).
 RFE_SLIP_SNR    ?= 5.9
 RFE_SLIP_TRACKS ?= 40
 RFE_SLIP_ZONES   ?= 0 7
 RFE_SLIP_OFFSETS ?= 0.002 -0.002
+RFE_SLIP_GAP     ?= 928
 
 model-rfe-slip: $(MODEL_BUILD)/rfe_slip
 	for zone in $(RFE_SLIP_ZONES); do for offset in $(RFE_SLIP_OFFSETS); do \
-	  $(MODEL_BUILD)/rfe_slip $$zone $$offset $(RFE_SLIP_SNR) $(RFE_SLIP_TRACKS) 1 || exit 1; \
+	  $(MODEL_BUILD)/rfe_slip $$zone $$offset $(RFE_SLIP_SNR) $(RFE_SLIP_TRACKS) 1 $(RFE_SLIP_GAP) || exit 1; \
 	done; done
 
 # Every slipped sector of an error-rate point and of the slip runs, replayed
