@@ -61,6 +61,8 @@ typedef struct {
   int gear_fill;
   int tracked;
   int acq_done;
+  int vga;
+  long offset;
 } entry_t;
 
 static void take_entry(const flw_rfe_t *rfe, entry_t *entry, long idle_edges)
@@ -75,14 +77,34 @@ static void take_entry(const flw_rfe_t *rfe, entry_t *entry, long idle_edges)
   entry->gear_fill = itr->gear_fill;
   entry->tracked = itr->tracked;
   entry->acq_done = itr->acq_done;
+  entry->vga = rfe->fe.vga;
+  entry->offset = (long)rfe->fe.off;
 }
 
 static void print_entry(const entry_t *entry)
 {
   printf("entry after %ld idle edges: w %+lld, p %lld, step sum %lld, steps |%lld|, gear fill %d,"
-         " tracked %d, acq_done %d",
+         " tracked %d, acq_done %d, VGA %d, offset %ld",
          entry->idle_edges, (long long)entry->w, (long long)entry->p, (long long)entry->step_sum,
-         (long long)entry->steps_abs, entry->gear_fill, entry->tracked, entry->acq_done);
+         (long long)entry->steps_abs, entry->gear_fill, entry->tracked, entry->acq_done,
+         entry->vga, entry->offset);
+}
+
+/* Probes can clear the loop history that the previous sector left, or return
+ * the VGA or the offset loop to reset when the gate rises for a later sector */
+static int clear_history;
+static int reset_vga;
+static int reset_offset;
+
+static void clear_loop_history(flw_rfe_t *rfe)
+{
+  itr_t *itr = &rfe->itr;
+  memset(itr->steps, 0, sizeof(itr->steps));
+  itr->step_sum = 0;
+  itr->x1 = 0;
+  itr->x2 = 0;
+  itr->f_last = 0;
+  itr->a_last = 0;
 }
 
 /* One media of SECTORS sectors read back to back */
@@ -165,6 +187,11 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     if (!gate && sector < SECTORS && flw_media_position(media) >= gate_on) {
       gate = 1;
       gate_off = start[sector] + SECTOR_BITS + 24.0;
+      if (reset_vga && sector > 0) {
+        rfe->fe.vga = VGA_RESET;
+        rfe->fe.pending = 0;
+      }
+      if (reset_offset && sector > 0) rfe->fe.off = 0;
     } else if (gate && flw_media_position(media) >= gate_off) {
       gate = 0;
       sector++;
@@ -179,6 +206,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     if (rfe->fe.mode_pipe[2] == FLW_MODE_IDLE) idle_edges++;
     if (entry_edge >= 0 && flw_rfe_edges(rfe) == entry_edge + SAMPLE_DELAY && entered < SECTORS) {
       take_entry(rfe, &entry[entered++], idle_edges);
+      if (clear_history) clear_loop_history(rfe);
       idle_edges = 0;
       entry_edge = -1;
     }
@@ -333,6 +361,9 @@ int main(int argc, char **argv)
     fprintf(stderr, "the gap between sectors takes at least 32 bits\n");
     return 2;
   }
+  clear_history = getenv("FLW_SLIP_CLEAR") != NULL;
+  reset_vga = getenv("FLW_SLIP_VGA") != NULL;
+  reset_offset = getenv("FLW_SLIP_OFFSET") != NULL;
   pitch = SECTOR_BITS + gap;
   track_length = 2000 + SECTORS * pitch + 2000;
   track_bits = calloc((size_t)track_length, 1);
