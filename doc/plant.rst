@@ -355,6 +355,61 @@ timing-recovery section came after them, and on it only the fixed-point build
 at the reset settings has been measured so far (zones 0 and 7, the
 short-path line of the table of the error-rate target).
 
+The slip runner takes the unwritten gap between sectors as ``RFE_SLIP_GAP``
+(928 bits by default, 64 for the testbench's spacing). The table below gives
+the sectors that slipped at 4.87 dB in zone 7 on tracks 1 to 1,000 (``make
+model-rfe-slip RFE_SLIP_TRACKS=1000 RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7``,
+with ``RFE_SLIP_GAP=64`` for the short gap). A sector that slipped before
+its data had its sync mark found 76 to 115 bits early.
+
+.. list-table:: Slipped sectors of 5,000 at 4.87 dB in zone 7
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Gap (bits)
+     - Offset
+     - Slipped
+     - Flagged ``cycle_slip``
+   * - 928
+     - -0.2%
+     - 5
+     - 20
+   * - 928
+     - +0.2%
+     - 6 (2 before the data)
+     - 25
+   * - 64
+     - -0.2%
+     - 4
+     - 25
+   * - 64
+     - +0.2%
+     - 13 (1 before the data)
+     - 29
+
+The short gap slipped 17 and the default gap 11 of 10,000 sectors, a
+difference within the spread of such small counts, so these runs do not
+show that the gap causes the testbench's higher rate. No first sector of a
+track slipped (0 of 4,000 against 28 of 16,000 later sectors), although at
+the short gap 64 first sectors and 185 later ones had a refined frequency
+error above 0.12%. Of the 16 slips in the data at the short gap, 15 began 130
+to 437 data bits in after a refined error of 0.13% to 0.21%, and one after
+-0.08%. Replayed with the same draws at 12 dB, none of the 17 slipped. The
+refined errors of those 16 fell to 0.04% to 0.11% and each kept its sign, so
+the refinement has an error of its own on these draws that the noise at
+4.87 dB about doubles. At the delayed entry edge every sector finds ``w``
+at ``i_freq`` and ``p`` at zero. After the 5 or 6 idle cycles of the short
+gap the step sum S still holds up to 197,180 LSB, while it was zero in every
+sector printed at the default gap after 128 to 130 cycles. The VGA code (103
+to 111 in the sectors printed, against 120 after reset) and the offset loop
+carry over at either gap. Clearing S and the detector history at the entry
+edge left the printed figures of all 17 slips unchanged, and setting the VGA
+or the offset loop back to reset for every later sector still slipped 9 and 11 of
+5,000 at +0.2%, none in a first sector. These probes were run outside make
+(``FLW_SLIP_CLEAR``, ``FLW_SLIP_VGA`` and ``FLW_SLIP_OFFSET`` of the slip
+runner). No carried state was found that causes the slips, and what spares
+the first sector is not known.
+
 Drive settings
 --------------
 
