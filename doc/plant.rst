@@ -404,8 +404,8 @@ sector printed at the default gap after 128 to 130 cycles. The VGA code (103
 to 111 in the sectors printed, against 120 after reset) and the offset loop
 carry over at either gap. Clearing S and the detector history at the entry
 edge left the printed figures of all 17 slips unchanged, and setting the VGA
-or the offset loop back to reset for every later sector still slipped 9 and 11 of
-5,000 at +0.2%, none in a first sector. These probes were run outside make
+or the offset loop back to reset for every later sector still slipped 9 and
+11 of 5,000 at +0.2%, none in a first sector. These probes were run outside make
 (``FLW_SLIP_CLEAR``, ``FLW_SLIP_VGA`` and ``FLW_SLIP_OFFSET`` of the slip
 runner). No carried state was found that causes the slips, and what spares
 the first sector is not known.
