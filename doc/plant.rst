@@ -900,9 +900,13 @@ read sectors of 37,072 bits at PW50/T 1.0 and the reset CTLE code.
 Jitter, NLTS and the reset precompensation table add about 1.6% to the noise
 power at the lock phase of 0.375 bit at 4.87 dB, so about 0.07 dB, by an
 estimate from the readback law outside make. That does not account for the
-difference, but the gap does. A copy of the slip runner with the sector pitch
-cut from 38,000 to the testbench's 37,136 bits, run outside make on the same
-400 tracks at zone 7 and -0.138%, gave the results below. In the testbench
+difference. A copy of the slip runner with the sector pitch cut from 38,000
+to the testbench's 37,136 bits, run outside make on the same 400 tracks at
+zone 7 and -0.138%, gave the results below. The longer runs with
+``RFE_SLIP_GAP`` given above did not confirm the gap as the cause (17
+against 11 slips in 10,000 sectors), but they found that no first sector of
+a track slipped, so a sector read after another slips more often than one
+read from the reset state. In the testbench
 at 5.06 dB ``make train-load-long`` failed 3 of 200 sectors with
 ``cycle_slip`` in its read without training. At 4.87 dB it flagged 2 of 200
 sectors without training and 4 with training, one of which failed, while
@@ -933,10 +937,11 @@ sectors without training and 4 with training, one of which failed, while
      - 6 (1 before the data, 5 in the first 2,000 data bits)
      - 11, 6 of them without a slip, and 1 slip without the flag
 
-The error-rate runner, which reads every sector from the reset state, does
-not see the slips of a sector that follows another within 64 bits, so the
-operating SNR taken from it is optimistic for back-to-back reads. The cause
-inside the front end was not examined, and the design was not changed.
+The error-rate runner reads every sector from the reset state, as the slip
+runner reads the first sector of each track, so it does not see the slips of
+sectors that follow another, and the operating SNR taken from it is
+optimistic for back-to-back reads. What protects a sector read from the
+reset state was not found, and the design was not changed.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true

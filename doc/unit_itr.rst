@@ -934,8 +934,11 @@ failure rate at the operating SNR. The zone 7 flags at 4.87 dB, 8 in 3,000
 with the offset drawn anew for each sector, agree with the 2 and 3 in 1,000
 that ``make model-rfe-slip`` flags at the offset extremes.
 
-The testbench's back-to-back reads slip more often than these runs, because
-their sectors follow each other within 64 bits (Plant models, Operating
-point). A copy of the slip runner with its sector pitch cut to the
-testbench's, run outside make at zone 7 and -0.138%, slipped 6 of 2,000
-sectors at 4.87 dB, against none at the full pitch on the same tracks.
+The testbench's back-to-back reads slip more often than the error-rate
+runs, which read every sector from the reset state. In the slip runner no
+first sector of a track slipped in 4,000, against 28 of 16,000 later
+sectors at 4.87 dB in zone 7, and the gap between sectors made no
+significant difference (``make model-rfe-slip RFE_SLIP_TRACKS=1000
+RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7`` with ``RFE_SLIP_GAP`` 928 and 64, Plant
+models, Operating point). What protects a sector read from the reset state
+was not found.
