@@ -278,7 +278,7 @@ The map is given below. Reset values are hexadecimal.
    * - 03C
      - ``TRAIN_CTRL``
      - RW
-     - 00080840
+     - 00080A40
      - 0 ``EN``, 7:4 ``TAP_STEP``, 11:8 ``VAR_STEP``, 23:16 ``ROWS``
        (predictor training)
    * - 040 + 8z

@@ -350,7 +350,7 @@ the detector will see.
 
 The variance holds 8 bits below the table unit, so it is a leaky average of
 2,048 a^2 with no floor. For a constant input it settles within
-2^(VAR_STEP - 9) table units, half a unit at the reset ``VAR_STEP`` of 8.
+2^(VAR_STEP - 9) table units, two units at the reset ``VAR_STEP`` of 10.
 The floor of E >> 7 adds about 8/3 units, so white noise of sigma NRZ trains
 U to about 2,048 sigma^2 + 8/3.
 
@@ -561,7 +561,7 @@ write acts from the next training pass, because they are sampled with its
 Bits    Name       Reset   Content
 ======= ========== ======= ===================================================
 7:4     TAP_STEP   4       tap step, mu = 2^-(TAP_STEP + 5)
-11:8    VAR_STEP   8       weight of the variance average, 2^-VAR_STEP
+11:8    VAR_STEP   10      weight of the variance average, 2^-VAR_STEP
 ======= ========== ======= ===================================================
 
 5. Verification

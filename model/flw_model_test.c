@@ -109,6 +109,7 @@ static void check_trainer_bias(void)
   flw_train_default_cfg(&cfg);
   cfg.rows = 144;
   cfg.tap_step = 2;
+  cfg.var_step = 8;
   flw_rng_seed(&rng, 11);
   flw_train_load(&train, &active);
 
@@ -355,6 +356,7 @@ static void check_trainer(void)
   flw_train_default_cfg(&cfg);
   cfg.rows = 144;
   cfg.tap_step = 2;
+  cfg.var_step = 8;
   flw_rng_seed(&rng, 5);
   flw_train_load(&train, &active);
   flw_train_result(&train, &active);

@@ -104,7 +104,7 @@ void flw_train_scale_bias(int variance, int *scale, int *bias)
 void flw_train_default_cfg(flw_train_cfg_t *cfg)
 {
   cfg->tap_step = 4;
-  cfg->var_step = 8;
+  cfg->var_step = 10;
   cfg->rows = 8;
 }
 

@@ -8,7 +8,7 @@ localparam logic [11:0] REG_PRED_ACTIVE = 12'h180;
 localparam logic [11:0] REG_TRAIN_PASSES = 12'h238;
 localparam logic [11:0] REG_TRAIN_SKIPPED = 12'h23C;
 
-localparam logic [31:0] TRAIN_CTRL_RESET = 32'h0008_0840;
+localparam logic [31:0] TRAIN_CTRL_RESET = 32'h0008_0A40;
 localparam logic [31:0] PRED_RESET = 32'h0040_0000;
 localparam logic [31:0] BANK_PRED = 32'h4;
 localparam logic [31:0] BANK_LIMIT = 32'h8;

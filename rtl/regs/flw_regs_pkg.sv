@@ -61,7 +61,7 @@ package flw_regs_pkg;
   localparam logic [31:0] ZONE_CTRL_RESET   = 32'h008C_3A06;
   localparam logic [15:0] PRECOMP_RESET     = 16'h0220;
   localparam logic [31:0] LIMIT_RESET       = 32'h001E_0A03;
-  localparam logic [31:0] TRAIN_CTRL_RESET  = 32'h0008_0840;
+  localparam logic [31:0] TRAIN_CTRL_RESET  = 32'h0008_0A40;
   localparam logic [31:0] TRAIN_CTRL_MASK   = 32'h00FF_0FF1;
 
   // Unit words whose fields are given in the unit sections
