@@ -47,6 +47,14 @@ static void ar_sector(flw_rng_t *rng, double a, double sigma, int g1, int g2, ui
   }
 }
 
+/* Zero taps and bias, reset scale, empty snapshot */
+static void clear_trainer_sets(flw_det_cfg_t *active, flw_det_cfg_t *snapshot)
+{
+  memset(active, 0, sizeof(*active));
+  memset(snapshot, 0, sizeof(*snapshot));
+  for (int p = 0; p < FLW_PATTERNS; p++) active->scale[p] = 64;
+}
+
 /* One trained bit of pattern 0, all bits zero and all samples -12 but y(4) = -10,
  * so n(4) = 3 and n(3) = n(2) = -5. With the reset taps f = 24 and e = 1. Both
  * roundings meet a tie: f n = -120 over 2^4 is -7.5 and the variance step
@@ -61,9 +69,7 @@ static void check_trainer_rounding(void)
   flw_train_t train;
   long updates;
 
-  memset(&active, 0, sizeof(active));
-  memset(&snapshot, 0, sizeof(snapshot));
-  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  clear_trainer_sets(&active, &snapshot);
   for (int k = 0; k < FLW_N_BITS; k++) samples[k] = -12;
   samples[4] = -10;
   snapshot.g1 = 10;
@@ -101,9 +107,7 @@ static void check_trainer_bias(void)
   double expected = 2048.0 * (sigma * sigma + 1.0 / (12.0 * 64.0)) + 8.0 / 3.0;
   double tap1 = 0.0, tap2 = 0.0, variance = 0.0;
 
-  memset(&active, 0, sizeof(active));
-  memset(&snapshot, 0, sizeof(snapshot));
-  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  clear_trainer_sets(&active, &snapshot);
   snapshot.g1 = 10;
   snapshot.g2 = 1;
   flw_train_default_cfg(&cfg);
@@ -169,10 +173,8 @@ static void check_trainer_lag(void)
   flw_train_t train;
   long updates;
 
-  memset(&active, 0, sizeof(active));
-  memset(&snapshot, 0, sizeof(snapshot));
+  clear_trainer_sets(&active, &snapshot);
   memset(bits, 0, sizeof(bits));
-  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
   for (int k = 0; k < FLW_N_BITS; k++) samples[k] = -3;
   snapshot.erase_start = 7;
   snapshot.erase_len = FLW_TRAIN_ROW_BITS - 7;
@@ -209,9 +211,7 @@ static void check_trainer_rails(void)
   flw_train_t train;
   long updates;
 
-  memset(&active, 0, sizeof(active));
-  memset(&snapshot, 0, sizeof(snapshot));
-  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  clear_trainer_sets(&active, &snapshot);
   active.p1[0] = -128;
   active.p2[0] = 127;
   active.p1[15] = 127;
@@ -274,9 +274,7 @@ static void check_trainer_bits(void)
   check("trainer: R(90) = 518 rounds up, R(181) = 128",
         flw_train_variance_of(90) == 518 && flw_train_variance_of(181) == 128);
 
-  memset(&active, 0, sizeof(active));
-  memset(&snapshot, 0, sizeof(snapshot));
-  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  clear_trainer_sets(&active, &snapshot);
   for (int k = 0; k < FLW_N_BITS; k++) {
     bits[k] = (uint8_t)((k * 7 + k / 3) & 1);
     samples[k] = (int8_t)(bits[k] ? 4 : -4);
@@ -348,9 +346,7 @@ static void check_trainer(void)
   flw_train_scale_bias(63, &scale, &bias);
   check("trainer: variance below 64 gives scale 255, bias 0", scale == 255 && bias == 0);
 
-  memset(&active, 0, sizeof(active));
-  memset(&snapshot, 0, sizeof(snapshot));
-  for (int p = 0; p < FLW_PATTERNS; p++) active.scale[p] = 64;
+  clear_trainer_sets(&active, &snapshot);
   snapshot.g1 = 10;
   snapshot.g2 = 1;
   flw_train_default_cfg(&cfg);
