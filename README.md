@@ -69,7 +69,7 @@ make -k -j$(nproc) PYTHON=build/venv/bin/python lint test elab coverage formal m
 | `synth`, `synth-UNIT` | synthesis of every unit and of the block, or of one, at the slow ASAP7 corner, with area, cells and slack |
 | `load-long`, `sweep-long`, `train-load-long` | 200 back-to-back sectors, 50 sectors at each zone extreme and offset sign, and 200 sectors read without and then with predictor training (outside CI; `top_load`, `top_sweep` and `top_train_load` are their short versions) |
 | `errate`, `errate-known`, `errate-live`, `errate-ctle`, `errate-train`, `errate-bitrate`, `errate-kdec`, `errate-budget`, `errate-chain-predictors` | sector failure rate of the fixed-point C model against the floating-point build of the same read chain in zones 0 and 7 at the drive's settings (`ERRATE_SETTINGS` calibrated, reset or bench), the fixed point with known timing, with adaptation live, the CTLE sweep that chooses each zone's code, trained against reset predictors (and the floating-point chain with the trained set, `errate-chain-predictors`), the same on bit-rate samples, the sweep of the decoder extrinsic share, and the loss budget one stage at a time (outside CI; short runs are in `test`) |
-| `model-rfe-slip`, `model-rfe-draws`, `model-rfe-hold`, `model-rfe-scurve`, `model-eq-loops` | cycle slips of the front-end model counted against the written bits (`RFE_SLIP_TRACKS` tracks of 5 sectors a zone and offset sign); the draws of slipped sectors replayed at other SNRs; slips with the refined frequency error forced; the timing detector's S-curve and hold ranges with the loop held open; sectors read with fixed and then adapting taps (outside CI) |
+| `model-rfe-slip`, `model-rfe-draws`, `model-rfe-hold`, `model-rfe-scurve`, `model-eq-loops` | cycle slips of the front-end model counted against the written bits (`RFE_SLIP_TRACKS` tracks of 5 sectors a zone and offset sign, `RFE_SLIP_GAP` bits apart); the draws of slipped sectors replayed at other SNRs; slips with the refined frequency error forced; the timing detector's S-curve and hold ranges with the loop held open; sectors read with fixed and then adapting taps (outside CI) |
 | `pnr`, `pnr-UNIT`, `equiv`, `equiv-UNIT` | place and route and equivalence, unit by unit (outside CI) |
 | `xsim-props`, `gls`, `xsim-netlist` | the proved properties in the four-state simulator, one top-level test on the block's netlist, and the netlist from unknown state through reset (outside CI) |
 
@@ -130,8 +130,8 @@ Operating point).
 | Servo track and wedge numbers and position error, zones 0 and 7 at +-0.2% | exact numbers, position error within 0.06 | every number exact; worst position error 0.027, RMS 0.008 to 0.010 (seeds 1 to 8 and 11 to 14) | `make test-top_servo top_servo_SEEDS="1 2 3 4 5 6 7 8"` |
 | Line and branch coverage of `rtl/` | 90% each | 98.4% of lines (4,434 of 4,504) and 98.6% of branches (1,599 of 1,621) over 218 merged seed runs; all 96 cover properties hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the 8-entry scheduler proof took 255 s and the whole target 9 min 53 s with one job at a load of 10 to 17 | `make formal` |
-| One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset | passes; every control output known after reset | `top_readback` seed 1 passed on the 1,215,699-cell netlist of the present RTL in 763 s on a loaded machine; every control output known after reset | `make gls`, `make xsim-netlist` |
-| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met: 133 ps, 273,155 um2, 1,215,699 cells, the latest path in the detector; with the acquisition CORDIC at three micro-rotations a cycle the same flow gave 130 ps in one run and missed by 88 ps in an earlier one, so the figure moves with the netlist around the path | `make synth-flw_top` |
+| One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset | passes; every control output known after reset | `top_readback` seed 1 passed in 763 s on a loaded machine, and every control output was known after reset, on the 1,215,699-cell netlist of this RTL before `VAR_STEP` came to reset to 10 (the block netlist was not synthesized again after that one-field change) | `make gls`, `make xsim-netlist` |
+| Whole block at 400 MHz | 2,500 ps with 125 ps to spare | met: 133 ps, 273,155 um2, 1,215,699 cells, the latest path in the detector (synthesized before `VAR_STEP` came to reset to 10, which `make synth-flw_regs` gives as 414 ps for the register block); with the acquisition CORDIC at three micro-rotations a cycle the same flow gave 130 ps in one run and missed by 88 ps in an earlier one, so the figure moves with the netlist around the path | `make synth-flw_top` |
 
 Cell area per unit from `make synth-UNIT` (for example `make synth-flw_det`).
 Synthesis aims at the clock period less the 125 ps that layout is expected
@@ -243,5 +243,5 @@ weakness, with its reason. The failing tests are listed in
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (`make model-eq-loops EQ_LOOPS_SECTORS=40`). `flw_eq` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
 - Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for `i_train_taken`, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. `top_train_boundary` is a known failure: the reads around the write-back return the specified values, but the first sector of its third pair, read after two pairs whose gate was held past the postamble, ends with `no_sync`, with the VGA code carried from sector to sector, and the cause was not found.
-- CI time, against the requirements' aim of half an hour for the full set: a `.ci/run` of this tree's contents before its last documentation and reset-value changes, on a clean clone with an empty HOME, took 35.6 minutes (2,134 s) on the 8-core machine while a netlist simulation, a layout and bench builds ran beside it, which is over the aim. Lint and elaboration were clean, 218 test runs passed and `top_train_boundary` failed as listed, coverage was met, all 8 proofs passed (the 8-entry scheduler proof alone took 804 s), and of the 48 mutant rows 45 were killed, 1 proved equivalent and 2 waived. Release 1.0's run on the idle machine took 13.4 minutes. A 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
+- CI time, against the requirements' aim of half an hour for the full set: a `.ci/run` of this tree, one documentation change short of it, on a clean clone with an empty HOME and an empty compiler cache, took 24.2 minutes (1,450 s) on the 8-core machine with nothing else running, inside the aim. Lint and elaboration were clean, 218 test runs passed and `top_train_boundary` failed as listed, coverage was met, all 8 proofs passed (the 8-entry scheduler proof 327 s), and of the 48 mutant rows 45 were killed, 1 proved equivalent and 2 waived. An earlier run of nearly the same tree took 35.6 minutes while a netlist simulation, a layout and bench builds ran beside it. A 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
 - The gain of trained predictors is small and depends on settings a drive must write. A trained set has scales of about 100 to 156 against the reset 64, so its LLRs are 2.3 (AWGN) to 3.6 (jitter) times larger, and it must be read with `K_EXT` 3 and `K_AP` 21 rather than the reset values (with `K_EXT` 2 it lost, 195 failed sectors of 400 against 37 at 3.0 dB in zone 0). `VAR_STEP` now resets to 10, the step that the error-rate runs trained at. Where slips set the failure rate (zone 0, and the jitter plant in zone 0) training gives nothing, and training cannot start below the reset set's own waterfall because no sector decodes there. The settings were chosen on seed-1 sectors that were also measured, some points were run by hand with the target's command lines, and the errate-train per-sector diagnostics came from an uncommitted copy of the runner. The trained set's write-back checks at the top level take their samples from the detector's own reads, which are not compared with what the sync unit wrote, and the erasure test's check of the four bits after the span depends on the data (1 to 3 patterns changed on the second pop sector, none on the first).
