@@ -25,7 +25,8 @@ Operating point).
 Function and throughput
 =======================
 
-The table below gives the block's function, cycle counts and throughput at the top level.
+The table below gives the block's function, cycle counts and throughput at the
+top level.
 
 .. list-table:: Function and throughput
    :header-rows: 1
@@ -79,7 +80,8 @@ The table below gives the block's function, cycle counts and throughput at the t
 Error rate
 ==========
 
-The table below gives the error-rate figures of the C model, which is bit-exact to the RTL, against the floating-point build of the same read chain.
+The table below gives the error-rate figures of the C model, which is bit-
+exact to the RTL, against the floating-point build of the same read chain.
 
 .. list-table:: Error rate
    :header-rows: 1
@@ -133,7 +135,8 @@ The table below gives the error-rate figures of the C model, which is bit-exact 
 Timing recovery and front end
 =============================
 
-The table below gives the slip, acquisition and tracking figures of the timing recovery and the front end's adaptation.
+The table below gives the slip, acquisition and tracking figures of the timing
+recovery and the front end's adaptation.
 
 .. list-table:: Timing recovery and front end
    :header-rows: 1
@@ -229,7 +232,8 @@ The table below gives the figures of the detector's predictor training.
 Verification and whole-block figures
 ====================================
 
-The table below gives coverage, proofs, the netlist runs and the whole block's timing.
+The table below gives coverage, proofs, the netlist runs and the whole block's
+timing.
 
 .. list-table:: Verification and whole-block figures
    :header-rows: 1
