@@ -93,6 +93,14 @@ typedef struct {
   int flags[MAX_SECTORS];
 } pass_t;
 
+/* The preamble reaches the ADC port in the cycle after the gate is first seen
+ * high, within 4 bits, so the gate is raised in the cycle before the word
+ * whose first sample lies within 4 bits of the preamble start */
+static double gate_point(flw_media_t *media, long preamble)
+{
+  return preamble - 4.0 + flw_media_uniform(media) * (8.0 - FLW_LANES * flw_media_step(media));
+}
+
 static void read_pass(flw_media_t *media, const flw_rfe_cfg_t *cfg, const long *start, int sectors,
                       double samples_per_bit, double offset, pass_t *pass)
 {
@@ -117,7 +125,7 @@ static void read_pass(flw_media_t *media, const flw_rfe_cfg_t *cfg, const long *
   for (int s = 0; s < sectors; s++) pass->lost[s] = 1;
 
   flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);
-  gate_on = start[0] - (int)(flw_media_uniform(media) * 5);
+  gate_on = gate_point(media, start[0]);
 
   while (drain < 3000) {
     int adc[FLW_LANES];
@@ -125,14 +133,14 @@ static void read_pass(flw_media_t *media, const flw_rfe_cfg_t *cfg, const long *
     flw_eq_out_t word = rfe->eq.word;
     int word_in = rfe->eq.word_valid;
 
-    /* Gate within 4 bits before each preamble, down 24 bits after the sector */
-    if (!gate && sector < sectors && flw_media_position(media) >= gate_on) {
+    /* Gate ahead of each preamble, down 24 bits after the sector */
+    if (!gate && sector < sectors && flw_media_position(media) + FLW_LANES * flw_media_step(media) >= gate_on) {
       gate = 1;
       gate_off = start[sector] + SECTOR_BITS + 24.0;
     } else if (gate && flw_media_position(media) >= gate_off) {
       gate = 0;
       sector++;
-      if (sector < sectors) gate_on = start[sector] - (int)(flw_media_uniform(media) * 5);
+      if (sector < sectors) gate_on = gate_point(media, start[sector]);
     }
     if (sector >= sectors && !gate) drain++;
 

@@ -715,15 +715,16 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   sector->has_data = 0;
   sector->slip = 0;
 
-  /* The preamble reaches the ADC port in the cycle after the gate rises,
-   * within 4 bits */
+  /* The preamble reaches the ADC port in the cycle after the gate is first
+   * seen high, within 4 bits, so the gate rises with the word ahead of the
+   * one whose first sample lies within 4 bits of the preamble start */
   position = preamble - 300.0 - (flw_rng_next(rng) >> 11) / 9007199254740992.0;
   phase_start = (preamble - 300.0 - position) / step;
   tap.first = position;
   tap.step = step;
   tap.count = 0;
   tap.outputs = 0;
-  gate_rise = preamble - 4.0
+  gate_rise = preamble - 4.0 - 8.0 * step
               + (flw_rng_next(rng) >> 11) / 9007199254740992.0 * (8.0 - 8.0 * step);
   while (position < gate_fall + DRAIN_BITS) {
     int adc[FLW_LANES];
