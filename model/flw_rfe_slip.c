@@ -18,6 +18,7 @@
 #define SECTORS       5
 #define LOCK_POINT    0.375    /* tracking lock point after the cell start, in bits */
 #define EARLY_BITS    2000
+#define ACQ_LAG       3        /* edges from an ADC word to the acquisition's DFT */
 
 typedef struct {
   long sectors;
@@ -96,6 +97,39 @@ static int clear_history;
 static int reset_vga;
 static int reset_offset;
 
+/* Probes can also drop the transition jitter and NLTS, place every gate a
+ * fixed number of bits after its preamble start (negative before it), return
+ * to the late gate of the earlier runs, and print the window phases of every
+ * acquisition with the preamble start and the gate in bits from its first
+ * word */
+static double media_jitter = 0.02;
+static double media_nlts = 0.05;
+static int gate_fixed;
+static int gate_late;
+static int show_windows;
+static double gate_lag;
+
+/* Position that the gate waits for. The interface has the preamble reach the
+ * ADC port in the cycle after the gate is first seen, within 4 bits, so by
+ * default the gate is raised in the cycle before the word whose first sample
+ * lies from 4 bits before to 4 bits after the preamble start. The late gate
+ * of the earlier runs was raised with the word that follows a point up to 4
+ * bits before the preamble, one word later, which at 1.143 samples per bit
+ * let the preamble start up to 14 bits before the acquisition's first word. */
+static double gate_point(flw_media_t *media, long preamble)
+{
+  double draw = flw_media_uniform(media);
+  if (gate_fixed) return preamble + gate_lag;
+  if (gate_late) return preamble - (int)(draw * 5);
+  return preamble - 4.0 + draw * (8.0 - FLW_LANES * flw_media_step(media));
+}
+
+static int gate_due(const flw_media_t *media, double point)
+{
+  double ahead = gate_fixed || gate_late ? 0.0 : FLW_LANES * flw_media_step(media);
+  return flw_media_position(media) + ahead >= point;
+}
+
 static void clear_loop_history(flw_rfe_t *rfe)
 {
   itr_t *itr = &rfe->itr;
@@ -133,7 +167,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
 {
   static uint8_t bits[SECTOR_BITS];
   double samples_per_bit = 8.0 / (4.0 + 3.0 * zone / 7.0);
-  flw_media_t *media = flw_media_new(track_length, 1.0, snr_db, 0.02, 0.05, seed);
+  flw_media_t *media = flw_media_new(track_length, 1.0, snr_db, media_jitter, media_nlts, seed);
   flw_rfe_t *rfe = flw_rfe_new();
   flw_rfe_cfg_t cfg;
   long start[SECTORS];
@@ -147,6 +181,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   double true_w;
   int sector = 0;
   int gate = 0;
+  int64_t gate_edge = 0;
   int acq_before = 0;
   int64_t refine_before = -1;
   int drain = 0;
@@ -177,15 +212,16 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   true_w = cfg.zone_freq / (1.0 + offset);
   flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);
   phase_start = (flw_media_position(media) - (start[0] - 500.0)) / flw_media_step(media);
-  gate_on = start[0] - (int)(flw_media_uniform(media) * 5);
+  gate_on = gate_point(media, start[0]);
 
   while (drain < 4000) {
     int adc[FLW_LANES];
     flw_rfe_event_t event;
 
-    /* Gate within 4 bits before each preamble, down 24 bits after the sector */
-    if (!gate && sector < SECTORS && flw_media_position(media) >= gate_on) {
+    /* Gate ahead of each preamble, down 24 bits after the sector */
+    if (!gate && sector < SECTORS && gate_due(media, gate_on)) {
       gate = 1;
+      gate_edge = flw_rfe_edges(rfe);
       gate_off = start[sector] + SECTOR_BITS + 24.0;
       if (reset_vga && sector > 0) {
         rfe->fe.vga = VGA_RESET;
@@ -195,7 +231,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     } else if (gate && flw_media_position(media) >= gate_off) {
       gate = 0;
       sector++;
-      if (sector < SECTORS) gate_on = start[sector] - (int)(flw_media_uniform(media) * 5);
+      if (sector < SECTORS) gate_on = gate_point(media, start[sector]);
     }
     if (sector >= SECTORS && !gate) drain++;
 
@@ -235,6 +271,17 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     }
     acq_before = flw_rfe_acq_done(rfe);
     if (refine_before >= 0 && rfe->itr.refine_edge < 0) {
+      if (show_windows) {
+        double first = word_at[(rfe->itr.acq_entry - ACQ_LAG) & (EDGE_RING - 1)];
+        printf("  seed %llu sector %d: window phases %d %d %d %d %d, drift %d, residuals %d %d %d,"
+               " frequency error %+.4f%% at load, %+.4f%% refined, preamble at %+.2f bit,"
+               " gate at %+.2f, entry %lld edges after the gate\n",
+               (unsigned long long)seed, sector, rfe->itr.e1, rfe->itr.e2, rfe->itr.e3,
+               rfe->itr.e4, rfe->itr.e5, rfe->itr.drift, rfe->itr.residual[0],
+               rfe->itr.residual[1], rfe->itr.residual[2], 100.0 * (load_w / true_w - 1.0),
+               100.0 * (rfe->itr.w / true_w - 1.0), start[sector] - first, gate_on - first,
+               (long long)(rfe->itr.acq_entry - gate_edge));
+      }
       if (force_sector == sector || force_all) rfe->itr.w = llround(true_w * (1.0 + force_error / 100.0));
       refine_w = rfe->itr.w;
     }
@@ -316,9 +363,11 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       if (verbose > 1 || (verbose && (slipped || flag))) {
         printf("  seed %llu sector %d: flags %02x, bit offset %ld at data start, %ld at postamble,"
                " first change at data bit %ld, frequency error %+.4f%% at load, %+.4f%% refined,"
-               " phase after load %+.3f bit",
+               " phase after load %+.3f bit, residual timing error %.4f bit RMS",
                (unsigned long long)seed, event.tag - 1, event.flags, offset_first, offset_post, slip_at,
-               100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0), phase);
+               100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0), phase,
+               sqrt(fmax(square / (double)(post - first)
+                         - (sum / (double)(post - first)) * (sum / (double)(post - first)), 0.0)));
         if (event.tag - 1 < entered) {
           printf("; ");
           print_entry(&entry[event.tag - 1]);
@@ -364,6 +413,12 @@ int main(int argc, char **argv)
   clear_history = getenv("FLW_SLIP_CLEAR") != NULL;
   reset_vga = getenv("FLW_SLIP_VGA") != NULL;
   reset_offset = getenv("FLW_SLIP_OFFSET") != NULL;
+  if (getenv("FLW_SLIP_JITTER") != NULL) media_jitter = atof(getenv("FLW_SLIP_JITTER"));
+  if (getenv("FLW_SLIP_NLTS") != NULL) media_nlts = atof(getenv("FLW_SLIP_NLTS"));
+  gate_fixed = getenv("FLW_SLIP_GATE") != NULL;
+  gate_late = getenv("FLW_SLIP_GATE_LATE") != NULL;
+  show_windows = getenv("FLW_SLIP_WINDOWS") != NULL;
+  if (gate_fixed) gate_lag = atof(getenv("FLW_SLIP_GATE"));
   pitch = SECTOR_BITS + gap;
   track_length = 2000 + SECTORS * pitch + 2000;
   track_bits = calloc((size_t)track_length, 1);
