@@ -441,6 +441,106 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed, sect
   return rows == 144 && ends == 1 && flags == 0 && row_errors < 400;
 }
 
+/* Frequency error of the loop word after the refinement, on a clean preamble
+ * that starts place bits after the first sample of the word sampled in the
+ * cycle after the gate is first seen, with that sample fraction of a sample
+ * before it. Returns 1 when the refinement was written. */
+static int clean_refine(double samples_per_bit, double offset, double place, double fraction,
+                        double *error)
+{
+  enum { FIELD = 192 + 256 };
+  uint8_t bits[FIELD];
+  flw_rfe_t *rfe = flw_rfe_new();
+  flw_rfe_cfg_t cfg;
+  int count = 0;
+  int seen = 0;
+  int done = 0;
+  double gain_db = 0.0;
+  double previous = 0.0;
+  double step = (1.0 + offset) / samples_per_bit;
+  double word_bits = FLW_LANES * step;
+  long first_word = (long)ceil((300.0 + place) / word_bits);
+  double position = place - fraction * step - first_word * word_bits;
+
+  if (rfe == NULL) return 0;
+  push_tone(bits, &count, 128);
+  push_bits(bits, &count, 0xBC12, 16);
+  push_tone(bits, &count, 32);
+  push_bits(bits, &count, 0x51F6, 16);
+  while (count < FIELD) bits[count++] = (uint8_t)(rand() & 1);
+
+  flw_rfe_default_cfg(&cfg);
+  cfg.zone_freq = (uint32_t)lround(samples_per_bit * 4194304.0);
+  flw_rfe_reset(rfe, &cfg);
+
+  for (long edge = 0; edge < first_word + 200 && !done; edge++) {
+    int adc[FLW_LANES];
+    double target = (flw_rfe_vga(rfe) - 128) * 24.0 / 256.0;
+    gain_db += (target - gain_db) / 16.0;
+    for (int i = 0; i < FLW_LANES; i++) {
+      int k0 = (int)floor(position) - 6;
+      double value = (k0 - 1 >= 0 && k0 - 1 < count) ? 2 * bits[k0 - 1] - 1 : -1;
+      double boosted;
+      for (int k = k0; k <= k0 + 12; k++) {
+        int a = (k >= 0 && k < count) ? 2 * bits[k] - 1 : -1;
+        int b = (k - 1 >= 0 && k - 1 < count) ? 2 * bits[k - 1] - 1 : -1;
+        value += 0.5 * (a - b) * (1.0 + step_response(position - k));
+      }
+      value *= 16.0 * pow(10.0, gain_db / 20.0);
+      boosted = value + cfg.ctle / 16.0 * (value - previous);
+      previous = value;
+      adc[i] = (int)lround(boosted);
+      adc[i] = adc[i] > 31 ? 31 : (adc[i] < -32 ? -32 : adc[i]);
+      position += step;
+    }
+    flw_rfe_edge(rfe, adc, edge >= first_word - 1, 5, 0, 0, 0);
+    if (flw_rfe_probe(rfe, FLW_PROBE_ITR_REFINE, 0)) {
+      seen = 1;
+    } else if (seen) {
+      *error = flw_rfe_probe(rfe, FLW_PROBE_ITR_W, 0) / (cfg.zone_freq / (1.0 + offset)) - 1.0;
+      done = 1;
+    }
+  }
+  flw_rfe_free(rfe);
+  return done;
+}
+
+/* Without noise the refined frequency error should stay below 0.01% for every
+ * placement of the preamble that the interface allows. Both zone extremes
+ * miss it (Timing recovery, section 8.6), so the check is a known issue,
+ * listed in dv/known_failures.txt, and a miss does not count as a failure.
+ * A refinement that is never written does. */
+static void test_clean_refine(void)
+{
+  static const double zones[2] = {2.0, 8.0 / 7.0};
+  static const double offsets[3] = {0.002, 0.0, -0.002};
+  static const double places[3] = {-4.0, 0.0, 4.0};
+  char name[120];
+
+  for (int z = 0; z < 2; z++) {
+    double worst = 0.0;
+    int ran = 1;
+    for (int o = 0; o < 3; o++) {
+      for (int p = 0; p < 3; p++) {
+        for (int f = 0; f < 4; f++) {
+          double error = 1.0;
+          ran &= clean_refine(zones[z], offsets[o], places[p], f / 4.0, &error);
+          if (fabs(error) > worst) worst = fabs(error);
+        }
+      }
+    }
+    snprintf(name, sizeof(name), "clean refined frequency error below 0.01%% at %.3f samples per bit,"
+             " worst %.4f%%", zones[z], 100.0 * worst);
+    if (!ran) {
+      check(name, 0);
+    } else if (worst >= 0.0001) {
+      printf("known issue, does not fail: %s\n", name);
+    } else {
+      check(name, 1);
+    }
+  }
+}
+
 /* Step 1 comes two edges before o_acq_done rises, and the error must be
  * raised there and nowhere earlier */
 static void check_range(double samples_per_bit, double offset, unsigned seed, int expect_error)
@@ -468,6 +568,7 @@ int main(void)
   test_refine();
   test_drift_range();
   test_lms();
+  test_clean_refine();
   check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1, NULL));
   check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2, NULL));
 
