@@ -37,6 +37,12 @@ module tb_flw_itr #(
   localparam int STEP_REACTION = 40;  // words from the step's first word to the skipped write
   localparam int MIN_SKIPPED = 1 << 16;  // smallest skipped step that moves every fraction
 
+  // Preamble placements at the ends of the acquisition's range, in bits after
+  // the first sample of the entry word, and the refined error they may leave
+  localparam real PLACE_EARLY = -7.0;
+  localparam real PLACE_LATE = 4.0;
+  localparam real PLACE_LIMIT = 0.0003;
+
   // The bench's channel is symmetric, so symmetric taps lock at the bit centre
   localparam itr_cfg_t CFG = '{
       gear_len: 2'd2,
@@ -91,6 +97,9 @@ module tb_flw_itr #(
   int nrz[TOTAL_BITS];
   real samples_per_bit;
   real phase_bits;
+  bit placed;  // entry word placed at place_bits before the preamble, run through SM2 only
+  real place_bits;
+  real place_found;
   int jump_start;  // first bit written after the wedge
   real jump_bits;  // where those bits lie late by
 
@@ -394,6 +403,14 @@ module tb_flw_itr #(
 
     samples_per_bit = spb * (1.0 + offset);
     phase_bits = real'($urandom_range(999, 0)) / 1000.0;
+    if (placed) begin
+      real word_bits;
+      real start_bits;
+      word_bits = 8.0 / samples_per_bit;
+      start_bits = real'(LEAD_BITS) - place_bits;
+      phase_bits = start_bits - word_bits * $floor(start_bits / word_bits) +
+          phase_bits / samples_per_bit;
+    end
     preamble_start_bit = resync ? FIRST_BITS : LEAD_BITS;
     tone_bits = resync ? RESYNC_BITS : PREAMBLE_BITS;
     data_start_bit = preamble_start_bit + (resync ? RESYNC_FIELD_BITS : FIELD_BITS);
@@ -432,10 +449,16 @@ module tb_flw_itr #(
     hold_word = word_of(LEAD_BITS + FIELD_BITS + FIRST_DATA_BITS);
     entry_word = longint'((real'(preamble_start_bit + ENTRY_BITS) - phase_bits - jump_bits)
                           * samples_per_bit / 8.0) + 1;
+    if (placed) begin
+      real words;
+      words = $floor((real'(LEAD_BITS) - place_bits - phase_bits) * samples_per_bit / 8.0 + 0.5);
+      entry_word = longint'(words);
+      place_found = real'(LEAD_BITS) - phase_bits - real'(entry_word) * 8.0 / samples_per_bit;
+    end
     timing_word = entry_word + (resync ? 4 : 9);
     search_word = word_of(preamble_start_bit + tone_bits);
     data_word = word_of(data_start_bit);
-    last_word = word_of(data_start_bit + DATA_BITS) + 8 + SAMPLE_DELAY;
+    last_word = word_of(data_start_bit + (placed ? 64 : DATA_BITS)) + 8 + SAMPLE_DELAY;
 
     sum_square = 0.0;
     mark_square = 0.0;
@@ -499,6 +522,29 @@ module tb_flw_itr #(
         itr_error, passed ? "meets 0.05" : "MISSES 0.05");
   endtask
 
+  // The refinement must hold at both ends of the placements of the preamble
+  // that the acquisition's windows allow
+  task automatic run_placements(output bit all_held);
+    real spb[4] = '{8.0 / 7.0, 8.0 / 7.0, 2.0, 2.0};
+    real offset[4] = '{+0.002, -0.002, +0.002, -0.002};
+    bit passed;
+    all_held = 1'b1;
+    placed   = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      bit held;
+      place_bits = (k % 2 == 0) ? PLACE_EARLY : PLACE_LATE;
+      run_case(k, spb[k/2], offset[k/2], 1'b0, passed);
+      held = !itr_error && (refined_freq_error < PLACE_LIMIT)
+               && (refined_freq_error > -PLACE_LIMIT);
+      $display(
+          "placement %0d: preamble %.2f bit after the entry word, refined frequency error %.4f%%: %s",
+          k, place_found, 100.0 * refined_freq_error,
+          held ? "within the limit" : "BEYOND THE LIMIT");
+      all_held &= held;
+    end
+    placed = 1'b0;
+  endtask
+
   initial begin
     bit passed;
     bit all_passed;
@@ -511,7 +557,7 @@ module tb_flw_itr #(
     twin_hold = 1'b0;
 
     // Offsets beyond the 0.78% of the span must set the error at the load,
-    // and those inside it must not
+    // and those inside it must not, and the placements' ends must refine
     if (RANGE_TEST) begin
       real spb[6] = '{2.0, 2.0, 8.0 / 7.0, 8.0 / 7.0, 2.0, 8.0 / 7.0};
       real offset[6] = '{+0.02, -0.02, +0.02, -0.012, +0.006, -0.006};
@@ -523,7 +569,10 @@ module tb_flw_itr #(
                  beyond);
         if (error_at_load_flag != beyond) all_passed = 1'b0;
       end
+      run_placements(passed);
       if (!all_passed) $fatal(1, "range error at the load differs from the offset");
+      if (!passed)
+        $fatal(1, "refined frequency error beyond the limit at an end of the placements");
       $display("PASS itr_range");
       $finish;
     end
