@@ -709,7 +709,7 @@ Section 8.4 gives the figures of the short path.
 front-end model at 5.9 dB, 0.5 dB above the fixed-point model's 1e-2 point
 on bit-rate samples, with the testbench's media and
 analog front end (section 6 of the plant models, transition jitter 0.02 and
-NLTS 0.05 bit), random phase, the gate up to 4 bits before each preamble and
+NLTS 0.05 bit), random phase, the late gate of section 8.6 and
 every register at its reset value. It places every interpolator output on the
 track, so a slip is counted where the bit under an output moves against the
 written bits, apart from the sync unit's postamble check. The bit under an
@@ -940,5 +940,139 @@ first sector of a track slipped in 4,000, against 28 of 16,000 later
 sectors at 4.87 dB in zone 7, and the gap between sectors made no
 significant difference (``make model-rfe-slip RFE_SLIP_TRACKS=1000
 RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7`` with ``RFE_SLIP_GAP`` 928 and 64, Plant
-models, Operating point). What protects a sector read from the reset state
-was not found.
+models, Operating point). These runs used the late gate of section 8.6,
+which placed the preamble of about half of the sectors outside the windows'
+range in zone 7. With the interface's placement later sectors still slip more
+than first ones (section 8.6), and what protects a sector read from the reset
+state was not found.
+
+8.6 Preamble placement and the refinement's own error
+-----------------------------------------------------
+
+The acquisition's first word (``kappa`` = 0) is the word on ``i_sample`` at
+the entry edge. In the model of the read path the entry edge comes 4 cycles
+after the edge at which the gate is first seen, and the front end delays the
+ADC words by 3 cycles, so the first word is the ADC word of the cycle after the
+gate is first seen. The interface places the preamble start within 4 bits of
+its first sample. Window 5 ends at ``kappa`` = 120 with the reset
+``ACQ_SKIP``, so it takes in SM1 when the preamble starts more than 8 bits
+before the first word, and window 3 then takes in SM2.
+
+The slip runner of sections 8.2, 8.4 and 8.5 raised the gate with the word
+that follows a point up to 4 bits before the preamble, one word later than the
+interface allows (the late gate). Over 200 sectors at +0.2% it placed the
+preamble 0 to 6 bits before the first word in zone 0, inside the windows'
+range, and 4 to 14 bits before it in zone 7, beyond 8 bits for about half of
+the sectors. The runner now raises the gate in the cycle before the word
+whose first sample lies from 4 bits before to 4 bits after the preamble
+start, and it keeps the late gate as a probe.
+
+The table below gives the refined frequency error without noise, taken with
+the runner's probes for a noise-free plant (300 dB, no transition jitter, NLTS
+0.05 bit). The rows with the interface's gate hold 1,000 sectors a zone (20
+tracks at offsets of -0.2% to +0.2% in steps of 0.1% and gaps of 64 and 928
+bits), and those with the late gate 200 sectors at +0.2%.
+
+===== ========== ================= ========== ==========
+Zone  Gate       Preamble start    Worst      RMS
+                 (bits after the
+                 first word)
+===== ========== ================= ========== ==========
+0     interface  -4 to +4          0.032 %    0.007 %
+7     interface  -4 to +4          0.028 %    0.012 %
+0     late       -6 to 0           0.011 %    0.003 %
+7     late       -14 to -8         0.068 %    0.024 %
+7     late       -8 to -4          0.027 %    0.014 %
+===== ========== ================= ========== ==========
+
+Both zone extremes leave more than 0.01% without noise, even with the
+interface's placement. The model check of ``make model-test`` on a clean
+readback, with the preamble 4 bits before, at and 4 bits after the first word,
+finds 0.025% at both extremes and is listed as a known issue. In zone 7 the
+image of the real tone at minus its frequency leaks through the windows,
+because their sample counts are not whole periods of the image at 1.143
+samples per bit. The kernel and windows of section 5.1 with exact arithmetic,
+run on a pure tone outside the repository, leave 0.017% at worst and 0.012%
+RMS, and 0.0001% on the same tone without its image. Subtracting each
+window's image term, which its kernel weights give, is a candidate and has
+not been built. In zone 0 the runner's largest errors come without an offset,
+where the samples fall on the same phases in every window, the ADC's rounding
+is not dithered and the window phases of a sector differ by up to 8/256 bit.
+At 30 dB, with the same sectors, the worst error is 0.015% in zone 0 and
+0.035% in zone 7 (0.005% and 0.013% RMS). The worst zone 0 case of the model
+check (-0.2%, preamble 4 bits early) has window 3 11/256 bit off the line of
+the other four, and its cause was not isolated.
+
+The two zone 7 slips of ``make model-rfe-slip RFE_SLIP_TRACKS=200
+RFE_SLIP_SNR=4.87`` with the late gate (section 8.5) were reproduced and
+replayed with the same draws without noise and at 30 dB. The table below gives
+their draws, the preamble's start against the first word and the refined
+error at each SNR. The first slip follows the noise, while the second, whose
+preamble started 14 bits early, keeps 0.08% without noise because windows 3
+and 5 lie off the line by 18/256 and 45/256 bit.
+
+======= ======= ====== ======= ========== ======== ======== ==========
+Seed    Sector  Offset Phase   Preamble   4.87 dB  30 dB    No noise
+                               start
+======= ======= ====== ======= ========== ======== ======== ==========
+63359   1       -0.2 % 0.5600  -7.3 bit   +0.125 % -0.004 % -0.013 %
+704798  1       +0.2 % 0.0985  -14.0 bit  +0.180 % +0.087 % +0.083 %
+======= ======= ====== ======= ========== ======== ======== ==========
+
+``make model-rfe-slip RFE_SLIP_TRACKS=2000 RFE_SLIP_SNR=4.87`` with the
+interface's gate gives the figures below, over 10,000 sectors a case. The
+refined error is taken right after step R4.
+
+===== ======= ======== ============= ============ ============ ===========
+Zone  Offset  Slipped  Flag without  Refined      Refined      Residual
+                       a slip        error (RMS)  error,       error (RMS)
+                                                  worst
+===== ======= ======== ============= ============ ============ ===========
+0     +0.2 %  4        3             0.049 %      0.185 %      0.027 bit
+0     -0.2 %  6        2             0.049 %      0.191 %      0.027 bit
+7     +0.2 %  6        28            0.049 %      0.192 %      0.028 bit
+7     -0.2 %  7        31            0.048 %      0.198 %      0.028 bit
+===== ======= ======== ============= ============ ============ ===========
+
+Of the 13 slipped sectors in zone 7, two lost their data start, by 128 bits
+with SM1 missed and by 76 bits, at refined errors below 0.1%. The other eleven
+slipped within the first 460 data bits at refined errors of 0.08% to 0.20%.
+Of the 10 in zone 0, six lost their data start by 107 to 135 bits with SM1
+missed, two by one bit after load errors of -0.27% and -0.31%, and two slipped
+at data bits 192 and 514 at refined errors of -0.18% and -0.14%. Every slipped
+sector was flagged. All 23 were later sectors of their tracks, and none of the
+8,000 first sectors slipped. The three zone 0 sectors that lost their data
+start and were replayed with the window print each had two of windows 3 to 5
+38/256 to 100/256 bit off the line of the others. In the one replayed at 8, 12
+and 30 dB with the same draws (seed 7340913, sector 2) those distances scaled
+with the noise and were gone at 30 dB. The cause of these
+losses was not examined.
+
+Tracks 1 to 200 (``RFE_SLIP_TRACKS=200``) hold the lost data start in zone 7
+at +0.2% and no other slip, against one slip in each zone 7 case with the late
+gate (section 8.5). The RMS refined error in zone 7 is close to the 0.050% to
+0.053% of the late gate, so the noise sets it, and 23 to 31 sectors in 10,000
+of each case lie beyond 0.15%, which the first gear does not hold.
+
+The first gear's hold was measured with the runner of ``make model-rfe-hold``
+and the interface's gate, at 4.56 dB in zone 7 with 100 sectors a point, for
+the reset ``ITR_CFG`` and three candidates. The table below gives the slipped
+sectors at each forced refined error and the residual error's range over the
+four points.
+
+=============== ======= ======= ======= ======= =================
+ITR_CFG         +0.15 % -0.15 % +0.18 % -0.18 % Residual (RMS)
+=============== ======= ======= ======= ======= =================
+reset           1       4       3       20      0.032 to 0.037 bit
+KI_SHIFT 10     6       5       6       9       0.042 to 0.044 bit
+KP_SHIFT 2      1       8       6       24      0.037 to 0.040 bit
+GEAR_LEN 3      1       4       3       19      0.034 to 0.038 bit
+=============== ======= ======= ======= ======= =================
+
+None of them widens the hold. The stronger integral path holds -0.18% better
+but slips more often at 0.15% and raises the residual error, so the reset
+values are kept. A refinement whose windows disagree is not the one that errs
+most. Over 2,000 sectors at 4.87 dB in zone 7 (-0.2%), the weighted RMS
+distance of the five window phases from the refined line correlates with the
+refined error's magnitude by 0.02 only, so a bound on it would not remove the
+tail.
