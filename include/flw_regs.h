@@ -33,6 +33,10 @@
 #define FLW_PRED_ACTIVE(p)      (0x180u + 4u * (p))
 #define FLW_LIMIT_SHADOW        0x1C0u
 #define FLW_LIMIT_ACTIVE        0x1C4u
+#define FLW_AVG_CTRL            0x1D0u
+#define FLW_AVG_LBA_LO          0x1D4u
+#define FLW_AVG_LBA_HI          0x1D8u
+#define FLW_AVG_STATUS          0x1DCu
 #define FLW_CNT_CLEAN           0x200u
 #define FLW_CNT_CORRECTED       0x204u
 #define FLW_CNT_FAILED          0x208u
@@ -51,6 +55,8 @@
 #define FLW_TRAIN_SKIPPED       0x23Cu
 #define FLW_WR_LAST             0x240u
 #define FLW_CNT_WRITTEN         0x244u
+#define FLW_CNT_AVG_MERGED      0x248u
+#define FLW_CNT_AVG_UNMERGED    0x24Cu
 #define FLW_SERVO_CFG           0x300u
 #define FLW_SERVO_TRACK         0x304u
 #define FLW_SERVO_WEDGE         0x308u
@@ -81,6 +87,7 @@
 #define FLW_IRQ_TA              (1u << 8)
 #define FLW_IRQ_FORCED          (1u << 9)
 #define FLW_IRQ_BANK            (1u << 10)
+#define FLW_IRQ_AVG             (1u << 11)
 
 /* STATUS */
 #define FLW_STATUS_ITR_ERROR    (1u << 0)
@@ -142,6 +149,37 @@
 #define FLW_LIMIT_ROUND_MASK    0x00003F00u
 #define FLW_LIMIT_TOTAL_SHIFT   16
 #define FLW_LIMIT_TOTAL_MASK    0x007F0000u
+
+/* AVG_CTRL */
+#define FLW_AVG_EN              (1u << 0)
+#define FLW_AVG_CLEAR           (1u << 1)
+#define FLW_AVG_SIGN_LIMIT_SHIFT 8
+#define FLW_AVG_SIGN_LIMIT_MASK 0x0000FF00u
+
+/* AVG_LBA_HI */
+#define FLW_AVG_LBA_HI_MASK     0x0000FFFFu
+
+/* AVG_STATUS */
+#define FLW_AVG_HELD            (1u << 0)
+#define FLW_AVG_BUSY            (1u << 1)
+#define FLW_AVG_READS_SHIFT     4
+#define FLW_AVG_READS_MASK      0x000001F0u
+#define FLW_AVG_REJECTED_SHIFT  16
+#define FLW_AVG_REJECTED_MASK   0x00FF0000u
+#define FLW_AVG_OUTCOME_SHIFT   24
+#define FLW_AVG_OUTCOME_MASK    0x0F000000u
+
+/* AVG_STATUS outcome codes */
+#define FLW_AVG_NONE            0u
+#define FLW_AVG_MERGED          1u
+#define FLW_AVG_NO_SYNC         2u
+#define FLW_AVG_SLIP            3u
+#define FLW_AVG_ITR_ERROR       4u
+#define FLW_AVG_TRUNCATED       5u
+#define FLW_AVG_EQ_SET          6u
+#define FLW_AVG_LAST_PASS       7u
+#define FLW_AVG_NO_ACC          8u
+#define FLW_AVG_READS_FULL      9u
 
 /* LAST_ITERS */
 #define FLW_LAST_ITERS_ITER_MASK 0x0000007Fu

@@ -103,19 +103,25 @@ package flw_pkg;
     logic [LLR_MAG_W-1:0] value;
   } llr_field_t;
 
-  typedef enum logic [1:0] {
-    SAMPLE_FREE  = 2'd0,
-    SAMPLE_FE    = 2'd1,
-    SAMPLE_DET   = 2'd2,
-    SAMPLE_SCHED = 2'd3
+  // The ACC owners are taken only by the accumulator slot (ACC_SLOT)
+  typedef enum logic [2:0] {
+    SAMPLE_FREE      = 3'd0,
+    SAMPLE_FE        = 3'd1,
+    SAMPLE_DET       = 3'd2,
+    SAMPLE_SCHED     = 3'd3,
+    SAMPLE_MERGE     = 3'd4,  // new samples in, averages out
+    SAMPLE_ACC       = 3'd5,  // held by the session, no port
+    SAMPLE_ACC_MERGE = 3'd6   // low sum bits, merge engine
   } sample_owner_e;
 
   typedef enum logic [2:0] {
-    LLR_FREE  = 3'd0,
-    LLR_DET   = 3'd1,
-    LLR_LDPC  = 3'd2,
-    LLR_FMT   = 3'd3,
-    LLR_SCHED = 3'd4
+    LLR_FREE      = 3'd0,
+    LLR_DET       = 3'd1,
+    LLR_LDPC      = 3'd2,
+    LLR_FMT       = 3'd3,
+    LLR_SCHED     = 3'd4,
+    LLR_ACC       = 3'd5,     // held by the session, no port
+    LLR_ACC_MERGE = 3'd6      // high sum bits, merge engine
   } llr_owner_e;
 
   // Sample array port: one row read or written per request
@@ -337,6 +343,63 @@ package flw_pkg;
     erasure_t             erasure;
     target_t              target;     // snapshot at the end of the data field
   } sync_event_t;
+
+  // ===========================================================================
+  // Multi-read averaging
+  // ===========================================================================
+
+  localparam int unsigned ACC_SLOT         = SLOTS - 1;
+  localparam int unsigned AVG_SUM_W        = 11;    // exact sum of 31 samples
+  localparam int unsigned AVG_SUM_HI_W     = AVG_SUM_W - EQ_W;  // 5, in the LLR field
+  localparam int unsigned AVG_COUNT_W      = 5;
+  localparam int unsigned AVG_MAX_READS    = 31;
+  localparam int unsigned AVG_LIMIT_W      = 8;     // SIGN_LIMIT and REJECTED
+  localparam int unsigned AVG_MANTISSA_W   = 8;
+  localparam int unsigned AVG_SHIFT_W      = 4;
+  localparam int unsigned MERGE_MAX_CYCLES = 2400;  // start to done, one pass
+
+  typedef enum logic [3:0] {
+    AVG_NONE       = 4'd0,
+    AVG_MERGED     = 4'd1,
+    AVG_NO_SYNC    = 4'd2,
+    AVG_SLIP       = 4'd3,
+    AVG_ITR_ERROR  = 4'd4,
+    AVG_TRUNCATED  = 4'd5,   // truncated or overrun
+    AVG_EQ_SET     = 4'd6,
+    AVG_LAST_PASS  = 4'd7,
+    AVG_NO_ACC     = 4'd8,
+    AVG_READS_FULL = 4'd9
+  } avg_outcome_e;
+
+  // AVG_CTRL and AVG_LBA, flw_regs to flw_sched
+  typedef struct packed {
+    logic                   en;
+    logic                   clear;       // one cycle, a one written to CLEAR
+    logic [AVG_LIMIT_W-1:0] sign_limit;
+    logic [LBA_W-1:0]       lba;
+  } avg_cfg_t;
+
+  // AVG_STATUS, flw_sched to flw_regs
+  typedef struct packed {
+    logic                   clear_pending;
+    avg_outcome_e           outcome;
+    logic [AVG_LIMIT_W-1:0] rejected;
+    logic [AVG_COUNT_W-1:0] reads;
+    logic                   busy;
+    logic                   held;
+  } avg_status_t;
+
+  // Merge pass, flw_sched to flw_buf
+  typedef struct packed {
+    erasure_t               erasure;     // span of this read
+    logic [AVG_LIMIT_W-1:0] sign_limit;
+  } merge_cmd_t;
+
+  // Merge pass result, flw_buf to flw_sched, valid with the done pulse
+  typedef struct packed {
+    erasure_t               erasure;     // span toward the detector
+    logic [AVG_LIMIT_W-1:0] rejected;    // rows kept out by the sign check
+  } merge_result_t;
 
   // verilog_format: on
 endpackage
