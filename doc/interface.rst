@@ -744,6 +744,146 @@ write acts in the cycle of its access phase.
        predictors, and ``TRAIN_CTRL``, ``TRAIN_PASSES`` and
        ``TRAIN_SKIPPED`` their reset values.
 
+Multi-read averaging
+--------------------
+
+Multi-read averaging recovers a sector that fails when read once. Firmware
+reads the sector again on later revolutions, and the channel sums the
+equalized samples of the good reads and decodes each read from the average,
+so that noise that differs from read to read falls while the written signal
+stays. Noise fixed at write time (transition jitter and shift) is the same in
+every read and is not reduced. With a share ``a`` of the noise power
+independent from read to read, N reads gain at most
+``-10 log10(a / N + 1 - a)`` dB, and every read must still acquire gain,
+timing and the sync marks on its own.
+
+Firmware opens a session by writing the sector's LBA to ``AVG_LBA_LO`` and
+``AVG_LBA_HI`` and setting ``AVG_CTRL.EN``. A sector announced (``i_frag_cont``
+low) while ``EN`` is set and whose descriptor LBA equals ``AVG_LBA`` is an
+averaged read, and every other sector is read as before. An averaged read
+keeps the ``EN``, ``SIGN_LIMIT`` and pending ``CLEAR`` of its announcement
+cycle for all of its processing, and its continuation fragments belong to it.
+
+The session keeps the sum in the arrays of slot 2, the accumulator. It takes
+them in the first cycle after ``EN`` is set in which the sequence queue is
+empty (``STATUS`` queue depth zero) and holds them until ``EN`` is
+cleared and every averaged read announced with the accumulator held has
+posted its outcome. ``AVG_STATUS.HELD`` shows it. While the accumulator is
+held, the sectors share the other two slots, so a forced release (see Forced
+release) falls due when a newer sector is captured into the last free of
+those two, and at most two finished sectors can wait for delivery under a
+stalled stream. Averaging is meant for a sector read alone, with the gate
+raised for it and firmware idle on the stream. An averaged read announced
+before the accumulator is held, for example when ``EN`` is set while
+sectors are streamed, is read as a single read with outcome ``NO_ACC``.
+
+An averaged read is captured exactly as a single read. Its samples do not
+adapt the equalizer or the target while it is captured. Once its data field
+has ended and its postamble check is done, it is merged into the sum only
+when it has a complete data field, no ``cycle_slip``, no ``itr_error``, the
+equalizer and target set of the session's first merged read, the accumulator
+held at its announcement, ``READS`` below 31, and a merge that can start
+before the last-pass row. Otherwise it is decoded from its own samples as a
+single read, and ``AVG_STATUS.OUTCOME`` gives the first check that failed in
+the order of the scheduler section (section 7.3). The merge adds each row of
+the read to the stored sum, except rows touched by its erasure span and rows
+whose signs disagree with the sum in more than ``SIGN_LIMIT`` places, and
+the read is then decoded from the average of each row (buffer section 4).
+A merge takes at most 2,400 cycles and precedes the read's first detector
+pass, so a merged read is delivered up to that much later than a single
+read would be.
+
+Every averaged read is delivered once, in order, as any sector. Its packet
+has the same format and its status word the same fields. The payload and the
+status come from decoding the average for a merged read and from the read's
+own samples otherwise. The flags (``sm1_missed``, ``cycle_slip``, ``ta``,
+``itr_error``, ``split`` and the others) are those of this read. The
+erasure span of a merged read is the part of its own span that lies in rows
+that no merged read has added since the last clear (buffer section 4.4), so
+a span shrinks as later reads fill its rows, and it is empty once each of
+its rows has been added once. An averaged read is never trained on and
+counts in neither ``TRAIN_PASSES`` nor ``TRAIN_SKIPPED``.
+
+``AVG_CTRL.CLEAR`` empties the sum before the next averaged read. Clearing
+``EN`` ends the session. Neither touches an averaged read already announced,
+which completes under the sum and settings it began with. A block reset ends
+the session and empties the sum.
+
+While a session is open, the release row of the zone must lie at least the
+rows of a detector pass (2,420 cycles, 38 rows at 1.6 Gb/s and 67 rows at
+2.8 Gb/s) past its last-pass row, as the reset values do, because a merge is
+never stopped and ends before the release row only under this rule.
+
+Events that meet an averaged read are resolved as the table below gives. A
+write acts in the cycle of its access phase.
+
+.. list-table:: Averaging events
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events
+     - Outcome
+   * - ``EN`` cleared while an averaged read is announced, captured or
+       merging
+     - The read completes as it began. It is merged when its checks pass,
+       its outcome is posted, and the accumulator is freed in the cycle
+       after the posting. Sectors announced after the write are single reads
+       and post nothing.
+   * - ``EN`` set again before the accumulator has been freed
+     - The session goes on with its sum and ``READS``.
+   * - ``CLEAR`` written while an averaged read is announced, captured or
+       merging
+     - The read completes under the old sum. The sum is emptied after its
+       merge, or at the decision of the first averaged read announced after
+       the write, before that read's checks, and ``READS`` reads zero from
+       then on.
+   * - ``CLEAR`` written with no averaged read in process
+     - The sum is emptied at once. A read set up in the third cycle after
+       the access phase or later finds ``READS`` zero and ``CLEAR`` low.
+   * - A bank switch of the equalizer or target group between two averaged
+       reads, or an LMS update while a single read is captured between them
+     - With ``READS`` above zero, the second read and every later one is not
+       merged, with outcome ``EQ_SET``, until ``CLEAR`` or the end of the
+       session. With ``READS`` zero the second read starts a new record.
+   * - A bank switch of the predictor or limit group between averaged reads
+     - No effect on the merge. The next averaged read takes the new sets.
+   * - A bank switch in the cycle in which a merge starts
+     - The merge reads no bank register. The switch acts on the next sector
+       announced, as any switch at a boundary.
+   * - Read gate dropped inside the data field of an averaged read
+     - Not merged, outcome ``TRUNCATED``. Delivered as a status-only packet
+       as in Read gate dropped inside a data field.
+   * - Neither sync mark found in an averaged read
+     - Not merged, outcome ``NO_SYNC``, status-only packet with
+       ``no_sync``.
+   * - A servo wedge inside an averaged read
+     - The sector is split as any sector. It is merged when its checks pass,
+       and a resync mark found off its expected bit sets ``cycle_slip``, so
+       the read is not merged, outcome ``SLIP``. A one-bit slip that the
+       marks miss leaves the rows after it with signs that disagree with the
+       sum, and the sign check keeps them out.
+   * - An averaged read released by force before its merge
+     - Not merged, outcome ``LAST_PASS``, delivered as Forced release gives.
+   * - An averaged read released by force after its merge and before its
+       first decoder round
+     - Delivered as a failed status-only packet with ``forced``. Its
+       samples stay in the sum, and its outcome is ``MERGED``.
+   * - An averaged read followed by another sector in the same gate
+     - The merge and the first pass run while the next sector is captured.
+       The averaged read may reach the release row before its first decoder
+       round and is then delivered as above.
+   * - An averaged read with ``READS`` at 31
+     - Not merged, outcome ``READS_FULL``, decoded as a single read.
+   * - Reset during a merge
+     - The merge is dropped, the session ends, every count is cleared and
+       ``AVG_CTRL`` and ``AVG_STATUS`` take their reset values. An APB
+       access in the first cycle after reset finds the reset values.
+   * - An APB read of ``AVG_STATUS`` set up in the cycle that ends at the
+       edge of a change
+     - All fields as before the change. A read set up in the next cycle finds
+       all fields as after it, and ``IRQ_STATUS.AVG`` and the averaging
+       counters one cycle later (see Multi-read averaging in Registers).
+
 Reset
 =====
 
@@ -875,6 +1015,9 @@ The outcome of each error and special case is given below.
    * - Interpolator count differs from the phase advance
      - sticky ``STATUS.ITR_ERROR``, ``itr_error`` in the sector status,
        ``IRQ.ITR``
+   * - Averaged read that fails a check of the merge
+     - decoded as a single read, outcome in ``AVG_STATUS``, ``IRQ.AVG``
+       (see Multi-read averaging)
 
 Servo
 =====

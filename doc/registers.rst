@@ -84,12 +84,89 @@ write-back is not a bank switch, so it leaves ``BANK_SWITCH``,
 Software can read the trained set from ``PRED_ACTIVE``, store it per zone and
 load it back through ``PRED_SHADOW`` and a predictor bank switch.
 
+Multi-read averaging
+--------------------
+
+``AVG_CTRL`` opens and closes an averaging session and ``AVG_LBA_LO`` and
+``AVG_LBA_HI`` give the 48-bit LBA of the sector that it averages. A sector is
+an averaged read when it is announced while ``EN`` is set and its descriptor
+LBA equals ``AVG_LBA``. It takes ``EN``, ``SIGN_LIMIT``, ``AVG_LBA`` and a
+pending ``CLEAR`` as they are in its announcement cycle, so a write acts
+from the next averaged read announced after its access phase.
+
+Writing one to ``CLEAR`` requests that the sum be emptied before the next
+averaged read is merged. The bit reads one in every read set up from the
+cycle after the access phase of the write until the clear has been applied
+(scheduler, section 7.4), which is at least two cycles, and writing zero has
+no effect. ``SIGN_LIMIT``
+is the threshold of the sign check of the merge engine: a row of a read is
+rejected when more of its 256 new samples than ``SIGN_LIMIT`` disagree in
+sign with the stored sum.
+
+``AVG_STATUS`` is read only. ``HELD`` is set while the session holds the
+accumulator, and ``BUSY`` while a merge pass runs. ``READS`` counts the reads
+merged since the accumulator was taken or the last clear. ``REJECTED`` gives
+the rows rejected by the sign check in the last merged read, and ``OUTCOME``
+the outcome of the last averaged read, with the codes below.
+
+.. list-table:: Averaging outcomes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Outcome
+   * - 0
+     - ``NONE``
+     - no averaged read since reset
+   * - 1
+     - ``MERGED``
+     - merged into the sum and decoded from the average
+   * - 2
+     - ``NO_SYNC``
+     - not merged, neither sync mark found
+   * - 3
+     - ``SLIP``
+     - not merged, cycle slip at the postamble or a resync mark
+   * - 4
+     - ``ITR_ERROR``
+     - not merged, interpolator error
+   * - 5
+     - ``TRUNCATED``
+     - not merged, data field truncated or overrun
+   * - 6
+     - ``EQ_SET``
+     - not merged, equalizer or target set differs from the session's first
+       merged read
+   * - 7
+     - ``LAST_PASS``
+     - not merged, merge could not start before the last-pass row, or the
+       read was released by force before its merge
+   * - 8
+     - ``NO_ACC``
+     - not merged, accumulator not held when the read was announced
+   * - 9
+     - ``READS_FULL``
+     - not merged, ``READS`` at 31
+
+An outcome is posted once for every averaged read, at one edge, the posting
+edge. At that edge ``OUTCOME`` takes the new code, and for a merged read
+``READS`` and ``REJECTED`` take their new values and ``BUSY`` falls. A read of
+``AVG_STATUS`` whose setup phase is in the cycle that ends at the posting
+edge returns every field as before it, and a read set up in any later cycle
+returns every field as after it, so one read never mixes two cycles.
+``HELD``, ``BUSY`` and ``READS`` follow the same rule at the edges at which
+the accumulator is taken or freed, a merge starts and a clear is applied.
+``IRQ_STATUS.AVG`` is set and the counter of the outcome advances at the edge
+after the posting edge, so a read set up in the second cycle after the
+posting edge or later finds them updated.
+
 Statistics
 ----------
 
 The counters (``CNT_*``, ``DET_BUSY``, ``LDPC_BUSY``, ``ITER_TOTAL``,
-``CYCLES``, ``TRAIN_PASSES`` and ``TRAIN_SKIPPED``) are 32 bits wide and
-wrap. Writing one to bit 0 of ``STAT_CLEAR`` clears them, ``LAST_MSE``,
+``CYCLES``, ``TRAIN_PASSES``, ``TRAIN_SKIPPED``, ``CNT_AVG_MERGED`` and
+``CNT_AVG_UNMERGED``) are 32 bits wide and wrap. Writing one to bit 0 of ``STAT_CLEAR`` clears them, ``LAST_MSE``,
 ``LAST_ITERS`` and ``STATUS.ITR_ERROR`` at once, so that a read set up in the
 cycle after the access phase of the write already returns zero. The sector counters, ``LAST_ITERS`` and ``ITER_TOTAL`` include a
 delivered packet in a read set up in the third cycle after the edge at which its
@@ -115,6 +192,12 @@ cleared, and one in a later cycle is counted. ``TRAIN_PASSES`` and
 ``TRAIN_SKIPPED`` include an event in a read set up in the second cycle after
 it, or later. ``DET_BUSY`` counts the cycles of training passes as well as
 those of detector passes.
+
+The event of an averaged read is the edge after its posting edge.
+``CNT_AVG_MERGED`` counts the reads posted as merged and ``CNT_AVG_UNMERGED``
+those posted with any other outcome. An event at the edge that ends the access
+phase of the ``STAT_CLEAR`` write or before it is cleared, one at a later edge
+is counted, and a read set up in the cycle after the event returns it.
 
 ``CYCLES``, ``DET_BUSY`` and ``LDPC_BUSY`` measure the occupancy of the
 detector and the decoder. They advance only while ``STAT_CTRL.COUNT`` is set,
@@ -181,6 +264,9 @@ is high while any bit that is set in ``IRQ_STATUS`` is also set in
    * - 10
      - ``BANK``
      - a bank copied to its active set
+   * - 11
+     - ``AVG``
+     - the outcome of an averaged read posted
 
 Register map
 ------------
@@ -228,7 +314,7 @@ The map is given below. Reset values are hexadecimal.
      - 00000000
      - 0 ``DONE``, 1 ``FAILED``, 2 ``NO_SYNC``, 3 ``OVERRUN``, 4 ``LOST``,
        5 ``WRITE``, 6 ``ITR``, 7 ``SERVO``, 8 ``TA``, 9 ``FORCED``,
-       10 ``BANK``
+       10 ``BANK``, 11 ``AVG``
    * - 018
      - ``STATUS``
      - RO
@@ -346,6 +432,28 @@ The map is given below. Reset values are hexadecimal.
      - RO
      - 001E0A03
      - active limits
+   * - 1D0
+     - ``AVG_CTRL``
+     - RW
+     - 00004000
+     - 0 ``EN`` (session open), 1 ``CLEAR`` (write one to request, reads one
+       while pending), 15:8 ``SIGN_LIMIT``
+   * - 1D4
+     - ``AVG_LBA_LO``
+     - RW
+     - 00000000
+     - LBA bits 31:0 of the averaged sector
+   * - 1D8
+     - ``AVG_LBA_HI``
+     - RW
+     - 00000000
+     - 15:0 LBA bits 47:32
+   * - 1DC
+     - ``AVG_STATUS``
+     - RO
+     - 00000000
+     - 0 ``HELD``, 1 ``BUSY``, 8:4 ``READS``, 23:16 ``REJECTED``,
+       27:24 ``OUTCOME``
    * - 200
      - ``CNT_CLEAN``
      - RO
@@ -407,7 +515,8 @@ The map is given below. Reset values are hexadecimal.
      - WO
      - 00000000
      - writing one to bit 0 clears the counters at 200 to 228, ``CYCLES``,
-       ``TRAIN_PASSES``, ``TRAIN_SKIPPED`` and ``STATUS.ITR_ERROR``
+       ``TRAIN_PASSES``, ``TRAIN_SKIPPED``, ``CNT_AVG_MERGED``,
+       ``CNT_AVG_UNMERGED`` and ``STATUS.ITR_ERROR``
    * - 230
      - ``STAT_CTRL``
      - RW
@@ -439,6 +548,16 @@ The map is given below. Reset values are hexadecimal.
      - RO
      - 00000000
      - sectors written with code ``OK``
+   * - 248
+     - ``CNT_AVG_MERGED``
+     - RO
+     - 00000000
+     - averaged reads merged
+   * - 24C
+     - ``CNT_AVG_UNMERGED``
+     - RO
+     - 00000000
+     - averaged reads not merged, any reason
    * - 300
      - ``SERVO_CFG``
      - RW

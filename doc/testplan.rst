@@ -897,6 +897,83 @@ The tests below are registered in ``dv/top/tests_train_model.mk``.
        load. The sector after each reset is trained from the reset
        predictors and written back as the model gives.
 
+Averaging tests
+===============
+
+The tests below are registered in ``dv/top/tests_avg.mk``. They write each
+sector once and read it several times through the plant, which keeps the
+written data, jitter and transition shift of the track and draws new
+electronic noise, phase and frequency offsets and pops for every read. The
+bench feeds the samples that each read captures (logged at the ports of
+flw_buf by a probe) to the C model's merge (``flw_avg_merge``), and requires
+the samples read by the detector, the new erasure span in the status word,
+``AVG_STATUS`` and the averaging counters to equal the model's. The packet
+of every read is checked against the model's decode of the model's average.
+Unless a test says otherwise, ``SIGN_LIMIT`` is at its reset value of 64,
+``CTRL.LMS_EN`` is clear, and firmware opens the session with the stream
+idle.
+
+.. list-table:: Averaging tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_avg_session``
+     - Eight sectors, each read four times in a session of its own at an SNR
+       at which a single read fails about half the time. Every read must be
+       merged with ``READS`` 1 to 4 and match the model. The bench reports
+       the sectors decoded after one and after four reads, and the share
+       after four reads must be at least the share after one.
+   * - ``top_avg_pop``
+     - Three reads with ``CTRL.TA_EN`` set, a pop whose span covers rows 60
+       to 62 in the first read and rows 61 to 64 in the second, and no pop
+       in the third. The first read reports its span whole, the second only
+       the part of its span in rows 61 and 62, which no read has added, and
+       the third none. Row 60 must hold the second read's samples alone and
+       rows 63 and 64 the first read's alone after the second merge.
+   * - ``top_avg_reasons``
+     - One session per outcome: no sync mark (2), a cycle slip at the
+       postamble (3), an interpolator error forced by a zone write under
+       the gate (4), a gate dropped in the data field (5), a target bank
+       switch between reads (6), a read behind a capture that keeps it past
+       the last-pass row (7), a read announced before the accumulator is
+       held (8), and 32 reads (9 on the last). Each read must post the
+       expected outcome and ``IRQ.AVG``, be decoded as a single read, and
+       leave the sum, ``READS`` and ``REJECTED`` unchanged.
+   * - ``top_avg_split_slip``
+     - A split sector read three times with a one-bit slip forced into the
+       first fragment of the third read. Either the resync mark flags the
+       slip (outcome 3) or the sign check rejects the shifted rows, and in
+       both cases no shifted row enters the sum.
+   * - ``top_avg_midstream``
+     - ``EN`` set while sectors stream behind a hard sector. No sector
+       overruns, the accumulator is taken only once the queue is empty,
+       averaged reads before that post ``NO_ACC``, and every sector is
+       delivered once and in order.
+   * - ``top_avg_next``
+     - An averaged read followed by a normal sector in the same gate, and a
+       second case in which the averaged read's merge ends in the cycle
+       before the release row of the following capture. No merge may run at
+       the release row, and a read released after its merge is delivered as
+       a failed status-only packet with ``forced`` while ``READS`` counts
+       it.
+   * - ``top_avg_bank``
+     - An equalizer bank switch between the first and second reads, and in
+       another session between the second and third. The switch after the
+       first merged read makes every later read post ``EQ_SET``, and a
+       switch before any merged read does not. A predictor bank switch in
+       the cycle of a merge start changes nothing in the merge.
+   * - ``top_avg_ctrl``
+     - ``EN`` cleared and ``CLEAR`` written in each phase of an averaged read
+       (announced, captured, waiting for its merge, merging). The read must
+       complete as it began, and the clear must apply as the Averaging
+       events table gives.
+   * - ``top_avg_reset``
+     - Reset during a merge, then an APB read of ``AVG_STATUS`` and
+       ``AVG_CTRL`` in the first cycle after reset, which must return the
+       reset values, and a new session that starts from an empty sum.
+
 Code coverage
 =============
 
@@ -1078,6 +1155,32 @@ cover task of the proofs.
        and write gates rising at the next edge, during a read
      - ``top_case_reset_ports``
      - ``reset_end_setup_then_gates``
+   * - Every averaging outcome from 1 to 9 posted
+     - ``top_avg_reasons``, ``top_avg_session``
+     - ``avg_outcome_merged``, ``avg_outcome_no_sync``, ``avg_outcome_slip``,
+       ``avg_outcome_itr_error``, ``avg_outcome_truncated``,
+       ``avg_outcome_eq_set``, ``avg_outcome_last_pass``,
+       ``avg_outcome_no_acc``, ``avg_outcome_reads_full``
+   * - A row rejected by the sign check, and a span that shrinks and one that
+       becomes empty
+     - ``top_avg_split_slip``, ``top_avg_pop``
+     - ``avg_row_rejected``, ``avg_span_shrunk``, ``avg_span_emptied``
+   * - The accumulator taken after the queue empties, and freed after a read
+       announced before ``EN`` was cleared
+     - ``top_avg_midstream``, ``top_avg_ctrl``
+     - ``avg_take_after_queue``, ``avg_free_after_read``
+   * - ``CLEAR`` written while a merge runs, and carried by a read announced
+       with it pending
+     - ``top_avg_ctrl``
+     - ``avg_clear_in_merge``, ``avg_clear_carried``
+   * - A merged read released by force before its first decoder round, and a
+       merge that ends in the cycle before the release row
+     - ``top_avg_next``
+     - ``avg_forced_after_merge``, ``avg_merge_end_before_release``
+   * - A bank switch in the cycle of a merge start, and an ``AVG_STATUS`` read
+       set up in the cycle that ends at a posting edge
+     - ``top_avg_bank``, ``top_avg_ctrl``
+     - ``avg_bank_at_merge_start``, ``avg_status_read_at_post``
 
 Formal proofs
 =============

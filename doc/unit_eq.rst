@@ -46,6 +46,7 @@ Port                 Dir   Type                         Description
 ``i_lms_en``         in    logic                        ``CTRL.LMS_EN``
 ``i_cfg``            in    ``eq_cfg_t``                 ``EQ_CFG`` fields
 ``i_hold``           in    logic                        hold of the loops (wedge or TA), ADC time
+``i_avg_hold``       in    logic                        an averaged read is captured, from flw_sched
 ``i_data_mark``      in    ``data_mark_t``              data-field mark from flw_sync
 ``o_word``           out   ``eq_word_t``                equalized word toward flw_sync
 ``o_feedback``       out   ``timing_feedback_t``        full-precision samples and ideal values
@@ -58,6 +59,7 @@ Port                 Dir   Type                         Description
 ``o_mse``            out   [31:0]                       squared-error sum of the last data field
 ``o_mse_valid``      out   logic                        one-cycle strobe, data field ended
 ``o_target_snap``    out   ``target_t``                 target of the word that ended the data field
+``o_set_changed``    out   logic                        the active taps or target changed, one cycle
 ==================== ===== ============================ =========================================
 
 Every output is driven from a flop.
@@ -215,7 +217,16 @@ that edge, all of the following hold:
   known at that point;
 * ``i_lms_en`` is high;
 * ``i_hold`` is low at that edge and at each of the 64 edges before it
-  (``HOLD_TAIL``).
+  (``HOLD_TAIL``);
+* ``i_avg_hold`` is low at that edge.
+
+``i_avg_hold`` is high from the cycle after the announcement of an averaged
+read through its ``DATA_END`` or ``NO_DATA`` event (scheduler, section 7.1).
+Every data mark of the read's words comes after its announcement and before
+that event, so no update is decided from its samples, and the coefficients
+stay as they were at its data start while its samples pass. Updates decided
+in the previous sector's data field before the hold rose are still applied.
+The hold needs no tail, because it is already in the time of the marks.
 
 ``i_hold`` is in the time of the ADC port and covers the wedge hold and the TA
 flag with its guard. A sample reaches this decision about 35 cycles after it
@@ -242,6 +253,18 @@ previous sector's last samples are still equalized with the old set. A word
 sampled at the load edge or later uses the loaded values. Every update computed from a word sampled
 before a load edge, of either group, is discarded, so the adapted values never
 leak into the loaded set and adaptation continues from the loaded values.
+
+6.6 Change pulse
+----------------
+
+``o_set_changed`` is high for one cycle after every edge at which a load of
+either group is made (section 6.5) or an update is applied to a tap or to the
+target (section 6.3), whether or not a coefficient of ``o_taps`` or
+``o_target`` moves, so it is high in the cycle in which the accumulators
+first hold the new state. With ``CTRL.LMS_EN`` set, every data field read
+outside an averaged read therefore gives pulses. flw_sched
+uses it to tell whether two averaged reads met the same equalizer and target
+set (scheduler, section 7.6). Reset gives no pulse.
 
 7. Data-field statistics
 ========================

@@ -17,6 +17,11 @@ when it reaches a limit of its snapshot. The detector and the decoder each
 serve the oldest sector that is ready for them, so two sectors can be in
 process at once. Delivery follows the queue order exactly.
 
+While a multi-read averaging session is open, flw_sched also holds the
+accumulator (slot 2) for the session, decides for each averaged read whether
+it is merged into the sum, and starts the merge pass of the merge engine in
+flw_buf before the read's first detector pass (section 7).
+
 While predictor training is enabled, a sector that the decoder finishes with
 zero syndrome can be given one training pass on the detector before its
 sample array is freed (section 6). The training pass reads the sector's
@@ -67,6 +72,16 @@ Port                   Dir   Type                         Description
 ``o_train_skip``       out   logic                        a training candidate was skipped, one cycle
 ``o_queue_depth``      out   [3:0]                        sectors in the queue
 ``o_busy``             out   logic                        the queue is not empty
+``i_avg_cfg``          in    ``avg_cfg_t``                ``AVG_CTRL`` and ``AVG_LBA``, ``clear`` one cycle
+``o_avg_status``       out   ``avg_status_t``             ``AVG_STATUS`` fields and ``AVG_CTRL.CLEAR``
+``o_avg_post``         out   logic                        outcome of an averaged read posted, one cycle
+``o_merge_start``      out   logic                        start a merge pass, one cycle
+``o_merge_cmd``        out   ``merge_cmd_t``              merge command
+``o_merge_clear``      out   logic                        empty the per-row counts, one cycle
+``i_merge_done``       in    logic                        merge pass done, the acknowledgement
+``i_merge_result``     in    ``merge_result_t``           new erasure span and rows rejected
+``o_avg_hold``         out   logic                        hold equalizer and target adaptation
+``i_eq_changed``       in    logic                        the active equalizer or target set changed
 ====================== ===== ============================ ===========================================
 
 All outputs are driven from flops except ``o_array_free`` and
@@ -93,6 +108,7 @@ State          Meaning
 ``ANNOUNCED``  announced, data field not started
 ``CAPTURE``    owns a sample array that flw_sync fills
 ``WAIT_DET``   owns a sample array, waiting for the detector
+``MERGE``      merge pass running on an averaged read
 ``DET``        detector pass running
 ``TRAIN``      training pass running
 ``WAIT_LDPC``  waiting for the decoder
@@ -102,7 +118,8 @@ State          Meaning
 ============== ===================================================================
 
 ``DATA_START`` moves the capture entry to ``CAPTURE`` and gives it the free
-sample array of the lowest slot number. ``DATA_END`` copies the flags, the
+sample array of the lowest slot number. While the accumulator is held, slot 2
+is never free, so sectors take slot 0 or 1. ``DATA_END`` copies the flags, the
 erasure span and the target into the entry and moves it to ``WAIT_DET``.
 ``NO_DATA`` copies the flags, frees the sample array if one was taken, and
 moves the entry to ``DONE`` as a status-only sector.
@@ -111,7 +128,8 @@ moves the entry to ``DONE`` as a status-only sector.
 ----------
 
 The sample array of a sector is owned by flw_sync during capture, by the
-detector during a pass or a training pass and by flw_sched in between. It is
+detector during a pass or a training pass, by the merge engine during a merge
+pass and by flw_sched in between. It is
 freed when the sector is finished, when a pass ends that used up the pass
 limit, or by a forced release. A sector that is given a training pass keeps
 it until the training pass ends. The LLR array is taken at the start of the
@@ -168,7 +186,8 @@ formatter. A younger finished sector waits.
 
 The release candidate is the oldest sector that owns a sample array and is not
 in ``CAPTURE``. The pressure condition holds when no sample array is free and
-``i_filling`` is high. Under pressure the rows ``i_fill_rows`` act on the
+``i_filling`` is high. While the accumulator is held, only the sample arrays
+of slots 0 and 1 count, so the condition holds when both are owned. Under pressure the rows ``i_fill_rows`` act on the
 candidate as follows:
 
 * at or past ``i_last_pass_row`` the candidate starts no detector pass;
@@ -188,6 +207,12 @@ Candidate state Release
 
 A candidate in ``TRAIN`` is not released. Its training pass is stopped by
 the pressure condition (section 6.3) and frees the sample array when it ends.
+A candidate in ``MERGE`` is not released while its merge runs, because the
+merge cannot be stopped. With the release row at least a detector pass's rows
+past the last-pass row, as the interface requires during a session, the
+merge has ended before the release row (section 7.5). Should it still run
+there, the release is made in the cycle after ``i_merge_done``, as for a
+candidate in ``WAIT_DET`` with no round.
 
 A stopped pass has rewritten only part of the LLR array, which then holds
 detector values in some windows and the last decoder decisions in the others.
@@ -441,7 +466,182 @@ Test                            Setting and requirement
 ``sched_train_reset``           reset in mid-traffic with training passes running
 =============================== =====================================================================
 
-7. Status
+7. Multi-read averaging
+=======================
+
+7.1 Averaged reads
+------------------
+
+A sector is an averaged read when it is announced (not a continuation) while
+``i_avg_cfg.en`` is high and its descriptor LBA equals ``i_avg_cfg.lba``. Its
+entry records this together with ``sign_limit``, whether the accumulator was
+held, and whether a clear was pending (section 7.4), all from the
+announcement cycle, and it keeps them whatever the registers do later.
+Continuation fragments belong to their sector. Every other sector is
+processed exactly as sections 3 to 6 give.
+
+``o_avg_hold`` is high from the cycle after the announcement of an averaged
+read through the cycle of its ``DATA_END`` or ``NO_DATA`` event, so that the
+equalizer does not adapt on its samples (equalizer section 6.4).
+
+7.2 Accumulator
+---------------
+
+The session takes the accumulator, both arrays of slot 2, in the first cycle
+after ``en`` is seen high in which the queue is empty and both arrays of slot
+2 are free. The owners of slot 2 become ``SAMPLE_ACC`` and ``LLR_ACC``, the
+per-row counts are cleared with ``o_merge_clear``, and ``reads`` and
+``rejected`` become zero. Taking the accumulator also applies a pending
+clear. The session holds the accumulator until ``en`` is low and no averaged
+read that was announced with the accumulator held is still before the
+posting of its outcome. In the next
+cycle both arrays of slot 2 are freed. When ``en`` is set again before that
+cycle, the session goes on with its sum. ``o_avg_status.held`` is high while
+the accumulator is held.
+
+While the accumulator is held, only the arrays of slots 0 and 1 are free or
+taken for the sectors, for the pressure condition of section 5.1 and for the
+LLR rule of section 5.2. The accumulator is never owned by a sector, and a
+sector is never given slot 2 while it is held. A session opened while sectors
+are in process therefore waits for the queue to empty, and an averaged read
+announced before the accumulator is held is not merged (reason 8 below).
+
+7.3 Merge decision
+------------------
+
+Each averaged read gets exactly one decision, in queue order among the
+averaged reads. The decision is taken in the first cycle in which the read's
+``DATA_END`` or ``NO_DATA`` event has been seen, no older averaged read waits
+for its decision, and no merge pass runs. The read is merged only when every
+check in the table below passes. The checks are made in the order of the
+table, and the first that fails gives the outcome.
+
+========= ================ ========================================================================
+Outcome   Name             Check failed
+========= ================ ========================================================================
+8         ``NO_ACC``       the accumulator was not held when the read was announced
+2         ``NO_SYNC``      no data field, ``no_sync`` set
+5         ``TRUNCATED``    no complete data field for any other reason (truncated, overrun)
+3         ``SLIP``         ``cycle_slip`` set, by the postamble or by a resync mark
+4         ``ITR_ERROR``    ``itr_error`` set
+6         ``EQ_SET``       the equalizer or target set differs from the session's record (7.6)
+9         ``READS_FULL``   ``reads`` is 31
+7         ``LAST_PASS``    the read is the release candidate, the pressure condition holds and
+                           ``i_fill_rows`` is at or past ``i_last_pass_row``
+========= ================ ========================================================================
+
+A read that is not merged is processed as a single read with its own samples
+and erasure span, and its outcome is posted in the cycle after the decision.
+A read that is released by force before its decision (section 5.1) is not
+merged with outcome 7. A merged read starts its merge pass in the cycle after
+the decision. Its outcome, 1 (``MERGED``), is posted in the cycle after
+``i_merge_done``, together with ``reads`` incremented and ``rejected`` taken
+from ``i_merge_result``.
+
+Posting sets ``o_avg_status.outcome`` and gives ``o_avg_post`` for one cycle,
+and all fields that change with it change at one edge.
+
+7.4 Clear
+---------
+
+A cycle with ``i_avg_cfg.clear`` high makes a clear pending, and
+``o_avg_status.clear_pending`` is high from the next cycle until the clear is
+applied. An averaged read announced while a clear is pending takes it into
+its entry. The clear is applied in the first cycle in which it is pending and
+either no averaged read is between its announcement and the posting of its
+outcome, or the read that took it reaches its decision, in which case it is
+applied in the decision cycle before the checks. Applying a clear gives ``o_merge_clear``,
+sets ``reads`` to zero, resets the record of section 7.6 and ends the pending
+state. ``rejected`` and ``outcome`` keep their values. A clear never falls in
+a merge pass, because a read that is merging has had its decision and a read
+that took the clear waits for the merge to end.
+
+A clear written while an averaged read is announced, captured or merging
+therefore does not touch that read, which completes under the sum it began
+with, and empties the sum before the decision of the next averaged read. A
+clear that is pending when the accumulator is freed is dropped.
+
+7.5 Merge pass
+--------------
+
+In the cycle of ``o_merge_start`` the entry moves to ``MERGE``, and the
+owners become ``SAMPLE_MERGE`` for its sample array and ``SAMPLE_ACC_MERGE``
+and ``LLR_ACC_MERGE`` for slot 2. The command carries the erasure span of the
+entry and the ``sign_limit`` of its announcement. In the cycle after
+``i_merge_done`` the owners return to ``SAMPLE_SCHED``, ``SAMPLE_ACC`` and
+``LLR_ACC``, the entry's erasure span is replaced by ``i_merge_result``, and
+the entry moves to ``WAIT_DET``. An averaged read starts no detector pass
+before its decision and, when merged, before its merge has ended. The merge
+takes no LLR array and reads no bank register, so a bank switch in the cycle
+of a merge start acts on the next sector only.
+
+A merge pass is never stopped, by pressure, by a clear, by ``en`` falling or
+by the registers, because it rewrites the sum in place. The check of the last-
+pass row keeps it from starting on a release candidate past that row, and the
+pass (at most 2,400 cycles) is no longer than a detector pass, so the release
+rows that let a started pass end also let a merge end.
+
+A merged read is then decoded as any sector, with the averaged samples and
+the new span. A merged read released by force after its merge and before its
+first decoder round is delivered as section 5.1 gives (a failed status-only
+sector), and its samples stay in the sum. An averaged read, merged or not, is
+never a training candidate. It is neither given a training pass nor skipped,
+and it counts in neither ``o_train_pass`` nor ``o_train_skip``.
+
+7.6 Equalizer and target record
+-------------------------------
+
+A sticky bit is set by every cycle with ``i_eq_changed`` high, which flw_eq
+gives for a bank switch of the equalizer or target group and for every LMS
+update of a tap or of the target. In the cycle of the ``DATA_START`` event of
+an averaged read the bit is copied into its entry and cleared (a set bit and
+an ``i_eq_changed`` in the same cycle leave the bit set for the next read).
+The copy is made at the data start rather than at the announcement, because
+the load of a bank switch at the read's own boundary reaches the equalizer 26
+cycles after the announcement. A read with no data start copies nothing and
+carries a clear bit.
+
+At each decision the record is updated before the check of outcome 6. With
+``reads`` zero the chain bit is cleared, and the read, if it passes every
+check, becomes the record. With ``reads`` above zero the chain bit takes the
+OR of itself and the entry's bit, and a read with the chain bit set fails
+check 6. The chain bit is updated by every decision with ``reads`` above
+zero, including those of reads that fail another check, so a change is never
+lost behind a read that was not merged. A clear and the end of the session
+reset the record.
+
+7.7 Status
+----------
+
+``o_avg_status`` carries the fields below.
+
+================= ====== =============================================================
+Field             Bits   Meaning
+================= ====== =============================================================
+``held``          1      the accumulator is held
+``busy``          1      a merge pass runs, from the cycle after ``o_merge_start``
+                         through the cycle of ``i_merge_done``
+``reads``         5      reads merged since the accumulator was taken or the last clear
+``rejected``      8      rows rejected by the sign check in the last merged read
+``outcome``       4      outcome of the last averaged read posted, 0 before the first
+``clear_pending`` 1      a clear is pending
+================= ====== =============================================================
+
+7.8 Unit bench
+--------------
+
+The unit bench answers merge passes with a stand-in that takes between 2,304
+and ``MERGE_MAX_CYCLES`` cycles and returns the C model's new span. It checks
+that the accumulator is taken only with the queue empty, that every averaged
+read gets exactly one outcome, in queue order, with the reason of the first
+failing check, that a merge starts only on a read that passed every check and
+before its first detector pass, that no merge runs at the release row, that
+clears are applied as section 7.4 gives, that the record follows section 7.6,
+and that no averaged read is trained on. ``sched_avg_random`` draws sessions,
+clears, LBA matches, event flags and ``i_eq_changed`` pulses at random over
+back-to-back traffic with pressure.
+
+8. Status
 =========
 
 The status word of each sector is assembled from the entry as listed below.
@@ -461,7 +661,10 @@ event flags         flw_sync, ``forced`` and ``lost_before`` from flw_sched
 ``changed``         ``changed`` of the last round, saturated at 255
 =================== =====================================================================
 
-8. Properties
+The erasure span of a merged read is the span of ``i_merge_result`` (section
+7.5), and that of every other sector the span of flw_sync.
+
+9. Properties
 =============
 
 The properties below are asserted in the RTL, each as a concurrent assertion
@@ -490,6 +693,17 @@ and as an immediate assertion of the same expression for the formal proof.
   acknowledged.
 * A training pass is stopped only under the pressure condition, and at most
   once.
+* No merge pass runs when the release row is reached under pressure, while
+  ``i_release_row`` lies at least 67 rows past ``i_last_pass_row``, the rows
+  of a detector pass at the fastest zone rate.
+* Slot 2 is never owned by a sector while the accumulator is held, and the
+  ``ACC`` owners appear only while it is held.
+* A merge starts only on an averaged read in ``WAIT_DET`` that passed every
+  check of section 7.3, with the accumulator held, and never while a pass
+  runs or a clear is applied.
+* ``reads`` lies in 0 to 31 and rises only with a merged outcome.
+* Every averaged read is posted exactly once, and none is given a training
+  pass.
 
 ``make formal-sched8`` proves these properties, with the handshake and release
 assertions of the unit and the delivery, handover, release and training
@@ -511,9 +725,12 @@ reaches a delivery finished by force in 12 cycles, and a delivery after a
 training pass and a training pass stopped by pressure in 13 cycles
 (``make formal-sched_cover`` and ``make formal-sched8_cover``).
 
-9. Reset
-========
+10. Reset
+=========
 
-Reset empties the queue, frees every array and clears the lost flag. A
+Reset empties the queue, frees every array and clears the lost flag. It ends
+the session, drops a pending clear, the record and the sticky bit, sets every
+field of ``o_avg_status`` to zero and drops a merge pass in progress without
+its acknowledgement (the merge engine clears its counts). A
 training pass in progress is dropped without its acknowledgement. No start
 pulse is given in the cycle after reset is released.

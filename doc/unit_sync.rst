@@ -191,6 +191,10 @@ The 16 decisions that follow data bit 36,863 are compared with the postamble
 missing. When the delayed gate falls before the 16 bits have arrived,
 ``cycle_slip`` is also set.
 
+``cycle_slip`` keeps an averaged read out of the sum (scheduler, section
+7.3), whether the postamble or a resync mark found off its expected bit set
+it.
+
 4.5 Erasure span
 ----------------
 
