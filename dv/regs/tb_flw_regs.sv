@@ -61,6 +61,12 @@ module tb_flw_regs;
   logic                            servo_valid = 1'b0;
   servo_result_t                   servo = '0;
 
+  avg_cfg_t                        avg_cfg;
+  avg_status_t                     avg_status = '0;
+  logic                            avg_post = 1'b0;
+  int                              avg_clears = 0;
+  int                              avg_pending_cycles = 0;
+
   int                              failures = 0;
   int unsigned                     cycles = 0;
 
@@ -136,6 +142,9 @@ module tb_flw_regs;
       .i_train_set     (train_set),
       .i_train_pass    (train_pass),
       .i_train_skip    (train_skip),
+      .o_avg_cfg       (avg_cfg),
+      .i_avg_status    (avg_status),
+      .i_avg_post      (avg_post),
       .i_deliver_valid (deliver_valid),
       .i_deliver_status(deliver_status),
       .i_wst_valid     (wst_valid),
@@ -154,6 +163,24 @@ module tb_flw_regs;
       .i_write_busy    (1'b0),
       .i_queue_depth   (4'd0)
   );
+
+  // Scheduler stand-in for CLEAR: pending from the cycle after the request
+  // for avg_pending_cycles cycles, then applied
+  int avg_pending_left = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      avg_pending_left = 0;
+    end else begin
+      if (avg_pending_left > 0) avg_pending_left--;
+      if (avg_cfg.clear) begin
+        avg_clears++;
+        avg_pending_left = avg_pending_cycles;
+      end
+    end
+    #0.1;
+    avg_status.clear_pending = (avg_pending_left > 0);
+  end
 
   // ===========================================================================
   // APB host
@@ -244,6 +271,214 @@ module tb_flw_regs;
   endfunction
 
   // ===========================================================================
+  // Multi-read averaging
+  // ===========================================================================
+
+  function automatic logic [31:0] avg_status_word(input avg_status_t status);
+    return {4'd0, status.outcome, status.rejected, 7'd0, status.reads, 2'd0, status.busy,
+            status.held};
+  endfunction
+
+  // Scheduler status flops change at the edge after the current cycle
+  task automatic avg_change_at_edge(input avg_status_t next);
+    @(posedge clk);
+    #0.2;
+    avg_status.held     = next.held;
+    avg_status.busy     = next.busy;
+    avg_status.reads    = next.reads;
+    avg_status.rejected = next.rejected;
+    avg_status.outcome  = next.outcome;
+  endtask
+
+  // Setup phase of a read driven now, in the cycle that ends at the next edge
+  task automatic start_read(input logic [11:0] addr);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pstrb   = 4'h0;
+  endtask
+
+  task automatic finish_read(output logic [31:0] rdata);
+    @(negedge clk);
+    penable = 1'b1;
+    check(pready, "no ready in the access phase");
+    rdata = prdata;
+    @(posedge clk);
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // One posting: status at the edge ending this cycle, post in the next
+  task automatic avg_post_outcome(input avg_outcome_e outcome, input logic [4:0] reads,
+                                  input logic [7:0] rejected);
+    avg_status_t next;
+    next          = avg_status;
+    next.outcome  = outcome;
+    next.reads    = reads;
+    next.rejected = rejected;
+    next.busy     = 1'b0;
+    avg_change_at_edge(next);
+    avg_post = 1'b1;
+    @(posedge clk);
+    #0.2;
+    avg_post = 1'b0;
+  endtask
+
+  task automatic avg_checks();
+    logic [31:0] rdata;
+    avg_status_t random_status;
+    bit          pending;
+
+    // Settings and their masks
+    write_reg(12'h1D0, 32'hFFFF_FFFD);
+    expect_reg(12'h1D0, 32'h0000_FF01);
+    check(avg_cfg.en && (avg_cfg.sign_limit == 8'hFF), "AVG_CTRL fields reach the scheduler");
+    write_reg(12'h1D0, 32'h0000_2100, 4'h2);
+    expect_reg(12'h1D0, 32'h0000_2101);
+    write_reg(12'h1D4, 32'h89AB_CDEF);
+    write_reg(12'h1D8, 32'hFFFF_4567);
+    expect_reg(12'h1D4, 32'h89AB_CDEF);
+    expect_reg(12'h1D8, 32'h0000_4567);
+    check(avg_cfg.lba == 48'h4567_89AB_CDEF, "AVG_LBA reaches the scheduler");
+    write_reg(12'h1DC, 32'hFFFF_FFFF);
+    expect_reg(12'h1DC, 32'h0000_0000);
+    check(avg_clears == 0, "clear request without a write of CLEAR");
+
+    // CLEAR: one request, read as one from the cycle after the access phase
+    // until the scheduler applies it, and never stored
+    avg_pending_cycles = 6;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h1D0;
+    pwdata  = 32'h0000_2103;
+    pstrb   = 4'h1;
+    @(negedge clk);
+    penable = 1'b1;
+    check(!avg_cfg.clear, "clear request in the access phase");
+    @(negedge clk);
+    check(avg_cfg.clear, "no clear request in the cycle after the access phase");
+    start_read(12'h1D0);
+    finish_read(rdata);
+    check(rdata == 32'h0000_2103, $sformatf("AVG_CTRL %08h right after CLEAR", rdata));
+    check(!avg_cfg.clear, "clear request longer than one cycle");
+    for (int c = 0; c < 8; c++) begin
+      @(negedge clk);
+      start_read(12'h1D0);
+      pending = avg_status.clear_pending;
+      finish_read(rdata);
+      check(rdata[1] == pending, $sformatf("CLEAR reads %0d with the scheduler's flag %0d",
+                                           rdata[1], pending));
+    end
+    expect_reg(12'h1D0, 32'h0000_2101);
+    check(avg_clears == 1, $sformatf("%0d clear requests for one write", avg_clears));
+    write_reg(12'h1D0, 32'h0000_2101);
+    check(avg_clears == 1, "clear request on a write of zero to CLEAR");
+    avg_pending_cycles = 1;
+    write_reg(12'h1D0, 32'h0000_2103);
+    expect_reg(12'h1D0, 32'h0000_2103);
+    expect_reg(12'h1D0, 32'h0000_2101);
+    check(avg_clears == 2, "clear applied at once not requested");
+
+    // Status fields
+    for (int n = 0; n < 20; n++) begin
+      random_status = avg_status_t'($bits(avg_status_t)'($urandom));
+      random_status.clear_pending = 1'b0;
+      random_status.outcome = avg_outcome_e'($urandom_range(9, 0));
+      avg_status = random_status;
+      expect_reg(12'h1DC, avg_status_word(random_status));
+    end
+    avg_status = '0;
+
+    // A read set up in the cycle that ends at the posting edge finds every
+    // field as before, one set up in the next cycle every field as after
+    write_reg(12'h22C, 32'h1);
+    write_reg(12'h010, 32'hFFFF_FFFF);
+    write_reg(12'h014, 32'h0000_0800);
+    avg_status.held  = 1'b1;
+    avg_status.busy  = 1'b1;
+    avg_status.reads = 5'd2;
+    @(negedge clk);
+    start_read(12'h1DC);
+    fork
+      avg_post_outcome(AVG_MERGED, 5'd3, 8'd4);
+    join_none
+    finish_read(rdata);
+    check(rdata == 32'h0000_0023, $sformatf(
+          "AVG_STATUS %08h set up in the cycle that ends at the posting edge", rdata));
+    expect_reg(12'h1DC, 32'h0104_0031);
+
+    avg_status.busy = 1'b1;
+    @(negedge clk);
+    fork
+      avg_post_outcome(AVG_EQ_SET, 5'd3, 8'd4);
+    join_none
+    @(negedge clk);
+    start_read(12'h1DC);
+    finish_read(rdata);
+    check(rdata == 32'h0604_0031, $sformatf(
+          "AVG_STATUS %08h set up in the cycle after the posting edge", rdata));
+
+    // The interrupt and the counter follow one cycle later
+    avg_status.busy = 1'b1;
+    write_reg(12'h010, 32'hFFFF_FFFF);
+    @(negedge clk);
+    fork
+      avg_post_outcome(AVG_SLIP, 5'd3, 8'd4);
+    join_none
+    @(negedge clk);
+    start_read(12'h010);
+    finish_read(rdata);
+    check(rdata[11] == 1'b0, "AVG interrupt read in the cycle after the posting edge");
+    avg_status.busy = 1'b1;
+    @(negedge clk);
+    fork
+      avg_post_outcome(AVG_NO_SYNC, 5'd3, 8'd4);
+    join_none
+    @(negedge clk);
+    @(negedge clk);
+    start_read(12'h24C);
+    finish_read(rdata);
+    check(rdata == 32'd3, $sformatf("CNT_AVG_UNMERGED %0d in the second cycle after the third", rdata));
+    expect_reg(12'h248, 32'd1);
+    expect_reg(12'h010, 32'h0000_0800);
+    check(irq, "AVG interrupt not raised");
+    write_reg(12'h010, 32'h0000_0800);
+    expect_reg(12'h010, 32'h0000_0000);
+    repeat (2) @(negedge clk);
+    check(!irq, "AVG interrupt not cleared");
+
+    // A post in the access phase of STAT_CLEAR is cleared, one in the cycle
+    // after it is counted
+    avg_status.outcome = AVG_MERGED;
+    start_clear();
+    avg_post = 1'b1;
+    @(negedge clk);
+    psel     = 1'b0;
+    penable  = 1'b0;
+    avg_post = 1'b0;
+    expect_reg(12'h248, 32'd0);
+    expect_reg(12'h24C, 32'd0);
+    start_clear();
+    @(negedge clk);
+    psel               = 1'b0;
+    penable            = 1'b0;
+    avg_post           = 1'b1;
+    avg_status.outcome = AVG_NO_ACC;
+    @(negedge clk);
+    avg_post = 1'b0;
+    expect_reg(12'h248, 32'd0);
+    expect_reg(12'h24C, 32'd1);
+    write_reg(12'h010, 32'hFFFF_FFFF);
+    write_reg(12'h014, 32'h0000_0000);
+    avg_status = '0;
+    write_reg(12'h1D0, 32'h0000_4001);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -296,6 +531,14 @@ module tb_flw_regs;
     expect_reg(12'h1C0, 32'h001E_0A03);
     expect_reg(12'h1C4, 32'h001E_0A03);
     expect_reg(12'h300, 32'h0000_0002);
+    expect_reg(12'h1D0, 32'h0000_4000);
+    expect_reg(12'h1D4, 32'h0000_0000);
+    expect_reg(12'h1D8, 32'h0000_0000);
+    expect_reg(12'h1DC, 32'h0000_0000);
+    expect_reg(12'h248, 32'h0000_0000);
+    expect_reg(12'h24C, 32'h0000_0000);
+    check(!avg_cfg.en && (avg_cfg.sign_limit == 8'd64) && !avg_cfg.clear,
+          "averaging settings after reset");
 
     // Unmapped address and read-only write
     apb(1'b0, 12'h7F0, '0, 4'h0, rdata, err);
@@ -520,6 +763,9 @@ module tb_flw_regs;
     // Occupancy window: CYCLES, DET_BUSY and LDPC_BUSY count the cycles
     // from the one after the clear to the access phase that closes it
     expect_reg(12'h230, 32'h0000_0001);
+    expect_reg(12'h1D0, 32'h0000_4000);
+    expect_reg(12'h1D4, 32'h0000_0000);
+    check(!avg_cfg.en && (avg_cfg.lba == '0), "averaging settings after a reset");
     start_clear();
     @(negedge clk);
     psel      = 1'b0;
@@ -883,6 +1129,8 @@ module tb_flw_regs;
     write_reg(12'h010, 32'h0000_07FF);
     expect_reg(12'h010, 32'h0000_0000);
 
+    avg_checks();
+
     // Reset in mid-traffic, then an access in the first cycle after it
     @(negedge clk);
     psel   = 1'b1;
@@ -905,6 +1153,9 @@ module tb_flw_regs;
     value = 32'h0;
     expect_reg(12'h010, value);
     expect_reg(12'h230, 32'h0000_0001);
+    expect_reg(12'h1D0, 32'h0000_4000);
+    expect_reg(12'h1D4, 32'h0000_0000);
+    check(!avg_cfg.en && (avg_cfg.lba == '0), "averaging settings after a reset");
 
     // An access phase held across the end of reset completes one cycle after
     // it, with the address and data it holds

@@ -51,6 +51,11 @@ module flw_regs
     input  logic           i_train_pass,
     input  logic           i_train_skip,
 
+    // Multi-read averaging
+    output avg_cfg_t    o_avg_cfg,
+    input  avg_status_t i_avg_status,
+    input  logic        i_avg_post,
+
     // Events and statistics
     input logic                      i_deliver_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -211,7 +216,7 @@ module flw_regs
         train_ctrl_r <= merge(train_ctrl_r, i_pwdata, wmask) & TRAIN_CTRL_MASK;
       end
       if (is_addr(addr_r, REG_IRQ_ENABLE)) begin
-        irq_enable_r <= merge({21'd0, irq_enable_r}, i_pwdata, wmask) [IRQ_BITS-1:0];
+        irq_enable_r <= IRQ_BITS'(merge(32'(irq_enable_r), i_pwdata, wmask));
       end
       for (int z = 0; z < ZONES; z++) begin
         if (is_addr(addr_r, REG_ZONE_BASE + 12'(8 * z))) begin
@@ -533,6 +538,71 @@ module flw_regs
   end
 
   // ===========================================================================
+  // Multi-read averaging
+  // ===========================================================================
+
+  logic [31:0] avg_ctrl_r;
+  logic [31:0] avg_lba_lo_r;
+  logic [15:0] avg_lba_hi_r;
+  logic        avg_clear_r;
+  logic [31:0] avg_merged_r;
+  logic [31:0] avg_unmerged_r;
+  logic        avg_merged_post;
+  logic        avg_unmerged_post;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avg_ctrl_r   <= AVG_CTRL_RESET;
+      avg_lba_lo_r <= '0;
+      avg_lba_hi_r <= '0;
+    end else if (wr_en) begin
+      if (is_addr(addr_r, REG_AVG_CTRL)) begin
+        avg_ctrl_r <= merge(avg_ctrl_r, i_pwdata, wmask) & AVG_CTRL_MASK;
+      end
+      if (is_addr(addr_r, REG_AVG_LBA_LO)) avg_lba_lo_r <= merge(avg_lba_lo_r, i_pwdata, wmask);
+      if (is_addr(addr_r, REG_AVG_LBA_HI)) begin
+        avg_lba_hi_r <= 16'(merge({16'd0, avg_lba_hi_r}, i_pwdata, wmask));
+      end
+    end
+  end
+
+  // The request lives here for one cycle, then as the scheduler's pending
+  // flag, so that CLEAR reads one from the cycle after the write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avg_clear_r <= 1'b0;
+    end else begin
+      avg_clear_r <= wr_en && is_addr(addr_r, REG_AVG_CTRL) && i_pstrb[0] && i_pwdata[1];
+    end
+  end
+
+  always_comb begin
+    o_avg_cfg            = '0;
+    o_avg_cfg.en         = avg_ctrl_r[0];
+    o_avg_cfg.clear      = avg_clear_r;
+    o_avg_cfg.sign_limit = avg_ctrl_r[8+:AVG_LIMIT_W];
+    o_avg_cfg.lba        = {avg_lba_hi_r, avg_lba_lo_r};
+  end
+
+  assign avg_merged_post   = i_avg_post && (i_avg_status.outcome == AVG_MERGED);
+  assign avg_unmerged_post = i_avg_post && (i_avg_status.outcome != AVG_MERGED);
+
+  // A post in the cycle of the registered clear comes after the clear's
+  // access phase, so it is counted from zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avg_merged_r   <= '0;
+      avg_unmerged_r <= '0;
+    end else if (stat_clear_r) begin
+      avg_merged_r   <= 32'(avg_merged_post);
+      avg_unmerged_r <= 32'(avg_unmerged_post);
+    end else begin
+      if (avg_merged_post) avg_merged_r <= avg_merged_r + 32'd1;
+      if (avg_unmerged_post) avg_unmerged_r <= avg_unmerged_r + 32'd1;
+    end
+  end
+
+  // ===========================================================================
   // Servo results
   // ===========================================================================
 
@@ -573,6 +643,7 @@ module flw_regs
     irq_set[IRQ_TA]      = i_ta_event;
     irq_set[IRQ_FORCED]  = deliver_valid_r && deliver_forced_r;
     irq_set[IRQ_BANK]    = |apply;
+    irq_set[IRQ_AVG]     = i_avg_post;
   end
 
   assign irq_clear = (wr_en && is_addr(
@@ -618,8 +689,8 @@ module flw_regs
       REG_VERSION: prdata_nxt = VERSION_VALUE;
       REG_CTRL: prdata_nxt = ctrl_r;
       REG_BANK_SWITCH: prdata_nxt = {28'd0, pending_r};
-      REG_IRQ_STATUS: prdata_nxt = {21'd0, irq_status_r};
-      REG_IRQ_ENABLE: prdata_nxt = {21'd0, irq_enable_r};
+      REG_IRQ_STATUS: prdata_nxt = 32'(irq_status_r);
+      REG_IRQ_ENABLE: prdata_nxt = 32'(irq_enable_r);
       REG_STATUS:
       prdata_nxt = {24'd0, i_queue_depth, 1'b0, i_write_busy, i_read_busy, itr_error_read};
       REG_SYNC_CFG: prdata_nxt = sync_cfg_r;
@@ -657,6 +728,23 @@ module flw_regs
       REG_CYCLES: prdata_nxt = cycles_read;
       REG_WR_LAST: prdata_nxt = wr_last_r;
       REG_CNT_WRITTEN: prdata_nxt = written_r;
+      REG_AVG_CTRL:
+      prdata_nxt = avg_ctrl_r | {30'd0, avg_clear_r || i_avg_status.clear_pending, 1'b0};
+      REG_AVG_LBA_LO: prdata_nxt = avg_lba_lo_r;
+      REG_AVG_LBA_HI: prdata_nxt = {16'd0, avg_lba_hi_r};
+      REG_AVG_STATUS:
+      prdata_nxt = {
+        4'd0,
+        i_avg_status.outcome,
+        i_avg_status.rejected,
+        7'd0,
+        i_avg_status.reads,
+        2'd0,
+        i_avg_status.busy,
+        i_avg_status.held
+      };
+      REG_AVG_MERGED: prdata_nxt = stat_clear_r ? '0 : avg_merged_r;
+      REG_AVG_UNMERGED: prdata_nxt = stat_clear_r ? '0 : avg_unmerged_r;
       REG_SERVO_CFG: prdata_nxt = servo_cfg_r;
       12'h304: prdata_nxt = {16'd0, servo_r.track};
       12'h308: prdata_nxt = {16'd0, servo_r.wedge};
@@ -772,6 +860,11 @@ module flw_regs
   ));
   a_train_ctrl_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (train_ctrl_r & ~TRAIN_CTRL_MASK) == '0);
+
+  a_avg_ctrl_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (avg_ctrl_r & ~AVG_CTRL_MASK) == '0);
+  a_avg_post_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_avg_post |-> (i_avg_status.outcome != AVG_NONE));
 
   a_pending_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,6 +39,10 @@ package flw_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PRED_ACTIVE   = 12'h180;
   localparam logic [APB_ADDR_W-1:0] REG_LIMIT_SHADOW  = 12'h1C0;
   localparam logic [APB_ADDR_W-1:0] REG_LIMIT_ACTIVE  = 12'h1C4;
+  localparam logic [APB_ADDR_W-1:0] REG_AVG_CTRL      = 12'h1D0;
+  localparam logic [APB_ADDR_W-1:0] REG_AVG_LBA_LO    = 12'h1D4;
+  localparam logic [APB_ADDR_W-1:0] REG_AVG_LBA_HI    = 12'h1D8;
+  localparam logic [APB_ADDR_W-1:0] REG_AVG_STATUS    = 12'h1DC;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_BASE     = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_CLEAR    = 12'h22C;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_CTRL     = 12'h230;
@@ -47,6 +51,8 @@ package flw_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TRAIN_SKIPPED = 12'h23C;
   localparam logic [APB_ADDR_W-1:0] REG_WR_LAST       = 12'h240;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_WRITTEN   = 12'h244;
+  localparam logic [APB_ADDR_W-1:0] REG_AVG_MERGED    = 12'h248;
+  localparam logic [APB_ADDR_W-1:0] REG_AVG_UNMERGED  = 12'h24C;
   localparam logic [APB_ADDR_W-1:0] REG_SERVO_CFG     = 12'h300;
   localparam logic [APB_ADDR_W-1:0] REG_SERVO_BASE    = 12'h304;
 
@@ -63,6 +69,8 @@ package flw_regs_pkg;
   localparam logic [31:0] LIMIT_RESET       = 32'h001E_0A03;
   localparam logic [31:0] TRAIN_CTRL_RESET  = 32'h0008_0A40;
   localparam logic [31:0] TRAIN_CTRL_MASK   = 32'h00FF_0FF1;
+  localparam logic [31:0] AVG_CTRL_RESET    = 32'h0000_4000;
+  localparam logic [31:0] AVG_CTRL_MASK     = 32'h0000_FF01;  // CLEAR is not stored
 
   // Unit words whose fields are given in the unit sections
   localparam logic [31:0] FE_CFG_RESET      = 32'h1279_1580;
@@ -86,7 +94,7 @@ package flw_regs_pkg;
     24'h59_999A, 24'h53_594D, 24'h4D_E9BD, 24'h49_2492
   };
 
-  localparam int unsigned IRQ_BITS = 11;
+  localparam int unsigned IRQ_BITS = 12;
 
   typedef enum int unsigned {
     IRQ_DONE    = 0,
@@ -99,7 +107,8 @@ package flw_regs_pkg;
     IRQ_SERVO   = 7,
     IRQ_TA      = 8,
     IRQ_FORCED  = 9,
-    IRQ_BANK    = 10
+    IRQ_BANK    = 10,
+    IRQ_AVG     = 11
   } irq_bit_e;
 
   // ===========================================================================
