@@ -44,6 +44,7 @@ module tb_flw_eq;
       .i_lms_en        (1'b0),
       .i_cfg           ('0),
       .i_hold          (1'b0),
+      .i_avg_hold      (1'b0),
       .i_data_mark     (data_mark),
       .o_word          (out_word),
       .o_feedback      (feedback),
@@ -55,7 +56,8 @@ module tb_flw_eq;
       .o_capture_target(capture_target),
       .o_mse           (mse),
       .o_mse_valid     (mse_valid),
-      .o_target_snap   (target_snap)
+      .o_target_snap   (target_snap),
+      .o_set_changed   ()
   );
 
   // ===========================================================================

@@ -24,7 +24,7 @@ module tb_flw_eq_lms;
   );
 
   localparam int DATA_WORDS = N_BITS / LANES;
-  localparam int SECTORS = 6;
+  localparam int SECTORS = 7;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam real AMPLITUDE = 32.0;  // ITR LSBs per NRZ unit at the design point
   localparam real NOISE = 1.5;
@@ -40,6 +40,7 @@ module tb_flw_eq_lms;
   logic lms_en;
   eq_cfg_t cfg;
   logic hold;
+  logic avg_hold;
   data_mark_t data_mark;
   eq_word_t out_word;
   timing_feedback_t feedback;
@@ -48,6 +49,7 @@ module tb_flw_eq_lms;
   logic [MSE_W-1:0] mse;
   logic mse_valid;
   target_t target_snap;
+  logic set_changed;
 
   always #1 clk = !clk;
 
@@ -65,6 +67,7 @@ module tb_flw_eq_lms;
       .i_lms_en        (lms_en),
       .i_cfg           (cfg),
       .i_hold          (hold),
+      .i_avg_hold      (avg_hold),
       .i_data_mark     (data_mark),
       .o_word          (out_word),
       .o_feedback      (feedback),
@@ -76,7 +79,8 @@ module tb_flw_eq_lms;
       .o_capture_target(),
       .o_mse           (mse),
       .o_mse_valid     (mse_valid),
-      .o_target_snap   (target_snap)
+      .o_target_snap   (target_snap),
+      .o_set_changed   (set_changed)
   );
 
   int cycle = 0;
@@ -230,7 +234,7 @@ module tb_flw_eq_lms;
         sampled_now = 1'b1;
       end
       if (mark_valid) begin
-        if (marked > 0 && data_mark.emit && !data_mark.erased && lms_en
+        if (marked > 0 && data_mark.emit && !data_mark.erased && lms_en && !avg_hold
             && (edge_count - last_hold_edge > HOLD_TAIL)) begin
           rec[marked].control |= 1;
         end
@@ -253,6 +257,33 @@ module tb_flw_eq_lms;
       outputs++;
     end
     if (rst_n && mse_valid) mse_seen.push_back(mse);
+  end
+
+  // ===========================================================================
+  // Change pulse
+  // ===========================================================================
+
+  // Every accumulator change comes with the pulse in the cycle that shows
+  // it, and no pulse comes while an averaged read holds adaptation
+  int acc_prev[COEFFS];
+  int acc_now[COEFFS];
+  int pulses = 0;
+  int held_pulses = 0;
+  bit hold_window = 1'b0;
+  bit acc_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < COEFFS; i++) acc_now[i] = int'(dut.u_lms.acc_r[i]);
+      if (acc_seen && (acc_now != acc_prev) && !set_changed) begin
+        errors++;
+        $display("cycle %0d: coefficients changed with no pulse", cycle);
+      end
+      if (set_changed) pulses++;
+      if (set_changed && hold_window) held_pulses++;
+      acc_prev = acc_now;
+      acc_seen = 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -297,11 +328,18 @@ module tb_flw_eq_lms;
     HOLD_MID,
     ERASED_MID,
     LMS_OFF_HALF,
-    SWITCH_MID
+    SWITCH_MID,
+    AVG_HELD
   } scenario_e;
 
   task automatic sector(input scenario_e scenario, input int valid_percent);
+    if (scenario == AVG_HELD) begin
+      @(negedge clk);
+      avg_hold = 1'b1;
+    end
     drive_words(40, valid_percent);
+    // Updates of the sector before, decided before the hold, land by now
+    hold_window = avg_hold;
     repeat (12) @(negedge clk);
     field_first_sample = LANES * (stream_words + 2) + int'($urandom_range(LANES - 1, 0));
     field_words = DATA_WORDS;
@@ -328,6 +366,8 @@ module tb_flw_eq_lms;
     endcase
     drive_words(DATA_WORDS / 2 + 8, valid_percent);
     repeat (20) @(negedge clk);
+    avg_hold    = 1'b0;
+    hold_window = 1'b0;
   endtask
 
   // ===========================================================================
@@ -405,6 +445,7 @@ module tb_flw_eq_lms;
     lms_en      = 1'b1;
     cfg         = '{tap_step: 4'd2, target_step: 4'd4};
     hold        = 1'b0;
+    avg_hold    = 1'b0;
     set_plant(pw50);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -417,12 +458,19 @@ module tb_flw_eq_lms;
     sector(SWITCH_MID, 85);
     switch_bank(1'b1, 1'b0);
     sector(PLAIN, 100);
+    sector(AVG_HELD, 75);
 
     if (mse_seen.size() != SECTORS) $fatal(1, "%0d squared-error strobes", mse_seen.size());
     for (int f = 0; f < mse_seen.size(); f++) $display("sector %0d: LAST_MSE %0d", f, mse_seen[f]);
     $display("taps %p target %p", active_taps, active_target);
     if (rec[rec.size()-1].acc == rec[0].acc) $fatal(1, "the coefficients never moved");
     compare();
+    $display("change pulses %0d, %0d while an averaged read was held", pulses, held_pulses);
+    if (pulses == 0) $fatal(1, "no change pulse");
+    if (held_pulses != 0) begin
+      errors++;
+      $display("adaptation moved while an averaged read was held");
+    end
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("PASS eq_lms");
     $finish;

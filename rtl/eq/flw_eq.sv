@@ -21,6 +21,7 @@ module flw_eq
     input logic       i_lms_en,
     input eq_cfg_t    i_cfg,
     input logic       i_hold,
+    input logic       i_avg_hold,
     input data_mark_t i_data_mark,
 
     // Equalized words and loop errors
@@ -36,7 +37,8 @@ module flw_eq
     output target_t             o_capture_target,
     output logic    [MSE_W-1:0] o_mse,
     output logic                o_mse_valid,
-    output target_t             o_target_snap
+    output target_t             o_target_snap,
+    output logic                o_set_changed
 );
 
   localparam int unsigned GROUPS = FIR_TAPS / GROUP;
@@ -424,12 +426,14 @@ module flw_eq
       .i_lms_en     (i_lms_en),
       .i_cfg        (i_cfg),
       .i_hold       (i_hold),
+      .i_avg_hold   (i_avg_hold),
       .i_bank_taps  (i_bank_taps),
       .i_bank_target(i_bank_target),
       .i_load_taps  (i_load_taps),
       .i_load_target(i_load_target),
       .o_taps       (o_taps),
-      .o_target     (o_target)
+      .o_target     (o_target),
+      .o_changed    (o_set_changed)
   );
 
   // ---------------------------------------------------------------------------

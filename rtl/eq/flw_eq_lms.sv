@@ -25,6 +25,7 @@ module flw_eq_lms
     input logic    i_lms_en,
     input eq_cfg_t i_cfg,
     input logic    i_hold,
+    input logic    i_avg_hold,
     input eq_set_t i_bank_taps,
     input target_t i_bank_target,
     input logic    i_load_taps,
@@ -32,7 +33,8 @@ module flw_eq_lms
 
     // Coefficients
     output eq_set_t o_taps,
-    output target_t o_target
+    output target_t o_target,
+    output logic    o_changed
 );
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -203,7 +205,7 @@ module flw_eq_lms
 
   // The mark of word w + 1 decides the update of word w
   assign enable = i_mark_valid && i_mark_emit && !i_mark_erased && i_lms_en && !i_hold
-                && (hold_count_r == '0);
+                && (hold_count_r == '0) && !i_avg_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,6 +313,19 @@ module flw_eq_lms
     o_target.g1 = acc_r[FIR_TAPS][ACC_W-1:ACC_FRAC_W];
     o_target.g2 = acc_r[FIR_TAPS+1][ACC_W-1:ACC_FRAC_W];
   end
+
+  // Change pulse, with the accumulators that take the new state
+  logic changed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      changed_r <= 1'b0;
+    end else begin
+      changed_r <= apply || load;
+    end
+  end
+
+  assign o_changed = changed_r;
 
   // ===========================================================================
   // Assertions
