@@ -57,6 +57,7 @@ rtl/ldpc/flw_ldpc_bank.sv
 rtl/ldpc/flw_ldpc_shifter.sv
 rtl/ldpc/flw_ldpc_syndrome.sv
 rtl/regs/flw_regs.sv
+rtl/sched/flw_sched_avg.sv
 rtl/sched/flw_sched.sv
 rtl/servo/flw_servo.sv
 rtl/servo/flw_servo_cordic.sv

@@ -104,6 +104,16 @@ module tb_flw_sched;
   logic train_skip;
   logic [3:0] queue_depth;
   logic busy;
+  avg_cfg_t avg_cfg = '0;
+  avg_status_t avg_status;
+  logic avg_post;
+  logic merge_start;
+  merge_cmd_t merge_cmd;
+  logic merge_clear;
+  logic merge_done = 1'b0;
+  merge_result_t merge_result = '0;
+  logic avg_hold;
+  logic eq_changed = 1'b0;
 
   sample_req_t fe_req;
   sample_req_t det_sample_req;
@@ -152,7 +162,17 @@ module tb_flw_sched;
       .o_train_pass   (train_pass),
       .o_train_skip   (train_skip),
       .o_queue_depth  (queue_depth),
-      .o_busy         (busy)
+      .o_busy         (busy),
+      .i_avg_cfg      (avg_cfg),
+      .o_avg_status   (avg_status),
+      .o_avg_post     (avg_post),
+      .o_merge_start  (merge_start),
+      .o_merge_cmd    (merge_cmd),
+      .o_merge_clear  (merge_clear),
+      .i_merge_done   (merge_done),
+      .i_merge_result (merge_result),
+      .o_avg_hold     (avg_hold),
+      .i_eq_changed   (eq_changed)
   );
 
   flw_buf u_buf (

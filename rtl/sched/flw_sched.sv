@@ -44,7 +44,17 @@ module flw_sched
     output logic                       o_train_pass,
     output logic                       o_train_skip,
     output logic           [      3:0] o_queue_depth,
-    output logic                       o_busy
+    output logic                       o_busy,
+    input  avg_cfg_t                   i_avg_cfg,
+    output avg_status_t                o_avg_status,
+    output logic                       o_avg_post,
+    output logic                       o_merge_start,
+    output merge_cmd_t                 o_merge_cmd,
+    output logic                       o_merge_clear,
+    input  logic                       i_merge_done,
+    input  merge_result_t              i_merge_result,
+    output logic                       o_avg_hold,
+    input  logic                       i_eq_changed
 );
 
   // ===========================================================================
@@ -128,6 +138,10 @@ module flw_sched
   ptr_t ldpc_entry_nxt;
   logic fmt_busy_r;
   logic fmt_busy_nxt;
+  logic merge_busy_r;
+  logic merge_busy_nxt;
+  ptr_t merge_entry_r;
+  ptr_t merge_entry_nxt;
 
   // Release candidate and fill conditions, registered
   logic candidate_valid_r;
@@ -178,7 +192,8 @@ module flw_sched
   // of the entry, so that it does not wait for the other updates of the cycle,
   // and the candidate is kept out of both picks while it is due.
   assign release_due = release_hit_r && candidate_valid_r && ctrl_r[candidate_r].has_sample
-                     && !ctrl_r[candidate_r].forced && (ctrl_r[candidate_r].state != ENTRY_TRAIN);
+                     && !ctrl_r[candidate_r].forced && (ctrl_r[candidate_r].state != ENTRY_TRAIN)
+                     && (ctrl_r[candidate_r].state != ENTRY_MERGE);
 
   // The candidate waits for its first pass and every LLR array is taken. The
   // oldest sector, still decoding without a sample array, then gives way
@@ -197,7 +212,7 @@ module flw_sched
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       det_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_DET) && ctrl_r[i].has_sample
-                   && (ctrl_r[i].has_llr || llr_free_any)
+                   && !ctrl_r[i].avg_wait && (ctrl_r[i].has_llr || llr_free_any)
                    && !(candidate_valid_r && (candidate_r == PTR_W'(i))
                         && (last_pass_hit_r || release_hit_r));
       ldpc_ready[i] = (ctrl_r[i].state == ENTRY_WAIT_LDPC) && !llr_release_due
@@ -208,6 +223,105 @@ module flw_sched
     ldpc_pick      = oldest(ldpc_ready, head_r);
     candidate_pick = oldest(holds_sample, head_r);
   end
+
+  // ===========================================================================
+  // Averaging session
+  // ===========================================================================
+
+  entry_mask_t avg_waiting;
+  logic [PTR_W:0] avg_pick;
+  ptr_t decide_index;
+  logic decide;
+  avg_checks_t checks;
+  logic acc_free;
+  logic avg_in_use;
+  logic avg_open;
+  logic avg_open_clear;
+  logic avg_hold_nxt;
+  logic announce_avg;
+  logic averaged;
+  logic data_start_avg;
+  logic acc_held;
+  logic acc_take;
+  logic acc_free_now;
+  logic clear_take;
+  logic changed_copy;
+  logic merge_go;
+  logic merge_done;
+  logic avg_post;
+  logic merge_clear;
+  avg_status_t avg_status;
+
+  assign averaged = i_avg_cfg.en && (i_announce_lba == i_avg_cfg.lba);
+  assign announce_avg = i_announce && !queue_full && averaged;
+  assign data_start_avg = (i_event.kind == SYNC_EVT_DATA_START) && ctrl_r[capture_r].avg;
+  assign acc_free = (sample_owner_r[ACC_SLOT] == SAMPLE_FREE)
+                  && (llr_owner_r[ACC_SLOT] == LLR_FREE);
+  assign merge_done = merge_busy_r && i_merge_done;
+
+  always_comb begin
+    avg_in_use     = 1'b0;
+    avg_open       = 1'b0;
+    avg_open_clear = 1'b0;
+    avg_hold_nxt   = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      avg_waiting[i] = ctrl_r[i].avg_wait;
+      avg_open = avg_open || ctrl_r[i].avg_open;
+      avg_in_use = avg_in_use || (ctrl_r[i].avg_open && ctrl_r[i].avg_held);
+      avg_open_clear = avg_open_clear || (ctrl_nxt[i].avg_open && ctrl_nxt[i].avg_clear);
+      avg_hold_nxt   = avg_hold_nxt || (ctrl_nxt[i].avg
+                                        && ((ctrl_nxt[i].state == ENTRY_ANNOUNCED)
+                                            || (ctrl_nxt[i].state == ENTRY_CAPTURE)));
+    end
+    avg_pick = oldest(avg_waiting, head_r);
+  end
+
+  // One decision at a time, in queue order, never during a merge pass
+  assign decide_index = avg_pick[PTR_W-1:0];
+  assign decide = avg_pick[PTR_W] && !merge_busy_r;
+
+  always_comb begin
+    checks = '0;
+    checks.held = ctrl_r[decide_index].avg_held;
+    checks.clear = ctrl_r[decide_index].avg_clear;
+    checks.changed = ctrl_r[decide_index].avg_changed;
+    checks.no_sync = info_r[decide_index].no_sync;
+    checks.incomplete = info_r[decide_index].truncated || info_r[decide_index].overrun
+                      || (!ctrl_r[decide_index].has_data && !ctrl_r[decide_index].forced);
+    checks.slip = info_r[decide_index].cycle_slip;
+    checks.itr_error = info_r[decide_index].itr_error;
+    checks.last_pass  = candidate_valid_r && (candidate_r == decide_index)
+                      && (last_pass_hit_r || release_hit_r);
+    checks.released = ctrl_r[decide_index].forced;
+  end
+
+  flw_sched_avg u_avg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_en            (i_avg_cfg.en),
+      .i_clear         (i_avg_cfg.clear),
+      .i_eq_changed    (i_eq_changed),
+      .i_take_ok       ((count_r == '0) && acc_free),
+      .i_in_use        (avg_in_use),
+      .i_open          (avg_open),
+      .i_open_clear    (avg_open_clear),
+      .i_announce_avg  (announce_avg),
+      .i_data_start_avg(data_start_avg),
+      .i_decide        (decide),
+      .i_checks        (checks),
+      .i_merge_done    (merge_done),
+      .i_merge_rejected(i_merge_result.rejected),
+      .i_merge_busy    (merge_busy_r),
+      .o_held          (acc_held),
+      .o_take          (acc_take),
+      .o_free          (acc_free_now),
+      .o_clear_take    (clear_take),
+      .o_changed       (changed_copy),
+      .o_merge         (merge_go),
+      .o_status        (avg_status),
+      .o_post          (avg_post),
+      .o_merge_clear   (merge_clear)
+  );
 
   // ===========================================================================
   // Training pass
@@ -271,6 +385,8 @@ module flw_sched
   fmt_cmd_t fmt_cmd_nxt;
   logic lost_nxt;
   logic forced_nxt;
+  logic merge_start_nxt;
+  merge_cmd_t merge_cmd_nxt;
   logic train_pass_nxt;
   logic train_skip_nxt;
   logic train_candidate;
@@ -299,6 +415,10 @@ module flw_sched
     ldpc_busy_nxt    = ldpc_busy_r;
     ldpc_entry_nxt   = ldpc_entry_r;
     fmt_busy_nxt     = fmt_busy_r;
+    merge_busy_nxt   = merge_busy_r;
+    merge_entry_nxt  = merge_entry_r;
+    merge_start_nxt  = 1'b0;
+    merge_cmd_nxt    = '0;
     det_start_nxt    = 1'b0;
     det_cmd_nxt      = '0;
     det_stop_nxt     = 1'b0;
@@ -336,6 +456,11 @@ module flw_sched
         info_nxt[tail_r].lba         = i_announce_lba;
         info_nxt[tail_r].limits      = i_limit_snap;
         info_nxt[tail_r].lost_before = lost_pending_r;
+        info_nxt[tail_r].sign_limit  = i_avg_cfg.sign_limit;
+        ctrl_nxt[tail_r].avg         = averaged;
+        ctrl_nxt[tail_r].avg_open    = averaged;
+        ctrl_nxt[tail_r].avg_held    = averaged && acc_held;
+        ctrl_nxt[tail_r].avg_clear   = averaged && clear_take;
         lost_pending_nxt             = 1'b0;
         tail_nxt                     = tail_r + 1'b1;
         seq_nxt                      = seq_r + 1'b1;
@@ -349,6 +474,7 @@ module flw_sched
         ctrl_nxt[index].state                      = ENTRY_CAPTURE;
         ctrl_nxt[index].has_sample                 = 1'b1;
         ctrl_nxt[index].sample_slot                = sample_alloc[SLOT_W-1:0];
+        ctrl_nxt[index].avg_changed                = ctrl_r[index].avg && changed_copy;
         sample_owner_nxt[sample_alloc[SLOT_W-1:0]] = SAMPLE_FE;
       end
       SYNC_EVT_DATA_END, SYNC_EVT_NO_DATA: begin
@@ -362,6 +488,7 @@ module flw_sched
         info_nxt[index].ta         = i_event.ta;
         info_nxt[index].erasure    = i_event.erasure;
         info_nxt[index].target     = i_event.target;
+        ctrl_nxt[index].avg_wait   = ctrl_r[index].avg;
         if (i_event.kind == SYNC_EVT_DATA_END) begin
           ctrl_nxt[index].state = ENTRY_WAIT_DET;
           sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_SCHED;
@@ -437,7 +564,7 @@ module flw_sched
         end
 
         // Training pass or skip
-        train_candidate = i_train_en && i_ldpc_result.syndrome_zero;
+        train_candidate = i_train_en && i_ldpc_result.syndrome_zero && !ctrl_r[index].avg;
         train_start = train_candidate && ctrl_r[index].has_sample && !ctrl_r[index].forced
                     && !det_busy_r && !waiting_det && !pressure_r;
         train_skip_nxt = train_candidate && !train_start;
@@ -455,6 +582,47 @@ module flw_sched
       end else begin
         ctrl_nxt[index].state = ENTRY_WAIT_DET;
       end
+    end
+
+    // Merge decision, and the merge pass of a read that passed every check
+    index = decide_index;
+    if (decide) begin
+      ctrl_nxt[index].avg_wait = 1'b0;
+      if (merge_go) begin
+        ctrl_nxt[index].state                       = ENTRY_MERGE;
+        sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_MERGE;
+        sample_owner_nxt[ACC_SLOT]                  = SAMPLE_ACC_MERGE;
+        llr_owner_nxt[ACC_SLOT]                     = LLR_ACC_MERGE;
+        merge_busy_nxt                              = 1'b1;
+        merge_entry_nxt                             = index;
+        merge_start_nxt                             = 1'b1;
+        merge_cmd_nxt.erasure                       = info_r[index].erasure;
+        merge_cmd_nxt.sign_limit                    = info_r[index].sign_limit;
+      end else begin
+        ctrl_nxt[index].avg_open = 1'b0;
+      end
+    end
+
+    // Merge acknowledgement
+    if (merge_done) begin
+      index                                       = merge_entry_r;
+      merge_busy_nxt                              = 1'b0;
+      ctrl_nxt[index].state                       = ENTRY_WAIT_DET;
+      ctrl_nxt[index].avg_open                    = 1'b0;
+      info_nxt[index].erasure                     = i_merge_result.erasure;
+      sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_SCHED;
+      sample_owner_nxt[ACC_SLOT]                  = SAMPLE_ACC;
+      llr_owner_nxt[ACC_SLOT]                     = LLR_ACC;
+    end
+
+    // Accumulator of the session
+    if (acc_take) begin
+      sample_owner_nxt[ACC_SLOT] = SAMPLE_ACC;
+      llr_owner_nxt[ACC_SLOT]    = LLR_ACC;
+    end
+    if (acc_free_now) begin
+      sample_owner_nxt[ACC_SLOT] = SAMPLE_FREE;
+      llr_owner_nxt[ACC_SLOT]    = LLR_FREE;
     end
 
     // Detector start
@@ -620,6 +788,9 @@ module flw_sched
   logic forced_r;
   logic train_pass_r;
   logic train_skip_r;
+  logic merge_start_r;
+  merge_cmd_t merge_cmd_r;
+  logic avg_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -637,6 +808,10 @@ module flw_sched
       ldpc_busy_r       <= 1'b0;
       ldpc_entry_r      <= '0;
       fmt_busy_r        <= 1'b0;
+      merge_busy_r      <= 1'b0;
+      merge_entry_r     <= '0;
+      merge_start_r     <= 1'b0;
+      avg_hold_r        <= 1'b0;
       det_start_r       <= 1'b0;
       det_stop_r        <= 1'b0;
       ldpc_start_r      <= 1'b0;
@@ -671,6 +846,10 @@ module flw_sched
       ldpc_busy_r       <= ldpc_busy_nxt;
       ldpc_entry_r      <= ldpc_entry_nxt;
       fmt_busy_r        <= fmt_busy_nxt;
+      merge_busy_r      <= merge_busy_nxt;
+      merge_entry_r     <= merge_entry_nxt;
+      merge_start_r     <= merge_start_nxt;
+      avg_hold_r        <= avg_hold_nxt;
       det_start_r       <= det_start_nxt;
       det_stop_r        <= det_stop_nxt;
       ldpc_start_r      <= ldpc_start_nxt;
@@ -691,10 +870,11 @@ module flw_sched
 
   // Descriptors and commands hold data only
   always_ff @(posedge i_clk) begin
-    info_r     <= info_nxt;
-    det_cmd_r  <= det_cmd_nxt;
-    ldpc_cmd_r <= ldpc_cmd_nxt;
-    fmt_cmd_r  <= fmt_cmd_nxt;
+    info_r      <= info_nxt;
+    det_cmd_r   <= det_cmd_nxt;
+    ldpc_cmd_r  <= ldpc_cmd_nxt;
+    fmt_cmd_r   <= fmt_cmd_nxt;
+    merge_cmd_r <= merge_cmd_nxt;
     if (i_announce && !queue_full) begin
       pred_r[tail_r] <= i_pred_snap;
     end
@@ -718,6 +898,12 @@ module flw_sched
   assign o_train_skip   = train_skip_r;
   assign o_queue_depth  = 4'(count_r);
   assign o_busy         = (count_r != '0);
+  assign o_avg_status   = avg_status;
+  assign o_avg_post     = avg_post;
+  assign o_merge_start  = merge_start_r;
+  assign o_merge_cmd    = merge_cmd_r;
+  assign o_merge_clear  = merge_clear;
+  assign o_avg_hold     = avg_hold_r;
 
   // ===========================================================================
   // Assertions
@@ -734,6 +920,9 @@ module flw_sched
   logic rule_train_start;
   logic rule_train_decided;
   logic rule_train_stop;
+  logic rule_acc_owner;
+  logic rule_merge_start;
+  logic rule_avg_train;
 
   logic [SEQ_W-1:0] delivered_seq_r;
 
@@ -756,12 +945,22 @@ module flw_sched
     end
   endfunction
 
+  function automatic logic sector_sample(input sample_owner_e owner);
+    return (owner != SAMPLE_FREE) && (owner != SAMPLE_ACC) && (owner != SAMPLE_ACC_MERGE);
+  endfunction
+
+  function automatic logic sector_llr(input llr_owner_e owner);
+    return (owner != LLR_FREE) && (owner != LLR_ACC) && (owner != LLR_ACC_MERGE);
+  endfunction
+
   always_comb begin
     int fe_samples;
     int det_samples;
     int det_llrs;
     int ldpc_llrs;
     int fmt_llrs;
+    int merge_samples;
+    merge_samples = 0;
     fe_samples  = 0;
     det_samples = 0;
     det_llrs    = 0;
@@ -773,9 +972,10 @@ module flw_sched
       det_llrs += int'(llr_owner_r[s] == LLR_DET);
       ldpc_llrs += int'(llr_owner_r[s] == LLR_LDPC);
       fmt_llrs += int'(llr_owner_r[s] == LLR_FMT);
+      merge_samples += int'(sample_owner_r[s] == SAMPLE_MERGE);
     end
     rule_owner_unique = (fe_samples <= 1) && (det_samples <= 1) && (det_llrs <= 1)
-                      && (ldpc_llrs <= 1) && (fmt_llrs <= 1);
+                      && (ldpc_llrs <= 1) && (fmt_llrs <= 1) && (merge_samples <= 1);
 
     // An owned array belongs to exactly one live entry, a free one to none
     rule_owner_claimed = 1'b1;
@@ -790,9 +990,9 @@ module flw_sched
         llr_claims += int'((ctrl_r[i].state != ENTRY_EMPTY) && ctrl_r[i].has_llr
                            && (ctrl_r[i].llr_slot == SLOT_W'(s)));
       end
-      rule_owner_claimed = rule_owner_claimed
-                         && (sample_claims == int'(sample_owner_r[s] != SAMPLE_FREE))
-                         && (llr_claims == int'(llr_owner_r[s] != LLR_FREE));
+      rule_owner_claimed = rule_owner_claimed &&
+          (sample_claims == int'(sector_sample(sample_owner_r[s]))) &&
+          (llr_claims == int'(sector_llr(llr_owner_r[s])));
     end
 
     rule_active_owns   = 1'b1;
@@ -812,6 +1012,11 @@ module flw_sched
             (llr_owner_of(ctrl_r[i].llr_slot) == LLR_DET) &&
             (sample_owner_of(ctrl_r[i].sample_slot) == SAMPLE_DET) && det_busy_r &&
             (det_entry_r == PTR_W'(i)) && !ctrl_r[i].forced;
+      end
+      if (ctrl_r[i].state == ENTRY_MERGE) begin
+        rule_active_owns = rule_active_owns && ctrl_r[i].has_sample && ctrl_r[i].avg &&
+            (sample_owner_of(ctrl_r[i].sample_slot) == SAMPLE_MERGE) && merge_busy_r &&
+            (merge_entry_r == PTR_W'(i)) && !ctrl_r[i].has_llr;
       end
       if (ctrl_r[i].state == ENTRY_LDPC) begin
         rule_active_owns = rule_active_owns && ctrl_r[i].has_llr &&
@@ -845,6 +1050,40 @@ module flw_sched
                        && (train_pass_nxt == (det_start_nxt && det_cmd_nxt.train));
     rule_train_stop = !(det_stop_nxt && (ctrl_r[det_entry_r].state == ENTRY_TRAIN))
                     || (pressure_r && !ctrl_r[det_entry_r].stop_pending && !i_det_done);
+
+    // Slot 2 belongs to the session while it is held, and the ACC owners
+    // appear nowhere else
+    rule_acc_owner = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (s == ACC_SLOT) begin
+        rule_acc_owner = rule_acc_owner
+                       && (acc_held == ((sample_owner_r[s] == SAMPLE_ACC)
+                                        || (sample_owner_r[s] == SAMPLE_ACC_MERGE)))
+                       && (acc_held == ((llr_owner_r[s] == LLR_ACC)
+                                        || (llr_owner_r[s] == LLR_ACC_MERGE)))
+                       && ((sample_owner_r[s] == SAMPLE_ACC_MERGE) == merge_busy_r)
+                       && ((llr_owner_r[s] == LLR_ACC_MERGE) == merge_busy_r);
+      end else begin
+        rule_acc_owner = rule_acc_owner && (sample_owner_r[s] != SAMPLE_ACC)
+                       && (sample_owner_r[s] != SAMPLE_ACC_MERGE) && (llr_owner_r[s] != LLR_ACC)
+                       && (llr_owner_r[s] != LLR_ACC_MERGE);
+      end
+    end
+
+    // A merge starts only on an averaged read in WAIT_DET that passed every
+    // check, with the accumulator held and no pass running
+    rule_merge_start = !merge_start_nxt
+                     || (decide && ctrl_r[decide_index].avg && ctrl_r[decide_index].avg_wait
+                         && (ctrl_r[decide_index].state == ENTRY_WAIT_DET)
+                         && ctrl_r[decide_index].has_sample && ctrl_r[decide_index].avg_held
+                         && !ctrl_r[decide_index].forced && !checks.no_sync
+                         && !checks.incomplete && !checks.slip && !checks.itr_error
+                         && !checks.last_pass && acc_held && !merge_busy_r
+                         && (sample_owner_r[ACC_SLOT] == SAMPLE_ACC)
+                         && (llr_owner_r[ACC_SLOT] == LLR_ACC));
+
+    // No averaged read is given a training pass
+    rule_avg_train = !(det_start_nxt && det_cmd_nxt.train) || !ctrl_r[det_entry_nxt].avg;
   end
 
   // Sequence number of the next sector to deliver
@@ -885,6 +1124,27 @@ module flw_sched
 
   a_train_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_train_stop);
+
+  a_acc_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_acc_owner);
+
+  a_merge_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_merge_start);
+
+  a_avg_train :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_avg_train);
+
+  a_merge_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_merge_done || merge_busy_r);
+
+  // The rows of a detector pass at the fastest zone rate let a merge that
+  // started before the last-pass row end before the release row. This holds
+  // only for the real fill rate, so the proofs, whose rows are free, leave it
+  // out.
+  a_merge_release_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(release_hit_r && merge_busy_r)
+      || ({1'b0, i_release_row} < {1'b0, i_last_pass_row} + (ROW_W + 1)'(MERGE_ROWS)));
 
   // A stop reaches a training pass only after its start
   a_train_stop_after_start :
@@ -981,6 +1241,12 @@ module flw_sched
   assert property (@(posedge i_clk) !i_rst_n || rule_train_decided);
   f_train_stop :
   assert property (@(posedge i_clk) !i_rst_n || rule_train_stop);
+  f_acc_owner :
+  assert property (@(posedge i_clk) !i_rst_n || rule_acc_owner);
+  f_merge_start :
+  assert property (@(posedge i_clk) !i_rst_n || rule_merge_start);
+  f_avg_train :
+  assert property (@(posedge i_clk) !i_rst_n || rule_avg_train);
   f_llr_release_target :
   assert property (@(posedge i_clk) !i_rst_n || !(release_now && !release_due)
                    || ((release_index == head_r) && !ctrl_r[head_r].has_sample && llr_starved));

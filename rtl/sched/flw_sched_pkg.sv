@@ -14,6 +14,10 @@ package flw_sched_pkg;
   // with one more for a release taken late in its row
   localparam int unsigned LLR_RETURN_ROWS = 47;
 
+  // Rows of a detector pass at 2.8 Gb/s, the least distance between the
+  // last-pass and release rows during a session
+  localparam int unsigned MERGE_ROWS = 67;
+
   typedef enum logic [3:0] {
     ENTRY_EMPTY     = 4'd0,
     ENTRY_ANNOUNCED = 4'd1,
@@ -24,7 +28,8 @@ package flw_sched_pkg;
     ENTRY_LDPC      = 4'd6,
     ENTRY_DONE      = 4'd7,
     ENTRY_DELIVER   = 4'd8,
-    ENTRY_TRAIN     = 4'd9
+    ENTRY_TRAIN     = 4'd9,
+    ENTRY_MERGE     = 4'd10
   } entry_state_e;
 
   // Control part of a sequence entry, reset with the queue
@@ -42,27 +47,47 @@ package flw_sched_pkg;
     logic              forced;
     logic [PASS_W-1:0] passes;
     logic [ITER_W-1:0] iterations;
+    logic              avg;
+    logic              avg_open;
+    logic              avg_wait;
+    logic              avg_held;
+    logic              avg_clear;
+    logic              avg_changed;
   } entry_ctrl_t;
 
   // Descriptor part, written at announcement and by the capture events
   typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    logic [TAG_W-1:0] tag;
-    logic [LBA_W-1:0] lba;
-    limit_set_t       limits;
-    logic             lost_before;
-    logic             sm1_missed;
-    logic             no_sync;
-    logic             truncated;
-    logic             overrun;
-    logic             cycle_slip;
-    logic             itr_error;
-    logic             split;
-    logic             ta;
-    erasure_t         erasure;
-    target_t          target;
-    logic             syndrome_zero;
-    logic [7:0]       changed;
+    logic [SEQ_W-1:0]       seq;
+    logic [TAG_W-1:0]       tag;
+    logic [LBA_W-1:0]       lba;
+    limit_set_t             limits;
+    logic                   lost_before;
+    logic                   sm1_missed;
+    logic                   no_sync;
+    logic                   truncated;
+    logic                   overrun;
+    logic                   cycle_slip;
+    logic                   itr_error;
+    logic                   split;
+    logic                   ta;
+    erasure_t               erasure;
+    target_t                target;
+    logic                   syndrome_zero;
+    logic [7:0]             changed;
+    logic [AVG_LIMIT_W-1:0] sign_limit;
   } entry_info_t;
+
+  // Checks of one merge decision, from the entry that is decided
+  typedef struct packed {
+    logic held;
+    logic clear;
+    logic changed;
+    logic no_sync;
+    logic incomplete;
+    logic slip;
+    logic itr_error;
+    logic last_pass;
+    logic released;
+  } avg_checks_t;
 
 endpackage
