@@ -538,8 +538,10 @@ the decision. Its outcome, 1 (``MERGED``), is posted in the cycle after
 ``i_merge_done``, together with ``reads`` incremented and ``rejected`` taken
 from ``i_merge_result``.
 
-Posting sets ``o_avg_status.outcome`` and gives ``o_avg_post`` for one cycle,
-and all fields that change with it change at one edge.
+Posting changes ``o_avg_status.outcome``, and for a merged read ``reads``,
+``rejected`` and ``busy``, at one edge, the posting edge, and ``o_avg_post``
+is high in the cycle after it. flw_regs sets the interrupt and the counters
+from ``o_avg_post``, one edge after the status.
 
 7.4 Clear
 ---------
