@@ -213,6 +213,9 @@ typedef struct {
   double pw50;
   double *noise;
   double *shift;  /* transition shift of each cell, NULL without jitter */
+  double asperity_start;
+  double asperity_amplitude;  /* 0 without a thermal asperity */
+  double asperity_decay;
 } flw_track_t;
 
 int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw50, double sigma,
@@ -221,6 +224,14 @@ int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw
 int flw_track_jitter(flw_track_t *track, double jitter, flw_rng_t *rng);
 void flw_track_free(flw_track_t *track);
 double flw_track_read(const flw_track_t *track, double t);
+
+/* Another read of a written track: new noise values, the same bits and
+ * transition shifts, and no thermal asperity until one is set */
+void flw_track_reread(flw_track_t *track, double sigma, flw_rng_t *rng);
+
+/* Thermal-asperity pop of the read, amplitude A e^(-(t - start) / decay)
+ * from start on, in NRZ units and bit periods */
+void flw_track_asperity(flw_track_t *track, double start, double amplitude, double decay);
 
 /* Main tap h(0) of the bit response, the signal of the SNR */
 double flw_plant_main_tap(double pw50);
@@ -246,6 +257,57 @@ double flw_media_position(const flw_media_t *media);
 double flw_media_step(const flw_media_t *media);
 /* Eight ADC samples at the VGA and CTLE codes of the cycle */
 void flw_media_adc(flw_media_t *media, int vga, int ctle, int adc[FLW_LANES]);
+
+/* ============================================================================
+ * Multi-read averaging
+ * ========================================================================== */
+
+#define FLW_AVG_ROWS      144
+#define FLW_AVG_ROW_BITS  256
+#define FLW_AVG_MAX_READS 31
+
+/* Sum of every position and count of every row; the sum is never cleared,
+ * because a row whose count is 0 takes the new samples as its sum */
+typedef struct {
+  int16_t sum[FLW_AVG_ROWS][FLW_AVG_ROW_BITS];
+  uint8_t count[FLW_AVG_ROWS];
+  int reads;
+} flw_avg_t;
+
+/* Reciprocal table indexed by the count, entry 0 unused */
+extern const uint8_t flw_avg_mantissa[FLW_AVG_MAX_READS + 1];
+extern const uint8_t flw_avg_shift[FLW_AVG_MAX_READS + 1];
+
+/* Counts and reads to 0, the sum untouched */
+void flw_avg_reset(flw_avg_t *a);
+
+/* Rounded average of a sum over count reads, clamped to a 6-bit sample */
+int flw_avg_value(int sum, int count);
+
+/* Merges one read in place: samples in are the read's rows, out the
+ * averages. The span is in data bits, [span_lo, span_hi], with span_lo >
+ * span_hi for none. Returns the rows rejected by the sign check, or -1
+ * without a merge when 31 reads are merged already. The span handed to the
+ * detector comes back through the pointers. */
+int flw_avg_merge(flw_avg_t *a, int8_t samples[FLW_AVG_ROWS][FLW_AVG_ROW_BITS], int span_lo,
+                  int span_hi, int sign_limit, int *new_span_lo, int *new_span_hi);
+
+/* One row of a merge, rows taken in order. Returns 1 when the row was
+ * rejected. Leaves the read count alone. */
+int flw_avg_merge_row(flw_avg_t *a, int row, int8_t samples[FLW_AVG_ROW_BITS], int span_lo,
+                      int span_hi, int sign_limit);
+
+/* Span of the read within the rows whose count is 0 */
+void flw_avg_new_span(const flw_avg_t *a, int span_lo, int span_hi, int *new_span_lo,
+                      int *new_span_hi);
+
+/* DPI-C calls of the merge engine's bench, on one instance of the model.
+ * merge_row gives the averaged row, the sum and count after the row, and the
+ * rows rejected so far in the pass; the read count steps after row 143. */
+void flw_dpi_avg_reset(void);
+void flw_dpi_avg_merge_row(int row, const int *new_row, int span_lo, int span_hi, int sign_limit,
+                           int *out_avg, int *out_sum, int *out_count, int *out_rejected);
+void flw_dpi_avg_new_span(int span_lo, int span_hi, int *out_lo, int *out_hi);
 
 /* ============================================================================
  * DPI-C entry points of the read path (fixed-point build)

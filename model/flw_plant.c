@@ -132,6 +132,13 @@ int flw_plant_sector(flw_rng_t *rng, uint64_t lba, double pw50, double sigma,
  * Track read at any instant
  * ========================================================================== */
 
+static void track_noise(flw_track_t *track, double sigma, flw_rng_t *rng)
+{
+  for (int j = 0; j < track->count + 2 * FLW_TRACK_LEAD; j++) {
+    track->noise[j] = sigma * flw_rng_gauss(rng);
+  }
+}
+
 int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw50, double sigma,
                    flw_rng_t *rng)
 {
@@ -139,14 +146,29 @@ int flw_track_init(flw_track_t *track, const uint8_t *bits, int count, double pw
   track->count = count;
   track->pw50 = pw50;
   track->shift = NULL;
+  track->asperity_start = 0.0;
+  track->asperity_amplitude = 0.0;
+  track->asperity_decay = 1.0;
   track->noise = (double *)malloc((size_t)(count + 2 * FLW_TRACK_LEAD) * sizeof(double));
   if (track->noise == NULL) {
     return -1;
   }
-  for (int j = 0; j < count + 2 * FLW_TRACK_LEAD; j++) {
-    track->noise[j] = sigma * flw_rng_gauss(rng);
-  }
+  track_noise(track, sigma, rng);
   return 0;
+}
+
+/* The bits and transition shifts stay as written */
+void flw_track_reread(flw_track_t *track, double sigma, flw_rng_t *rng)
+{
+  track->asperity_amplitude = 0.0;
+  track_noise(track, sigma, rng);
+}
+
+void flw_track_asperity(flw_track_t *track, double start, double amplitude, double decay)
+{
+  track->asperity_start = start;
+  track->asperity_amplitude = amplitude;
+  track->asperity_decay = decay;
 }
 
 int flw_track_jitter(flw_track_t *track, double jitter, flw_rng_t *rng)
@@ -206,6 +228,10 @@ double flw_track_read(const flw_track_t *track, double t)
       kernel = sin(PI * x) * sin(PI * x / NOISE_LOBES) / (PI * x * PI * x / NOISE_LOBES);
     }
     value += track->noise[cell] * kernel;
+  }
+
+  if (track->asperity_amplitude != 0.0 && t >= track->asperity_start) {
+    value += track->asperity_amplitude * exp(-(t - track->asperity_start) / track->asperity_decay);
   }
   return value;
 }

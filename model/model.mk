@@ -8,7 +8,7 @@ MODEL_BUILD  ?= $(BUILD)/model
 MODEL_CC     ?= gcc
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra
 
-MODEL_SRC  := model/flw_det.c model/flw_ldpc.c model/flw_fmt.c model/flw_plant.c \
+MODEL_SRC  := model/flw_det.c model/flw_ldpc.c model/flw_fmt.c model/flw_plant.c model/flw_avg.c \
               model/flw_code.c model/flw_crc.c model/flw_encoder.c model/flw_eq.c model/flw_train.c
 MODEL_DEPS := $(MODEL_SRC) model/flw_model.h model/flw_code_tables.h model/flw_train.h
 
