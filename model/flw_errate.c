@@ -43,6 +43,7 @@
 #define LAST_PASS_ROW   58
 #define RELEASE_ROW     140
 #define CTRL_LMS_EN     (1u << 8)
+#define CTRL_TA_EN      (1u << 9)
 #define RESET_TAP_STEP  2
 #define RESET_TGT_STEP  4
 
@@ -104,6 +105,11 @@ typedef struct {
   int fine_step;
   double train_snr_db;
   int adapt;
+  int reads;
+  int sign_limit;
+  double asperity;
+  double asperity_amplitude;
+  double asperity_decay;
 } options_t;
 
 /* Drive settings of the read, CTLE code and equalizer */
@@ -136,7 +142,9 @@ static void usage(const char *name)
           "          [--predictors FILE] [--predictors-out FILE]\n"
           "          [--first-sector N] [--draws FILE] [--refined-error PERCENT]\n"
           "          [--ctle C] [--taps FILE] [--taps-out FILE]\n"
-          "          [--train N] [--train-fine M] [--fine-step S] [--train-snr DB] [--adapt 0|1]\n",
+          "          [--train N] [--train-fine M] [--fine-step S] [--train-snr DB] [--adapt 0|1]\n"
+          "          [--reads N] [--sign-limit L] [--asperity P] [--asperity-amplitude A]\n"
+          "          [--asperity-decay BITS]\n",
           name);
   exit(2);
 }
@@ -179,6 +187,11 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->fine_step = 4;
   opt->train_snr_db = NAN;
   opt->adapt = 0;
+  opt->reads = 1;
+  opt->sign_limit = 64;
+  opt->asperity = 0.0;
+  opt->asperity_amplitude = 1.5;
+  opt->asperity_decay = 400.0;
 
   for (int i = 1; i < argc; i++) {
     const char *value;
@@ -263,6 +276,16 @@ static void parse(int argc, char **argv, options_t *opt)
       opt->train_snr_db = atof(value);
     } else if (!strcmp(argv[i - 1], "--adapt")) {
       opt->adapt = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--reads")) {
+      opt->reads = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--sign-limit")) {
+      opt->sign_limit = atoi(value);
+    } else if (!strcmp(argv[i - 1], "--asperity")) {
+      opt->asperity = atof(value);
+    } else if (!strcmp(argv[i - 1], "--asperity-amplitude")) {
+      opt->asperity_amplitude = atof(value);
+    } else if (!strcmp(argv[i - 1], "--asperity-decay")) {
+      opt->asperity_decay = atof(value);
     } else if (!strcmp(argv[i - 1], "--pw50")) {
       opt->pw50 = atof(value);
     } else if (!strcmp(argv[i - 1], "--path")) {
@@ -292,10 +315,20 @@ static void parse(int argc, char **argv, options_t *opt)
       || opt->ctle < -1 || opt->ctle > 15
       || opt->train < 0 || opt->train_fine < 0 || opt->fine_step < 0 || opt->fine_step > 11
       || (opt->adapt != 0 && opt->adapt != 1)
+      || opt->reads < 1 || opt->reads > FLW_AVG_MAX_READS || opt->sign_limit < 0
+      || opt->sign_limit > 255 || opt->asperity < 0.0 || opt->asperity > 1.0
+      || opt->asperity_decay <= 0.0
+      || ((opt->reads > 1 || opt->asperity > 0.0) && (opt->path != PATH_FRONTEND || opt->load))
       || ((opt->ctle >= 0 || opt->taps_in || opt->train || opt->adapt)
           && opt->path != PATH_FRONTEND)) {
     usage(argv[0]);
   }
+#ifdef FLW_FLOAT
+  if (opt->reads > 1) {
+    fprintf(stderr, "%s: averaging runs in the fixed-point build only\n", argv[0]);
+    exit(2);
+  }
+#endif
 #ifndef FLW_ADAPT
   if (opt->train || opt->adapt) {
     fprintf(stderr, "%s: this build does not adapt the equalizer\n", argv[0]);
@@ -350,6 +383,8 @@ typedef struct {
   flw_det_cfg_t cfg;
   int has_data;
   int slip;
+  int flags;  /* of the data field's end event */
+  int rows;
   int wrong_window;
   char draw[400];  /* timing of a slipped sector, empty otherwise */
 } sector_t;
@@ -652,17 +687,20 @@ static int first_wrong_window(const sector_t *sector)
   return -1;
 }
 
+/* The track written last, kept for its re-reads */
+static uint8_t written_bits[TRACK_BITS];
+static flw_track_t written;
+
 /* Asynchronous samples of the track through the analog front end of the
  * plant description into the front-end model, gated as the interface
  * section asks, with the register reset values. With known timing every
  * output after the acquisition load is placed at the given phase of its bit
  * cell at the true frequency, and the loop's own updates are overwritten. */
 static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t *bits, int index,
-                            sector_t *sector)
+                            int reread, sector_t *sector)
 {
   static draw_stream_t stream;
   static flw_rfe_t *rfe;
-  flw_track_t track;
   flw_rfe_cfg_t cfg;
   flw_rfe_row_t row;
   flw_rfe_event_t event;
@@ -691,10 +729,25 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   if (rfe == NULL) {
     rfe = flw_rfe_new();
   }
-  if (rfe == NULL || flw_track_init(&track, bits, TRACK_BITS, opt->pw50, track_sigma(opt), rng) != 0
-      || (opt->jitter > 0.0 && flw_track_jitter(&track, jitter_rms(opt), rng) != 0)) {
+  if (rfe == NULL) {
     fprintf(stderr, "out of memory\n");
     exit(1);
+  }
+  if (reread) {
+    flw_track_reread(&written, track_sigma(opt), rng);
+  } else {
+    flw_track_free(&written);
+    if (flw_track_init(&written, bits, TRACK_BITS, opt->pw50, track_sigma(opt), rng) != 0
+        || (opt->jitter > 0.0 && flw_track_jitter(&written, jitter_rms(opt), rng) != 0)) {
+      fprintf(stderr, "out of memory\n");
+      exit(1);
+    }
+  }
+
+  /* An asperity pop within the data field, drawn per read */
+  if (opt->asperity > 0.0 && (flw_rng_next(rng) >> 11) / 9007199254740992.0 < opt->asperity) {
+    double start = DATA_OFFSET + (flw_rng_next(rng) >> 11) / 9007199254740992.0 * FLW_N_BITS;
+    flw_track_asperity(&written, start, opt->asperity_amplitude, opt->asperity_decay);
   }
   flw_rfe_default_cfg(&cfg);
   cfg.zone_freq = (uint32_t)lround(samples_per_bit * 4194304.0);
@@ -705,6 +758,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   cfg.g1 = settings.g1;
   cfg.g2 = settings.g2;
   if (settings.lms_en) cfg.ctrl |= CTRL_LMS_EN;
+  if (opt->asperity > 0.0) cfg.ctrl |= CTRL_TA_EN;
   flw_rfe_reset(rfe, &cfg);
 #ifdef FLW_ADAPT
   flw_adapt_start(settings.lms_en, settings.tap_step, settings.target_step);
@@ -714,6 +768,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   sector->cfg.g2 = cfg.g2;
   sector->has_data = 0;
   sector->slip = 0;
+  sector->flags = 0;
 
   /* The preamble reaches the ADC port in the cycle after the gate rises,
    * within 4 bits */
@@ -740,7 +795,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
       flw_rfe_itr_force(rfe, llround((wanted - base) / step * 4194304.0), true_freq);
     }
     for (int i = 0; i < FLW_LANES; i++) {
-      double head = flw_track_read(&track, position);
+      double head = flw_track_read(&written, position);
       double amplified = gain * head;
       double value = amplified + boost * (amplified - previous);
       previous = amplified;
@@ -802,12 +857,13 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
         ends++;
         sector->has_data = event.kind == FLW_EVT_DATA_END;
         sector->slip = (event.flags & FLW_EVF_CYCLE_SLIP) != 0;
+        sector->flags = event.flags;
         sector->cfg.erase_start = event.erase_start;
         sector->cfg.erase_len = event.erase_len;
       }
     }
   }
-  flw_track_free(&track);
+  sector->rows = rows;
 
   /* The detector takes the target that the data field ended with */
 #ifdef FLW_ADAPT
@@ -838,16 +894,22 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   }
 }
 
-/* Codeword and samples of sector index, with the detector settings */
-static void draw_sector(const options_t *opt, int index, sector_t *sector)
+/* Codeword and samples of sector index, with the detector settings. Read 0
+ * writes the track and later reads read it again with draws of their own. */
+static void draw_sector(const options_t *opt, int index, int read, sector_t *sector)
 {
   static uint8_t payload[FLW_PAYLOAD_BYTES];
-  static uint8_t bits[TRACK_BITS];
+  uint8_t *bits = written_bits;
   double sigma = flw_plant_sigma(opt->snr_db);
   flw_rng_t rng;
 
   index += opt->first_sector;
   sector->draw[0] = '\0';
+  if (read > 0) {
+    flw_rng_seed(&rng, (opt->seed * 1000003ULL + (uint64_t)index) ^ ((uint64_t)read << 48));
+    frontend_sector(opt, &rng, bits, index, 1, sector);
+    return;
+  }
   flw_rng_seed(&rng, opt->seed * 1000003ULL + (uint64_t)index);
   if (opt->path == PATH_BITRATE) {
     if (flw_plant_sector(&rng, (uint64_t)index, opt->pw50, sigma, payload, sector->codeword,
@@ -873,7 +935,7 @@ static void draw_sector(const options_t *opt, int index, sector_t *sector)
   }
   build_track(&rng, sector->codeword, bits);
   if (opt->path == PATH_FRONTEND) {
-    frontend_sector(opt, &rng, bits, index, sector);
+    frontend_sector(opt, &rng, bits, index, 0, sector);
     return;
   }
   ideal_sector(opt, &rng, bits, sector);
@@ -886,9 +948,9 @@ static void draw_sector(const options_t *opt, int index, sector_t *sector)
 static int trained;
 static flw_det_cfg_t trained_set;
 
-static void make_sector(const options_t *opt, int index, sector_t *sector)
+static void make_read(const options_t *opt, int index, int read, sector_t *sector)
 {
-  draw_sector(opt, index, sector);
+  draw_sector(opt, index, read, sector);
   if (trained) {
     memcpy(sector->cfg.p1, trained_set.p1, sizeof(trained_set.p1));
     memcpy(sector->cfg.p2, trained_set.p2, sizeof(trained_set.p2));
@@ -897,6 +959,11 @@ static void make_sector(const options_t *opt, int index, sector_t *sector)
     sector->cfg.k_ext = opt->k_ext;
     sector->cfg.k_ap = opt->k_ap;
   }
+}
+
+static void make_sector(const options_t *opt, int index, sector_t *sector)
+{
+  make_read(opt, index, 0, sector);
 }
 
 static int hard_bit(flw_field_t field)
@@ -963,38 +1030,141 @@ static void count_sector(tally_t *tally, const sector_t *sector, int syndrome_ze
   tally->no_data += !sector->has_data;
 }
 
-/* Passes and rounds within the limits alone */
+/* Passes and rounds within the limits, one sector alone. Returns whether
+ * the syndrome ended at zero. */
+static int decode_alone(const options_t *opt, sector_t *sector, int *passes, int *used)
+{
+  int syndrome_zero = 0;
+
+  *passes = 0;
+  *used = 0;
+  memset(sector->llr, 0, sizeof(sector->llr));
+  for (int pass = 0; sector->has_data && pass < opt->passes; pass++) {
+    flw_ldpc_result_t result;
+    int limit = opt->round_iters;
+
+    if (limit > opt->total_iters - *used) {
+      limit = opt->total_iters - *used;
+    }
+    limit = limit < 1 ? 1 : limit;
+    sector->cfg.later = pass > 0;
+    flw_det_pass(&sector->cfg, sector->samples, sector->llr);
+    flw_ldpc_round(limit, opt->alpha, 0, sector->llr, &result);
+    (*passes)++;
+    *used += result.iterations;
+    syndrome_zero = result.syndrome_zero;
+    if (syndrome_zero || *used >= opt->total_iters) {
+      break;
+    }
+  }
+  return syndrome_zero;
+}
+
 static void run_alone(const options_t *opt, tally_t *tally)
 {
   static sector_t sector;
 
   for (int s = 0; s < opt->sectors; s++) {
-    int used = 0;
-    int passes = 0;
-    int syndrome_zero = 0;
+    int used;
+    int passes;
+    int syndrome_zero;
 
     make_sector(opt, s, &sector);
-    memset(sector.llr, 0, sizeof(sector.llr));
-    for (int pass = 0; sector.has_data && pass < opt->passes; pass++) {
-      flw_ldpc_result_t result;
-      int limit = opt->round_iters;
-
-      if (limit > opt->total_iters - used) {
-        limit = opt->total_iters - used;
-      }
-      limit = limit < 1 ? 1 : limit;
-      sector.cfg.later = pass > 0;
-      flw_det_pass(&sector.cfg, sector.samples, sector.llr);
-      flw_ldpc_round(limit, opt->alpha, 0, sector.llr, &result);
-      passes++;
-      used += result.iterations;
-      syndrome_zero = result.syndrome_zero;
-      if (syndrome_zero || used >= opt->total_iters) {
-        break;
-      }
-    }
+    syndrome_zero = decode_alone(opt, &sector, &passes, &used);
     count_sector(tally, &sector, syndrome_zero, passes, used, 0);
   }
+}
+
+/* ============================================================================
+ * Multi-read averaging
+ * ========================================================================== */
+
+/* Outcome codes of an averaged read that the runner can give */
+enum { AVG_MERGED = 1, AVG_NO_SYNC = 2, AVG_SLIP = 3, AVG_ITR_ERROR = 4, AVG_TRUNCATED = 5,
+       AVG_OUTCOMES = 10 };
+
+static const char *const AVG_NAMES[AVG_OUTCOMES] = {
+    "none", "merged", "no_sync", "slip", "itr_error", "truncated", "settings", "last_pass",
+    "no_accumulator", "count_limit"};
+
+typedef struct {
+  long outcome[AVG_OUTCOMES];
+  long rejected_rows;
+  long erased_rows;  /* rows of the spans handed to the detector */
+} merges_t;
+
+#ifndef FLW_FLOAT
+/* Merge checks of the runner: a complete data field, no slip flag and no
+ * interpolator error. The settings never change during a run. */
+static int merge_outcome(const sector_t *sector)
+{
+  if (!sector->has_data) {
+    return (sector->flags & FLW_EVF_TRUNCATED) || sector->rows != ROWS ? AVG_TRUNCATED
+                                                                        : AVG_NO_SYNC;
+  }
+  if (sector->flags & FLW_EVF_CYCLE_SLIP) return AVG_SLIP;
+  if (sector->flags & FLW_EVF_ITR_ERROR) return AVG_ITR_ERROR;
+  return AVG_MERGED;
+}
+#endif
+
+/* Every sector is read opt->reads times from its written track. A read that
+ * passes the checks is merged and its average decoded, and any other read is
+ * decoded alone, as the scheduler does. tally[n] counts the decode after
+ * read n + 1, and retry[n] fails a sector only when no decode up to read
+ * n + 1 succeeded. */
+static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], merges_t merges[])
+{
+#ifdef FLW_FLOAT
+  (void)opt;
+  (void)tally;
+  (void)retry;
+  (void)merges;
+#else
+  static sector_t sector;
+  static flw_avg_t average;
+
+  for (int s = 0; s < opt->sectors; s++) {
+    int recovered = 0;
+    int spent = 0;
+    int spent_passes = 0;
+
+    flw_avg_reset(&average);
+    for (int read = 0; read < opt->reads; read++) {
+      int outcome;
+      int used;
+      int passes;
+      int syndrome_zero;
+
+      make_read(opt, s, read, &sector);
+      outcome = merge_outcome(&sector);
+      merges[read].outcome[outcome]++;
+      if (outcome == AVG_MERGED) {
+        int span_lo = sector.cfg.erase_start;
+        int span_hi = sector.cfg.erase_start + sector.cfg.erase_len - 1;
+        int rejected = flw_avg_merge(&average, (int8_t (*)[FLW_AVG_ROW_BITS])sector.samples, span_lo,
+                                     span_hi, opt->sign_limit, &span_lo, &span_hi);
+        merges[read].rejected_rows += rejected;
+        sector.cfg.erase_start = span_lo <= span_hi ? span_lo : 0;
+        sector.cfg.erase_len = span_lo <= span_hi ? span_hi - span_lo + 1 : 0;
+        for (int row = 0; row < FLW_AVG_ROWS; row++) {
+          merges[read].erased_rows += average.count[row] == 0;
+        }
+      }
+      syndrome_zero = decode_alone(opt, &sector, &passes, &used);
+      count_sector(&tally[read], &sector, syndrome_zero, passes, used, 0);
+      if (!recovered) {
+        spent += used;
+        spent_passes += passes;
+      }
+      recovered |= sector.has_data && syndrome_zero && info_errors(&sector) == 0;
+      retry[read].sectors++;
+      retry[read].failures += !recovered;
+      retry[read].iterations += spent;
+      retry[read].passes += spent_passes;
+    }
+  }
+#endif
 }
 
 /* ============================================================================
@@ -1381,9 +1551,21 @@ static int train(const options_t *opt)
 }
 #endif
 
+static void print_line(const options_t *opt, const tally_t *tally, const char *suffix, int reads);
+
+/* Share of the noise power at the bit centres that a re-read draws anew: the
+ * track's noise, not the transition shifts written with it */
+static double read_share(const options_t *opt)
+{
+  double noise = track_sigma(opt) * track_sigma(opt);
+  double jitter = opt->jitter > 0.0
+                      ? flw_plant_jitter_gain(opt->pw50) * jitter_rms(opt) * jitter_rms(opt)
+                      : 0.0;
+  return noise / (noise + jitter);
+}
+
 int main(int argc, char **argv)
 {
-  static const char *const path_names[] = {"bitrate", "ideal", "frontend"};
   options_t opt;
   tally_t tally = {0};
   flw_rfe_cfg_t reset;
@@ -1427,44 +1609,78 @@ int main(int argc, char **argv)
     read_predictors(opt.predictors_in);
   }
 
+  if (opt.reads > 1) {
+    static tally_t tallies[FLW_AVG_MAX_READS];
+    static tally_t retries[FLW_AVG_MAX_READS];
+    static merges_t merges[FLW_AVG_MAX_READS];
+    int failed = 0;
+
+    for (int n = 0; n < opt.reads; n++) tallies[n].trace = opt.trace;
+    run_average(&opt, tallies, retries, merges);
+    for (int n = 0; n < opt.reads; n++) {
+      print_line(&opt, &tallies[n], "avg", n + 1);
+      printf(" read_share %.4f reads %d", read_share(&opt), n + 1);
+      for (int k = AVG_MERGED; k <= AVG_TRUNCATED; k++) {
+        printf(" %s %ld", AVG_NAMES[k], merges[n].outcome[k]);
+      }
+      printf(" rejected_rows %ld zero_count_rows %ld\n", merges[n].rejected_rows,
+             merges[n].erased_rows);
+      retries[n].bit_errors = 0;
+      print_line(&opt, &retries[n], "any", n + 1);
+      printf(" reads %d\n", n + 1);
+      failed |= opt.max_failures >= 0 && tallies[n].failures > opt.max_failures;
+    }
+    return failed;
+  }
+
   if (opt.load) {
     run_load(&opt, &tally);
   } else {
     run_alone(&opt, &tally);
   }
-#ifdef FLW_FLOAT
-  printf("model float");
-#else
-  printf("model fixed");
-#endif
-#ifdef FLW_RFE_FLOAT
-  printf("-%s", opt.path == PATH_FRONTEND ? "chain" : path_names[opt.path]);
-#else
-  printf("-%s", path_names[opt.path]);
-#endif
-  if (opt.path == PATH_FRONTEND) {
-    printf("-zone%d", opt.zone);
-    if (opt.tap != TAP_EQ) printf("-%s", TAP_NAMES[opt.tap]);
-    if (opt.known_timing) printf("-known");
-    if (opt.ctle >= 0) printf("-ctle");
-    if (opt.taps_in != NULL || opt.train > 0) printf("-trained");
-    if (opt.adapt) printf("-live");
-  }
-  if (opt.jitter > 0.0) printf("-jitter");
-  if (opt.train_sectors > 0 || opt.predictors_in != NULL) printf("-predictors");
-  if (opt.k_ext != RESET_K_EXT) printf("-kext%d", opt.k_ext);
-  if (opt.k_ap != RESET_K_AP) printf("-kap%d", opt.k_ap);
-  printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
-         " forced %d slips %d no_data %d k_dec %d slip_failures %d",
-         opt.snr_db, opt.sectors, tally.failures, tally.bit_errors,
-         (double)tally.iterations / opt.sectors, (double)tally.passes / opt.sectors, tally.forced,
-         tally.slips, tally.no_data, opt.k_dec, tally.slip_failures);
-  if (tally.draws != NULL) fclose(tally.draws);
+  print_line(&opt, &tally, NULL, 0);
   if (opt.path == PATH_FRONTEND) printf(" ctle %d", settings.ctle);
   if (opt.train > 0) {
     printf(" train_lost %d of %d", train_lost, opt.train + opt.train_fine);
   }
   if (opt.train_sectors > 0) printf(" trained_on %d of %d", trained_on, opt.train_sectors);
   printf("\n");
+  if (tally.draws != NULL) fclose(tally.draws);
   return opt.max_failures >= 0 && tally.failures > opt.max_failures;
+}
+
+/* Runner line up to the counts, with an averaging suffix and read count */
+static void print_line(const options_t *opt, const tally_t *tally, const char *suffix, int reads)
+{
+  static const char *const path_names[] = {"bitrate", "ideal", "frontend"};
+
+#ifdef FLW_FLOAT
+  printf("model float");
+#else
+  printf("model fixed");
+#endif
+#ifdef FLW_RFE_FLOAT
+  printf("-%s", opt->path == PATH_FRONTEND ? "chain" : path_names[opt->path]);
+#else
+  printf("-%s", path_names[opt->path]);
+#endif
+  if (opt->path == PATH_FRONTEND) {
+    printf("-zone%d", opt->zone);
+    if (opt->tap != TAP_EQ) printf("-%s", TAP_NAMES[opt->tap]);
+    if (opt->known_timing) printf("-known");
+    if (opt->ctle >= 0) printf("-ctle");
+    if (opt->taps_in != NULL || opt->train > 0) printf("-trained");
+    if (opt->adapt) printf("-live");
+  }
+  if (opt->jitter > 0.0) printf("-jitter");
+  if (opt->asperity > 0.0) printf("-asperity");
+  if (opt->train_sectors > 0 || opt->predictors_in != NULL) printf("-predictors");
+  if (opt->k_ext != RESET_K_EXT) printf("-kext%d", opt->k_ext);
+  if (opt->k_ap != RESET_K_AP) printf("-kap%d", opt->k_ap);
+  if (suffix != NULL) printf("-%s%d", suffix, reads);
+  printf(" snr_db %.3f sectors %d failures %d bit_errors %ld mean_iterations %.2f mean_passes %.2f"
+         " forced %d slips %d no_data %d k_dec %d slip_failures %d",
+         opt->snr_db, opt->sectors, tally->failures, tally->bit_errors,
+         (double)tally->iterations / opt->sectors, (double)tally->passes / opt->sectors,
+         tally->forced, tally->slips, tally->no_data, opt->k_dec, tally->slip_failures);
 }

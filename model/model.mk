@@ -108,7 +108,8 @@ endif
 
 .PHONY: model-test model-tables model-tables-check model-float-check model-rfe-slip model-rfe-scurve \
         model-rfe-draws model-rfe-hold errate-known errate errate-bitrate errate-kdec \
-        errate-budget errate-train model-eq-loops errate-live errate-ctle errate-chain-predictors
+        errate-budget errate-train model-eq-loops errate-live errate-ctle errate-chain-predictors \
+        errate-avg
 
 # ============================================================================
 # Builds
@@ -513,3 +514,40 @@ errate-kdec: $(MODEL_BUILD)/errate_float
 	  $(foreach k,$(ERRATE_KDEC_VALUES),"$(MODEL_BUILD)/errate_float --snr $(ERRATE_KDEC_SNR) --k-dec $(k) --sectors $(ERRATE_SECTORS) --seed $(ERRATE_SEED) $(ERRATE_KDEC_ARGS)"))
 	@sort -t' ' -k22,22n $(MODEL_BUILD)/errate_kdec.txt
 	@! grep -q "run failed" $(MODEL_BUILD)/errate_kdec.txt
+
+# ============================================================================
+# Multi-read averaging
+# ============================================================================
+
+# Every sector is written once and read ERRATE_AVG_READS times with new noise,
+# phase and offset. Each read that passes the merge checks is merged, and the
+# decode after each read (of the average, or of a read not merged alone) is
+# counted, in zones 0 and 7 on the AWGN plant and on the jitter plant, outside
+# CI. Aims apply to the AWGN plant, READS:DB of gain over one read.
+ERRATE_AVG_SECTORS       ?= 500
+ERRATE_AVG_READS         ?= 4
+ERRATE_AVG_COUNTS        ?= 1 2 4
+ERRATE_AVG_ZONES         ?= 0 7
+ERRATE_AVG_PLANTS        ?= awgn jitter
+ERRATE_AVG_JITTER_SHARE  ?= 0.5
+ERRATE_AVG_SIGN_LIMIT    ?= 64
+ERRATE_AVG_AIMS          ?= 2:2 4:3
+ERRATE_AVG_SNRS_0        ?= 0.5 1.0 1.5 2.0 2.5 3.0 3.5
+ERRATE_AVG_SNRS_7        ?= 1.5 2.0 2.5 3.0 3.5 4.0 4.5
+ERRATE_AVG_JITTER_SNRS_0 ?= 3.5 4.0 4.5 5.0 5.5 6.0 6.5
+ERRATE_AVG_JITTER_SNRS_7 ?= 4.0 4.5 5.0 5.5 6.0 6.5 7.0
+ERRATE_AVG_OUT           ?= $(MODEL_BUILD)/errate_avg.txt
+
+avg_jitter = $(if $(filter jitter,$(1)),JITTER_)
+avg_run    = "$(MODEL_BUILD)/errate_fixed --path frontend --zone $(1) --snr $(2) \
+  --sectors $(ERRATE_AVG_SECTORS) --seed $(ERRATE_SEED) --reads $(ERRATE_AVG_READS) \
+  --sign-limit $(ERRATE_AVG_SIGN_LIMIT)$(if $(filter jitter,$(3)), --jitter-share $(ERRATE_AVG_JITTER_SHARE)) \
+  $(call errate_settings,$(1))"
+
+errate-avg: $(MODEL_BUILD)/errate_fixed
+	$(call errate_train,$(ERRATE_AVG_ZONES))
+	$(call errate_runs,$(ERRATE_AVG_OUT),$(foreach zone,$(ERRATE_AVG_ZONES),$(foreach plant,$(ERRATE_AVG_PLANTS),\
+	  $(foreach snr,$(ERRATE_AVG_$(call avg_jitter,$(plant))SNRS_$(zone)),$(call avg_run,$(zone),$(snr),$(plant))))))
+	$(PYTHON) -P model/py/errate_avg.py --target $(ERRATE_TARGET) --zones $(ERRATE_AVG_ZONES) \
+	  --plants $(ERRATE_AVG_PLANTS) --counts $(ERRATE_AVG_COUNTS) --reads $(ERRATE_AVG_READS) \
+	  --aims $(ERRATE_AVG_AIMS) --suffix="$(ERRATE_SUFFIX)" $(ERRATE_AVG_OUT)

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+# =============================================================================
+# errate_avg.py : gain of multi-read averaging at a sector failure rate
+# =============================================================================
+"""Read the error-rate runner's averaging lines and report, for every plant
+and zone, the SNR of the target sector failure rate after each read count,
+the gain over one read, the bound of averaging, and the reads not merged.
+
+The bound is -10 log10(a / N + 1 - a) for the share a of the noise power that
+a re-read draws anew, which the runner prints as read_share. A line that
+does not parse, a read count without a crossing, or an aim that is not met
+fails the run. Aims apply to the AWGN plant.
+"""
+
+import argparse
+import math
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from errate_gap import LINE, bounds, crossing, crossings_of, read_points  # noqa: E402
+
+REASONS = ("no_sync", "slip", "itr_error", "truncated")
+FIELD = re.compile(r"(\w+) (-?[\d.]+)")
+
+
+def bound(share, reads):
+    return -10.0 * math.log10(share / reads + 1.0 - share)
+
+
+def fields(path, name):
+    """Trailing fields of each SNR point of one model, as numbers"""
+    points = {}
+    with open(path) as handle:
+        for line in handle:
+            match = LINE.match(line.strip())
+            if match and match.group(1) == name:
+                points[float(match.group(2))] = {key: float(value)
+                                                 for key, value in FIELD.findall(match.group(7))}
+    return points
+
+
+def plant_zone(args, plant, zone):
+    """Tables of one plant and zone; returns whether every check passed"""
+    base = f"fixed-frontend-zone{zone}{args.suffix}{'-jitter' if plant == 'jitter' else ''}"
+    names = [f"{base}-avg{count}" for count in args.counts]
+    retries = [f"{base}-any{count}" for count in args.counts]
+    print(f"== {plant} plant, zone {zone}")
+    points, extra, ok = read_points(args.results, names + retries)
+    crossings = crossings_of(names + retries, points, extra, args.target)
+    ok = ok and all(name in crossings for name in names)
+
+    # Gain, bound and aim
+    share = None
+    for values in fields(args.results, names[0]).values():
+        share = values.get("read_share")
+    if share is None:
+        print(f"{names[0]}: no read_share field")
+        return False
+    aims = dict(args.aims) if plant == "awgn" else {}
+    print(f"\nshare of the noise power drawn anew by a re-read: a = {share:.4f}")
+    print("| Reads | SFR point | Gain | Bound | Retry point | Retry gain | Aim |")
+    print("|---|---|---|---|---|---|---|")
+    first = crossings.get(names[0])
+    first_retry = crossings.get(retries[0])
+    for count, name, retry in zip(args.counts, names, retries):
+        value = crossings.get(name)
+        low, high = bounds(sorted(points[name]), args.target) if value is not None else (None, None)
+        cell = "none" if value is None else f"{value:.2f} dB"
+        if low is not None and high is not None:
+            cell += f" ({low:.2f} to {high:.2f})"
+        gain = value is not None and first is not None and first - value
+        retry_value = crossings.get(retry)
+        retry_cell = "none" if retry_value is None else f"{retry_value:.2f} dB"
+        retry_gain = (f"{first_retry - retry_value:.2f} dB"
+                      if None not in (retry_value, first_retry) else "none")
+        aim = ""
+        if count in aims:
+            met = gain is not False and gain >= aims[count]
+            ok = ok and met
+            aim = f"{aims[count]} dB, {'met' if met else 'NOT met'}"
+        print(f"| {count} | {cell} | {'none' if gain is False else f'{gain:.2f} dB'} "
+              f"| {round(bound(share, count), 6) + 0.0:.2f} dB | {retry_cell} | {retry_gain} | {aim} |")
+
+    # Reads not merged, by reason, over every read of each point
+    print("\n| SNR dB | Reads | Not merged | " + " | ".join(REASONS) + " | Rows rejected |")
+    print("|---|---|---|" + "---|" * len(REASONS) + "---|")
+    lost = []
+    per_count = [fields(args.results, f"{base}-avg{count}") for count in range(1, args.reads + 1)]
+    for snr in sorted(per_count[0]):
+        lines = [values[snr] for values in per_count if snr in values]
+        total = sum(line.get("merged", 0) + sum(line.get(r, 0) for r in REASONS) for line in lines)
+        counts = {r: sum(line.get(r, 0) for line in lines) for r in REASONS}
+        rejected = sum(line.get("rejected_rows", 0) for line in lines)
+        missed = sum(counts.values())
+        lost.append((snr, counts["no_sync"] + counts["slip"] + counts["truncated"], total))
+        shares = " | ".join(f"{counts[r] / total:.4f}" for r in REASONS)
+        print(f"| {snr:.2f} | {int(total)} | {missed / total:.4f} | {shares} | {int(rejected)} |")
+    acquisition, problem = crossing([(snr, n / total) for snr, n, total in lost], args.target)
+    if problem:
+        print(f"reads lost to sync, slips or truncation: {args.target:g} not crossed, {problem}")
+    else:
+        print(f"reads lost to sync, slips or truncation: {args.target:g} at {acquisition:.2f} dB")
+    print()
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("results")
+    parser.add_argument("--zones", nargs="+", default=["0", "7"])
+    parser.add_argument("--plants", nargs="+", default=["awgn", "jitter"])
+    parser.add_argument("--counts", nargs="+", type=int, default=[1, 2, 4])
+    parser.add_argument("--reads", type=int, default=4, help="reads of every sector in the runs")
+    parser.add_argument("--aims", nargs="*", default=["2:2", "4:3"],
+                        help="READS:DB, least gain on the AWGN plant")
+    parser.add_argument("--suffix", default="", help="settings suffix of the model names")
+    parser.add_argument("--target", type=float, default=1e-2)
+    args = parser.parse_args()
+    args.aims = [(int(aim.split(":")[0]), float(aim.split(":")[1])) for aim in args.aims]
+    if args.counts[0] != 1 or max(args.counts) > args.reads:
+        parser.error("the read counts start at 1 and stay within --reads")
+
+    ok = True
+    for plant in args.plants:
+        for zone in args.zones:
+            ok = plant_zone(args, plant, zone) and ok
+    if not ok:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
