@@ -17,7 +17,12 @@ module flw_buf
     input  llr_req_t                         i_ldpc_llr_req,
     output logic          [   LLR_ROW_W-1:0] o_ldpc_llr_rdata,
     input  llr_req_t                         i_fmt_llr_req,
-    output logic          [   LLR_ROW_W-1:0] o_fmt_llr_rdata
+    output logic          [   LLR_ROW_W-1:0] o_fmt_llr_rdata,
+    input  logic                             i_merge_start,
+    input  merge_cmd_t                       i_merge_cmd,
+    input  logic                             i_merge_clear,
+    output logic                             o_merge_done,
+    output merge_result_t                    o_merge_result
 );
 
   // ===========================================================================
@@ -27,28 +32,78 @@ module flw_buf
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_DEPTH = COLUMNS / BANKS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam int unsigned LLR_PORTS = 3;
+  localparam int unsigned SAMPLE_PORTS = 4;
+  localparam int unsigned SAMPLE_PORT_FE = 0;
+  localparam int unsigned SAMPLE_PORT_DET = 1;
+  localparam int unsigned SAMPLE_PORT_MERGE = 2;
+  localparam int unsigned SAMPLE_PORT_ACC = 3;
+  localparam int unsigned LLR_PORTS = 4;
   localparam int unsigned PORT_DET = 0;
   localparam int unsigned PORT_LDPC = 1;
   localparam int unsigned PORT_FMT = 2;
+  localparam int unsigned PORT_ACC = 3;
 
   typedef logic [SLOTS-1:0] slot_mask_t;
+
+  // The merge engine reaches the reads' slots and the accumulator only
+  // slot 2, so no other pair is wired
+  function automatic bit sample_reaches(int port, int slot);
+    return (port == SAMPLE_PORT_MERGE) ? (slot != ACC_SLOT)
+         : (port == SAMPLE_PORT_ACC) ? (slot == ACC_SLOT) : 1'b1;
+  endfunction
+
+  function automatic bit llr_reaches(int port, int slot);
+    return (port != PORT_ACC) || (slot == ACC_SLOT);
+  endfunction
+
+  // ===========================================================================
+  // Merge engine
+  // ===========================================================================
+
+  sample_req_t merge_read_req;
+  sample_req_t acc_sample_req;
+  llr_req_t acc_llr_req;
+  logic merge_busy;
+  logic [SAMPLE_ROW_W-1:0] merge_read_rdata;
+  logic [SAMPLE_ROW_W-1:0] acc_sample_rdata;
+  logic [LLR_ROW_W-1:0] acc_llr_rdata;
+
+  flw_buf_merge u_merge (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (i_merge_start),
+      .i_cmd             (i_merge_cmd),
+      .i_clear           (i_merge_clear),
+      .o_busy            (merge_busy),
+      .o_done            (o_merge_done),
+      .o_result          (o_merge_result),
+      .o_read_req        (merge_read_req),
+      .i_read_rdata      (merge_read_rdata),
+      .o_acc_sample_req  (acc_sample_req),
+      .i_acc_sample_rdata(acc_sample_rdata),
+      .o_acc_llr_req     (acc_llr_req),
+      .i_acc_llr_rdata   (acc_llr_rdata)
+  );
 
   // ===========================================================================
   // Owner decode
   // ===========================================================================
 
-  slot_mask_t fe_sample_owned;
-  slot_mask_t det_sample_owned;
+  slot_mask_t [SAMPLE_PORTS-1:0] sample_owned;
   slot_mask_t [LLR_PORTS-1:0] llr_owned;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      fe_sample_owned[s]      = (i_sample_owner[s] == SAMPLE_FE);
-      det_sample_owned[s]     = (i_sample_owner[s] == SAMPLE_DET);
-      llr_owned[PORT_DET][s]  = (i_llr_owner[s] == LLR_DET);
+      sample_owned[SAMPLE_PORT_FE][s] = (i_sample_owner[s] == SAMPLE_FE);
+      sample_owned[SAMPLE_PORT_DET][s] = (i_sample_owner[s] == SAMPLE_DET);
+      sample_owned[SAMPLE_PORT_MERGE][s] = (i_sample_owner[s] == SAMPLE_MERGE) &&
+          sample_reaches(SAMPLE_PORT_MERGE, s);
+      sample_owned[SAMPLE_PORT_ACC][s] = (i_sample_owner[s] == SAMPLE_ACC_MERGE) &&
+          sample_reaches(SAMPLE_PORT_ACC, s);
+      llr_owned[PORT_DET][s] = (i_llr_owner[s] == LLR_DET);
       llr_owned[PORT_LDPC][s] = (i_llr_owner[s] == LLR_LDPC);
-      llr_owned[PORT_FMT][s]  = (i_llr_owner[s] == LLR_FMT);
+      llr_owned[PORT_FMT][s] = (i_llr_owner[s] == LLR_FMT);
+      llr_owned[PORT_ACC][s] = (i_llr_owner[s] == LLR_ACC_MERGE) && llr_reaches(PORT_ACC, s);
     end
   end
 
@@ -59,33 +114,35 @@ module flw_buf
   // The owner table of the request cycle travels with the request, so an
   // owner change right after a unit's last request cannot redirect it. The
   // RAM enables are also gated by reset, which drops a request in flight.
+  sample_req_t [SAMPLE_PORTS-1:0] sample_req;
   llr_req_t [LLR_PORTS-1:0] llr_req;
-  logic fe_en_r;
-  logic fe_we_r;
-  logic [ROW_W-1:0] fe_row_r;
-  logic [SAMPLE_ROW_W-1:0] fe_wdata_r;
-  logic det_en_r;
-  logic [ROW_W-1:0] det_row_r;
+  logic [SAMPLE_PORTS-1:0] sample_en_r;
+  sample_req_t [SAMPLE_PORTS-1:0] sample_req_r;
+  slot_mask_t [SAMPLE_PORTS-1:0] sample_sel_r;
   logic [LLR_PORTS-1:0] llr_rd_en_r;
   logic [LLR_PORTS-1:0] llr_wr_en_r;
   llr_req_t [LLR_PORTS-1:0] llr_req_r;
-  slot_mask_t fe_sel_r;
-  slot_mask_t det_sel_r;
   slot_mask_t [LLR_PORTS-1:0] llr_sel_r;
+
+  assign sample_req[SAMPLE_PORT_FE]    = i_fe_sample_req;
+  assign sample_req[SAMPLE_PORT_DET]   = i_det_sample_req;
+  assign sample_req[SAMPLE_PORT_MERGE] = merge_read_req;
+  assign sample_req[SAMPLE_PORT_ACC]   = acc_sample_req;
 
   assign llr_req[PORT_DET]  = i_det_llr_req;
   assign llr_req[PORT_LDPC] = i_ldpc_llr_req;
   assign llr_req[PORT_FMT]  = i_fmt_llr_req;
+  assign llr_req[PORT_ACC]  = acc_llr_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fe_en_r     <= 1'b0;
-      det_en_r    <= 1'b0;
+      sample_en_r <= '0;
       llr_rd_en_r <= '0;
       llr_wr_en_r <= '0;
     end else begin
-      fe_en_r  <= i_fe_sample_req.en;
-      det_en_r <= i_det_sample_req.en;
+      for (int p = 0; p < SAMPLE_PORTS; p++) begin
+        sample_en_r[p] <= sample_req[p].en;
+      end
       for (int p = 0; p < LLR_PORTS; p++) begin
         llr_rd_en_r[p] <= llr_req[p].rd_en;
         llr_wr_en_r[p] <= llr_req[p].wr_en && (p != PORT_FMT);
@@ -94,19 +151,20 @@ module flw_buf
   end
 
   always_ff @(posedge i_clk) begin
-    fe_we_r    <= i_fe_sample_req.we;
-    fe_row_r   <= i_fe_sample_req.row;
-    fe_wdata_r <= i_fe_sample_req.wdata;
-    det_row_r  <= i_det_sample_req.row;
-    fe_sel_r   <= fe_sample_owned;
-    det_sel_r  <= det_sample_owned;
+    for (int p = 0; p < SAMPLE_PORTS; p++) begin
+      sample_req_r[p] <= sample_req[p];
+      sample_sel_r[p] <= sample_owned[p];
+    end
     for (int p = 0; p < LLR_PORTS; p++) begin
       llr_req_r[p] <= llr_req[p];
       llr_sel_r[p] <= llr_owned[p];
     end
 
-    // The formatter never writes, so its write data need no register
-    llr_req_r[PORT_FMT].wr_data <= '0;
+    // The detector and the formatter never write, so their write data need
+    // no register
+    sample_req_r[SAMPLE_PORT_DET].we    <= 1'b0;
+    sample_req_r[SAMPLE_PORT_DET].wdata <= '0;
+    llr_req_r[PORT_FMT].wr_data         <= '0;
   end
 
   // ===========================================================================
@@ -118,21 +176,24 @@ module flw_buf
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
 
-    // Sample array
+    // Sample array, selected port
     logic sample_en;
     logic sample_we;
     logic [ROW_W-1:0] sample_addr;
+    logic [SAMPLE_ROW_W-1:0] sample_wdata;
 
     always_comb begin
-      sample_en   = 1'b0;
-      sample_we   = 1'b0;
-      sample_addr = det_row_r;
-      if (fe_sel_r[s]) begin
-        sample_en   = fe_en_r;
-        sample_we   = fe_we_r;
-        sample_addr = fe_row_r;
-      end else if (det_sel_r[s]) begin
-        sample_en = det_en_r;
+      sample_en    = 1'b0;
+      sample_we    = 1'b0;
+      sample_addr  = sample_req_r[SAMPLE_PORT_DET].row;
+      sample_wdata = sample_req_r[SAMPLE_PORT_FE].wdata;
+      for (int p = 0; p < SAMPLE_PORTS; p++) begin
+        if (sample_reaches(p, s) && sample_sel_r[p][s]) begin
+          sample_en    = sample_en_r[p];
+          sample_we    = sample_req_r[p].we;
+          sample_addr  = sample_req_r[p].row;
+          sample_wdata = sample_req_r[p].wdata;
+        end
       end
     end
 
@@ -144,7 +205,7 @@ module flw_buf
         .i_en   (sample_en && i_rst_n),
         .i_we   (sample_we),
         .i_addr (sample_addr),
-        .i_wdata(fe_wdata_r),
+        .i_wdata(sample_wdata),
         .o_rdata(sample_rdata[s])
     );
 
@@ -156,7 +217,7 @@ module flw_buf
       llr_slot_req.rd_en = 1'b0;
       llr_slot_req.wr_en = 1'b0;
       for (int p = 0; p < LLR_PORTS; p++) begin
-        if (llr_sel_r[p][s]) begin
+        if (llr_reaches(p, s) && llr_sel_r[p][s]) begin
           llr_slot_req       = llr_req_r[p];
           llr_slot_req.rd_en = llr_rd_en_r[p];
           llr_slot_req.wr_en = llr_wr_en_r[p];
@@ -195,19 +256,22 @@ module flw_buf
   // Read return
   // ===========================================================================
 
-  // Stage 2 holds which slot and bank answer each port's read
-  logic det_sample_rd_r;
-  slot_mask_t det_sample_slot_r;
+  // Stage 2 holds which slot and bank answer each port's read. flw_sync
+  // never reads, so the sample ports that read start at the detector's.
+  logic [SAMPLE_PORTS-1:SAMPLE_PORT_DET] sample_rd_r;
+  slot_mask_t [SAMPLE_PORTS-1:SAMPLE_PORT_DET] sample_slot_r;
   logic [LLR_PORTS-1:0] llr_rd_r;
   slot_mask_t [LLR_PORTS-1:0] llr_slot_r;
   logic [LLR_PORTS-1:0] llr_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      det_sample_rd_r <= 1'b0;
-      llr_rd_r        <= '0;
+      sample_rd_r <= '0;
+      llr_rd_r    <= '0;
     end else begin
-      det_sample_rd_r <= det_en_r && (det_sel_r != '0);
+      for (int p = SAMPLE_PORT_DET; p < SAMPLE_PORTS; p++) begin
+        sample_rd_r[p] <= sample_en_r[p] && !sample_req_r[p].we && (sample_sel_r[p] != '0);
+      end
       for (int p = 0; p < LLR_PORTS; p++) begin
         llr_rd_r[p] <= llr_rd_en_r[p] && (llr_sel_r[p] != '0);
       end
@@ -215,21 +279,25 @@ module flw_buf
   end
 
   always_ff @(posedge i_clk) begin
-    det_sample_slot_r <= det_sel_r;
+    for (int p = SAMPLE_PORT_DET; p < SAMPLE_PORTS; p++) begin
+      sample_slot_r[p] <= sample_sel_r[p];
+    end
     for (int p = 0; p < LLR_PORTS; p++) begin
       llr_slot_r[p] <= llr_sel_r[p];
       llr_bank_r[p] <= llr_req_r[p].rd_row[0];
     end
   end
 
-  logic [SAMPLE_ROW_W-1:0] det_sample_mux;
+  logic [SAMPLE_PORTS-1:SAMPLE_PORT_DET][SAMPLE_ROW_W-1:0] sample_mux;
   logic [LLR_PORTS-1:0][LLR_ROW_W-1:0] llr_mux;
 
   always_comb begin
-    det_sample_mux = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (det_sample_slot_r[s]) begin
-        det_sample_mux = sample_rdata[s];
+    for (int p = SAMPLE_PORT_DET; p < SAMPLE_PORTS; p++) begin
+      sample_mux[p] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (sample_reaches(p, s) && sample_slot_r[p][s]) begin
+          sample_mux[p] = sample_rdata[s];
+        end
       end
     end
   end
@@ -238,19 +306,21 @@ module flw_buf
     for (int p = 0; p < LLR_PORTS; p++) begin
       llr_mux[p] = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (llr_slot_r[p][s]) begin
+        if (llr_reaches(p, s) && llr_slot_r[p][s]) begin
           llr_mux[p] = llr_rdata[s][llr_bank_r[p]];
         end
       end
     end
   end
 
-  logic [SAMPLE_ROW_W-1:0] det_sample_rdata_r;
+  logic [SAMPLE_PORTS-1:SAMPLE_PORT_DET][SAMPLE_ROW_W-1:0] sample_rdata_r;
   logic [LLR_PORTS-1:0][LLR_ROW_W-1:0] llr_rdata_r;
 
   always_ff @(posedge i_clk) begin
-    if (det_sample_rd_r) begin
-      det_sample_rdata_r <= det_sample_mux;
+    for (int p = SAMPLE_PORT_DET; p < SAMPLE_PORTS; p++) begin
+      if (sample_rd_r[p]) begin
+        sample_rdata_r[p] <= sample_mux[p];
+      end
     end
     for (int p = 0; p < LLR_PORTS; p++) begin
       if (llr_rd_r[p]) begin
@@ -259,10 +329,13 @@ module flw_buf
     end
   end
 
-  assign o_det_sample_rdata = det_sample_rdata_r;
+  assign o_det_sample_rdata = sample_rdata_r[SAMPLE_PORT_DET];
+  assign merge_read_rdata   = sample_rdata_r[SAMPLE_PORT_MERGE];
+  assign acc_sample_rdata   = sample_rdata_r[SAMPLE_PORT_ACC];
   assign o_det_llr_rdata    = llr_rdata_r[PORT_DET];
   assign o_ldpc_llr_rdata   = llr_rdata_r[PORT_LDPC];
   assign o_fmt_llr_rdata    = llr_rdata_r[PORT_FMT];
+  assign acc_llr_rdata      = llr_rdata_r[PORT_ACC];
 
   // ===========================================================================
   // Assertions
@@ -279,16 +352,35 @@ module flw_buf
   logic rule_llr_owns;
   logic rule_llr_share;
   logic rule_fmt_reads;
+  logic rule_merge_one;
+  logic rule_merge_owns;
+  logic rule_merge_held;
+  logic rule_acc_slot;
   logic rule_rows;
 
   always_comb begin
-    rule_fe_one = (fe_sample_owned & (fe_sample_owned - 1'b1)) == '0;
-    rule_det_sample_one = (det_sample_owned & (det_sample_owned - 1'b1)) == '0;
+    rule_fe_one = (sample_owned[SAMPLE_PORT_FE] & (sample_owned[SAMPLE_PORT_FE] - 1'b1)) == '0;
+    rule_det_sample_one = (sample_owned[SAMPLE_PORT_DET] & (sample_owned[SAMPLE_PORT_DET] - 1'b1))
+                        == '0;
+    rule_merge_one = (sample_owned[SAMPLE_PORT_MERGE] & (sample_owned[SAMPLE_PORT_MERGE] - 1'b1))
+                   == '0;
+    rule_acc_slot = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (s == ACC_SLOT) begin
+        rule_acc_slot = rule_acc_slot && (i_sample_owner[s] != SAMPLE_MERGE);
+      end else begin
+        rule_acc_slot = rule_acc_slot
+                      && (i_sample_owner[s] != SAMPLE_ACC) && (i_sample_owner[s] != SAMPLE_ACC_MERGE)
+                      && (i_llr_owner[s] != LLR_ACC) && (i_llr_owner[s] != LLR_ACC_MERGE);
+      end
+    end
     rule_llr_one = 1'b1;
     rule_llr_owns = 1'b1;
     rule_llr_share = 1'b1;
-    rule_rows           = (!i_fe_sample_req.en || (i_fe_sample_req.row < ROW_W'(COLUMNS)))
-                        && (!i_det_sample_req.en || (i_det_sample_req.row < ROW_W'(COLUMNS)));
+    rule_rows = 1'b1;
+    for (int p = 0; p < SAMPLE_PORTS; p++) begin
+      rule_rows = rule_rows && (!sample_req[p].en || (sample_req[p].row < ROW_W'(COLUMNS)));
+    end
     for (int p = 0; p < LLR_PORTS; p++) begin
       rule_llr_one = rule_llr_one && ((llr_owned[p] & (llr_owned[p] - 1'b1)) == '0);
       rule_llr_owns = rule_llr_owns
@@ -301,11 +393,17 @@ module flw_buf
                 && (!llr_req[p].rd_en || (llr_req[p].rd_row < ROW_W'(COLUMNS)))
                 && (!llr_req[p].wr_en || (llr_req[p].wr_row < ROW_W'(COLUMNS)));
     end
-    rule_fe_owns          = !i_fe_sample_req.en || (fe_sample_owned != '0);
-    rule_fe_writes        = !i_fe_sample_req.en || i_fe_sample_req.we;
-    rule_det_sample_owns  = !i_det_sample_req.en || (det_sample_owned != '0);
+    rule_fe_owns = !i_fe_sample_req.en || (sample_owned[SAMPLE_PORT_FE] != '0);
+    rule_fe_writes = !i_fe_sample_req.en || i_fe_sample_req.we;
+    rule_det_sample_owns = !i_det_sample_req.en || (sample_owned[SAMPLE_PORT_DET] != '0);
+    rule_merge_owns       = (!merge_read_req.en || (sample_owned[SAMPLE_PORT_MERGE] != '0))
+                          && (!acc_sample_req.en || (sample_owned[SAMPLE_PORT_ACC] != '0));
+    rule_merge_held = !merge_busy
+                    || ((i_sample_owner[ACC_SLOT] == SAMPLE_ACC_MERGE)
+                        && (i_llr_owner[ACC_SLOT] == LLR_ACC_MERGE)
+                        && (sample_owned[SAMPLE_PORT_MERGE] != '0));
     rule_det_sample_reads = !i_det_sample_req.en || !i_det_sample_req.we;
-    rule_fmt_reads        = !i_fmt_llr_req.wr_en;
+    rule_fmt_reads = !i_fmt_llr_req.wr_en;
   end
 
   a_fe_one :
@@ -338,6 +436,18 @@ module flw_buf
   a_fmt_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_fmt_reads);
 
+  a_merge_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_merge_one);
+
+  a_merge_owns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_merge_owns);
+
+  a_merge_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_merge_held);
+
+  a_acc_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_acc_slot);
+
   a_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_rows);
 
@@ -352,7 +462,9 @@ module flw_buf
         i_ldpc_llr_req.rd_en,
         i_ldpc_llr_req.wr_en,
         i_fmt_llr_req.rd_en,
-        i_fmt_llr_req.wr_en
+        i_fmt_llr_req.wr_en,
+        i_merge_start,
+        i_merge_clear
       }
   ));
 `endif
@@ -379,6 +491,14 @@ module flw_buf
   assert property (@(posedge i_clk) !i_rst_n || rule_llr_share);
   f_fmt_reads :
   assert property (@(posedge i_clk) !i_rst_n || rule_fmt_reads);
+  f_merge_one :
+  assert property (@(posedge i_clk) !i_rst_n || rule_merge_one);
+  f_merge_owns :
+  assert property (@(posedge i_clk) !i_rst_n || rule_merge_owns);
+  f_merge_held :
+  assert property (@(posedge i_clk) !i_rst_n || rule_merge_held);
+  f_acc_slot :
+  assert property (@(posedge i_clk) !i_rst_n || rule_acc_slot);
   f_rows :
   assert property (@(posedge i_clk) !i_rst_n || rule_rows);
 `endif
