@@ -24,6 +24,7 @@ rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeram7_256x32.sv
 rtl/common/flw_ram_sp.sv
 rtl/common/flw_scrambler.sv
+rtl/buf/flw_buf_merge.sv
 rtl/buf/flw_buf.sv
 rtl/det/flw_det.sv
 rtl/det/flw_det_acs.sv

@@ -431,7 +431,12 @@ module flw_top
       .i_ldpc_llr_req    (ldpc_llr_req),
       .o_ldpc_llr_rdata  (ldpc_llr_rdata),
       .i_fmt_llr_req     (fmt_llr_req),
-      .o_fmt_llr_rdata   (fmt_llr_rdata)
+      .o_fmt_llr_rdata   (fmt_llr_rdata),
+      .i_merge_start     (1'b0),
+      .i_merge_cmd       ('0),
+      .i_merge_clear     (1'b0),
+      .o_merge_done      (),
+      .o_merge_result    ()
   );
 
   // ===========================================================================

@@ -6,6 +6,7 @@ rtl/common/macros/fakeram7_128x64.sv
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeram7_256x32.sv
 rtl/common/flw_ram_sp.sv
+rtl/buf/flw_buf_merge.sv
 rtl/buf/flw_buf.sv
 rtl/sched/flw_sched.sv
 dv/sched/tb_flw_sched.sv
