@@ -108,6 +108,17 @@ module flw_top
   logic                       write_busy;
   logic           [      3:0] queue_depth;
 
+  avg_cfg_t                   avg_cfg;
+  avg_status_t                avg_status;
+  logic                       avg_post;
+  logic                       avg_hold;
+  logic                       eq_set_changed;
+  logic                       merge_start;
+  merge_cmd_t                 merge_cmd;
+  logic                       merge_clear;
+  logic                       merge_done;
+  merge_result_t              merge_result;
+
   flw_regs u_regs (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -140,6 +151,9 @@ module flw_top
       .i_train_set     (train_set),
       .i_train_pass    (train_pass),
       .i_train_skip    (train_skip),
+      .o_avg_cfg       (avg_cfg),
+      .i_avg_status    (avg_status),
+      .i_avg_post      (avg_post),
       .i_deliver_valid (deliver_valid),
       .i_deliver_status(deliver_status),
       .i_wst_valid     (wst_valid),
@@ -296,6 +310,7 @@ module flw_top
       .i_lms_en        (cfg.lms_en),
       .i_cfg           (flw_eq_pkg::eq_cfg_t'(cfg.eq_cfg[$bits(flw_eq_pkg::eq_cfg_t)-1:0])),
       .i_hold          (hold),
+      .i_avg_hold      (avg_hold),
       .i_data_mark     (data_mark),
       .o_word          (eq_word),
       .o_feedback      (),
@@ -307,7 +322,8 @@ module flw_top
       .o_capture_target(capture_target),
       .o_mse           (mse),
       .o_mse_valid     (mse_valid),
-      .o_target_snap   ()
+      .o_target_snap   (),
+      .o_set_changed   (eq_set_changed)
   );
 
 
@@ -415,7 +431,17 @@ module flw_top
       .o_train_pass   (train_pass),
       .o_train_skip   (train_skip),
       .o_queue_depth  (queue_depth),
-      .o_busy         (sched_busy)
+      .o_busy         (sched_busy),
+      .i_avg_cfg      (avg_cfg),
+      .o_avg_status   (avg_status),
+      .o_avg_post     (avg_post),
+      .o_merge_start  (merge_start),
+      .o_merge_cmd    (merge_cmd),
+      .o_merge_clear  (merge_clear),
+      .i_merge_done   (merge_done),
+      .i_merge_result (merge_result),
+      .o_avg_hold     (avg_hold),
+      .i_eq_changed   (eq_set_changed)
   );
 
   flw_buf u_buf (
@@ -432,11 +458,11 @@ module flw_top
       .o_ldpc_llr_rdata  (ldpc_llr_rdata),
       .i_fmt_llr_req     (fmt_llr_req),
       .o_fmt_llr_rdata   (fmt_llr_rdata),
-      .i_merge_start     (1'b0),
-      .i_merge_cmd       ('0),
-      .i_merge_clear     (1'b0),
-      .o_merge_done      (),
-      .o_merge_result    ()
+      .i_merge_start     (merge_start),
+      .i_merge_cmd       (merge_cmd),
+      .i_merge_clear     (merge_clear),
+      .o_merge_done      (merge_done),
+      .o_merge_result    (merge_result)
   );
 
   // ===========================================================================
