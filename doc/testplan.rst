@@ -1424,6 +1424,14 @@ test is listed under Not yet covered.
      - ``top_train_skip``
    * - Reset during a training pass or with a write-back due
      - ``top_train_reset``
+   * - Averaged read that fails a check of the merge
+     - ``top_avg_reasons``
+   * - Averaging events: ``EN`` and ``CLEAR`` in each phase of an averaged
+       read, a bank switch between reads and at a merge start, a gate
+       dropped, a wedge, a forced release after a merge, a reset during a
+       merge and an ``AVG_STATUS`` read at a change
+     - ``top_avg_ctrl``, ``top_avg_bank``, ``top_avg_reasons``,
+       ``top_avg_split_slip``, ``top_avg_next``, ``top_avg_reset``
 
 Not yet covered
 ===============
