@@ -21,15 +21,16 @@ cover8: vcd off
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -D FV_INVARIANTS --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
-prove8: read_slang -D FORMAL -D FV_INVARIANTS -G QUEUE_DEPTH=8 --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
-cover: read_slang -D FORMAL --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
-cover8: read_slang -D FORMAL -G QUEUE_DEPTH=8 --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+prove: read_slang -D FORMAL -D FV_INVARIANTS --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched_avg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+prove8: read_slang -D FORMAL -D FV_INVARIANTS -G QUEUE_DEPTH=8 --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched_avg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+cover: read_slang -D FORMAL --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched_avg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
+cover8: read_slang -D FORMAL -G QUEUE_DEPTH=8 --top fv_flw_sched flw_pkg.sv flw_sched_pkg.sv flw_sched_avg.sv flw_sched.sv fv_flw_sched_props.sv fv_flw_sched_bind.sv fv_flw_sched.sv
 prep -top fv_flw_sched
 
 [files]
 ../../rtl/flw_pkg.sv
 ../../rtl/sched/flw_sched_pkg.sv
+../../rtl/sched/flw_sched_avg.sv
 ../../rtl/sched/flw_sched.sv
 fv_flw_sched_props.sv
 fv_flw_sched_bind.sv

@@ -22,7 +22,14 @@ module fv_flw_sched
     input logic         [ROW_W-1:0] i_release_row,
     input limit_set_t               i_limit_snap,
     input logic                     i_train_en,
-    input logic         [ROW_W-1:0] i_train_rows
+    input logic         [ROW_W-1:0] i_train_rows,
+    input logic                     i_avg_en,
+    input logic                     i_avg_clear,
+    input logic                     i_avg_lba,
+    input logic         [      7:0] i_sign_limit,
+    input logic                     i_merge_answer,
+    input merge_result_t            i_merge_result,
+    input logic                     i_eq_changed
 );
 
   localparam int unsigned STOP_BOUND = 4;
@@ -54,6 +61,22 @@ module fv_flw_sched
   logic capturing_r;
   logic det_done;
   logic ldpc_done;
+  avg_cfg_t avg_cfg;
+  avg_status_t avg_status;
+  logic avg_post;
+  logic merge_start;
+  merge_cmd_t merge_cmd;
+  logic merge_clear;
+  logic merge_done;
+  logic avg_hold;
+
+  // One LBA bit chooses between the session's LBA and another
+  always_comb begin
+    avg_cfg            = '0;
+    avg_cfg.en         = i_avg_en;
+    avg_cfg.clear      = i_avg_clear;
+    avg_cfg.sign_limit = i_sign_limit;
+  end
 
   // Tags number the sectors in announcement order, so that an event names
   // the sector that the capture pointer reaches
@@ -74,7 +97,7 @@ module fv_flw_sched
       .i_rst_n        (i_rst_n),
       .i_announce     (i_announce),
       .i_announce_tag (announce_tag_r),
-      .i_announce_lba ('0),
+      .i_announce_lba (LBA_W'(i_avg_lba)),
       .i_event        (sync_event),
       .i_filling      (capturing_r),
       .i_fill_rows    (i_fill_rows),
@@ -106,7 +129,17 @@ module fv_flw_sched
       .o_train_pass   (train_pass),
       .o_train_skip   (train_skip),
       .o_queue_depth  (queue_depth),
-      .o_busy         (busy)
+      .o_busy         (busy),
+      .i_avg_cfg      (avg_cfg),
+      .o_avg_status   (avg_status),
+      .o_avg_post     (avg_post),
+      .o_merge_start  (merge_start),
+      .o_merge_cmd    (merge_cmd),
+      .o_merge_clear  (merge_clear),
+      .i_merge_done   (merge_done),
+      .i_merge_result (i_merge_result),
+      .o_avg_hold     (avg_hold),
+      .i_eq_changed   (i_eq_changed)
   );
 
   // ===========================================================================
@@ -122,11 +155,18 @@ module fv_flw_sched
   logic ldpc_stopped_r;
   logic [2:0] det_stop_wait_r;
   logic [2:0] ldpc_stop_wait_r;
+  logic merge_busy_r;
+  logic [2:0] merge_wait_r;
   logic initial_r = 1'b1;
 
   // A stopped engine answers within STOP_BOUND cycles
   assign det_done  = i_det_answer || (det_stopped_r && (det_stop_wait_r == 3'(STOP_BOUND - 1)));
   assign ldpc_done = i_ldpc_answer || (ldpc_stopped_r && (ldpc_stop_wait_r == 3'(STOP_BOUND - 1)));
+
+  // A merge pass cannot be stopped. It is no longer than a pass and ends
+  // before the release row, which the free rows here cannot show, so the
+  // merge engine answers within STOP_BOUND cycles of its start.
+  assign merge_done = i_merge_answer || (merge_busy_r && (merge_wait_r == 3'(STOP_BOUND - 1)));
 
   always_ff @(posedge i_clk) begin
     initial_r <= 1'b0;
@@ -142,7 +182,11 @@ module fv_flw_sched
       ldpc_stopped_r   <= 1'b0;
       det_stop_wait_r  <= '0;
       ldpc_stop_wait_r <= '0;
+      merge_busy_r     <= 1'b0;
+      merge_wait_r     <= '0;
     end else begin
+      merge_busy_r <= (merge_busy_r && !merge_done) || merge_start;
+      merge_wait_r <= (merge_busy_r && !merge_done) ? merge_wait_r + 1'b1 : '0;
       det_busy_r  <= (det_busy_r && !det_done) || det_start;
       ldpc_busy_r <= (ldpc_busy_r && !ldpc_done) || ldpc_start;
       fmt_busy_r  <= (fmt_busy_r && !i_fmt_done) || fmt_start;
@@ -171,6 +215,8 @@ module fv_flw_sched
   assume property (@(posedge i_clk) !ldpc_done || ldpc_busy_r);
   m_fmt_done :
   assume property (@(posedge i_clk) !i_fmt_done || fmt_busy_r);
+  m_merge_done :
+  assume property (@(posedge i_clk) !merge_done || merge_busy_r);
   m_fmt_ready :
   assume property (@(posedge i_clk) !i_fmt_ready || !fmt_busy_r);
   m_event_kind :
@@ -212,6 +258,7 @@ module fv_flw_sched
   always_comb begin
     int det_entries;
     int ldpc_entries;
+    int merge_entries;
     logic [PTR_W-1:0] index;
     logic [PTR_W-1:0] offset;
     logic [COUNT_W-1:0] captured;
@@ -220,6 +267,7 @@ module fv_flw_sched
     inv_entries = 1'b1;
     det_entries = 0;
     ldpc_entries = 0;
+    merge_entries = 0;
     captured = u_sched.count_r - pending_r;
     inv_capture  = (pending_r <= u_sched.count_r)
                  && (PTR_W'(u_sched.capture_r - u_sched.head_r) == PTR_W'(captured))
@@ -240,7 +288,7 @@ module fv_flw_sched
       live = COUNT_W'(offset) < u_sched.count_r;
       uncaptured = live && (COUNT_W'(offset) >= captured);
       inv_live = inv_live && (live == (entry.state != ENTRY_EMPTY))
-               && (!live || (entry.state <= ENTRY_TRAIN));
+               && (!live || (entry.state <= ENTRY_MERGE));
       inv_capture = inv_capture
                   && (uncaptured == ((entry.state == ENTRY_ANNOUNCED)
                                      || (entry.state == ENTRY_CAPTURE)))
@@ -256,7 +304,29 @@ module fv_flw_sched
         inv_entries = inv_entries && (entry.last_round || (entry.passes >= ((
             u_sched.info_r[position].limits.passes == '0) ? 4'd1 : u_sched.info_r[position].limits.passes)));
       end
+      // Averaged reads: open until posted, waiting from the end of capture
+      // until the decision, and holding the accumulator's session open
+      inv_entries = inv_entries
+                  && (entry.avg || (!entry.avg_open && !entry.avg_wait && !entry.avg_held
+                                    && !entry.avg_clear && !entry.avg_changed))
+                  && (!entry.avg_wait || (entry.avg_open
+                                          && ((entry.state == ENTRY_WAIT_DET)
+                                              || (entry.state == ENTRY_DONE))
+                                          && !entry.has_llr && !entry.had_round
+                                          && (entry.passes == '0)
+                                          && !(u_sched.merge_busy_r
+                                               && (COUNT_W'(PTR_W'(u_sched.merge_entry_r
+                                                                   - u_sched.head_r))
+                                                   > COUNT_W'(offset)))))
+                  && (!entry.avg_open || entry.avg_wait || (entry.state == ENTRY_ANNOUNCED)
+                      || (entry.state == ENTRY_CAPTURE) || (entry.state == ENTRY_MERGE))
+                  && (!(entry.avg && ((entry.state == ENTRY_ANNOUNCED)
+                                      || (entry.state == ENTRY_CAPTURE)))
+                      || (entry.avg_open && !entry.avg_wait))
+                  && (!(entry.avg_open && entry.avg_held) || u_sched.acc_held)
+                  && ((entry.state != ENTRY_TRAIN) || !entry.avg);
       det_entries += int'((entry.state == ENTRY_DET) || (entry.state == ENTRY_TRAIN));
+      merge_entries += int'(entry.state == ENTRY_MERGE);
       ldpc_entries += int'(entry.state == ENTRY_LDPC);
       unique case (entry.state)
         ENTRY_EMPTY: inv_entries = inv_entries && (entry == '0);
@@ -290,6 +360,14 @@ module fv_flw_sched
                     && u_sched.det_busy_r && (u_sched.det_entry_r == index)
                     && (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_DET)
                     && (u_sched.llr_owner_r[entry.llr_slot] == LLR_DET);
+        ENTRY_MERGE:
+        inv_entries = inv_entries && entry.has_sample && !entry.has_llr && entry.has_data
+                    && entry.avg && entry.avg_open && !entry.avg_wait && entry.avg_held
+                    && !entry.had_round && !entry.forced && !entry.stop_pending
+                    && !entry.last_round && !entry.one_iteration && (entry.passes == '0)
+                    && (entry.iterations == '0)
+                    && u_sched.merge_busy_r && (u_sched.merge_entry_r == index)
+                    && (u_sched.sample_owner_r[entry.sample_slot] == SAMPLE_MERGE);
         ENTRY_WAIT_LDPC:
         inv_entries = inv_entries && entry.has_llr && entry.has_data && !entry.stop_pending
                     && (entry.passes != '0)
@@ -361,7 +439,8 @@ module fv_flw_sched
                               || entry.forced)));
     end
 
-    inv_engines = (u_sched.det_busy_r == (det_entries == 1)) && (det_entries <= 1)
+    inv_engines = (u_sched.merge_busy_r == (merge_entries == 1)) && (merge_entries <= 1)
+                && (u_sched.det_busy_r == (det_entries == 1)) && (det_entries <= 1)
                 && (u_sched.ldpc_busy_r == (ldpc_entries == 1)) && (ldpc_entries <= 1)
                 && (u_sched.fmt_busy_r == ((u_sched.count_r != '0)
                                            && (u_sched.ctrl_r[u_sched.head_r].state
@@ -377,7 +456,9 @@ module fv_flw_sched
             && ((ldpc_stop_wait_r == '0) || ldpc_stopped_r) && (ldpc_stop_wait_r < 3'(STOP_BOUND))
             && (!u_sched.det_stop_r || u_sched.det_busy_r)
             && (!u_sched.ldpc_stop_r || u_sched.ldpc_busy_r)
-            && (capture_tag_r == announce_tag_r - TAG_W'(pending_r));
+            && (capture_tag_r == announce_tag_r - TAG_W'(pending_r))
+            && (merge_busy_r == (u_sched.merge_busy_r && !u_sched.merge_start_r))
+            && ((merge_wait_r == '0) || merge_busy_r) && (merge_wait_r < 3'(STOP_BOUND));
   end
 
   // The training pass as the bound properties see it at the ports

@@ -34,5 +34,9 @@ bind flw_sched fv_flw_sched_props #(
     .o_fmt_start   (o_fmt_start),
     .o_fmt_cmd     (o_fmt_cmd),
     .i_fmt_done    (i_fmt_done),
-    .o_lost        (o_lost)
+    .o_lost        (o_lost),
+    .o_merge_start (o_merge_start),
+    .i_merge_done  (i_merge_done),
+    // An averaged read is no training candidate, which the ports do not show
+    .i_ldpc_avg    (ctrl_r[ldpc_entry_r].avg)
 );

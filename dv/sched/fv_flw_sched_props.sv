@@ -32,7 +32,10 @@ module fv_flw_sched_props
     input logic                      o_fmt_start,
     input fmt_cmd_t                  o_fmt_cmd,
     input logic                      i_fmt_done,
-    input logic                      o_lost
+    input logic                      o_lost,
+    input logic                      o_merge_start,
+    input logic                      i_merge_done,
+    input logic                      i_ldpc_avg
 );
 
   localparam int unsigned COUNT_W = 5;
@@ -188,6 +191,7 @@ module fv_flw_sched_props
   logic det_done_r;
   logic ldpc_done_r;
   logic fmt_done_r;
+  logic merge_done_r;
   logic owners_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -197,6 +201,7 @@ module fv_flw_sched_props
     det_done_r     <= i_det_done;
     ldpc_done_r    <= i_ldpc_done;
     fmt_done_r     <= i_fmt_done;
+    merge_done_r   <= i_merge_done;
     owners_valid_r <= i_rst_n;
   end
 
@@ -241,7 +246,7 @@ module fv_flw_sched_props
       pressure_r        <= 1'b0;
       pressure_r2       <= 1'b0;
     end else begin
-      train_candidate_r <= i_ldpc_done && i_ldpc_result.syndrome_zero && i_train_en;
+      train_candidate_r <= i_ldpc_done && i_ldpc_result.syndrome_zero && i_train_en && !i_ldpc_avg;
       pressure_r        <= pressure;
       pressure_r2       <= pressure_r;
       if (o_det_start) begin
@@ -296,6 +301,15 @@ module fv_flw_sched_props
       logic reached_det;
       logic reached_ldpc;
       logic reached_fmt;
+      logic left_merge;
+      logic reached_merge;
+      left_merge = (((sample_owner_r[s] == SAMPLE_MERGE) || (sample_owner_r[s] == SAMPLE_ACC_MERGE))
+                    && (o_sample_owner[s] != sample_owner_r[s]))
+                 || ((llr_owner_r[s] == LLR_ACC_MERGE) && (o_llr_owner[s] != LLR_ACC_MERGE));
+      reached_merge = (((o_sample_owner[s] == SAMPLE_MERGE)
+                        || (o_sample_owner[s] == SAMPLE_ACC_MERGE))
+                       && (o_sample_owner[s] != sample_owner_r[s]))
+                    || ((o_llr_owner[s] == LLR_ACC_MERGE) && (llr_owner_r[s] != LLR_ACC_MERGE));
       left_fe = (sample_owner_r[s] == SAMPLE_FE) && (o_sample_owner[s] != SAMPLE_FE);
       left_det = ((sample_owner_r[s] == SAMPLE_DET) && (o_sample_owner[s] != SAMPLE_DET))
                || ((llr_owner_r[s] == LLR_DET) && (o_llr_owner[s] != LLR_DET));
@@ -310,7 +324,8 @@ module fv_flw_sched_props
                         || ((!left_fe || end_event_r) && (!left_det || det_done_r)
                             && (!left_ldpc || ldpc_done_r) && (!left_fmt || fmt_done_r)
                             && (!reached_det || o_det_start) && (!reached_ldpc || o_ldpc_start)
-                            && (!reached_fmt || o_fmt_start)));
+                            && (!reached_fmt || o_fmt_start) && (!left_merge || merge_done_r)
+                            && (!reached_merge || o_merge_start)));
     end
 
     rule_release = release_wait_r <= WAIT_W'(RELEASE_BOUND);

@@ -53,6 +53,21 @@ module tb_flw_sched;
   int min_trained = 0;
   int min_skipped = 0;
   int min_train_stops = 0;
+  int avg_on = 0;
+  int avg_match = 60;
+  int avg_toggle = 0;
+  int avg_clear_every = 0;
+  int eq_change_every = 0;
+  int slip_pct = 50;
+  int itr_pct = 0;
+  int merge_min = 2304;
+  int merge_max = MERGE_MAX_CYCLES;
+  int min_merged = 0;
+  int min_unmerged = 0;
+  int want_outcomes = 0;
+  int min_phase_events = 0;
+  int avg_pause = 0;
+  bit avg_pausing = 1'b0;
   string test_name = "sched";
 
   // ===========================================================================
@@ -722,6 +737,8 @@ module tb_flw_sched;
         SY_GAP: begin
           if (generated >= sectors) begin
             sy_state <= SY_GAP;
+          end else if (avg_pausing) begin
+            sy_state <= SY_GAP;
           end else if (sy_count == 0) begin
             sy_state <= SY_ANNOUNCE;
           end else begin
@@ -731,7 +748,7 @@ module tb_flw_sched;
         SY_ANNOUNCE: begin
           announce               <= 1'b1;
           announce_tag           <= TAG_W'(next_tag);
-          announce_lba           <= LBA_W'(next_tag * 8);
+          announce_lba           <= avg_lba_of(next_tag);
           limit_snap.passes      <= 4'(passes_of(next_tag));
           limit_snap.round_iters <= 6'(round_of(next_tag));
           limit_snap.total_iters <= 7'(total_of(next_tag));
@@ -825,7 +842,8 @@ module tb_flw_sched;
             value = '0;
             value.kind = SYNC_EVT_DATA_END;
             value.frag.tag = TAG_W'(sy_tag);
-            value.cycle_slip = 1'($urandom_range(1));
+            value.cycle_slip = 1'($urandom_range(99) < slip_pct);
+            value.itr_error = 1'($urandom_range(99) < itr_pct);
             value.ta = 1'($urandom_range(1));
             value.sm1_missed = 1'($urandom_range(1));
             value.split = 1'($urandom_range(1));
@@ -946,6 +964,8 @@ module tb_flw_sched;
             int tag;
             tag = int'(det_sample_rdata[15:8]);
             dt_tag <= tag;
+            if (avg_undecided(tag)) fail($sformatf("pass of tag %0d before its merge decision", tag));
+            if (merging_tag == tag) fail($sformatf("pass of tag %0d during its merge", tag));
             if (det_sample_rdata != sample_pattern(tag, 0)) begin
               fail($sformatf("det read a foreign sample row (tag %0d)", tag));
             end
@@ -1062,6 +1082,7 @@ module tb_flw_sched;
     if (det_starts.exists(tag) && (det_starts[tag] >= pass_limit_of(tag)))
       fail($sformatf("training pass of tag %0d, which gave up its samples", tag));
     if (train_start_at.exists(tag)) fail($sformatf("second training pass of tag %0d", tag));
+    if (avg_tag.exists(tag)) fail($sformatf("training pass of averaged tag %0d", tag));
     train_start_at[tag] = cycle;
     trained_count++;
   endfunction
@@ -1113,10 +1134,12 @@ module tb_flw_sched;
       training_p      <= 1'b0;
       train_stop_sent <= 1'b0;
     end else begin
-      candidate_p <= ldpc_done && ldpc_result.syndrome_zero && train_en;
+      candidate_p <= ldpc_done && ldpc_result.syndrome_zero && train_en
+                   && !avg_tag.exists(ldpc_done_tag);
       pressure_p  <= !array_free && filling;
       pressure_p2 <= pressure_p;
-      if (ldpc_done && ldpc_result.syndrome_zero && train_en) candidates++;
+      if (ldpc_done && ldpc_result.syndrome_zero && train_en && !avg_tag.exists(ldpc_done_tag))
+        candidates++;
       if (train_pass && train_skip) fail("training pass and skip for one candidate");
       if ((train_pass || train_skip) != candidate_p)
         fail("candidate not answered in the next cycle");
@@ -1444,7 +1467,7 @@ module tb_flw_sched;
       fail($sformatf("delivered tag %0d, expected %0d", cmd.tag, tag));
       return;
     end
-    if (cmd.lba != LBA_W'(tag * 8)) fail($sformatf("tag %0d LBA wrong", tag));
+    if (cmd.lba != lba_of[tag]) fail($sformatf("tag %0d LBA wrong", tag));
     if (status.lost_before != entry.lost_before) fail($sformatf("tag %0d lost_before", tag));
     if (status.crc_ok) fail("crc_ok set by the scheduler");
     unique case (entry.outcome)
@@ -1508,8 +1531,8 @@ module tb_flw_sched;
               || (status.ta != entry.last_event.ta)
               || (status.sm1_missed != entry.last_event.sm1_missed)
               || (status.split != entry.last_event.split)
-              || (status.erase_start != entry.last_event.erasure.erase_start[15:0])
-              || (status.erase_len != entry.last_event.erasure.erase_len[15:0]))
+              || (status.erase_start != span_of(tag, entry).erase_start[15:0])
+              || (status.erase_len != span_of(tag, entry).erase_len[15:0]))
             fail($sformatf("tag %0d capture flags not carried", tag));
           if (status.result != RESULT_FAILED) fail("result of a data sector not left failed");
         end
@@ -1517,6 +1540,498 @@ module tb_flw_sched;
         if (passes > 7) saturated_passes++;
       end
     endcase
+  endfunction
+
+  // ===========================================================================
+  // Multi-read averaging
+  // ===========================================================================
+
+  localparam logic [LBA_W-1:0] AVG_LBA = 48'h5A5A_0000_0001;
+
+  // An averaged read from its announcement to the posting of its outcome
+  typedef struct {
+    int tag;
+    bit held;
+    bit took_clear;
+    bit changed;
+    bit ended;
+    bit no_data;
+    bit no_sync;
+    bit slip;
+    bit itr_error;
+    bit started;
+    bit last_pass_seen;
+    logic [AVG_LIMIT_W-1:0] sign_limit;
+    erasure_t erasure;
+  } avg_read_t;
+
+  avg_read_t avg_reads[$];
+  logic [LBA_W-1:0] lba_of[int];
+  bit avg_tag[int];
+  erasure_t merged_span[int];
+  int merging_tag = -1;
+  int counts[144];
+  bit model_held = 1'b0;
+  bit model_pending = 1'b0;
+  bit model_sticky = 1'b0;
+  bit model_chain = 1'b0;
+  int model_reads = 0;
+  int model_rejected = 0;
+  int model_outcome = 0;
+  bit clear_due = 1'b0;
+  bit post_due = 1'b0;
+  bit merge_post_due = 1'b0;
+  int merge_countdown = -1;
+  int stand_in_rejected = 0;
+  int merged_count = 0;
+  int unmerged_count = 0;
+  int outcome_counts[16];
+  int takes = 0;
+  int frees = 0;
+  // EN falls and clears written while an averaged read is announced, captured
+  // or merging
+  int en_phase[3];
+  int clear_phase[3];
+
+  function automatic logic [LBA_W-1:0] avg_lba_of(int tag);
+    logic [LBA_W-1:0] lba;
+    lba = ((avg_on != 0) && ($urandom_range(99) < avg_match)) ? AVG_LBA : LBA_W'(tag * 8);
+    lba_of[tag] = lba;
+    avg_tag.delete(tag);
+    merged_span.delete(tag);
+    return lba;
+  endfunction
+
+  function automatic erasure_t span_of(int tag, expected_t entry);
+    return merged_span.exists(tag) ? merged_span[tag] : entry.last_event.erasure;
+  endfunction
+
+  // Read waiting for its decision: captured or not, but not decided
+  function automatic bit avg_undecided(int tag);
+    foreach (avg_reads[i]) begin
+      if ((avg_reads[i].tag == tag) && (merging_tag != tag)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int find_read(int tag);
+    foreach (avg_reads[i]) begin
+      if (avg_reads[i].tag == tag) return i;
+    end
+    return -1;
+  endfunction
+
+  // Outcome of the checks of the decision table, before the last-pass row
+  function automatic int first_failing(avg_read_t read, int reads_seen, bit chain_seen);
+    if (!read.held) return AVG_NO_ACC;
+    if (read.no_sync) return AVG_NO_SYNC;
+    if (read.no_data) return AVG_TRUNCATED;
+    if (read.slip) return AVG_SLIP;
+    if (read.itr_error) return AVG_ITR_ERROR;
+    if (chain_seen) return AVG_EQ_SET;
+    if (reads_seen == AVG_MAX_READS) return AVG_READS_FULL;
+    return AVG_MERGED;
+  endfunction
+
+  // The decision of the oldest open read, seen one cycle later at its post or
+  // merge start
+  function automatic void take_decision(bit merged);
+    avg_read_t read;
+    int reads_seen;
+    bit chain_seen;
+    int expected_outcome;
+    int index;
+    index = -1;
+    foreach (avg_reads[i]) begin
+      if ((index < 0) && (avg_reads[i].tag != merging_tag)) index = i;
+    end
+    if ((index < 0) || !avg_reads[index].ended) begin
+      fail("merge decision with no averaged read at the end of its capture");
+      return;
+    end
+    read = avg_reads[index];
+    if (read.took_clear) begin
+      model_reads = 0;
+      model_chain = 1'b0;
+      clear_due   = 1'b1;
+    end
+    reads_seen = model_reads;
+    chain_seen = (reads_seen != 0) && (model_chain || read.changed);
+    model_chain = chain_seen;
+    expected_outcome = first_failing(read, reads_seen, chain_seen);
+    if (merged) begin
+      if (expected_outcome != AVG_MERGED)
+        fail($sformatf("tag %0d merged, outcome %0d expected", read.tag, expected_outcome));
+      if (det_starts.exists(read.tag)) fail($sformatf("tag %0d merged after a pass", read.tag));
+      if ((merge_cmd.erasure != read.erasure) || (merge_cmd.sign_limit != read.sign_limit))
+        fail($sformatf("merge command of tag %0d", read.tag));
+      merging_tag = read.tag;
+    end else begin
+      int outcome;
+      outcome = int'(avg_status.outcome);
+      if ((outcome == AVG_LAST_PASS) ? !read.last_pass_seen : (outcome != expected_outcome))
+        fail($sformatf("tag %0d outcome %0d, expected %0d", read.tag, outcome, expected_outcome));
+      if (outcome == AVG_MERGED) fail($sformatf("tag %0d posted merged with no merge", read.tag));
+      model_outcome = outcome;
+      outcome_counts[outcome]++;
+      unmerged_count++;
+      avg_reads.delete(index);
+    end
+  endfunction
+
+  // Merge stand-in: per-row counts, rows of the span left out, the first
+  // rejected rows among those with a count
+  function automatic erasure_t stand_in_merge(erasure_t span);
+    int lo;
+    int hi;
+    int first_row;
+    int last_row;
+    int za;
+    int zb;
+    int reject;
+    erasure_t result;
+    lo = int'(span.erase_start);
+    hi = lo + int'(span.erase_len) - 1;
+    first_row = (span.erase_len == 0) ? 144 : lo / 256;
+    last_row = (span.erase_len == 0) ? -1 : hi / 256;
+    reject = $urandom_range(2);
+    stand_in_rejected = 0;
+    for (int r = 0; r < 144; r++) begin
+      if ((r >= first_row) && (r <= last_row)) continue;
+      if (counts[r] == 0) begin
+        counts[r] = 1;
+      end else if (stand_in_rejected < reject) begin
+        stand_in_rejected++;
+      end else begin
+        counts[r]++;
+      end
+    end
+    za = -1;
+    zb = -1;
+    for (int r = first_row; (r <= last_row) && (r < 144); r++) begin
+      if (counts[r] == 0) begin
+        if (za < 0) za = r;
+        zb = r;
+      end
+    end
+    result = '0;
+    if (za >= 0) begin
+      int new_lo;
+      int new_hi;
+      new_lo = (lo > 256 * za) ? lo : 256 * za;
+      new_hi = (hi < 256 * zb + 255) ? hi : 256 * zb + 255;
+      result.erase_start = (BIT_IDX_W + 1)'(new_lo);
+      result.erase_len = (BIT_IDX_W + 1)'(new_hi - new_lo + 1);
+    end
+    return result;
+  endfunction
+
+  always @(negedge clk) begin
+    merge_done <= 1'b0;
+    if (!rst_n) begin
+      merge_countdown <= -1;
+    end else if (merge_countdown == 0) begin
+      merge_done <= 1'b1;
+      merge_result.erasure <= stand_in_merge(merge_cmd.erasure);
+      merge_result.rejected <= AVG_LIMIT_W'(stand_in_rejected);
+      merge_countdown <= -1;
+    end else if (merge_countdown > 0) begin
+      merge_countdown <= merge_countdown - 1;
+    end else if (merge_start) begin
+      // Counted from the cycle of the start to the cycle of the done
+      merge_countdown <= $urandom_range(merge_min, merge_max) - 2;
+    end
+  end
+
+  // Session model, at the edges the scheduler samples
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_held     = 1'b0;
+      model_pending  = 1'b0;
+      model_sticky   = 1'b0;
+      model_chain    = 1'b0;
+      model_reads    = 0;
+      model_rejected = 0;
+      model_outcome  = 0;
+      clear_due      = 1'b0;
+      merging_tag    = -1;
+      avg_reads.delete();
+      for (int r = 0; r < 144; r++) counts[r] = 0;
+    end else begin
+      bit held_seen;
+      bit open_held;
+      bit take;
+      bit clear_now;
+      bit expect_clear;
+      expect_clear = clear_due;
+      clear_due = 1'b0;
+      held_seen = ((sample_owner[ACC_SLOT] == SAMPLE_ACC)
+                   || (sample_owner[ACC_SLOT] == SAMPLE_ACC_MERGE))
+                && ((llr_owner[ACC_SLOT] == LLR_ACC) || (llr_owner[ACC_SLOT] == LLR_ACC_MERGE));
+      if (held_seen != model_held) fail($sformatf("accumulator held %0b, expected %0b", held_seen,
+                                                  model_held));
+      if (avg_status.held != model_held) fail("AVG_STATUS.HELD differs from the owners");
+      if ((sample_owner[0] inside {SAMPLE_ACC, SAMPLE_ACC_MERGE})
+          || (sample_owner[1] inside {SAMPLE_ACC, SAMPLE_ACC_MERGE}))
+        fail("accumulator owner outside slot 2");
+
+      // Decisions made in the cycle before, and merged outcomes
+      if (merge_start) take_decision(1'b1);
+      if (avg_post) begin
+        int index;
+        index = (merging_tag >= 0) ? find_read(merging_tag) : -1;
+        if (post_due_merge()) begin
+          if (avg_status.outcome != AVG_MERGED) fail("merge done without a merged outcome");
+          model_reads++;
+          model_rejected = stand_in_rejected;
+          model_outcome = AVG_MERGED;
+          outcome_counts[AVG_MERGED]++;
+          merged_count++;
+          merged_span[merging_tag] = merge_result_seen;
+          if (index >= 0) avg_reads.delete(index);
+          merging_tag = -1;
+        end else begin
+          take_decision(1'b0);
+        end
+        if (int'(avg_status.reads) != model_reads)
+          fail($sformatf("READS %0d, expected %0d", avg_status.reads, model_reads));
+        if (int'(avg_status.rejected) != model_rejected)
+          fail($sformatf("REJECTED %0d, expected %0d", avg_status.rejected, model_rejected));
+      end
+      if (avg_status.outcome != avg_outcome_e'(model_outcome)) fail("OUTCOME changed with no post");
+      begin
+        bit pending;
+        pending = clear_pending_seen;
+        foreach (avg_reads[i]) pending |= avg_reads[i].took_clear && (avg_reads[i].tag != merging_tag);
+        if (avg_status.clear_pending != pending) fail("AVG_CTRL.CLEAR pending flag wrong");
+      end
+      if (merge_clear != (expect_clear || clear_due))
+        fail($sformatf("merge clear %0b, expected %0b", merge_clear, expect_clear || clear_due));
+      clear_due = 1'b0;
+      if (merge_clear) begin
+        if (merging_tag >= 0 && !merge_start) fail("counts cleared during a merge pass");
+        for (int r = 0; r < 144; r++) counts[r] = 0;
+      end
+      if (avg_status.busy != ((merging_tag >= 0) && !merge_start))
+        fail("AVG_STATUS.BUSY differs from the merge pass");
+      if ((merging_tag >= 0) && !array_free && filling && (int'(fill_rows) >= release_row)
+          && (release_row >= last_pass_row + 67))
+        fail("merge pass running at the release row");
+
+      // Rows past the last-pass row under pressure, which may keep a read
+      // from its merge
+      foreach (avg_reads[i]) begin
+        if (avg_reads[i].ended && !array_free && filling
+            && ((int'(fill_rows) >= last_pass_row) || (int'(fill_rows) >= release_row)))
+          avg_reads[i].last_pass_seen = 1'b1;
+      end
+
+      // Accumulator taken with the queue empty, freed with no read that needs it
+      open_held = 1'b0;
+      foreach (avg_reads[i]) open_held |= avg_reads[i].held;
+      take = !model_held && avg_cfg.en && (bench_count == 0)
+           && (sample_owner[ACC_SLOT] == SAMPLE_FREE) && (llr_owner[ACC_SLOT] == LLR_FREE);
+      clear_now = model_pending && (avg_reads.size() == 0);
+      if (clear_now) begin
+        model_reads   = 0;
+        model_chain   = 1'b0;
+        model_pending = 1'b0;
+        clear_due     = 1'b1;
+      end
+
+      // Phases of the reads at EN falls and clears
+      if (avg_cfg.clear || (avg_cfg_en_r && !avg_cfg.en)) begin
+        foreach (avg_reads[i]) begin
+          int phase;
+          phase = (avg_reads[i].tag == merging_tag) ? 2 : (avg_reads[i].started ? 1 : 0);
+          if (avg_cfg.clear) clear_phase[phase]++;
+          else en_phase[phase]++;
+        end
+      end
+
+      // Announcement, capture and set changes
+      if (announce && !queue_full && avg_cfg.en && (announce_lba == avg_cfg.lba)) begin
+        avg_read_t read;
+        read = '{default: 0};
+        read.tag = int'(announce_tag);
+        read.held = model_held;
+        read.took_clear = model_pending && !take;
+        read.sign_limit = avg_cfg.sign_limit;
+        if (read.took_clear) model_pending = 1'b0;
+        avg_reads.push_back(read);
+        avg_tag[int'(announce_tag)] = 1'b1;
+      end
+      if (sync_event.kind == SYNC_EVT_DATA_START) begin
+        int index;
+        index = find_read(int'(sync_event.frag.tag));
+        if (index >= 0) begin
+          avg_reads[index].started = 1'b1;
+          avg_reads[index].changed = model_sticky;
+          model_sticky = eq_changed;
+        end else begin
+          model_sticky |= eq_changed;
+        end
+      end else begin
+        model_sticky |= eq_changed;
+      end
+      if ((sync_event.kind == SYNC_EVT_DATA_END) || (sync_event.kind == SYNC_EVT_NO_DATA)) begin
+        int index;
+        index = find_read(int'(sync_event.frag.tag));
+        if (index >= 0) begin
+          avg_reads[index].ended = 1'b1;
+          avg_reads[index].no_data = (sync_event.kind == SYNC_EVT_NO_DATA);
+          avg_reads[index].no_sync = sync_event.no_sync;
+          avg_reads[index].slip = sync_event.cycle_slip;
+          avg_reads[index].itr_error = sync_event.itr_error;
+          avg_reads[index].erasure = sync_event.erasure;
+        end
+      end
+      if (avg_cfg.clear) model_pending = 1'b1;
+      if (take) begin
+        model_held     = 1'b1;
+        model_reads    = 0;
+        model_rejected = 0;
+        model_chain    = 1'b0;
+        model_pending  = avg_cfg.clear;
+        clear_due      = 1'b1;
+        takes++;
+      end else if (model_held && !avg_cfg.en && !open_held) begin
+        model_held    = 1'b0;
+        model_chain   = 1'b0;
+        model_pending = 1'b0;
+        frees++;
+      end
+      clear_pending_seen = model_pending;
+      avg_cfg_en_r = avg_cfg.en;
+      if (merge_done) merge_result_seen = merge_result.erasure;
+      merge_post_seen = merge_done;
+    end
+  end
+
+  bit avg_cfg_en_r = 1'b0;
+  bit clear_pending_seen = 1'b0;
+  bit merge_post_seen = 1'b0;
+  erasure_t merge_result_seen;
+
+  function automatic bit post_due_merge();
+    return merge_post_seen;
+  endfunction
+
+  // Session registers written at random times
+  initial begin
+    void'($value$plusargs("AVG=%d", avg_on));
+    void'($value$plusargs("AVG_MATCH=%d", avg_match));
+    void'($value$plusargs("AVG_TOGGLE=%d", avg_toggle));
+    void'($value$plusargs("AVG_CLEAR=%d", avg_clear_every));
+    void'($value$plusargs("EQ_CHANGE=%d", eq_change_every));
+    void'($value$plusargs("SLIP=%d", slip_pct));
+    void'($value$plusargs("ITR_ERROR=%d", itr_pct));
+    void'($value$plusargs("MERGE_MIN=%d", merge_min));
+    void'($value$plusargs("MERGE_MAX=%d", merge_max));
+    void'($value$plusargs("MIN_MERGED=%d", min_merged));
+    void'($value$plusargs("MIN_UNMERGED=%d", min_unmerged));
+    void'($value$plusargs("WANT_OUTCOMES=%h", want_outcomes));
+    void'($value$plusargs("MIN_PHASE_EVENTS=%d", min_phase_events));
+    void'($value$plusargs("AVG_PAUSE=%d", avg_pause));
+    avg_cfg = '0;
+    avg_cfg.lba = AVG_LBA;
+    avg_cfg.sign_limit = 8'd64;
+    if (avg_on != 0) begin
+      @(posedge rst_n);
+      @(negedge clk);
+      avg_cfg.en = 1'b1;
+      fork
+        if (avg_toggle > 0) begin
+          forever begin
+            repeat ($urandom_range(1, 2 * avg_toggle)) @(negedge clk);
+            if (avg_cfg.en) wait_phase();
+            if (!avg_end) avg_cfg.en = !avg_cfg.en;
+            // Software that stops streaming to open a session, in a share
+            // of the openings
+            if (avg_cfg.en && ($urandom_range(99) < avg_pause)) begin
+              avg_pausing = 1'b1;
+              fork
+                begin
+                  repeat (40000) begin
+                    @(negedge clk);
+                    if (model_held || !avg_cfg.en) break;
+                  end
+                  avg_pausing = 1'b0;
+                end
+              join_none
+            end
+            avg_cfg.sign_limit = 8'($urandom);
+          end
+        end
+        if (avg_clear_every > 0) begin
+          forever begin
+            repeat ($urandom_range(1, 2 * avg_clear_every)) @(negedge clk);
+            wait_phase();
+            avg_cfg.clear = 1'b1;
+            @(negedge clk);
+            avg_cfg.clear = 1'b0;
+          end
+        end
+        if (eq_change_every > 0) begin
+          forever begin
+            repeat ($urandom_range(1, 2 * eq_change_every)) @(negedge clk);
+            eq_changed = 1'b1;
+            @(negedge clk);
+            eq_changed = 1'b0;
+          end
+        end
+      join_none
+    end
+  end
+
+  bit avg_end = 1'b0;
+
+  // Wait, in most cases, for the next averaged read to be announced, to
+  // start its data field or to start its merge, so that EN and CLEAR fall in
+  // every phase of a read
+  task automatic wait_phase();
+    int phase;
+    phase = $urandom_range(3);
+    for (int wait_cycles = 0; wait_cycles < 40000; wait_cycles++) begin
+      @(posedge clk);
+      if (phase == 3) break;
+      if ((phase == 0) && announce && avg_cfg.en && (announce_lba == avg_cfg.lba)) break;
+      if ((phase == 1) && (sync_event.kind == SYNC_EVT_DATA_START)
+          && (find_read(int'(sync_event.frag.tag)) >= 0))
+        break;
+      if ((phase == 2) && merge_start) break;
+    end
+    @(negedge clk);
+  endtask
+
+  // Close the session at the end of the run, so that the accumulator is freed
+  task automatic end_session();
+    if (avg_on == 0) return;
+    @(negedge clk);
+    avg_end = 1'b1;
+    avg_cfg.en = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  function automatic void report_avg();
+    if (avg_on == 0) return;
+    $display("%s: %0d averaged reads merged, %0d not merged, %0d takes, %0d frees", test_name,
+             merged_count, unmerged_count, takes, frees);
+    $display("%s: outcomes %p", test_name, outcome_counts);
+    $display("%s: EN falls in phases %p, clears in phases %p", test_name, en_phase, clear_phase);
+    if (avg_reads.size() != 0) fail($sformatf("%0d averaged reads never posted", avg_reads.size()));
+    if (merged_count < min_merged)
+      fail($sformatf("%0d reads merged, at least %0d wanted", merged_count, min_merged));
+    if (unmerged_count < min_unmerged)
+      fail($sformatf("%0d reads not merged, at least %0d wanted", unmerged_count, min_unmerged));
+    for (int o = 0; o < 16; o++) begin
+      if (want_outcomes[o] && (outcome_counts[o] == 0)) fail($sformatf("no outcome %0d seen", o));
+    end
+    for (int phase = 0; phase < 3; phase++) begin
+      if ((en_phase[phase] < min_phase_events) || (clear_phase[phase] < min_phase_events))
+        fail($sformatf("phase %0d: %0d EN falls and %0d clears, at least %0d wanted", phase,
+                       en_phase[phase], clear_phase[phase], min_phase_events));
+    end
   endfunction
 
   // ===========================================================================
@@ -1594,6 +2109,7 @@ module tb_flw_sched;
     // Run until every generated sector has left the queue
     wait (generated >= sectors);
     wait ((expected.size() == 0) && (bench_count == 0));
+    end_session();
     repeat (20) @(negedge clk);
     if (busy || (queue_depth != 0)) fail("queue not empty at the end");
     for (int s = 0; s < SLOTS; s++) begin
@@ -1661,6 +2177,7 @@ module tb_flw_sched;
            min_wait_releases
            ));
     end
+    report_avg();
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS %s", test_name);
     $finish;

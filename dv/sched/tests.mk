@@ -7,7 +7,8 @@ SCHED_TESTS := sched_random sched_stall sched_forced sched_reset sched_release_w
                sched_llr_release_bank sched_llr_release_stall \
                sched_llr_release_timed sched_limits sched_passes \
                sched_train sched_train_toggle sched_train_pressure sched_train_reset \
-               sched_train_wait
+               sched_train_wait sched_avg_random sched_avg_full sched_avg_train \
+               sched_avg_reset
 TESTS       += $(SCHED_TESTS)
 
 # One build serves every test of this bench
@@ -130,3 +131,32 @@ sched_train_wait_ARGS  := +TEST=sched_train_wait +SECTORS=150 +TRAIN=1 +TRAIN_RO
                           +FMT_MAX=3500 +ITER_CYCLES=300 +SECTOR_GAP=600 +MIN_TRAINED=1 \
                           +MIN_SKIPPED=10
 sched_train_wait_SEEDS := 1 2 3
+
+# Averaging sessions opened and closed at random over back-to-back traffic at
+# the fastest zone's row rate, with clears, set changes, slips, interpolator
+# errors and LBA matches drawn at random. Most openings pause the traffic
+# until the accumulator is taken, and EN falls and clears are timed to hit
+# each phase of an averaged read.
+SCHED_AVG_ARGS := +AVG=1 +ROW_GAP=37 +LAST_PASS_ROW=58 +RELEASE_ROW=140 +SLIP=10 +ITR_ERROR=5
+
+sched_avg_random_ARGS  := +TEST=sched_avg_random $(SCHED_AVG_ARGS) +SECTORS=160 +AVG_MATCH=70 \
+                          +AVG_TOGGLE=25000 +AVG_PAUSE=70 +AVG_CLEAR=20000 +EQ_CHANGE=10000 +SLIP=15 \
+                          +MIN_MERGED=10 +WANT_OUTCOMES=17E +MIN_PHASE_EVENTS=1
+sched_avg_random_SEEDS := 1 2 3
+
+# Every read averaged with no clear, so that the count reaches its limit
+sched_avg_full_ARGS  := +TEST=sched_avg_full $(SCHED_AVG_ARGS) +SECTORS=70 +AVG_MATCH=100 +SLIP=0 \
+                        +ITR_ERROR=0 +MIN_MERGED=31 +WANT_OUTCOMES=202
+sched_avg_full_SEEDS := 1 2
+
+# Training enabled during a session, which gives averaged reads neither a
+# training pass nor a skip
+sched_avg_train_ARGS  := +TEST=sched_avg_train $(SCHED_AVG_ARGS) +SECTORS=80 +AVG_MATCH=50 \
+                         +TRAIN=1 +TRAIN_ROWS=6 +TRAIN_ROW_CYCLES=30 +CONVERGE=70 +MIN_MERGED=10 \
+                         +MIN_TRAINED=3
+sched_avg_train_SEEDS := 1 2
+
+# Reset in mid-traffic during a session
+sched_avg_reset_ARGS  := +TEST=sched_avg_reset $(SCHED_AVG_ARGS) +SECTORS=60 +AVG_MATCH=80 \
+                         +RESET_AT=100000 +AVG_CLEAR=20000 +MIN_MERGED=5
+sched_avg_reset_SEEDS := 1 2

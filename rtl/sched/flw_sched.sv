@@ -268,7 +268,7 @@ module flw_sched
       avg_waiting[i] = ctrl_r[i].avg_wait;
       avg_open = avg_open || ctrl_r[i].avg_open;
       avg_in_use = avg_in_use || (ctrl_r[i].avg_open && ctrl_r[i].avg_held);
-      avg_open_clear = avg_open_clear || (ctrl_nxt[i].avg_open && ctrl_nxt[i].avg_clear);
+      avg_open_clear = avg_open_clear || ctrl_nxt[i].avg_clear;
       avg_hold_nxt   = avg_hold_nxt || (ctrl_nxt[i].avg
                                         && ((ctrl_nxt[i].state == ENTRY_ANNOUNCED)
                                             || (ctrl_nxt[i].state == ENTRY_CAPTURE)));
@@ -587,7 +587,8 @@ module flw_sched
     // Merge decision, and the merge pass of a read that passed every check
     index = decide_index;
     if (decide) begin
-      ctrl_nxt[index].avg_wait = 1'b0;
+      ctrl_nxt[index].avg_wait  = 1'b0;
+      ctrl_nxt[index].avg_clear = 1'b0;
       if (merge_go) begin
         ctrl_nxt[index].state                       = ENTRY_MERGE;
         sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_MERGE;
@@ -1041,12 +1042,13 @@ module flw_sched
                      || (ldpc_busy_r && i_ldpc_done && i_ldpc_result.syndrome_zero && i_train_en
                          && !det_busy_r && !waiting_det && !pressure_r
                          && (det_entry_nxt == ldpc_entry_r) && ctrl_r[ldpc_entry_r].has_sample
+                         && !ctrl_r[ldpc_entry_r].avg
                          && !ctrl_r[ldpc_entry_r].forced && (det_cmd_nxt.train_rows != '0)
                          && (det_cmd_nxt.train_rows <= ROW_W'(COLUMNS)));
     rule_train_decided = !(train_pass_nxt && train_skip_nxt)
                        && ((train_pass_nxt || train_skip_nxt)
                            == (ldpc_busy_r && i_ldpc_done && i_ldpc_result.syndrome_zero
-                               && i_train_en))
+                               && i_train_en && !ctrl_r[ldpc_entry_r].avg))
                        && (train_pass_nxt == (det_start_nxt && det_cmd_nxt.train));
     rule_train_stop = !(det_stop_nxt && (ctrl_r[det_entry_r].state == ENTRY_TRAIN))
                     || (pressure_r && !ctrl_r[det_entry_r].stop_pending && !i_det_done);
@@ -1141,10 +1143,12 @@ module flw_sched
   // started before the last-pass row end before the release row. This holds
   // only for the real fill rate, so the proofs, whose rows are free, leave it
   // out.
+`ifndef FORMAL
   a_merge_release_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(release_hit_r && merge_busy_r)
       || ({1'b0, i_release_row} < {1'b0, i_last_pass_row} + (ROW_W + 1)'(MERGE_ROWS)));
+`endif
 
   // A stop reaches a training pass only after its start
   a_train_stop_after_start :
