@@ -7,29 +7,29 @@ module fv_flw_sched
 #(
     parameter int unsigned QUEUE_DEPTH = 4
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input logic                     i_announce,
-    input sync_event_e              i_event_kind,
-    input sync_event_t              i_event_flags,
-    input logic                     i_det_answer,
-    input logic                     i_ldpc_answer,
-    input ldpc_result_t             i_ldpc_result,
-    input logic                     i_fmt_ready,
-    input logic                     i_fmt_done,
-    input logic         [ROW_W-1:0] i_fill_rows,
-    input logic         [ROW_W-1:0] i_last_pass_row,
-    input logic         [ROW_W-1:0] i_release_row,
-    input limit_set_t               i_limit_snap,
-    input logic                     i_train_en,
-    input logic         [ROW_W-1:0] i_train_rows,
-    input logic                     i_avg_en,
-    input logic                     i_avg_clear,
-    input logic                     i_avg_lba,
-    input logic         [      7:0] i_sign_limit,
-    input logic                     i_merge_answer,
-    input merge_result_t            i_merge_result,
-    input logic                     i_eq_changed
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_announce,
+    input sync_event_e               i_event_kind,
+    input sync_event_t               i_event_flags,
+    input logic                      i_det_answer,
+    input logic                      i_ldpc_answer,
+    input ldpc_result_t              i_ldpc_result,
+    input logic                      i_fmt_ready,
+    input logic                      i_fmt_done,
+    input logic          [ROW_W-1:0] i_fill_rows,
+    input logic          [ROW_W-1:0] i_last_pass_row,
+    input logic          [ROW_W-1:0] i_release_row,
+    input limit_set_t                i_limit_snap,
+    input logic                      i_train_en,
+    input logic          [ROW_W-1:0] i_train_rows,
+    input logic                      i_avg_en,
+    input logic                      i_avg_clear,
+    input logic                      i_avg_lba,
+    input logic          [      7:0] i_sign_limit,
+    input logic                      i_merge_answer,
+    input merge_result_t             i_merge_result,
+    input logic                      i_eq_changed
 );
 
   localparam int unsigned STOP_BOUND = 4;
@@ -160,8 +160,8 @@ module fv_flw_sched
   logic initial_r = 1'b1;
 
   // A stopped engine answers within STOP_BOUND cycles
-  assign det_done  = i_det_answer || (det_stopped_r && (det_stop_wait_r == 3'(STOP_BOUND - 1)));
-  assign ldpc_done = i_ldpc_answer || (ldpc_stopped_r && (ldpc_stop_wait_r == 3'(STOP_BOUND - 1)));
+  assign det_done   = i_det_answer || (det_stopped_r && (det_stop_wait_r == 3'(STOP_BOUND - 1)));
+  assign ldpc_done  = i_ldpc_answer || (ldpc_stopped_r && (ldpc_stop_wait_r == 3'(STOP_BOUND - 1)));
 
   // A merge pass cannot be stopped. It is no longer than a pass and ends
   // before the release row, which the free rows here cannot show, so the
@@ -171,11 +171,11 @@ module fv_flw_sched
   always_ff @(posedge i_clk) begin
     initial_r <= 1'b0;
     if (!i_rst_n) begin
-      det_busy_r  <= 1'b0;
-      ldpc_busy_r <= 1'b0;
-      fmt_busy_r  <= 1'b0;
-      capturing_r <= 1'b0;
-      pending_r   <= '0;
+      det_busy_r       <= 1'b0;
+      ldpc_busy_r      <= 1'b0;
+      fmt_busy_r       <= 1'b0;
+      capturing_r      <= 1'b0;
+      pending_r        <= '0;
       announce_tag_r   <= '0;
       capture_tag_r    <= '0;
       det_stopped_r    <= 1'b0;
@@ -187,9 +187,9 @@ module fv_flw_sched
     end else begin
       merge_busy_r <= (merge_busy_r && !merge_done) || merge_start;
       merge_wait_r <= (merge_busy_r && !merge_done) ? merge_wait_r + 1'b1 : '0;
-      det_busy_r  <= (det_busy_r && !det_done) || det_start;
-      ldpc_busy_r <= (ldpc_busy_r && !ldpc_done) || ldpc_start;
-      fmt_busy_r  <= (fmt_busy_r && !i_fmt_done) || fmt_start;
+      det_busy_r   <= (det_busy_r && !det_done) || det_start;
+      ldpc_busy_r  <= (ldpc_busy_r && !ldpc_done) || ldpc_start;
+      fmt_busy_r   <= (fmt_busy_r && !i_fmt_done) || fmt_start;
       if (i_event_kind == SYNC_EVT_DATA_START) begin
         capturing_r <= 1'b1;
       end else if ((i_event_kind == SYNC_EVT_DATA_END) || (i_event_kind == SYNC_EVT_NO_DATA)) begin
@@ -236,6 +236,8 @@ module fv_flw_sched
 
   f_progress_cover :
   cover property (@(posedge i_clk) i_rst_n && fmt_start && fmt_cmd.status.forced);
+  f_merged_cover :
+  cover property (@(posedge i_clk) i_rst_n && avg_post && (avg_status.outcome == AVG_MERGED));
 
 `ifdef FV_INVARIANTS
   // ===========================================================================

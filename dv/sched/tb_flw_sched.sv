@@ -794,11 +794,15 @@ module tb_flw_sched;
             sy_count <= 144 * row_gap;
             sy_state <= SY_GAP;
           end else if (sy_outcome == OUT_NO_SYNC) begin
-            sync_event.kind     <= SYNC_EVT_NO_DATA;
-            sync_event.frag.tag <= TAG_W'(sy_tag);
-            sync_event.no_sync  <= 1'b1;
-            sy_count            <= 100;
-            sy_state            <= SY_GAP;
+            sync_event.kind       <= SYNC_EVT_NO_DATA;
+            sync_event.frag.tag   <= TAG_W'(sy_tag);
+            sync_event.no_sync    <= 1'b1;
+            // Flags of later checks on a read with no data field, so that
+            // the order of the merge checks is seen
+            sync_event.cycle_slip <= (avg_on != 0) && 1'($urandom_range(1));
+            sync_event.itr_error  <= (avg_on != 0) && 1'($urandom_range(1));
+            sy_count              <= 100;
+            sy_state              <= SY_GAP;
           end else if (!array_free) begin
             sync_event.kind     <= SYNC_EVT_NO_DATA;
             sync_event.frag.tag <= TAG_W'(sy_tag);
@@ -835,8 +839,12 @@ module tb_flw_sched;
         SY_END: begin
           sync_event.frag.tag <= TAG_W'(sy_tag);
           if (sy_outcome == OUT_TRUNCATED) begin
-            sync_event.kind      <= SYNC_EVT_NO_DATA;
-            sync_event.truncated <= 1'b1;
+            sync_event.kind       <= SYNC_EVT_NO_DATA;
+            sync_event.truncated  <= 1'b1;
+            // Flags of later checks on a read with no data field, so that
+            // the order of the merge checks is seen
+            sync_event.cycle_slip <= (avg_on != 0) && 1'($urandom_range(1));
+            sync_event.itr_error  <= (avg_on != 0) && 1'($urandom_range(1));
           end else begin
             sync_event_t value;
             value = '0;
@@ -964,7 +972,8 @@ module tb_flw_sched;
             int tag;
             tag = int'(det_sample_rdata[15:8]);
             dt_tag <= tag;
-            if (avg_undecided(tag)) fail($sformatf("pass of tag %0d before its merge decision", tag));
+            if (avg_undecided(tag))
+              fail($sformatf("pass of tag %0d before its merge decision", tag));
             if (merging_tag == tag) fail($sformatf("pass of tag %0d during its merge", tag));
             if (det_sample_rdata != sample_pattern(tag, 0)) begin
               fail($sformatf("det read a foreign sample row (tag %0d)", tag));
@@ -1134,9 +1143,10 @@ module tb_flw_sched;
       training_p      <= 1'b0;
       train_stop_sent <= 1'b0;
     end else begin
-      candidate_p <= ldpc_done && ldpc_result.syndrome_zero && train_en
-                   && !avg_tag.exists(ldpc_done_tag);
-      pressure_p  <= !array_free && filling;
+      candidate_p <= ldpc_done && ldpc_result.syndrome_zero && train_en && !avg_tag.exists(
+          ldpc_done_tag
+      );
+      pressure_p <= !array_free && filling;
       pressure_p2 <= pressure_p;
       if (ldpc_done && ldpc_result.syndrome_zero && train_en && !avg_tag.exists(ldpc_done_tag))
         candidates++;
@@ -1455,6 +1465,7 @@ module tb_flw_sched;
     expected_t entry;
     int tag;
     status_t status;
+    erasure_t span;
     if (expected.size() == 0) begin
       fail($sformatf("delivery of tag %0d with nothing expected", cmd.tag));
       return;
@@ -1527,12 +1538,13 @@ module tb_flw_sched;
                   tag
               )))
             fail($sformatf("tag %0d finished early", tag));
+          span = span_of(tag, entry);
           if ((status.cycle_slip != entry.last_event.cycle_slip)
               || (status.ta != entry.last_event.ta)
               || (status.sm1_missed != entry.last_event.sm1_missed)
               || (status.split != entry.last_event.split)
-              || (status.erase_start != span_of(tag, entry).erase_start[15:0])
-              || (status.erase_len != span_of(tag, entry).erase_len[15:0]))
+              || (status.erase_start != span.erase_start[15:0])
+              || (status.erase_len != span.erase_len[15:0]))
             fail($sformatf("tag %0d capture flags not carried", tag));
           if (status.result != RESULT_FAILED) fail("result of a data sector not left failed");
         end
@@ -1768,8 +1780,8 @@ module tb_flw_sched;
       held_seen = ((sample_owner[ACC_SLOT] == SAMPLE_ACC)
                    || (sample_owner[ACC_SLOT] == SAMPLE_ACC_MERGE))
                 && ((llr_owner[ACC_SLOT] == LLR_ACC) || (llr_owner[ACC_SLOT] == LLR_ACC_MERGE));
-      if (held_seen != model_held) fail($sformatf("accumulator held %0b, expected %0b", held_seen,
-                                                  model_held));
+      if (held_seen != model_held)
+        fail($sformatf("accumulator held %0b, expected %0b", held_seen, model_held));
       if (avg_status.held != model_held) fail("AVG_STATUS.HELD differs from the owners");
       if ((sample_owner[0] inside {SAMPLE_ACC, SAMPLE_ACC_MERGE})
           || (sample_owner[1] inside {SAMPLE_ACC, SAMPLE_ACC_MERGE}))
@@ -1784,7 +1796,7 @@ module tb_flw_sched;
           if (avg_status.outcome != AVG_MERGED) fail("merge done without a merged outcome");
           model_reads++;
           model_rejected = stand_in_rejected;
-          model_outcome = AVG_MERGED;
+          model_outcome  = AVG_MERGED;
           outcome_counts[AVG_MERGED]++;
           merged_count++;
           merged_span[merging_tag] = merge_result_seen;
@@ -1802,7 +1814,8 @@ module tb_flw_sched;
       begin
         bit pending;
         pending = clear_pending_seen;
-        foreach (avg_reads[i]) pending |= avg_reads[i].took_clear && (avg_reads[i].tag != merging_tag);
+        foreach (avg_reads[i])
+        pending |= avg_reads[i].took_clear && (avg_reads[i].tag != merging_tag);
         if (avg_status.clear_pending != pending) fail("AVG_CTRL.CLEAR pending flag wrong");
       end
       if (merge_clear != (expect_clear || clear_due))
@@ -1996,8 +2009,9 @@ module tb_flw_sched;
       @(posedge clk);
       if (phase == 3) break;
       if ((phase == 0) && announce && avg_cfg.en && (announce_lba == avg_cfg.lba)) break;
-      if ((phase == 1) && (sync_event.kind == SYNC_EVT_DATA_START)
-          && (find_read(int'(sync_event.frag.tag)) >= 0))
+      if ((phase == 1) && (sync_event.kind == SYNC_EVT_DATA_START) && (find_read(
+              int'(sync_event.frag.tag)
+          ) >= 0))
         break;
       if ((phase == 2) && merge_start) break;
     end
@@ -2029,8 +2043,13 @@ module tb_flw_sched;
     end
     for (int phase = 0; phase < 3; phase++) begin
       if ((en_phase[phase] < min_phase_events) || (clear_phase[phase] < min_phase_events))
-        fail($sformatf("phase %0d: %0d EN falls and %0d clears, at least %0d wanted", phase,
-                       en_phase[phase], clear_phase[phase], min_phase_events));
+        fail($sformatf(
+             "phase %0d: %0d EN falls and %0d clears, at least %0d wanted",
+             phase,
+             en_phase[phase],
+             clear_phase[phase],
+             min_phase_events
+             ));
     end
   endfunction
 
@@ -2088,6 +2107,13 @@ module tb_flw_sched;
     if (reset_at >= 0) begin
       wait (cycle >= longint'(reset_at));
       @(negedge clk);
+      if (avg_on != 0)
+        $display(
+            "%s: reset with the accumulator held %0b and a merge running %0b",
+            test_name,
+            model_held,
+            merging_tag >= 0
+        );
       rst_n = 1'b0;
       repeat (3) @(negedge clk);
       det_starts.delete();
