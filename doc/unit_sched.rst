@@ -527,13 +527,13 @@ Outcome   Name             Check failed
 6         ``EQ_SET``       the equalizer or target set differs from the session's record (7.6)
 9         ``READS_FULL``   ``reads`` is 31
 7         ``LAST_PASS``    the read is the release candidate, the pressure condition holds and
-                           ``i_fill_rows`` is at or past ``i_last_pass_row``
+                           ``i_fill_rows`` is at or past ``i_last_pass_row`` or ``i_release_row``
 ========= ================ ========================================================================
 
 A read that is not merged is processed as a single read with its own samples
 and erasure span, and its outcome is posted in the cycle after the decision.
 A read that is released by force before its decision (section 5.1) is not
-merged with outcome 7. A merged read starts its merge pass in the cycle after
+merged with outcome 7, whatever its other checks give. A merged read starts its merge pass in the cycle after
 the decision. Its outcome, 1 (``MERGED``), is posted in the cycle after
 ``i_merge_done``, together with ``reads`` incremented and ``rejected`` taken
 from ``i_merge_result``.
@@ -631,15 +631,45 @@ Field             Bits   Meaning
 --------------
 
 The unit bench answers merge passes with a stand-in that takes between 2,304
-and ``MERGE_MAX_CYCLES`` cycles and returns the C model's new span. It checks
-that the accumulator is taken only with the queue empty, that every averaged
-read gets exactly one outcome, in queue order, with the reason of the first
-failing check, that a merge starts only on a read that passed every check and
-before its first detector pass, that no merge runs at the release row, that
-clears are applied as section 7.4 gives, that the record follows section 7.6,
-and that no averaged read is trained on. ``sched_avg_random`` draws sessions,
-clears, LBA matches, event flags and ``i_eq_changed`` pulses at random over
-back-to-back traffic with pressure.
+and ``MERGE_MAX_CYCLES`` cycles. The stand-in keeps the per-row counts of the
+merge engine, clears them on ``o_merge_clear``, rejects up to two rows with a
+count at random, and returns the new span of the merge engine's rule (merge
+engine, section 4.4). A session model in the bench predicts, cycle by cycle,
+when the accumulator is taken and freed, every ``o_merge_clear``, the
+``clear_pending``, ``busy``, ``reads`` and ``rejected`` fields, and the
+outcome of each averaged read from the checks of section 7.3 in their order.
+It checks that every averaged read gets exactly one outcome, in queue order,
+that a merge starts only on a read that passed every check, with the command
+of its entry and before its first detector pass, that no detector pass starts
+before the decision or during the merge, that no merge runs at the release
+row, that a merged read is delivered with the span of its merge, and that no
+averaged read is trained on or counted as a training candidate. Outcome 7 is
+accepted only for a read that saw the pressure condition past the last-pass
+or release row after its capture. The tests below run at a row every 37
+cycles with the last-pass row 58 and the release row 140, so a merge that
+starts before the last-pass row ends before the release row.
+
+==================== ======================================================================
+Test                 Setting and requirement
+==================== ======================================================================
+``sched_avg_random`` sessions opened and closed at random, most openings pausing the
+                     traffic until the accumulator is taken, clears, set changes, slips,
+                     interpolator errors and LBA matches at random, at least 10 reads merged,
+                     outcomes 1 to 6 and 8 each seen, and EN falls and clears each seen
+                     in the announced, captured and merging phases
+``sched_avg_full``   every read averaged, no clear, slip or set change, at least 31 reads
+                     merged and outcome 9 seen
+``sched_avg_train``  training enabled during a session, at least 10 reads merged and 3
+                     training passes
+``sched_avg_reset``  reset in mid-traffic during a session, at least 5 reads merged
+==================== ======================================================================
+
+While the accumulator is held, only two sample arrays serve the sectors. An
+averaged read waits for its decision only behind the merge of an older read,
+which holds the other array, so no capture can run and the pressure condition
+cannot hold. Outcome 7 and a release before the decision therefore do not
+arise with these rules, and no run of the tests above has given them. The check is kept
+so that a later change of the decision timing stays safe.
 
 8. Status
 =========
@@ -700,12 +730,15 @@ and as an immediate assertion of the same expression for the formal proof.
   ``ACC`` owners appear only while it is held.
 * A merge starts only on an averaged read in ``WAIT_DET`` that passed every
   check of section 7.3, with the accumulator held, and never while a pass
-  runs or a clear is applied.
+  runs. A clear taken by the read is applied at its decision, so its
+  ``o_merge_clear`` comes in the cycle of ``o_merge_start``, which the merge
+  engine allows.
 * ``reads`` lies in 0 to 31 and rises only with a merged outcome.
 * Every averaged read is posted exactly once, and none is given a training
   pass.
 
-``make formal-sched8`` proves these properties, with the handshake and release
+``make formal-sched8`` proves these properties except the first of the
+averaging properties and the posting of every averaged read, with the handshake and release
 assertions of the unit and the delivery, handover, release and training
 properties bound into it, on the queue of eight entries and the three slots,
 and ``make formal-sched`` proves them on a queue of four entries. The
@@ -718,7 +751,15 @@ cycle, answers a stop within four cycles, and leaves the rows, limits, status
 flags, decoder results, training enable and rows per pass free. A stopped
 training pass of the detector takes 8 to 263 cycles to end (detector
 section), so the release bound of the proof holds for the four cycles of its
-environment, not for the detector's own stop time. The proofs are unbounded, by k-induction at a depth of
+environment, not for the detector's own stop time. The environment also
+drives the averaging registers, the LBA match, the sign limit and
+``i_eq_changed`` freely, and answers a merge start once, never in its own
+cycle and within four cycles. A merge cannot be stopped, and with the rows
+free the proof cannot show that it ends before the release row, so the four
+cycles stand for the timing of section 7.5. The rule that no merge runs at
+the release row depends on the real fill rate and is checked by the unit
+bench only, and the posting of every averaged read is checked by the bench.
+The proofs are unbounded, by k-induction at a depth of
 10 cycles, closed by invariants that tie the queue pointers, the entry
 states, the owners and the engines together. At either depth the cover task
 reaches a delivery finished by force in 12 cycles, and a delivery after a
