@@ -260,18 +260,12 @@ module flw_sched
   assign merge_done = merge_busy_r && i_merge_done;
 
   always_comb begin
-    avg_in_use     = 1'b0;
-    avg_open       = 1'b0;
-    avg_open_clear = 1'b0;
-    avg_hold_nxt   = 1'b0;
+    avg_in_use = 1'b0;
+    avg_open   = 1'b0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       avg_waiting[i] = ctrl_r[i].avg_wait;
       avg_open = avg_open || ctrl_r[i].avg_open;
       avg_in_use = avg_in_use || (ctrl_r[i].avg_open && ctrl_r[i].avg_held);
-      avg_open_clear = avg_open_clear || ctrl_nxt[i].avg_clear;
-      avg_hold_nxt   = avg_hold_nxt || (ctrl_nxt[i].avg
-                                        && ((ctrl_nxt[i].state == ENTRY_ANNOUNCED)
-                                            || (ctrl_nxt[i].state == ENTRY_CAPTURE)));
     end
     avg_pick = oldest(avg_waiting, head_r);
   end
@@ -279,6 +273,24 @@ module flw_sched
   // One decision at a time, in queue order, never during a merge pass
   assign decide_index = avg_pick[PTR_W-1:0];
   assign decide = avg_pick[PTR_W] && !merge_busy_r;
+
+  // Hold and taken clears of the next cycle, from the flops and the events of
+  // this one rather than from the next state, which ends late. Only the
+  // announcement, the capture end and the decision change them.
+  always_comb begin
+    logic capture_end;
+    capture_end = (i_event.kind == SYNC_EVT_DATA_END) || (i_event.kind == SYNC_EVT_NO_DATA);
+    avg_hold_nxt = announce_avg;
+    avg_open_clear = announce_avg && clear_take;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      avg_hold_nxt = avg_hold_nxt
+                   || (ctrl_r[i].avg && ((ctrl_r[i].state == ENTRY_ANNOUNCED)
+                                          || (ctrl_r[i].state == ENTRY_CAPTURE))
+                       && !(capture_end && (capture_r == PTR_W'(i))));
+      avg_open_clear = avg_open_clear
+                     || (ctrl_r[i].avg_clear && !(decide && (decide_index == PTR_W'(i))));
+    end
+  end
 
   always_comb begin
     checks = '0;
@@ -924,6 +936,7 @@ module flw_sched
   logic rule_acc_owner;
   logic rule_merge_start;
   logic rule_avg_train;
+  logic rule_avg_hold;
 
   logic [SEQ_W-1:0] delivered_seq_r;
 
@@ -1084,6 +1097,14 @@ module flw_sched
                          && (sample_owner_r[ACC_SLOT] == SAMPLE_ACC)
                          && (llr_owner_r[ACC_SLOT] == LLR_ACC));
 
+    // The hold covers exactly the averaged reads before their capture end
+    rule_avg_hold = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rule_avg_hold = rule_avg_hold || (ctrl_r[i].avg && ((ctrl_r[i].state == ENTRY_ANNOUNCED)
+                                                          || (ctrl_r[i].state == ENTRY_CAPTURE)));
+    end
+    rule_avg_hold  = (rule_avg_hold == avg_hold_r);
+
     // No averaged read is given a training pass
     rule_avg_train = !(det_start_nxt && det_cmd_nxt.train) || !ctrl_r[det_entry_nxt].avg;
   end
@@ -1135,6 +1156,9 @@ module flw_sched
 
   a_avg_train :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_avg_train);
+
+  a_avg_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_avg_hold);
 
   a_merge_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_merge_done || merge_busy_r);
@@ -1251,6 +1275,8 @@ module flw_sched
   assert property (@(posedge i_clk) !i_rst_n || rule_merge_start);
   f_avg_train :
   assert property (@(posedge i_clk) !i_rst_n || rule_avg_train);
+  f_avg_hold :
+  assert property (@(posedge i_clk) !i_rst_n || rule_avg_hold);
   f_llr_release_target :
   assert property (@(posedge i_clk) !i_rst_n || !(release_now && !release_due)
                    || ((release_index == head_r) && !ctrl_r[head_r].has_sample && llr_starved));
