@@ -850,8 +850,14 @@ module tb_flw_sched;
             value = '0;
             value.kind = SYNC_EVT_DATA_END;
             value.frag.tag = TAG_W'(sy_tag);
-            value.cycle_slip = 1'($urandom_range(99) < slip_pct);
-            value.itr_error = 1'($urandom_range(99) < itr_pct);
+            // Without averaging the draws are those of the bench before it,
+            // so that the other tests keep their traffic
+            if (avg_on != 0) begin
+              value.cycle_slip = 1'($urandom_range(99) < slip_pct);
+              value.itr_error  = 1'($urandom_range(99) < itr_pct);
+            end else begin
+              value.cycle_slip = 1'($urandom_range(1));
+            end
             value.ta = 1'($urandom_range(1));
             value.sm1_missed = 1'($urandom_range(1));
             value.split = 1'($urandom_range(1));
@@ -1607,7 +1613,8 @@ module tb_flw_sched;
 
   function automatic logic [LBA_W-1:0] avg_lba_of(int tag);
     logic [LBA_W-1:0] lba;
-    lba = ((avg_on != 0) && ($urandom_range(99) < avg_match)) ? AVG_LBA : LBA_W'(tag * 8);
+    lba = LBA_W'(tag * 8);
+    if ((avg_on != 0) && ($urandom_range(99) < avg_match)) lba = AVG_LBA;
     lba_of[tag] = lba;
     avg_tag.delete(tag);
     merged_span.delete(tag);
@@ -1635,14 +1642,14 @@ module tb_flw_sched;
 
   // Outcome of the checks of the decision table, before the last-pass row
   function automatic int first_failing(avg_read_t read, int reads_seen, bit chain_seen);
-    if (!read.held) return AVG_NO_ACC;
-    if (read.no_sync) return AVG_NO_SYNC;
-    if (read.no_data) return AVG_TRUNCATED;
-    if (read.slip) return AVG_SLIP;
-    if (read.itr_error) return AVG_ITR_ERROR;
-    if (chain_seen) return AVG_EQ_SET;
-    if (reads_seen == AVG_MAX_READS) return AVG_READS_FULL;
-    return AVG_MERGED;
+    if (!read.held) return int'(AVG_NO_ACC);
+    if (read.no_sync) return int'(AVG_NO_SYNC);
+    if (read.no_data) return int'(AVG_TRUNCATED);
+    if (read.slip) return int'(AVG_SLIP);
+    if (read.itr_error) return int'(AVG_ITR_ERROR);
+    if (chain_seen) return int'(AVG_EQ_SET);
+    if (reads_seen == AVG_MAX_READS) return int'(AVG_READS_FULL);
+    return int'(AVG_MERGED);
   endfunction
 
   // The decision of the oldest open read, seen one cycle later at its post or
@@ -1672,7 +1679,7 @@ module tb_flw_sched;
     model_chain = chain_seen;
     expected_outcome = first_failing(read, reads_seen, chain_seen);
     if (merged) begin
-      if (expected_outcome != AVG_MERGED)
+      if (expected_outcome != int'(AVG_MERGED))
         fail($sformatf("tag %0d merged, outcome %0d expected", read.tag, expected_outcome));
       if (det_starts.exists(read.tag)) fail($sformatf("tag %0d merged after a pass", read.tag));
       if ((merge_cmd.erasure != read.erasure) || (merge_cmd.sign_limit != read.sign_limit))
@@ -1681,9 +1688,10 @@ module tb_flw_sched;
     end else begin
       int outcome;
       outcome = int'(avg_status.outcome);
-      if ((outcome == AVG_LAST_PASS) ? !read.last_pass_seen : (outcome != expected_outcome))
+      if ((outcome == int'(AVG_LAST_PASS)) ? !read.last_pass_seen : (outcome != expected_outcome))
         fail($sformatf("tag %0d outcome %0d, expected %0d", read.tag, outcome, expected_outcome));
-      if (outcome == AVG_MERGED) fail($sformatf("tag %0d posted merged with no merge", read.tag));
+      if (outcome == int'(AVG_MERGED))
+        fail($sformatf("tag %0d posted merged with no merge", read.tag));
       model_outcome = outcome;
       outcome_counts[outcome]++;
       unmerged_count++;
@@ -1796,8 +1804,8 @@ module tb_flw_sched;
           if (avg_status.outcome != AVG_MERGED) fail("merge done without a merged outcome");
           model_reads++;
           model_rejected = stand_in_rejected;
-          model_outcome  = AVG_MERGED;
-          outcome_counts[AVG_MERGED]++;
+          model_outcome  = int'(AVG_MERGED);
+          outcome_counts[int'(AVG_MERGED)]++;
           merged_count++;
           merged_span[merging_tag] = merge_result_seen;
           if (index >= 0) avg_reads.delete(index);
