@@ -761,10 +761,12 @@ the release row depends on the real fill rate and is checked by the unit
 bench only, and the posting of every averaged read is checked by the bench.
 The proofs are unbounded, by k-induction at a depth of
 10 cycles, closed by invariants that tie the queue pointers, the entry
-states, the owners and the engines together. At either depth the cover task
-reaches a delivery finished by force in 12 cycles, and a delivery after a
-training pass and a training pass stopped by pressure in 13 cycles
-(``make formal-sched_cover`` and ``make formal-sched8_cover``).
+states, the owners, the engines, the averaged entries, the merge engine and
+the accumulator together. At either depth the cover task reaches the posting
+of a merged read in 9 cycles, a delivery finished by force in 10 cycles, a
+training pass stopped by pressure in 12 cycles and a delivery after a
+training pass in 13 cycles (``make formal-sched_cover`` and
+``make formal-sched8_cover``).
 
 10. Reset
 =========
