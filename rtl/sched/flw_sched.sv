@@ -260,18 +260,12 @@ module flw_sched
   assign merge_done = merge_busy_r && i_merge_done;
 
   always_comb begin
-    avg_in_use     = 1'b0;
-    avg_open       = 1'b0;
-    avg_open_clear = 1'b0;
-    avg_hold_nxt   = 1'b0;
+    avg_in_use = 1'b0;
+    avg_open   = 1'b0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       avg_waiting[i] = ctrl_r[i].avg_wait;
       avg_open = avg_open || ctrl_r[i].avg_open;
       avg_in_use = avg_in_use || (ctrl_r[i].avg_open && ctrl_r[i].avg_held);
-      avg_open_clear = avg_open_clear || (ctrl_nxt[i].avg_open && ctrl_nxt[i].avg_clear);
-      avg_hold_nxt   = avg_hold_nxt || (ctrl_nxt[i].avg
-                                        && ((ctrl_nxt[i].state == ENTRY_ANNOUNCED)
-                                            || (ctrl_nxt[i].state == ENTRY_CAPTURE)));
     end
     avg_pick = oldest(avg_waiting, head_r);
   end
@@ -279,6 +273,24 @@ module flw_sched
   // One decision at a time, in queue order, never during a merge pass
   assign decide_index = avg_pick[PTR_W-1:0];
   assign decide = avg_pick[PTR_W] && !merge_busy_r;
+
+  // Hold and taken clears of the next cycle, from the flops and the events of
+  // this one rather than from the next state, which ends late. Only the
+  // announcement, the capture end and the decision change them.
+  always_comb begin
+    logic capture_end;
+    capture_end = (i_event.kind == SYNC_EVT_DATA_END) || (i_event.kind == SYNC_EVT_NO_DATA);
+    avg_hold_nxt = announce_avg;
+    avg_open_clear = announce_avg && clear_take;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      avg_hold_nxt = avg_hold_nxt
+                   || (ctrl_r[i].avg && ((ctrl_r[i].state == ENTRY_ANNOUNCED)
+                                          || (ctrl_r[i].state == ENTRY_CAPTURE))
+                       && !(capture_end && (capture_r == PTR_W'(i))));
+      avg_open_clear = avg_open_clear
+                     || (ctrl_r[i].avg_clear && !(decide && (decide_index == PTR_W'(i))));
+    end
+  end
 
   always_comb begin
     checks = '0;
@@ -587,7 +599,8 @@ module flw_sched
     // Merge decision, and the merge pass of a read that passed every check
     index = decide_index;
     if (decide) begin
-      ctrl_nxt[index].avg_wait = 1'b0;
+      ctrl_nxt[index].avg_wait  = 1'b0;
+      ctrl_nxt[index].avg_clear = 1'b0;
       if (merge_go) begin
         ctrl_nxt[index].state                       = ENTRY_MERGE;
         sample_owner_nxt[ctrl_r[index].sample_slot] = SAMPLE_MERGE;
@@ -923,6 +936,7 @@ module flw_sched
   logic rule_acc_owner;
   logic rule_merge_start;
   logic rule_avg_train;
+  logic rule_avg_hold;
 
   logic [SEQ_W-1:0] delivered_seq_r;
 
@@ -1041,12 +1055,13 @@ module flw_sched
                      || (ldpc_busy_r && i_ldpc_done && i_ldpc_result.syndrome_zero && i_train_en
                          && !det_busy_r && !waiting_det && !pressure_r
                          && (det_entry_nxt == ldpc_entry_r) && ctrl_r[ldpc_entry_r].has_sample
+                         && !ctrl_r[ldpc_entry_r].avg
                          && !ctrl_r[ldpc_entry_r].forced && (det_cmd_nxt.train_rows != '0)
                          && (det_cmd_nxt.train_rows <= ROW_W'(COLUMNS)));
     rule_train_decided = !(train_pass_nxt && train_skip_nxt)
                        && ((train_pass_nxt || train_skip_nxt)
                            == (ldpc_busy_r && i_ldpc_done && i_ldpc_result.syndrome_zero
-                               && i_train_en))
+                               && i_train_en && !ctrl_r[ldpc_entry_r].avg))
                        && (train_pass_nxt == (det_start_nxt && det_cmd_nxt.train));
     rule_train_stop = !(det_stop_nxt && (ctrl_r[det_entry_r].state == ENTRY_TRAIN))
                     || (pressure_r && !ctrl_r[det_entry_r].stop_pending && !i_det_done);
@@ -1081,6 +1096,14 @@ module flw_sched
                          && !checks.last_pass && acc_held && !merge_busy_r
                          && (sample_owner_r[ACC_SLOT] == SAMPLE_ACC)
                          && (llr_owner_r[ACC_SLOT] == LLR_ACC));
+
+    // The hold covers exactly the averaged reads before their capture end
+    rule_avg_hold = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rule_avg_hold = rule_avg_hold || (ctrl_r[i].avg && ((ctrl_r[i].state == ENTRY_ANNOUNCED)
+                                                          || (ctrl_r[i].state == ENTRY_CAPTURE)));
+    end
+    rule_avg_hold  = (rule_avg_hold == avg_hold_r);
 
     // No averaged read is given a training pass
     rule_avg_train = !(det_start_nxt && det_cmd_nxt.train) || !ctrl_r[det_entry_nxt].avg;
@@ -1134,6 +1157,9 @@ module flw_sched
   a_avg_train :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_avg_train);
 
+  a_avg_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rule_avg_hold);
+
   a_merge_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_merge_done || merge_busy_r);
 
@@ -1141,10 +1167,12 @@ module flw_sched
   // started before the last-pass row end before the release row. This holds
   // only for the real fill rate, so the proofs, whose rows are free, leave it
   // out.
+`ifndef FORMAL
   a_merge_release_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(release_hit_r && merge_busy_r)
       || ({1'b0, i_release_row} < {1'b0, i_last_pass_row} + (ROW_W + 1)'(MERGE_ROWS)));
+`endif
 
   // A stop reaches a training pass only after its start
   a_train_stop_after_start :
@@ -1247,6 +1275,8 @@ module flw_sched
   assert property (@(posedge i_clk) !i_rst_n || rule_merge_start);
   f_avg_train :
   assert property (@(posedge i_clk) !i_rst_n || rule_avg_train);
+  f_avg_hold :
+  assert property (@(posedge i_clk) !i_rst_n || rule_avg_hold);
   f_llr_release_target :
   assert property (@(posedge i_clk) !i_rst_n || !(release_now && !release_due)
                    || ((release_index == head_r) && !ctrl_r[head_r].has_sample && llr_starved));
