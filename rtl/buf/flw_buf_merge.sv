@@ -188,8 +188,8 @@ module flw_buf_merge
   // Settings of the pass
   // ===========================================================================
 
-  // The span is kept as its first and last row for the row check, and as its
-  // first and last data bit for the span left to the detector
+  // The span is kept as its first and last data bit, empty when its length
+  // is zero
   logic [AVG_LIMIT_W-1:0] sign_limit_r;
   logic span_any_r;
   logic [BIT_IDX_W:0] span_lo_r;
