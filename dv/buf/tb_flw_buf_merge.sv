@@ -422,6 +422,36 @@ module tb_flw_buf_merge;
     end
   endtask
 
+  // The sign check at its limit: a row with exactly SIGN_LIMIT disagreements
+  // is added, and one with one more is rejected
+  task automatic flip_signs(int row, int flips);
+    for (int i = 0; i < flips; i++) read_rows[row][i] = -read_rows[row][i];
+  endtask
+
+  task automatic test_edge();
+    $display("test edge");
+    clear_counts();
+    for (int r = 0; r < COLUMNS; r++) begin
+      for (int i = 0; i < Z; i++) base[r][i] = random_in(1, 24) * ($urandom_range(1) ? 1 : -1);
+    end
+    new_read(0);
+    merge_pass(NONE_LO, NONE_HI, SIGN_LIMIT_RESET, 1'b0);
+    new_read(0);
+    flip_signs(7, SIGN_LIMIT_RESET);
+    flip_signs(8, SIGN_LIMIT_RESET + 1);
+    merge_pass(NONE_LO, NONE_HI, SIGN_LIMIT_RESET, 1'b0);
+    if (expected_rejected != 1 || expected_count[7] != 2 || expected_count[8] != 1) begin
+      $error("the model did not take row 7 and reject row 8 at the limit");
+    end
+    new_read(0);
+    flip_signs(10, Z);
+    flip_signs(11, Z - 1);
+    merge_pass(NONE_LO, NONE_HI, 255, 1'b0);
+    if (expected_rejected != 1 || expected_count[10] != 2 || expected_count[11] != 3) begin
+      $error("the model did not reject row 10 alone at a limit of 255");
+    end
+  endtask
+
   // Random spans, limits and rows, with a clear in the cycle of the start
   task automatic test_random(int reads);
     $display("test random");
@@ -483,6 +513,7 @@ module tb_flw_buf_merge;
     reset_dut();
     if (test == "all" || test == "session") test_session();
     if (test == "all" || test == "erase") test_erase();
+    if (test == "all" || test == "edge") test_edge();
     if (test == "all" || test == "limit") test_limit();
     if (test == "all" || test == "random") test_random(12);
     if (test == "all" || test == "reset") test_reset();
