@@ -1205,7 +1205,8 @@ undecided, runs out of either limit or does not run fails the target.
 ``make formal-NAME`` runs one of them. The times below were measured by
 ``make -j1 formal``, one proof at a time, on the shared machine under a load
 of 10 to 17, where the whole target took 9 min 53 s, so an idle machine
-takes less.
+takes less. The time of ``buf`` was measured by ``make formal-buf`` alone,
+after the merge engine was added to the buffer.
 
 .. list-table:: Proofs of make formal
    :header-rows: 1
@@ -1226,11 +1227,13 @@ takes less.
      - Every access at a sample or LLR array is the request of the unit that
        owned the slot in the request cycle, with its row, quarters, kind and
        write data, and every request of an owner reaches its array. The
+       merge engine counts as the owner of ``SAMPLE_MERGE`` in slot 0 or 1
+       and of ``SAMPLE_ACC_MERGE`` and ``LLR_ACC_MERGE`` in slot 2. The
        formatter never writes. This is the buffer's half of design review
        case 11.
-     - Three slots, RAM read data free
+     - Three slots, RAM read data free, the merge engine whole
      - Proved, unbounded (k-induction, depth 3)
-     - 9
+     - 29
    * - ``fmt``
      - Beats come only inside a sector and carry its tag. Only the last beat
        has ``TLAST`` and a status, the 1,054th beat of a data sector and the
@@ -1304,7 +1307,10 @@ array) made its proof fail. The scheduler's fault, put into a copy of the
 unit, also made the eight-entry induction fail on the ownership rule.
 
 The proofs leave out the following. The buffer proof follows requests to
-the arrays but not read data back to the ports. The formatter proof checks
+the arrays but not read data back to the ports. It runs the merge engine with
+free starts and clears and assumes that the engine's requests keep the
+ownership rules, so the engine's own assertions are checked only in
+simulation. The formatter proof checks
 framing and status fields, not the descrambled data or the CRC value. The
 FIFO is proved at depth 4 and width 8 only. The scheduler's release for an
 LLR array was not reached by the cover task within 19 cycles and 9 minutes,

@@ -232,9 +232,9 @@ the pass shorter than a detector pass of 2,420 cycles. The arrays are
 single-port with no write mask, so each row costs one read and one write of
 the new sample array, one read and one write of the accumulator's sample
 array and one LLR read and write, and the engine keeps at least two rows in
-flight. The LLR reads and writes of two rows of different parity share a
-cycle as section 3.2 allows. Multipliers are at most 11 x 8 in one stage, and
-the area aim of the engine is 5,000 um2.
+flight. It never reads and writes one array in the same cycle (section 4.8).
+Multipliers are at most 11 x 8 in one stage, and the area aim of the engine
+is 5,000 um2.
 
 4.6 Properties
 --------------
@@ -257,7 +257,69 @@ DPI-C (``flw_dpi_avg_merge_row`` and ``flw_dpi_avg_new_span``). It counts
 the cycles of every pass, which must not exceed ``MERGE_MAX_CYCLES``, and
 reports the cycles per row. One test shifts the samples of chosen rows by one
 position after three reads, and those rows must be rejected while the others
-are added.
+are added. Another test flips the signs of exactly ``sign_limit`` positions of
+one row and of one position more in another, at limits of 64 and 255, and
+only the second row must be rejected. A reset in mid-pass must end the pass
+with every count at zero.
+
+A second bench runs merge passes through flw_buf itself. It writes each read
+into slot 0 or 1 through the front end's port, merges it with the owners of
+section 4.5, writes another sector into the other slot while the engine runs,
+and reads both slots back through the detector's port against the model's
+averages and the written sector.
+
+4.8 Structure
+-------------
+
+The engine treats 16 positions a cycle in 16 lanes, so a row takes 16 cycles.
+Its ports are listed below. Each array port has the timing of section 3.1.
+
+====================== ===== ================================ ==========================================
+Port                   Dir   Type                             Description
+====================== ===== ================================ ==========================================
+``i_clk``              in    logic                            clock
+``i_rst_n``            in    logic                            synchronous reset, active low
+``i_start``            in    logic                            ``i_merge_start``
+``i_cmd``              in    ``merge_cmd_t``                  ``i_merge_cmd``
+``i_clear``            in    logic                            ``i_merge_clear``
+``o_busy``             out   logic                            a pass runs, from the cycle after the start
+``o_done``             out   logic                            ``o_merge_done``
+``o_result``           out   ``merge_result_t``               ``o_merge_result``
+``o_read_req``         out   ``sample_req_t``                 new sample array, owned as ``SAMPLE_MERGE``
+``i_read_rdata``       in    [SAMPLE_ROW_W-1:0]               new samples
+``o_acc_sample_req``   out   ``sample_req_t``                 slot 2 sample array, low sum bits
+``i_acc_sample_rdata`` in    [SAMPLE_ROW_W-1:0]               low sum bits
+``o_acc_llr_req``      out   ``llr_req_t``                    slot 2 LLR array, high sum bits
+``i_acc_llr_rdata``    in    [LLR_ROW_W-1:0]                  high sum bits
+====================== ===== ================================ ==========================================
+
+A row is read from the three arrays in one request, all four quarters of its
+LLR bank at once, and its read data are held in the buffer's read registers
+until the row is loaded. While the row before is treated, the sign check
+counts the disagreements of the held row in two cycles (sixteen partial
+counts, then their total against ``sign_limit``) and the row's count gives
+its step, its new count and its table entry. In the load cycle the lanes take
+the row's first 16 positions from the read data, and the other 240 enter a
+row buffer of 256 entries, each an 11-bit sum and a 6-bit sample. The buffer
+moves down 16 entries a cycle while the lanes take its lowest 16 and their
+results enter at its top. After 16 cycles it holds the row's new sums and
+averages, which are written in the next row's load cycle. The next row is
+fetched in the cycle after a load, so that no array is read and written in
+the same cycle. The accumulator is written only for a row whose sum changed.
+
+Each lane adds the new sample to the sum (or takes it alone in a row of count
+zero), multiplies the sum by ``M[c]``, adds ``2^(S[c] - 1)``, shifts, and
+clamps, all in one cycle. ``o_merge_done`` comes 2,311 cycles after the cycle
+of ``i_merge_start``: the first row is fetched in the cycle after the start,
+loaded six cycles later, and every row after it is loaded 16 cycles after the
+one before.
+
+The engine's own assertions (start and clear only while idle, a count rising
+by one at most and never past 31, no fetch in a write cycle, every row loaded
+as its predecessor is written) are checked in simulation. The buffer proof of
+``make formal-buf`` runs the engine with free starts and clears and bounds
+its requests by the ownership rules, so it covers the routing of the engine's
+requests but not these assertions.
 
 5. Reset
 ========
