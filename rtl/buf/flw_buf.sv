@@ -45,8 +45,8 @@ module flw_buf
 
   typedef logic [SLOTS-1:0] slot_mask_t;
 
-  // The merge engine reaches the reads' slots and the accumulator only
-  // slot 2, so no other pair is wired
+  // The merge engine's read port reaches slots 0 and 1 and its accumulator
+  // ports slot 2 alone, so no other pair of port and slot is wired
   function automatic bit sample_reaches(int port, int slot);
     return (port == SAMPLE_PORT_MERGE) ? (slot != ACC_SLOT)
          : (port == SAMPLE_PORT_ACC) ? (slot == ACC_SLOT) : 1'b1;
