@@ -319,6 +319,12 @@ void flw_media_start_read(flw_media_t *media, double position, double samples_pe
   media->previous = 0.0;
 }
 
+void flw_media_restart_analog(flw_media_t *media)
+{
+  media->gain_db = -12.0;
+  media->previous = 0.0;
+}
+
 double flw_media_position(const flw_media_t *media)
 {
   return media->position;

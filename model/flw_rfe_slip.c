@@ -3,6 +3,7 @@
  * ========================================================================== */
 
 #include <math.h>
+#include <stddef.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -38,6 +39,8 @@ typedef struct {
   long timing_error;
   long timing_error_step1;
   long timing_error_late;
+  long first_sectors;
+  long first_slipped;
 } tally_t;
 
 static long bit_of(long index)
@@ -107,6 +110,165 @@ static void clear_loop_history(flw_rfe_t *rfe)
   itr->a_last = 0;
 }
 
+/* ============================================================================
+ * State reset before a later sector
+ * ========================================================================== */
+
+/* A replay can return chosen fields of the model, and the plant's analog
+ * gain, to their reset values a set number of bits ahead of a later sector's
+ * start, where the first sector's read begins. The edge count and the
+ * stream's bit count are only indices and are always kept. */
+typedef struct {
+  const char *name;
+  size_t offset;
+  size_t size;
+} state_field_t;
+
+#define STATE_FIELD(member) {#member, offsetof(flw_rfe_t, member), sizeof(((flw_rfe_t *)0)->member)}
+
+static const state_field_t STATE_FIELDS[] = {
+    STATE_FIELD(fe.a), STATE_FIELD(fe.c), STATE_FIELD(fe.s), STATE_FIELD(fe.valid_pipe),
+    STATE_FIELD(fe.corr), STATE_FIELD(fe.loop_corr), STATE_FIELD(fe.deviation), STATE_FIELD(fe.g),
+    STATE_FIELD(fe.lane_sum), STATE_FIELD(fe.mag_sum), STATE_FIELD(fe.off), STATE_FIELD(fe.base),
+    STATE_FIELD(fe.expo), STATE_FIELD(fe.pending), STATE_FIELD(fe.vga), STATE_FIELD(fe.ctle),
+    STATE_FIELD(fe.prev_mode), STATE_FIELD(fe.mode_pipe), STATE_FIELD(fe.hold_pipe),
+    STATE_FIELD(fe.phase), STATE_FIELD(fe.phase_ta), STATE_FIELD(fe.amp), STATE_FIELD(fe.log_amp),
+    STATE_FIELD(fe.log_target), STATE_FIELD(fe.ring), STATE_FIELD(fe.track), STATE_FIELD(fe.lp),
+    STATE_FIELD(fe.flag), STATE_FIELD(fe.guard),
+
+    STATE_FIELD(itr.hist), STATE_FIELD(itr.cum), STATE_FIELD(itr.p), STATE_FIELD(itr.w),
+    STATE_FIELD(itr.w_held), STATE_FIELD(itr.delta), STATE_FIELD(itr.table), STATE_FIELD(itr.pipe),
+    STATE_FIELD(itr.gear), STATE_FIELD(itr.gear_fill), STATE_FIELD(itr.word_valid),
+    STATE_FIELD(itr.word), STATE_FIELD(itr.acq_done), STATE_FIELD(itr.error),
+    STATE_FIELD(itr.settle), STATE_FIELD(itr.divisor), STATE_FIELD(itr.recip_steps),
+    STATE_FIELD(itr.recip), STATE_FIELD(itr.recip_ready), STATE_FIELD(itr.offset_recip),
+    STATE_FIELD(itr.offset_ready), STATE_FIELD(itr.acq_prev_mode), STATE_FIELD(itr.acq_active),
+    STATE_FIELD(itr.acq_entry), STATE_FIELD(itr.acq_span), STATE_FIELD(itr.kappa),
+    STATE_FIELD(itr.sum_i), STATE_FIELD(itr.sum_q), STATE_FIELD(itr.step1_edge),
+    STATE_FIELD(itr.refine_edge), STATE_FIELD(itr.e1), STATE_FIELD(itr.e2), STATE_FIELD(itr.e3),
+    STATE_FIELD(itr.e4), STATE_FIELD(itr.e5), STATE_FIELD(itr.residual), STATE_FIELD(itr.phase_r),
+    STATE_FIELD(itr.refine_freq), STATE_FIELD(itr.drift), STATE_FIELD(itr.index_m),
+    STATE_FIELD(itr.phase_f), STATE_FIELD(itr.x1), STATE_FIELD(itr.x2), STATE_FIELD(itr.f_count),
+    STATE_FIELD(itr.f), STATE_FIELD(itr.f_last), STATE_FIELD(itr.a_last),
+    STATE_FIELD(itr.term_count), STATE_FIELD(itr.term), STATE_FIELD(itr.z_count),
+    STATE_FIELD(itr.z), STATE_FIELD(itr.zb_count), STATE_FIELD(itr.zb), STATE_FIELD(itr.r_count),
+    STATE_FIELD(itr.r), STATE_FIELD(itr.steps), STATE_FIELD(itr.step_sum),
+    STATE_FIELD(itr.tracked),
+
+    STATE_FIELD(eq.eq.history), STATE_FIELD(eq.eq.a1), STATE_FIELD(eq.eq.a2),
+    STATE_FIELD(eq.eq.mse), STATE_FIELD(eq.word_pipe), STATE_FIELD(eq.err_pipe),
+    STATE_FIELD(eq.word_valid), STATE_FIELD(eq.word), STATE_FIELD(eq.err_valid),
+    STATE_FIELD(eq.base), STATE_FIELD(eq.gain),
+
+    STATE_FIELD(sync.gate_prev), STATE_FIELD(sync.ignore), STATE_FIELD(sync.mode),
+    STATE_FIELD(sync.hold), STATE_FIELD(sync.count), STATE_FIELD(sync.length),
+    STATE_FIELD(sync.frag), STATE_FIELD(sync.data_mode_edge), STATE_FIELD(sync.mode_hist),
+    STATE_FIELD(sync.hold_hist), STATE_FIELD(sync.queue), STATE_FIELD(sync.queue_head),
+    STATE_FIELD(sync.queue_count), STATE_FIELD(sync.state), STATE_FIELD(sync.sector),
+    STATE_FIELD(sync.words), STATE_FIELD(sync.first_bit), STATE_FIELD(sync.data_words),
+    STATE_FIELD(sync.frag_base), STATE_FIELD(sync.frag_words), STATE_FIELD(sync.post_bit),
+    STATE_FIELD(sync.next_row), STATE_FIELD(sync.flags), STATE_FIELD(sync.ta_seen),
+    STATE_FIELD(sync.erase_start), STATE_FIELD(sync.erase_end)};
+
+#define STATE_COUNT ((int)(sizeof(STATE_FIELDS) / sizeof(STATE_FIELDS[0])))
+#define PLANT_FIELD "plant.analog"
+
+static char *reset_list;    /* names or groups, a leading - takes one out */
+static char *reset_sectors; /* sector numbers, all later sectors without */
+static long reset_lead = 500;
+static int reset_chosen[STATE_COUNT + 1];
+static int reset_listed;
+
+/* Sectors read of the SECTORS written, from the first */
+static int read_count = SECTORS;
+
+/* A name matches a token that is the name itself or a group above it */
+static int name_matches(const char *name, const char *token)
+{
+  size_t length = strlen(token);
+  if (strcmp(token, "all") == 0) return 1;
+  return strncmp(name, token, length) == 0 && (name[length] == 0 || name[length] == '.');
+}
+
+static void choose_fields(void)
+{
+  char *list = strdup(reset_list);
+  int matched = 0;
+  for (char *token = strtok(list, " ,"); token != NULL; token = strtok(NULL, " ,")) {
+    int keep = token[0] == '-';
+    const char *name = keep ? token + 1 : token;
+    int hits = 0;
+    for (int i = 0; i <= STATE_COUNT; i++) {
+      const char *field_name = i < STATE_COUNT ? STATE_FIELDS[i].name : PLANT_FIELD;
+      if (name_matches(field_name, name)) {
+        reset_chosen[i] = !keep;
+        hits++;
+      }
+    }
+    if (hits == 0) {
+      fprintf(stderr, "no state field matches %s\n", name);
+      exit(2);
+    }
+    matched += hits;
+  }
+  free(list);
+  reset_listed = matched > 0;
+}
+
+static int sector_chosen(int sector)
+{
+  char *list;
+  int chosen = 0;
+  if (sector == 0) return 0;
+  if (reset_sectors == NULL) return 1;
+  list = strdup(reset_sectors);
+  for (char *token = strtok(list, " ,"); token != NULL; token = strtok(NULL, " ,"))
+    chosen |= atoi(token) == sector;
+  free(list);
+  return chosen;
+}
+
+/* Outputs placed but not yet in the decision stream: the interpolator's
+ * pipeline, the gearbox, the word to the equalizer and the equalizer's words */
+static long outputs_in_flight(const flw_rfe_t *rfe)
+{
+  int64_t t = rfe->edge;
+  long count = rfe->itr.gear_fill;
+  for (int d = 0; d < 5; d++) count += rfe->itr.pipe[(t + d) & (PIPE - 1)].count;
+  count += rfe->itr.word_valid ? FLW_LANES : 0;
+  for (int d = 0; d < 4; d++) count += rfe->eq.word_pipe[(t + d) & (PIPE - 1)].valid ? FLW_LANES : 0;
+  count += rfe->eq.word_valid ? FLW_LANES : 0;
+  return count;
+}
+
+/* Chosen fields back to reset; returns the outputs that this drops */
+static long reset_fields(flw_rfe_t *rfe, flw_media_t *media, const flw_rfe_cfg_t *cfg, int verbose)
+{
+  flw_rfe_t *fresh = flw_rfe_new();
+  long before = outputs_in_flight(rfe);
+  if (fresh == NULL) {
+    fprintf(stderr, "out of memory\n");
+    exit(2);
+  }
+  flw_rfe_reset(fresh, cfg);
+  fresh->edge = rfe->edge;
+  if (verbose) printf("  reset at edge %lld:", (long long)rfe->edge);
+  for (int i = 0; i < STATE_COUNT; i++) {
+    unsigned char *to = (unsigned char *)rfe + STATE_FIELDS[i].offset;
+    const unsigned char *from = (const unsigned char *)fresh + STATE_FIELDS[i].offset;
+    if (!reset_chosen[i]) continue;
+    if (verbose && memcmp(to, from, STATE_FIELDS[i].size) != 0) printf(" %s", STATE_FIELDS[i].name);
+    memcpy(to, from, STATE_FIELDS[i].size);
+  }
+  if (reset_chosen[STATE_COUNT]) {
+    flw_media_restart_analog(media);
+    if (verbose) printf(" " PLANT_FIELD);
+  }
+  if (verbose) printf("\n");
+  flw_rfe_free(fresh);
+  return before - outputs_in_flight(rfe);
+}
+
 /* One media of SECTORS sectors read back to back */
 static long pitch = SECTOR_BITS + GAP_BITS;
 static long track_length;
@@ -156,6 +318,8 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   int64_t entry_edge = -1;
   int entered = 0;
   long idle_edges = 0;
+  int reset_next = 1;
+  double lead[SECTORS] = {0};
 
   if (media == NULL || rfe == NULL) {
     fprintf(stderr, "out of memory\n");
@@ -184,7 +348,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     flw_rfe_event_t event;
 
     /* Gate within 4 bits before each preamble, down 24 bits after the sector */
-    if (!gate && sector < SECTORS && flw_media_position(media) >= gate_on) {
+    if (!gate && sector < read_count && flw_media_position(media) >= gate_on) {
       gate = 1;
       gate_off = start[sector] + SECTOR_BITS + 24.0;
       if (reset_vga && sector > 0) {
@@ -195,9 +359,22 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     } else if (gate && flw_media_position(media) >= gate_off) {
       gate = 0;
       sector++;
-      if (sector < SECTORS) gate_on = start[sector] - (int)(flw_media_uniform(media) * 5);
+      if (sector < read_count) gate_on = start[sector] - (int)(flw_media_uniform(media) * 5);
     }
-    if (sector >= SECTORS && !gate) drain++;
+    if (sector >= read_count && !gate) drain++;
+
+    /* State reset ahead of a chosen later sector */
+    if (reset_listed && reset_next < SECTORS && flw_media_position(media) >= start[reset_next] - reset_lead) {
+      if (sector_chosen(reset_next)) {
+        if (gate || rfe->sync.state != CAP_IDLE) {
+          fprintf(stderr, "seed %llu sector %d: the reset point is inside the previous sector's read\n",
+                  (unsigned long long)seed, reset_next);
+          exit(2);
+        }
+        placed -= reset_fields(rfe, media, &cfg, verbose > 1);
+      }
+      reset_next++;
+    }
 
     place_outputs(rfe, media, &placed);
     flw_media_adc(media, flw_rfe_vga(rfe), flw_rfe_ctle(rfe), adc);
@@ -227,7 +404,10 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       }
     }
 
-    if (rfe->itr.acq_active && rfe->itr.acq_entry == flw_rfe_edges(rfe) - 1) entry_edge = rfe->itr.acq_entry;
+    if (rfe->itr.acq_active && rfe->itr.acq_entry == flw_rfe_edges(rfe) - 1) {
+      entry_edge = rfe->itr.acq_entry;
+      if (sector < SECTORS) lead[sector] = start[sector] - word_at[(entry_edge - 3) & (EDGE_RING - 1)];
+    }
 
     if (flw_rfe_acq_done(rfe) && !acq_before) {
       load_w = rfe->itr.w;
@@ -284,6 +464,10 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
 
       tally->flagged += flag;
       tally->slipped += slipped;
+      if (event.tag == 1) {
+        tally->first_sectors++;
+        tally->first_slipped += slipped;
+      }
       tally->flag_only += flag && !slipped;
       tally->slip_only += slipped && !flag;
       if (offset_first != 0) {
@@ -319,6 +503,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
                " phase after load %+.3f bit",
                (unsigned long long)seed, event.tag - 1, event.flags, offset_first, offset_post, slip_at,
                100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0), phase);
+        printf("; preamble %+.2f bits after the entry", lead[event.tag - 1]);
         if (event.tag - 1 < entered) {
           printf("; ");
           print_entry(&entry[event.tag - 1]);
@@ -327,7 +512,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       }
     }
   }
-  for (int s = 0; s < SECTORS; s++) {
+  for (int s = 0; s < read_count; s++) {
     tally->timing_error += raised[s];
     tally->timing_error_step1 += raised_step1[s];
   }
@@ -364,6 +549,17 @@ int main(int argc, char **argv)
   clear_history = getenv("FLW_SLIP_CLEAR") != NULL;
   reset_vga = getenv("FLW_SLIP_VGA") != NULL;
   reset_offset = getenv("FLW_SLIP_OFFSET") != NULL;
+  if (getenv("FLW_SLIP_READ") != NULL) read_count = atoi(getenv("FLW_SLIP_READ"));
+  if (read_count < 1 || read_count > SECTORS) {
+    fprintf(stderr, "FLW_SLIP_READ takes 1 to %d sectors\n", SECTORS);
+    return 2;
+  }
+  if (getenv("FLW_SLIP_RESET") != NULL) {
+    reset_list = getenv("FLW_SLIP_RESET");
+    reset_sectors = getenv("FLW_SLIP_RESET_SECTORS");
+    if (getenv("FLW_SLIP_RESET_LEAD") != NULL) reset_lead = atol(getenv("FLW_SLIP_RESET_LEAD"));
+    choose_fields();
+  }
   pitch = SECTOR_BITS + gap;
   track_length = 2000 + SECTORS * pitch + 2000;
   track_bits = calloc((size_t)track_length, 1);
@@ -393,23 +589,25 @@ int main(int argc, char **argv)
     printf("zone %d, offset %+.2f%%, %.2f dB: no sector reached its data field; %ld of %d sectors"
            " read raised the sticky timing error, %ld at step 1, and it rose %ld times after the"
            " last gate\n",
-           zone, 100.0 * offset, snr_db, tally.timing_error, tracks * SECTORS, tally.timing_error_step1,
+           zone, 100.0 * offset, snr_db, tally.timing_error, tracks * read_count, tally.timing_error_step1,
            tally.timing_error_late);
     return 1;
   }
   printf("zone %d, offset %+.2f%%, %.2f dB: %ld sectors, %ld without data, %ld slipped"
-         " (%ld before the data, %ld in its first %d bits, %ld later), %ld flagged cycle_slip,"
+         " (%ld before the data, %ld in its first %d bits, %ld later; %ld of %ld first sectors"
+         " of a track), %ld flagged cycle_slip,"
          " %ld flagged without a slip, %ld slipped without the flag; frequency error at load"
          " %.4f%% RMS, refined %.4f%% RMS; phase after load %+.3f mean, %.3f SD bit;"
          " timing error of unslipped sectors %.4f bit RMS; %ld of %d sectors read raised the"
          " sticky timing error, %ld at step 1, and it rose %ld times after the last gate\n",
          zone, 100.0 * offset, snr_db, tally.sectors, tally.no_data, tally.slipped,
-         tally.slip_before_data, tally.slip_early, EARLY_BITS, tally.slip_late, tally.flagged,
+         tally.slip_before_data, tally.slip_early, EARLY_BITS, tally.slip_late, tally.first_slipped,
+         tally.first_sectors, tally.flagged,
          tally.flag_only, tally.slip_only, 100.0 * sqrt(tally.load_square / measured),
          100.0 * sqrt(tally.refine_square / measured), tally.phase_sum / measured,
          sqrt(tally.phase_square / measured
               - (tally.phase_sum / measured) * (tally.phase_sum / measured)),
          tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0,
-         tally.timing_error, tracks * SECTORS, tally.timing_error_step1, tally.timing_error_late);
+         tally.timing_error, tracks * read_count, tally.timing_error_step1, tally.timing_error_late);
   return 0;
 }
