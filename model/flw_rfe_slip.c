@@ -39,6 +39,7 @@ typedef struct {
   long timing_error;
   long timing_error_step1;
   long timing_error_late;
+  long misplaced;
   long first_sectors;
   long first_slipped;
 } tally_t;
@@ -341,14 +342,14 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   true_w = cfg.zone_freq / (1.0 + offset);
   flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);
   phase_start = (flw_media_position(media) - (start[0] - 500.0)) / flw_media_step(media);
-  gate_on = start[0] - (int)(flw_media_uniform(media) * 5);
+  gate_on = gate_point(media, start[0], flw_media_uniform(media));
 
   while (drain < 4000) {
     int adc[FLW_LANES];
     flw_rfe_event_t event;
 
-    /* Gate within 4 bits before each preamble, down 24 bits after the sector */
-    if (!gate && sector < read_count && flw_media_position(media) >= gate_on) {
+    /* Gate up for each preamble, down 24 bits after the sector */
+    if (!gate && sector < read_count && gate_due(media, gate_on)) {
       gate = 1;
       gate_off = start[sector] + SECTOR_BITS + 24.0;
       if (reset_vga && sector > 0) {
@@ -359,12 +360,13 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     } else if (gate && flw_media_position(media) >= gate_off) {
       gate = 0;
       sector++;
-      if (sector < read_count) gate_on = start[sector] - (int)(flw_media_uniform(media) * 5);
+      if (sector < read_count) gate_on = gate_point(media, start[sector], flw_media_uniform(media));
     }
     if (sector >= read_count && !gate) drain++;
 
     /* State reset ahead of a chosen later sector */
-    if (reset_listed && reset_next < SECTORS && flw_media_position(media) >= start[reset_next] - reset_lead) {
+    if (reset_listed && reset_next < SECTORS
+        && flw_media_position(media) >= start[reset_next] - reset_lead) {
       if (sector_chosen(reset_next)) {
         if (gate || rfe->sync.state != CAP_IDLE) {
           fprintf(stderr, "seed %llu sector %d: the reset point is inside the previous sector's read\n",
@@ -406,7 +408,10 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
 
     if (rfe->itr.acq_active && rfe->itr.acq_entry == flw_rfe_edges(rfe) - 1) {
       entry_edge = rfe->itr.acq_entry;
-      if (sector < SECTORS) lead[sector] = start[sector] - word_at[(entry_edge - 3) & (EDGE_RING - 1)];
+      if (sector < SECTORS) {
+        lead[sector] = start[sector] - word_at[(entry_edge - 3) & (EDGE_RING - 1)];
+        if (fabs(lead[sector]) > 4.0) tally->misplaced++;
+      }
     }
 
     if (flw_rfe_acq_done(rfe) && !acq_before) {
@@ -609,5 +614,12 @@ int main(int argc, char **argv)
               - (tally.phase_sum / measured) * (tally.phase_sum / measured)),
          tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0,
          tally.timing_error, tracks * read_count, tally.timing_error_step1, tally.timing_error_late);
+
+  /* A gate that misses the interface's placement fails the run */
+  if (tally.misplaced != 0) {
+    printf("%ld sectors started more than 4 bits from the word of the cycle after the gate rose\n",
+           tally.misplaced);
+    return 1;
+  }
   return 0;
 }

@@ -38,6 +38,20 @@ static int push_sector(flw_media_t *media, uint8_t *bits)
   return count;
 }
 
+/* The interface asks that the field reach the ADC port within 4 bits of the
+ * word of the cycle after the gate is first seen high, so the gate is raised
+ * one cycle ahead of the word whose first sample passes the drawn point, as
+ * the testbench does */
+static inline double gate_point(const flw_media_t *media, long first, double draw)
+{
+  return (double)first - 4.0 + draw * (8.0 - FLW_LANES * flw_media_step(media));
+}
+
+static inline int gate_due(const flw_media_t *media, double point)
+{
+  return flw_media_position(media) + FLW_LANES * flw_media_step(media) >= point;
+}
+
 /* Track position of every output the accumulator places at the coming edge,
  * called before the edge with the read position of the ADC word */
 static void place_outputs(const flw_rfe_t *rfe, const flw_media_t *media, long *placed)

@@ -171,11 +171,12 @@ $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
 
 model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MODEL_BUILD)/rfe_test \
             $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float $(MODEL_BUILD)/model_test_chain \
-            $(MODEL_BUILD)/errate_chain
+            $(MODEL_BUILD)/errate_chain $(MODEL_BUILD)/rfe_slip
 	$(MODEL_BUILD)/model_test_fixed
 	$(MODEL_BUILD)/model_test_float
 	$(MODEL_BUILD)/model_test_chain
 	$(MODEL_BUILD)/rfe_test
+	$(foreach zone,0 7,$(foreach offset,0.002 -0.002,$(MODEL_BUILD)/rfe_slip $(zone) $(offset) 30 1 1$(newline)))
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 2 --max-failures 0 \
