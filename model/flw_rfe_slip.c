@@ -180,8 +180,10 @@ static long reset_lead = 500;
 static int reset_chosen[STATE_COUNT + 1];
 static int reset_listed;
 
-/* Sectors read of the SECTORS written, from the first */
+/* Sectors read of the SECTORS written, from the first, and the bits read
+ * ahead of the first, which set where its preamble falls on the word grid */
 static int read_count = SECTORS;
+static double lead_in = 500.0;
 
 /* A name matches a token that is the name itself or a group above it */
 static int name_matches(const char *name, const char *token)
@@ -340,8 +342,8 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   if (getenv("FLW_ITR_TAPS") != NULL) cfg.itr_taps = (uint32_t)strtoul(getenv("FLW_ITR_TAPS"), NULL, 0);
   flw_rfe_reset(rfe, &cfg);
   true_w = cfg.zone_freq / (1.0 + offset);
-  flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);
-  phase_start = (flw_media_position(media) - (start[0] - 500.0)) / flw_media_step(media);
+  flw_media_start_read(media, start[0] - lead_in, samples_per_bit, offset);
+  phase_start = (flw_media_position(media) - (start[0] - lead_in)) / flw_media_step(media);
   gate_on = gate_point(media, start[0], flw_media_uniform(media));
 
   while (drain < 4000) {
@@ -555,6 +557,7 @@ int main(int argc, char **argv)
   reset_vga = getenv("FLW_SLIP_VGA") != NULL;
   reset_offset = getenv("FLW_SLIP_OFFSET") != NULL;
   if (getenv("FLW_SLIP_READ") != NULL) read_count = atoi(getenv("FLW_SLIP_READ"));
+  if (getenv("FLW_SLIP_LEAD_IN") != NULL) lead_in = atof(getenv("FLW_SLIP_LEAD_IN"));
   if (read_count < 1 || read_count > SECTORS) {
     fprintf(stderr, "FLW_SLIP_READ takes 1 to %d sectors\n", SECTORS);
     return 2;
