@@ -356,59 +356,139 @@ at the reset settings has been measured so far (zones 0 and 7, the
 short-path line of the table of the error-rate target).
 
 The slip runner takes the unwritten gap between sectors as ``RFE_SLIP_GAP``
-(928 bits by default, 64 for the testbench's spacing). The table below gives
-the sectors that slipped at 4.87 dB in zone 7 on tracks 1 to 1,000 (``make
-model-rfe-slip RFE_SLIP_TRACKS=1000 RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7``,
-with ``RFE_SLIP_GAP=64`` for the short gap). A sector that slipped before
-its data had its sync mark found 76 to 115 bits early.
+(928 bits by default, 64 for the testbench's spacing). It raises the read
+gate as the interface asks and as the testbench does, so that each preamble
+starts within 4 bits of the first sample of the ADC word of the cycle after
+the gate is first seen high, and a run fails if a sector misses that
+placement. The runs before this placement raised the gate one cycle later, at
+the word whose first sample had passed a point 0 to 4 bits before the
+preamble. In zone 7 the preamble then started 3 to 14 bits ahead of the
+acquisition's first sample and in zone 0 up to 8 bits ahead, while window 3
+lies on the gap tone only for a preamble that starts between 8 bits before
+and 4 bits after it (timing-recovery section). From 12 bits ahead, window 3
+took in the first bits of SM2 and window 5 those of SM1. At 30 dB in zone 7
+and +0.2% those sectors had a refined frequency error of +0.04% mean and
+0.045% RMS, against at most 0.020% RMS at the other placements, and the
+refined error of all 1,000 sectors fell from 0.021% to 0.015% RMS once the
+gate was placed as the interface asks (tracks 1 to 200, run by hand). The
+second sectors of tracks 89 and 450 at +0.2% show it. With the late gate their
+preambles started 14 bits ahead, their refined errors were +0.087% and +0.078%
+at 30 dB and +0.180% and +0.209% at 4.87 dB, and at 4.87 dB both slipped by
+one bit, 130 and 158 data bits in. With the gate in place the preambles
+started within 0.1 bit of the first sample, the refined errors were +0.023%
+and +0.012% at 30 dB and +0.072% and +0.103% at 4.87 dB, and neither
+slipped.
 
-.. list-table:: Slipped sectors of 5,000 at 4.87 dB in zone 7
+The table below gives the sectors that slipped at 4.87 dB in zone 7 on tracks
+1 to 1,000 (``make model-rfe-slip RFE_SLIP_TRACKS=1000 RFE_SLIP_SNR=4.87
+RFE_SLIP_ZONES=7``, with ``RFE_SLIP_GAP=64`` for the short gap), with the late
+gate and with the gate in place. A sector that slipped before its data had its
+sync mark found 64 to 128 bits early.
+
+.. list-table:: Slipped and flagged sectors of 5,000 at 4.87 dB in zone 7
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 14 14 36 36
 
    * - Gap (bits)
      - Offset
-     - Slipped
-     - Flagged ``cycle_slip``
+     - Late gate
+     - Gate in place
    * - 928
      - -0.2%
-     - 5
-     - 20
+     - 5 slipped, 20 flagged
+     - 3 slipped, 19 flagged
    * - 928
      - +0.2%
-     - 6 (2 before the data)
-     - 25
+     - 6 slipped (2 before the data), 25 flagged
+     - 4 slipped (2 before the data), 23 flagged
    * - 64
      - -0.2%
-     - 4
-     - 25
+     - 4 slipped, 25 flagged
+     - 3 slipped (1 before the data) and 2 without data, 24 flagged
    * - 64
      - +0.2%
-     - 13 (1 before the data)
-     - 29
+     - 13 slipped (1 before the data), 29 flagged
+     - 5 slipped (2 before the data) and 1 without data, 23 flagged
 
-The short gap slipped 17 and the default gap 11 of 10,000 sectors, a
-difference within the spread of such small counts, so these runs do not
-show that the gap causes the testbench's higher rate. No first sector of a
-track slipped (0 of 4,000 against 28 of 16,000 later sectors), although at
-the short gap 64 first sectors and 185 later ones had a refined frequency
-error above 0.12%. Of the 16 slips in the data at the short gap, 15 began 130
-to 437 data bits in after a refined error of 0.13% to 0.21%, and one after
--0.08%. Replayed with the same draws at 12 dB, none of the 17 slipped. The
-refined errors of those 16 fell to 0.04% to 0.11% and each kept its sign, so
-the refinement has an error of its own on these draws that the noise at
-4.87 dB about doubles. At the delayed entry edge every sector finds ``w``
-at ``i_freq`` and ``p`` at zero. After the 5 or 6 idle cycles of the short
-gap the step sum S still holds up to 197,180 LSB, while it was zero in every
-sector printed at the default gap after 128 to 130 cycles. The VGA code (103
-to 111 in the sectors printed, against 120 after reset) and the offset loop
-carry over at either gap. Clearing S and the detector history at the entry
-edge left the printed figures of all 17 slips unchanged, and setting the VGA
-or the offset loop back to reset for every later sector still slipped 9 and
-11 of 5,000 at +0.2%, none in a first sector. These probes were run outside make
-(``FLW_SLIP_CLEAR``, ``FLW_SLIP_VGA`` and ``FLW_SLIP_OFFSET`` of the slip
-runner). No carried state was found that causes the slips, and what spares
-the first sector is not known.
+The sectors that slipped in their data with the gate in place began 141 to
+390 data bits in, after refined errors of 0.08% to 0.18% of either sign, and
+one of them (track 340, fifth sector, short gap, -0.2%) slipped back before
+the postamble without the flag.
+Track 627 slipped in its third sector at both offset signs, with either gate,
+so that sector's own draws carry the slip. With the late gate the 16 slips in
+the data at the short gap began after refined errors of 0.13% to 0.21% (one
+-0.08%), and replayed with the same draws at 12 dB none slipped and their
+refined errors fell to 0.04% to 0.11% with the same signs, so the refinement
+has an error of its own on these draws. Of the sectors without data at the
+short gap, the fourth of track 416 missed SM1 and was truncated at both
+offset signs, and the third of track 599 found no sync mark at -0.2%.
+
+No first sector of a track slipped in these runs, which earlier counted as 0
+of 4,000 first sectors against 28 of 16,000 later ones. A first sector is read
+the same way at either gap, because the data, noise and gate draws up to its
+end do not depend on the gap, so those were 2,000 reads counted twice. Read
+alone over more tracks with the late gate, 6 of 8,350 first sectors slipped
+(tracks 1 to 3,893 at -0.2% and 1 to 4,457 at +0.2%, on tracks 2,047, 2,153,
+2,432, 3,569 and 3,577, and on 2,153 at both signs), a rate within the spread
+of the later sectors' 11 of 8,000 at the default gap.
+
+With the gate in place, 8,000 first sectors read alone (tracks 1 to 4,000 at
+each sign) had no slip in their data, and one (track 2,153 at -0.2%) was
+framed a bit early, against 10 slips in the data of the 16,000 later sectors
+at both gaps. What spares the first sector is where its preamble falls on the
+word grid. The 500 bits read ahead of it put its preamble 1.1 to 2.0 bits
+after the acquisition's first sample at +0.2%, and 3.0 to 4.0 bits before or
+after it at -0.2%. Of the 10 later sectors that slipped in their data, 8 had
+their preamble start 0.1 to 2.7 bits before that sample, where about two
+fifths of the later sectors lie. That band was read off the slips and then tested.
+Read with 497 bits ahead at +0.2% and 502 at -0.2%, which puts the first
+preamble 1.0 to 1.8 bits before the sample, 7 of 7,999 first sectors slipped
+in their data and 2 before it. With the refined frequency error forced to
++0.15% and to -0.15% (1,000 first sectors a run at +0.2%), the first sectors
+placed in that band slipped 6 and 30 against 2 and 19 at the default
+placement, so the placement acts through more than the refined frequency
+error. The mean phase after the load differed by only 0.006 bit between the
+two placements (-0.018 against -0.024 bit). The part of the acquisition or
+gain acquisition that carries this dependence on the placement, which the
+interface allows anywhere within 4 bits, was not found.
+
+At the default gap carried state was ruled out by replays that return every
+field of the front-end model and the plant's analog gain to reset 500 bits
+ahead of each later sector, where the first sector's read begins. With the late gate at the
+default gap they slipped 8 of 8,000 later sectors against 11, and 5 of the 11
+slipped again with the same draws (tracks 89, 450 and 627 at +0.2%, 486 and
+627 at -0.2%). Earlier probes that cleared the step sum S and the detector
+history at the entry edge, or set the VGA or the offset loop back to reset,
+also left the slips in place. After the 5 or 6 idle cycles of the short gap S
+still holds up to 197,180 LSB at the entry edge, and it is zero after the 128
+to 130 cycles of the default gap.
+
+These replays were run outside make with the slip runner's environment
+variables below.
+
+.. list-table:: Replay settings of the slip runner
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Effect
+   * - ``FLW_SLIP_RESET``
+     - state fields returned to reset ahead of later sectors, by name
+       (``itr.w``, ``plant.analog``) or group (``fe``, ``itr``, ``eq``,
+       ``sync``, ``all``), a leading minus keeping one
+   * - ``FLW_SLIP_RESET_SECTORS``
+     - sectors that the reset applies to, every later sector without it
+   * - ``FLW_SLIP_RESET_LEAD``
+     - bits ahead of the preamble at which the fields are reset (500)
+   * - ``FLW_SLIP_READ``
+     - sectors read of the five written, from the first
+   * - ``FLW_SLIP_LEAD_IN``
+     - bits read ahead of the first sector (500)
+   * - ``FLW_SLIP_REFINED``
+     - refined frequency error of one sector or of all, forced
+   * - ``FLW_SLIP_CLEAR``, ``FLW_SLIP_VGA``, ``FLW_SLIP_OFFSET``
+     - step sum and detector history cleared at the entry edge, VGA or
+       offset loop set to reset at each later gate rise
 
 Drive settings
 --------------
@@ -902,11 +982,10 @@ power at the lock phase of 0.375 bit at 4.87 dB, so about 0.07 dB, by an
 estimate from the readback law outside make. That does not account for the
 difference. A copy of the slip runner with the sector pitch cut from 38,000
 to the testbench's 37,136 bits, run outside make on the same 400 tracks at
-zone 7 and -0.138%, gave the results below. The longer runs with
-``RFE_SLIP_GAP`` given above did not confirm the gap as the cause (17
-against 11 slips in 10,000 sectors), but they found that no first sector of
-a track slipped, so a sector read after another slips more often than one
-read from the reset state. In the testbench
+zone 7 and -0.138%, gave the results below with the late gate. The longer
+runs with ``RFE_SLIP_GAP`` given above did not confirm the gap as the cause
+(17 against 11 slips in 10,000 sectors), and the first sectors that they
+seemed to spare were spared by the placement of their preambles. In the testbench
 at 5.06 dB ``make train-load-long`` failed 3 of 200 sectors with
 ``cycle_slip`` in its read without training. At 4.87 dB it flagged 2 of 200
 sectors without training and 4 with training, one of which failed, while
@@ -937,11 +1016,15 @@ sectors without training and 4 with training, one of which failed, while
      - 6 (1 before the data, 5 in the first 2,000 data bits)
      - 11, 6 of them without a slip, and 1 slip without the flag
 
-The error-rate runner reads every sector from the reset state, as the slip
-runner reads the first sector of each track, so it does not see the slips of
-sectors that follow another, and the operating SNR taken from it is
-optimistic for back-to-back reads. What protects a sector read from the
-reset state was not found, and the design was not changed.
+The error-rate runner reads every sector from the reset state. In the slip
+runner a sector read from the reset state slips as often as one read after
+another when its preamble falls at the same place on the word grid, and no
+carried state was found that causes slips. The equalizer-loop runner still places the gate by the slip runner's
+earlier rule. The error-rate runner also raises it one cycle late, and there
+the preamble started 2.7 to 7.6 bits ahead of the acquisition's first
+sample in zone 0 and 6.7 to 8.5 bits ahead in zone 7 (40 sectors of each zone
+at 30 dB, run by hand), where window 3 reaches at most half a bit into SM2.
+The figures of both runners were measured with that placement.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true

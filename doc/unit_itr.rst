@@ -934,11 +934,28 @@ failure rate at the operating SNR. The zone 7 flags at 4.87 dB, 8 in 3,000
 with the offset drawn anew for each sector, agree with the 2 and 3 in 1,000
 that ``make model-rfe-slip`` flags at the offset extremes.
 
-The testbench's back-to-back reads slip more often than the error-rate
-runs, which read every sector from the reset state. In the slip runner no
-first sector of a track slipped in 4,000, against 28 of 16,000 later
-sectors at 4.87 dB in zone 7, and the gap between sectors made no
-significant difference (``make model-rfe-slip RFE_SLIP_TRACKS=1000
-RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7`` with ``RFE_SLIP_GAP`` 928 and 64, Plant
-models, Operating point). What protects a sector read from the reset state
-was not found.
+The slip runs of the table at the top of this section raised the read gate
+one cycle later than the interface asks, which in zone 7 put window 3 over the
+start of SM2 for some sectors (Plant models, Operating point). The table below
+gives the same runs at 4.87 dB with the gate in place (``make model-rfe-slip
+RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). The requirement is still missed in
+zone 7 at +0.2%, by one sector whose SM2 was found 128 bits early, in the
+preamble.
+
+===== ======= ======== ======== ============= ============ ===========
+Zone  Offset  SNR (dB) Slipped  Flag without  Frequency    Residual
+                                a slip        error (RMS)  error (RMS)
+===== ======= ======== ======== ============= ============ ===========
+0     +0.2 %  4.87     0        0             0.050 %      0.027 bit
+0     -0.2 %  4.87     0        0             0.050 %      0.027 bit
+7     +0.2 %  4.87     1        1             0.049 %      0.028 bit
+7     -0.2 %  4.87     0        2             0.046 %      0.028 bit
+===== ======= ======== ======== ============= ============ ===========
+
+A sector read from the reset state is not spared by its state. The first
+sector of a track escaped because the 500 bits read ahead of it put its
+preamble where few sectors slip. Most slips in zone 7 fell where the preamble
+starts 0.1 to 2.7 bits before the acquisition's first sample, and first
+sectors placed there slipped as often as later ones (Plant models, Operating
+point). Which part of the acquisition makes the slips depend on that
+placement, which the interface allows anywhere within 4 bits, was not found.
