@@ -448,9 +448,13 @@ in their data and 2 before it. With the refined frequency error forced to
 placed in that band slipped 6 and 30 against 2 and 19 at the default
 placement, so the placement acts through more than the refined frequency
 error. The mean phase after the load differed by only 0.006 bit between the
-two placements (-0.018 against -0.024 bit). The part of the acquisition or
-gain acquisition that carries this dependence on the placement, which the
-interface allows anywhere within 4 bits, was not found.
+two placements (-0.018 against -0.024 bit). At the default placement with
+``ACQ_SKIP`` 7, which moves the acquisition windows as far along the preamble
+as that band does, no first sector of 3,000 at +0.2% slipped in its data, so
+the windows' place on the preamble alone does not carry it either. The part
+of the acquisition or gain acquisition that carries this dependence on the
+placement, which the interface allows anywhere within 4 bits, was not
+found.
 
 At the default gap carried state was ruled out by replays that return every
 field of the front-end model and the plant's analog gain to reset 500 bits
