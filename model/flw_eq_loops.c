@@ -93,14 +93,6 @@ typedef struct {
   int flags[MAX_SECTORS];
 } pass_t;
 
-/* The preamble reaches the ADC port in the cycle after the gate is first seen
- * high, within 4 bits, so the gate is raised in the cycle before the word
- * whose first sample lies within 4 bits of the preamble start */
-static double gate_point(flw_media_t *media, long preamble)
-{
-  return preamble - 4.0 + flw_media_uniform(media) * (8.0 - FLW_LANES * flw_media_step(media));
-}
-
 static void read_pass(flw_media_t *media, const flw_rfe_cfg_t *cfg, const long *start, int sectors,
                       double samples_per_bit, double offset, pass_t *pass)
 {
@@ -125,7 +117,7 @@ static void read_pass(flw_media_t *media, const flw_rfe_cfg_t *cfg, const long *
   for (int s = 0; s < sectors; s++) pass->lost[s] = 1;
 
   flw_media_start_read(media, start[0] - 500.0, samples_per_bit, offset);
-  gate_on = gate_point(media, start[0]);
+  gate_on = gate_point(media, start[0], flw_media_uniform(media));
 
   while (drain < 3000) {
     int adc[FLW_LANES];
@@ -134,13 +126,13 @@ static void read_pass(flw_media_t *media, const flw_rfe_cfg_t *cfg, const long *
     int word_in = rfe->eq.word_valid;
 
     /* Gate ahead of each preamble, down 24 bits after the sector */
-    if (!gate && sector < sectors && flw_media_position(media) + FLW_LANES * flw_media_step(media) >= gate_on) {
+    if (!gate && sector < sectors && gate_due(media, gate_on)) {
       gate = 1;
       gate_off = start[sector] + SECTOR_BITS + 24.0;
     } else if (gate && flw_media_position(media) >= gate_off) {
       gate = 0;
       sector++;
-      if (sector < sectors) gate_on = gate_point(media, start[sector]);
+      if (sector < sectors) gate_on = gate_point(media, start[sector], flw_media_uniform(media));
     }
     if (sector >= sectors && !gate) drain++;
 
