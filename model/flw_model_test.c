@@ -388,6 +388,241 @@ static void check_trainer(void)
   check_trainer_bias();
 }
 
+/* ============================================================================
+ * Multi-read averaging
+ * ========================================================================== */
+
+static flw_avg_t average;
+static int8_t first_read[FLW_AVG_ROWS][FLW_AVG_ROW_BITS];
+static int8_t next_read[FLW_AVG_ROWS][FLW_AVG_ROW_BITS];
+
+static void random_rows(flw_rng_t *rng, int8_t rows[FLW_AVG_ROWS][FLW_AVG_ROW_BITS])
+{
+  for (int r = 0; r < FLW_AVG_ROWS; r++) {
+    for (int j = 0; j < FLW_AVG_ROW_BITS; j++) rows[r][j] = (int8_t)((int)(flw_rng_next(rng) & 63) - 32);
+  }
+}
+
+static int rows_equal(int8_t a[FLW_AVG_ROW_BITS], int8_t b[FLW_AVG_ROW_BITS])
+{
+  return memcmp(a, b, FLW_AVG_ROW_BITS) == 0;
+}
+
+static void check_avg_table(void)
+{
+  int ok = 1;
+  int exact = 1;
+
+  for (int c = 1; c <= FLW_AVG_MAX_READS; c++) {
+    double ideal = ldexp(1.0, flw_avg_shift[c]) / c;
+    ok &= flw_avg_mantissa[c] >= 128 && flw_avg_mantissa[c] == (int)floor(ideal + 0.5);
+    for (int v = -32; v <= 31; v++) exact &= flw_avg_value(c * v, c) == v;
+  }
+  check("averaging: M[c] = round(2^S[c] / c) within 128..255", ok);
+  check("averaging: c = 1 gives M 128, S 7", flw_avg_mantissa[1] == 128 && flw_avg_shift[1] == 7);
+  check("averaging: c equal samples average to the sample", exact);
+}
+
+static void check_avg_first_reads(void)
+{
+  static int8_t expect[FLW_AVG_ROWS][FLW_AVG_ROW_BITS];
+  flw_rng_t rng;
+  int lo;
+  int hi;
+  int rejected;
+  int ok = 1;
+
+  /* First read copied exactly */
+  flw_rng_seed(&rng, 11);
+  random_rows(&rng, first_read);
+  memcpy(expect, first_read, sizeof(expect));
+  flw_avg_reset(&average);
+  rejected = flw_avg_merge(&average, first_read, 1, 0, 64, &lo, &hi);
+  for (int r = 0; r < FLW_AVG_ROWS; r++) {
+    ok &= rows_equal(first_read[r], expect[r]) && average.count[r] == 1;
+    for (int j = 0; j < FLW_AVG_ROW_BITS; j++) ok &= average.sum[r][j] == expect[r][j];
+  }
+  check("averaging: first read copied, counts 1, sum the samples", ok && rejected == 0);
+  check("averaging: no span in, none out", lo > hi && average.reads == 1);
+
+  /* Second read with the rounding: (sum 128 + 128) >> 8 */
+  memset(next_read, 0, sizeof(next_read));
+  memset(first_read, 0, sizeof(first_read));
+  flw_avg_reset(&average);
+  first_read[0][0] = 3;
+  first_read[0][1] = -3;
+  first_read[0][2] = 31;
+  first_read[0][3] = -32;
+  first_read[0][4] = 1;
+  next_read[0][0] = 4;
+  next_read[0][1] = -4;
+  next_read[0][2] = 31;
+  next_read[0][3] = -32;
+  next_read[0][4] = -2;
+  flw_avg_merge(&average, first_read, 1, 0, 64, &lo, &hi);
+  flw_avg_merge(&average, next_read, 1, 0, 64, &lo, &hi);
+  check("averaging: 3 + 4 gives 4, -3 - 4 gives -3",
+        next_read[0][0] == 4 && next_read[0][1] == -3 && average.count[0] == 2);
+  check("averaging: 31 + 31 gives 31, -32 - 32 gives -32, 1 - 2 gives 0",
+        next_read[0][2] == 31 && next_read[0][3] == -32 && next_read[0][4] == 0
+            && average.sum[0][3] == -64);
+
+  /* Third read: 4 over 3 is (4 171 + 256) >> 9 = 1, -9 over 3 is -3 */
+  memset(first_read, 0, sizeof(first_read));
+  first_read[0][0] = -3;
+  first_read[0][1] = -2;
+  flw_avg_merge(&average, first_read, 1, 0, 64, &lo, &hi);
+  check("averaging: sums 4 and -9 over 3 reads give 1 and -3",
+        first_read[0][0] == 1 && first_read[0][1] == -3 && average.count[0] == 3);
+}
+
+static void check_avg_span(void)
+{
+  static int8_t expect[FLW_AVG_ROWS][FLW_AVG_ROW_BITS];
+  flw_rng_t rng;
+  int lo;
+  int hi;
+  int ok;
+
+  /* Read 1 erased over bits 300 to 700, rows 1 and 2 */
+  flw_rng_seed(&rng, 12);
+  random_rows(&rng, first_read);
+  memcpy(expect, first_read, sizeof(expect));
+  flw_avg_reset(&average);
+  flw_avg_merge(&average, first_read, 300, 700, 64, &lo, &hi);
+  check("averaging: erased rows keep their samples and count 0",
+        average.count[0] == 1 && average.count[1] == 0 && average.count[2] == 0
+            && average.count[3] == 1 && rows_equal(first_read[1], expect[1])
+            && rows_equal(first_read[2], expect[2]));
+  check("averaging: span 300..700 on an empty sum stays 300..700", lo == 300 && hi == 700);
+
+  /* Read 2 erased over bits 600 to 1,000, rows 2 and 3 */
+  memcpy(next_read, expect, sizeof(next_read));
+  for (int j = 0; j < FLW_AVG_ROW_BITS; j++) next_read[3][j] = (int8_t)(expect[3][j] >= 0 ? 20 : -20);
+  flw_avg_merge(&average, next_read, 600, 1000, 64, &lo, &hi);
+  ok = average.count[1] == 1 && average.count[2] == 0 && average.count[3] == 1
+       && average.count[4] == 2 && rows_equal(next_read[3], expect[3]);
+  check("averaging: rows touched by the span are kept out", ok);
+  check("averaging: span 600..1,000 shrinks to 600..767", lo == 600 && hi == 767);
+
+  /* Read 3 erased over bits 1,024 to 1,100, row 4, where counts are 2 */
+  memcpy(next_read, expect, sizeof(next_read));
+  flw_avg_merge(&average, next_read, 1024, 1100, 64, &lo, &hi);
+  check("averaging: a span over counted rows goes empty", lo > hi && average.count[4] == 2);
+}
+
+static void check_avg_sign(void)
+{
+  static int8_t expect[FLW_AVG_ROWS][FLW_AVG_ROW_BITS];
+  flw_rng_t rng;
+  int lo;
+  int hi;
+  int rejected;
+
+  /* Samples of random bits, the second read with row 5 one bit late */
+  flw_rng_seed(&rng, 13);
+  for (int r = 0; r < FLW_AVG_ROWS; r++) {
+    for (int j = 0; j < FLW_AVG_ROW_BITS; j++) first_read[r][j] = (int8_t)(flw_rng_next(&rng) & 1 ? 10 : -10);
+  }
+  memcpy(expect, first_read, sizeof(expect));
+  memcpy(next_read, first_read, sizeof(next_read));
+  for (int j = 1; j < FLW_AVG_ROW_BITS; j++) next_read[5][j] = expect[5][j - 1];
+  flw_avg_reset(&average);
+  flw_avg_merge(&average, first_read, 1, 0, 64, &lo, &hi);
+  rejected = flw_avg_merge(&average, next_read, 1, 0, 64, &lo, &hi);
+  check("averaging: a row shifted by one bit is rejected",
+        rejected == 1 && average.count[5] == 1 && average.count[4] == 2
+            && rows_equal(next_read[5], expect[5]));
+
+  /* 64 signs disagreeing at SIGN_LIMIT 64 pass, 65 do not; 0 counts as positive */
+  memset(first_read, 0, sizeof(first_read));
+  memset(next_read, 0, sizeof(next_read));
+  for (int j = 0; j < FLW_AVG_ROW_BITS; j++) first_read[0][j] = first_read[1][j] = 5;
+  for (int j = 0; j < 64; j++) next_read[0][j] = next_read[1][j] = -1;
+  next_read[1][64] = -1;
+  flw_avg_reset(&average);
+  flw_avg_merge(&average, first_read, 1, 0, 64, &lo, &hi);
+  rejected = flw_avg_merge(&average, next_read, 1, 0, 64, &lo, &hi);
+  check("averaging: 64 disagreements pass SIGN_LIMIT 64, 65 are rejected",
+        rejected == 1 && average.count[0] == 2 && average.count[1] == 1 && average.count[2] == 2);
+}
+
+static void check_avg_limit(void)
+{
+  flw_rng_t rng;
+  int lo;
+  int hi;
+  int ok = 1;
+
+  flw_rng_seed(&rng, 14);
+  random_rows(&rng, first_read);
+  for (int j = 0; j < FLW_AVG_ROW_BITS; j++) first_read[0][j] = -32;
+  flw_avg_reset(&average);
+  for (int n = 0; n < FLW_AVG_MAX_READS; n++) {
+    memcpy(next_read, first_read, sizeof(next_read));
+    ok &= flw_avg_merge(&average, next_read, 1, 0, 64, &lo, &hi) == 0;
+  }
+  for (int r = 0; r < FLW_AVG_ROWS; r++) ok &= average.count[r] == 31 && rows_equal(next_read[r], first_read[r]);
+  check("averaging: 31 equal reads count 31 and average exactly",
+        ok && average.reads == 31 && average.sum[0][0] == -992);
+  memset(next_read, 0, sizeof(next_read));
+  check("averaging: a 32nd read is not merged",
+        flw_avg_merge(&average, next_read, 1, 0, 64, &lo, &hi) == -1 && average.count[0] == 31
+            && average.sum[0][0] == -992 && next_read[0][0] == 0);
+}
+
+static void check_avg_dpi(void)
+{
+  static int8_t expect[FLW_AVG_ROWS][FLW_AVG_ROW_BITS];
+  flw_rng_t rng;
+  int lo;
+  int hi;
+  int ok = 1;
+  int rejected = 0;
+
+  /* The DPI calls row by row against the whole-read merge, two reads */
+  flw_rng_seed(&rng, 15);
+  flw_avg_reset(&average);
+  flw_dpi_avg_reset();
+  for (int n = 0; n < 2; n++) {
+    random_rows(&rng, first_read);
+    memcpy(expect, first_read, sizeof(expect));
+    rejected = flw_avg_merge(&average, expect, 1000, 1500, 128, &lo, &hi);
+    for (int r = 0; r < FLW_AVG_ROWS; r++) {
+      int row[FLW_AVG_ROW_BITS];
+      int avg[FLW_AVG_ROW_BITS];
+      int sum[FLW_AVG_ROW_BITS];
+      int count;
+      int so_far;
+      for (int j = 0; j < FLW_AVG_ROW_BITS; j++) row[j] = first_read[r][j];
+      flw_dpi_avg_merge_row(r, row, 1000, 1500, 128, avg, sum, &count, &so_far);
+      ok &= count == average.count[r];
+      /* The sum of a row whose count is 0 is not defined */
+      for (int j = 0; j < FLW_AVG_ROW_BITS; j++) {
+        ok &= avg[j] == expect[r][j] && (count == 0 || sum[j] == average.sum[r][j]);
+      }
+      if (r == FLW_AVG_ROWS - 1) ok &= so_far == rejected;
+    }
+    {
+      int dpi_lo;
+      int dpi_hi;
+      flw_dpi_avg_new_span(1000, 1500, &dpi_lo, &dpi_hi);
+      ok &= dpi_lo == lo && dpi_hi == hi;
+    }
+  }
+  check("averaging: DPI rows match the merge of whole reads", ok && rejected > 0);
+}
+
+static void check_averaging(void)
+{
+  check_avg_table();
+  check_avg_first_reads();
+  check_avg_span();
+  check_avg_sign();
+  check_avg_limit();
+  check_avg_dpi();
+}
+
 int main(void)
 {
   static uint8_t payload[FLW_PAYLOAD_BYTES];
@@ -491,6 +726,7 @@ int main(void)
   }
 
   check_trainer();
+  check_averaging();
 
   printf("%d failed\n", failures);
   return failures != 0;

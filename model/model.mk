@@ -136,17 +136,17 @@ $(MODEL_BUILD)/errate_chain: model/flw_errate.c $(MODEL_DEPS) model/flw_rfe.c mo
 	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -DFLW_RFE_FLOAT -o $@ model/flw_errate.c model/flw_rfe.c \
 	  $(MODEL_SRC) -lm
 
-$(MODEL_BUILD)/model_test_fixed: model/flw_model_test.c $(MODEL_DEPS)
+$(MODEL_BUILD)/model_test_fixed: model/flw_model_test.c model/flw_dpi_avg.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_model_test.c $(MODEL_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ model/flw_model_test.c model/flw_dpi_avg.c $(MODEL_SRC) -lm
 
-$(MODEL_BUILD)/model_test_float: model/flw_model_test.c $(MODEL_DEPS)
+$(MODEL_BUILD)/model_test_float: model/flw_model_test.c model/flw_dpi_avg.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_model_test.c $(MODEL_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -o $@ model/flw_model_test.c model/flw_dpi_avg.c $(MODEL_SRC) -lm
 
-$(MODEL_BUILD)/model_test_chain: model/flw_model_test.c $(MODEL_DEPS)
+$(MODEL_BUILD)/model_test_chain: model/flw_model_test.c model/flw_dpi_avg.c $(MODEL_DEPS)
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -DFLW_RFE_FLOAT -o $@ model/flw_model_test.c $(MODEL_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) -DFLW_FLOAT -DFLW_RFE_FLOAT -o $@ model/flw_model_test.c model/flw_dpi_avg.c $(MODEL_SRC) -lm
 
 RFE_SRC  := model/flw_rfe.c model/flw_eq.c model/flw_eq_lms.c
 RFE_DEPS := $(RFE_SRC) model/flw_rfe.h model/flw_eq_lms.h model/flw_model.h
@@ -195,6 +195,10 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	  --snr 30 --sectors 3 --max-failures 0$(newline))
 	$(MODEL_BUILD)/errate_chain --path frontend --zone 7 --ctle 3 --taps $(MODEL_BUILD)/errate_taps_test.txt \
 	  $(ERRATE_CHAIN_ARGS) --snr 30 --sectors 2 --max-failures 0
+	$(foreach zone,0 7,$(MODEL_BUILD)/errate_fixed --path frontend --zone $(zone) --reads 2 --snr 30 \
+	  --sectors 2 --max-failures 0$(newline))
+	$(MODEL_BUILD)/errate_fixed --path frontend --zone 0 --reads 2 --jitter-share 0.5 --snr 30 --sectors 2 \
+	  --max-failures 0
 	$(MAKE) --no-print-directory MODEL_BUILD=$(MODEL_BUILD) errate-ctle ERRATE_CTLE_ZONES=7 \
 	  ERRATE_CTLE_SECTORS=1 ERRATE_CTLE_SNR_7=30 ERRATE_TRAIN_ARGS="--train 1 --train-fine 1" \
 	  ERRATE_CTLE_OUT=$(MODEL_BUILD)/errate_ctle_test.txt
