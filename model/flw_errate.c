@@ -319,6 +319,7 @@ static void parse(int argc, char **argv, options_t *opt)
       || opt->sign_limit > 255 || opt->asperity < 0.0 || opt->asperity > 1.0
       || opt->asperity_decay <= 0.0
       || ((opt->reads > 1 || opt->asperity > 0.0) && (opt->path != PATH_FRONTEND || opt->load))
+      || (opt->reads > 1 && opt->adapt)
       || ((opt->ctle >= 0 || opt->taps_in || opt->train || opt->adapt)
           && opt->path != PATH_FRONTEND)) {
     usage(argv[0]);
@@ -384,6 +385,7 @@ typedef struct {
   int has_data;
   int slip;
   int flags;  /* of the data field's end event */
+  int ends;
   int rows;
   int wrong_window;
   char draw[400];  /* timing of a slipped sector, empty otherwise */
@@ -864,6 +866,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
     }
   }
   sector->rows = rows;
+  sector->ends = ends;
 
   /* The detector takes the target that the data field ended with */
 #ifdef FLW_ADAPT
@@ -1094,13 +1097,13 @@ typedef struct {
 } merges_t;
 
 #ifndef FLW_FLOAT
-/* Merge checks of the runner: a complete data field, no slip flag and no
- * interpolator error. The settings never change during a run. */
+/* Merge checks of the scheduler that a read of the runner can fail, in
+ * their order. The accumulator is always held, the equalizer and target
+ * never change during a run, and reads are decoded alone. */
 static int merge_outcome(const sector_t *sector)
 {
   if (!sector->has_data) {
-    return (sector->flags & FLW_EVF_TRUNCATED) || sector->rows != ROWS ? AVG_TRUNCATED
-                                                                        : AVG_NO_SYNC;
+    return sector->ends == 0 || (sector->flags & FLW_EVF_NO_SYNC) ? AVG_NO_SYNC : AVG_TRUNCATED;
   }
   if (sector->flags & FLW_EVF_CYCLE_SLIP) return AVG_SLIP;
   if (sector->flags & FLW_EVF_ITR_ERROR) return AVG_ITR_ERROR;
