@@ -1114,13 +1114,16 @@ static int merge_outcome(const sector_t *sector)
 /* Every sector is read opt->reads times from its written track. A read that
  * passes the checks is merged and its average decoded, and any other read is
  * decoded alone, as the scheduler does. tally[n] counts the decode after
- * read n + 1, and retry[n] fails a sector only when no decode up to read
- * n + 1 succeeded. */
-static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], merges_t merges[])
+ * read n + 1. latest[n] counts the decode of the last merged average up to
+ * read n + 1, which fails while no read is merged, and retry[n] fails a
+ * sector only when no decode up to read n + 1 succeeded. */
+static void run_average(const options_t *opt, tally_t tally[], tally_t latest[], tally_t retry[],
+                        merges_t merges[])
 {
 #ifdef FLW_FLOAT
   (void)opt;
   (void)tally;
+  (void)latest;
   (void)retry;
   (void)merges;
 #else
@@ -1129,6 +1132,7 @@ static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], 
 
   for (int s = 0; s < opt->sectors; s++) {
     int recovered = 0;
+    int average_good = 0;
     int spent = 0;
     int spent_passes = 0;
 
@@ -1160,6 +1164,11 @@ static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], 
         spent += used;
         spent_passes += passes;
       }
+      if (outcome == AVG_MERGED) {
+        average_good = syndrome_zero && info_errors(&sector) == 0;
+      }
+      latest[read].sectors++;
+      latest[read].failures += !average_good;
       recovered |= sector.has_data && syndrome_zero && info_errors(&sector) == 0;
       retry[read].sectors++;
       retry[read].failures += !recovered;
@@ -1615,11 +1624,12 @@ int main(int argc, char **argv)
   if (opt.reads > 1) {
     static tally_t tallies[FLW_AVG_MAX_READS];
     static tally_t retries[FLW_AVG_MAX_READS];
+    static tally_t latest[FLW_AVG_MAX_READS];
     static merges_t merges[FLW_AVG_MAX_READS];
     int failed = 0;
 
     for (int n = 0; n < opt.reads; n++) tallies[n].trace = opt.trace;
-    run_average(&opt, tallies, retries, merges);
+    run_average(&opt, tallies, latest, retries, merges);
     for (int n = 0; n < opt.reads; n++) {
       print_line(&opt, &tallies[n], "avg", n + 1);
       printf(" read_share %.4f reads %d", read_share(&opt), n + 1);
@@ -1628,7 +1638,8 @@ int main(int argc, char **argv)
       }
       printf(" rejected_rows %ld zero_count_rows %ld\n", merges[n].rejected_rows,
              merges[n].erased_rows);
-      retries[n].bit_errors = 0;
+      print_line(&opt, &latest[n], "sum", n + 1);
+      printf(" reads %d\n", n + 1);
       print_line(&opt, &retries[n], "any", n + 1);
       printf(" reads %d\n", n + 1);
       failed |= opt.max_failures >= 0 && tallies[n].failures > opt.max_failures;

@@ -6,10 +6,17 @@
 and zone, the SNR of the target sector failure rate after each read count,
 the gain over one read, the bound of averaging, and the reads not merged.
 
+Three failure counts are read for every read count N. The block's outcome
+(avg) is the decode after read N, of the average when read N was merged and
+of read N alone otherwise. The latest average (sum) is the decode of the
+average after the last merged read up to N. The retry count (any) fails a
+sector only when no decode up to read N succeeded.
+
 The bound is -10 log10(a / N + 1 - a) for the share a of the noise power that
 a re-read draws anew, which the runner prints as read_share. A line that
-does not parse, a read count without a crossing, or an aim that is not met
-fails the run. Aims apply to the AWGN plant.
+does not parse, a read count without a crossing of the block's outcome, or
+an aim that the block's outcome does not meet fails the run. Aims apply to
+the AWGN plant.
 """
 
 import argparse
@@ -23,11 +30,23 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from errate_gap import LINE, bounds, crossing, crossings_of, read_points  # noqa: E402
 
 REASONS = ("no_sync", "slip", "itr_error", "truncated")
+KINDS = ("avg", "sum", "any")
+LABELS = {"avg": "Block's outcome", "sum": "Latest average", "any": "Retry"}
 FIELD = re.compile(r"(\w+) (-?[\d.]+)")
 
 
 def bound(share, reads):
     return -10.0 * math.log10(share / reads + 1.0 - share)
+
+
+def bracket(points, target):
+    """SNRs of the two points around the target when the higher point has no
+    failure, so that the crossing lies between them, or None"""
+    ordered = sorted(points)
+    for (snr_low, failures_low, sectors_low), (snr_high, failures_high, _) in zip(ordered, ordered[1:]):
+        if failures_low / sectors_low >= target and failures_high == 0:
+            return snr_low, snr_high
+    return None
 
 
 def fields(path, name):
@@ -45,11 +64,12 @@ def fields(path, name):
 def plant_zone(args, plant, zone):
     """Tables of one plant and zone; returns whether every check passed"""
     base = f"fixed-frontend-zone{zone}{args.suffix}{'-jitter' if plant == 'jitter' else ''}"
-    names = [f"{base}-avg{count}" for count in args.counts]
-    retries = [f"{base}-any{count}" for count in args.counts]
+    kinds = {kind: [f"{base}-{kind}{count}" for count in args.counts] for kind in KINDS}
+    names = kinds["avg"]
+    every = [name for kind in KINDS for name in kinds[kind]]
     print(f"== {plant} plant, zone {zone}")
-    points, extra, ok = read_points(args.results, names + retries)
-    crossings = crossings_of(names + retries, points, extra, args.target)
+    points, extra, ok = read_points(args.results, every)
+    crossings = crossings_of(every, points, extra, args.target)
     ok = ok and all(name in crossings for name in names)
 
     # Gain, bound and aim
@@ -61,28 +81,35 @@ def plant_zone(args, plant, zone):
         return False
     aims = dict(args.aims) if plant == "awgn" else {}
     print(f"\nshare of the noise power drawn anew by a re-read: a = {share:.4f}")
-    print("| Reads | SFR point | Gain | Bound | Retry point | Retry gain | Aim |")
-    print("|---|---|---|---|---|---|---|")
-    first = crossings.get(names[0])
-    first_retry = crossings.get(retries[0])
-    for count, name, retry in zip(args.counts, names, retries):
-        value = crossings.get(name)
-        low, high = bounds(sorted(points[name]), args.target) if value is not None else (None, None)
-        cell = "none" if value is None else f"{value:.2f} dB"
-        if low is not None and high is not None:
-            cell += f" ({low:.2f} to {high:.2f})"
-        gain = value is not None and first is not None and first - value
-        retry_value = crossings.get(retry)
-        retry_cell = "none" if retry_value is None else f"{retry_value:.2f} dB"
-        retry_gain = (f"{first_retry - retry_value:.2f} dB"
-                      if None not in (retry_value, first_retry) else "none")
+    print("| Reads | Bound | " + " | ".join(f"{LABELS[kind]} | Gain" for kind in KINDS) + " | Aim |")
+    print("|---|---|" + "---|---|" * len(KINDS) + "---|")
+    for index, count in enumerate(args.counts):
+        cells = []
+        gains = {}
+        for kind in KINDS:
+            name = kinds[kind][index]
+            value = crossings.get(name)
+            first = crossings.get(kinds[kind][0])
+            low, high = bounds(sorted(points[name]), args.target) if value is not None else (None, None)
+            cell = "none" if value is None else f"{value:.2f} dB"
+            if low is not None and high is not None:
+                cell += f" ({low:.2f} to {high:.2f})"
+            gains[kind] = None if None in (value, first) else first - value
+            gain = "none" if gains[kind] is None else f"{gains[kind]:.2f} dB"
+            around = bracket(points[name], args.target)
+            if value is None and around is not None:
+                cell = f"between {around[0]:.2f} and {around[1]:.2f} dB"
+                if first is not None:
+                    gain = f"{first - around[1]:.2f} to {first - around[0]:.2f} dB"
+            cells.append(f"{cell} | {gain}")
         aim = ""
         if count in aims:
-            met = gain is not False and gain >= aims[count]
+            met = gains["avg"] is not None and gains["avg"] >= aims[count]
             ok = ok and met
             aim = f"{aims[count]} dB, {'met' if met else 'NOT met'}"
-        print(f"| {count} | {cell} | {'none' if gain is False else f'{gain:.2f} dB'} "
-              f"| {round(bound(share, count), 6) + 0.0:.2f} dB | {retry_cell} | {retry_gain} | {aim} |")
+        print(f"| {count} | {round(bound(share, count), 6) + 0.0:.2f} dB | " + " | ".join(cells)
+              + f" | {aim} |")
+    print("SFR point with its 95% interval, gain over one read of the same count")
 
     # Reads not merged, by reason, over every read of each point
     print("\n| SNR dB | Reads | Not merged | " + " | ".join(REASONS) + " | Rows rejected |")
