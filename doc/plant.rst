@@ -140,6 +140,44 @@ addition to the noise of the SNR. The training test ``top_train_converge``
 sets 0.12 T at 14 dB, where the jitter carries 57% of the noise power at the
 bit centres by the gain above.
 
+Re-reads
+--------
+
+The error-rate runner can write the track of a sector once and read it
+several times (``--reads N``), as firmware does for multi-read averaging.
+The first read draws exactly as a single read does, so a run counts the same
+sectors whatever the number of reads. Every later read keeps the written
+bits and the shift of every transition, which the jitter plant draws at
+write time, and takes from a random stream of its own (seeded by the seed,
+the sector and the read) a new noise value for every bit period, a new
+frequency offset within the range of the run, a new phase of the first
+sample and a new rise of the read gate. The front-end model starts every
+read from reset.
+
+A read can also meet a thermal-asperity pop as section Thermal asperity
+gives (``--asperity P``, the probability of a pop in a read). Its start is
+drawn uniformly over the data field, its amplitude is 1.5 and its decay 400
+bit periods unless ``--asperity-amplitude`` and ``--asperity-decay`` say
+otherwise, and ``CTRL.TA_EN`` is set for every read of such a run. Runs
+without pops draw as before.
+
+Averaging reduces only the noise that a re-read draws anew. Its share of the
+noise power at the bit centres is
+
+.. math::
+
+   a = \frac{\sigma_n^2}{\sigma_n^2 + g\,\sigma_j^2}
+
+with :math:`\sigma_n` the standard deviation of the track's noise and g and
+:math:`\sigma_j` as in section Jitter plant. The AWGN plant gives a = 1 and
+the jitter plant a = 1 - J. The runner prints a as ``read_share``. The ADC's
+rounding and clipping and the front-end loops are not counted in a.
+
+The C model of the media (section C model of the media) reads again in the
+same way without an option. ``flw_media_write`` fixes the shift of every
+transition when the bit is written, and every read of a stretch draws its
+noise in the order of the read and a new phase at its start.
+
 Trained predictors
 ------------------
 

@@ -1084,16 +1084,15 @@ static void run_alone(const options_t *opt, tally_t *tally)
 
 /* Outcome codes of an averaged read that the runner can give */
 enum { AVG_MERGED = 1, AVG_NO_SYNC = 2, AVG_SLIP = 3, AVG_ITR_ERROR = 4, AVG_TRUNCATED = 5,
-       AVG_OUTCOMES = 10 };
+       AVG_OUTCOMES = 6 };
 
 static const char *const AVG_NAMES[AVG_OUTCOMES] = {
-    "none", "merged", "no_sync", "slip", "itr_error", "truncated", "settings", "last_pass",
-    "no_accumulator", "count_limit"};
+    "none", "merged", "no_sync", "slip", "itr_error", "truncated"};
 
 typedef struct {
   long outcome[AVG_OUTCOMES];
   long rejected_rows;
-  long erased_rows;  /* rows of the spans handed to the detector */
+  long erased_rows;  /* rows whose count is 0 after a merge */
 } merges_t;
 
 #ifndef FLW_FLOAT
