@@ -49,6 +49,13 @@ def bracket(points, target):
     return None
 
 
+def span(crossings, points, name, target):
+    """Crossing as an SNR range, one value when interpolated, or None"""
+    if name in crossings:
+        return crossings[name], crossings[name]
+    return bracket(points[name], target)
+
+
 def fields(path, name):
     """Trailing fields of each SNR point of one model, as numbers"""
     points = {}
@@ -89,18 +96,23 @@ def plant_zone(args, plant, zone):
         for kind in KINDS:
             name = kinds[kind][index]
             value = crossings.get(name)
-            first = crossings.get(kinds[kind][0])
             low, high = bounds(sorted(points[name]), args.target) if value is not None else (None, None)
             cell = "none" if value is None else f"{value:.2f} dB"
             if low is not None and high is not None:
                 cell += f" ({low:.2f} to {high:.2f})"
-            gains[kind] = None if None in (value, first) else first - value
-            gain = "none" if gains[kind] is None else f"{gains[kind]:.2f} dB"
             around = bracket(points[name], args.target)
             if value is None and around is not None:
                 cell = f"between {around[0]:.2f} and {around[1]:.2f} dB"
-                if first is not None:
-                    gain = f"{first - around[1]:.2f} to {first - around[0]:.2f} dB"
+            this = span(crossings, points, name, args.target)
+            first = span(crossings, points, kinds[kind][0], args.target)
+            gains[kind] = None
+            gain = "none"
+            if index == 0 and this is not None:
+                gain = "0.00 dB"
+            elif None not in (this, first):
+                gains[kind] = first[0] - this[1]
+                gain = (f"{gains[kind]:.2f} dB" if this[0] == this[1] and first[0] == first[1]
+                        else f"{first[0] - this[1]:.2f} to {first[1] - this[0]:.2f} dB")
             cells.append(f"{cell} | {gain}")
         aim = ""
         if count in aims:
@@ -109,7 +121,8 @@ def plant_zone(args, plant, zone):
             aim = f"{aims[count]} dB, {'met' if met else 'NOT met'}"
         print(f"| {count} | {round(bound(share, count), 6) + 0.0:.2f} dB | " + " | ".join(cells)
               + f" | {aim} |")
-    print("SFR point with its 95% interval, gain over one read of the same count")
+    print("SFR point with its 95% interval, gain over one read of the same count, the least"
+          " gain of a range against the aim")
 
     # Reads not merged, by reason, over every read of each point
     print("\n| SNR dB | Reads | Not merged | " + " | ".join(REASONS) + " | Rows rejected |")
