@@ -1231,6 +1231,188 @@ on the short path exceeds the 0.3 dB of the requirements. In zone 7 the
 known timing of stage 9 lies 0.09 dB below stage 8, which is what the short
 path's acquisition and tracking cost at the reset settings.
 
+Multi-read averaging
+--------------------
+
+``make errate-avg`` measures the gain of multi-read averaging (interface
+section, Multi-read averaging) with the fixed-point build, in zones 0 and 7,
+on the AWGN plant and on the jitter plant with J = 0.5
+(``ERRATE_AVG_JITTER_SHARE``). Every sector is written once and read
+``ERRATE_AVG_READS`` times (4) as section Re-reads gives. Each read passes
+the front-end model from reset at the calibrated settings of section Drive
+settings. A read with a complete data field and neither ``cycle_slip`` nor
+``itr_error`` is merged by the C model of the merge engine (``flw_avg_merge``)
+at ``SIGN_LIMIT`` 64, and the sum is emptied before every sector. Each read
+is then decoded alone with the reset passes and iterations, from the average
+when it was merged and from its own samples otherwise, as the scheduler
+does. The scheduler's other checks never fail in these runs, because the
+accumulator is always held, the equalizer and target are frozen and no read
+meets the last-pass row.
+
+Three failure counts are formed after N reads. The block's outcome is the
+decode of read N. The latest average is the decode of the average after the
+last merged read up to read N, and it fails while no read has been merged.
+The retry count fails a sector only when no decode up to read N succeeded,
+which is what firmware sees when it stops at the first good read. For each
+plant and zone the target prints the SNR of each count's 1e-2 point after
+1, 2 and 4 reads with its 95% interval, the gain over one read, the bound
+-10 log10(a / N + 1 - a) with a from section Re-reads, and for each point
+the share of reads not merged by reason. Where the point above one with
+failures has none, the crossing is given as lying between the two. The
+target fails when the block's outcome has no crossing or misses an aim. The
+aims are a gain of 2 dB with 2 reads and 3 dB with 4 reads on the AWGN plant
+(``ERRATE_AVG_AIMS``).
+
+The table below gives the 1e-2 points measured by ``make errate-avg
+ERRATE_AVG_SECTORS=300 ERRATE_JOBS=3`` at seed 1, 300 sectors a point, at
+the target's SNR lists. The points at 0.5 and 1.0 dB in zone 7 on the AWGN
+plant and at 7.0 and 7.5 dB in zone 0 on the jitter plant were added by
+their runner lines, and the report step was run on the joined lines. Every
+interval of these crossings is open at 300 sectors a point, so only the
+crossings are given, and a crossing between two points is given as a range.
+The retry count crossed where the latest average did, within 0.1 dB. The
+target fails: no aim is met.
+
+.. list-table:: Sector failure rate of 1e-2 after 1, 2 and 4 reads
+   :header-rows: 1
+   :widths: 16 8 24 24 14
+
+   * - Plant and zone
+     - Reads
+     - Block's outcome
+     - Latest average
+     - Bound
+   * - AWGN, zone 0
+     - 1
+     - 3.50 dB
+     - 3.50 dB
+     -
+   * - AWGN, zone 0
+     - 2
+     - 3.16 dB
+     - 2.50 to 3.00 dB
+     - 3.01 dB
+   * - AWGN, zone 0
+     - 4
+     - 3.50 dB
+     - 1.32 dB
+     - 6.02 dB
+   * - AWGN, zone 7
+     - 1
+     - 3.50 to 4.00 dB
+     - 3.94 dB
+     -
+   * - AWGN, zone 7
+     - 2
+     - 3.39 dB
+     - 3.29 dB
+     - 3.01 dB
+   * - AWGN, zone 7
+     - 4
+     - 3.50 dB
+     - 1.37 dB
+     - 6.02 dB
+   * - Jitter, zone 0
+     - 1
+     - above 7.5 dB
+     - above 7.5 dB
+     -
+   * - Jitter, zone 0
+     - 2
+     - 7.00 dB
+     - 6.60 dB
+     - 1.25 dB
+   * - Jitter, zone 0
+     - 4
+     - 6.78 dB
+     - 6.10 dB
+     - 2.04 dB
+   * - Jitter, zone 7
+     - 1
+     - 6.40 dB
+     - 6.46 dB
+     -
+   * - Jitter, zone 7
+     - 2
+     - 6.28 dB
+     - 6.00 to 6.50 dB
+     - 1.25 dB
+   * - Jitter, zone 7
+     - 4
+     - 6.19 dB
+     - 5.85 dB
+     - 2.04 dB
+
+On the AWGN plant the latest average gains 2.18 dB with 4 reads in zone 0
+and 2.56 dB in zone 7, and 0.50 to 1.00 dB and 0.65 dB with 2 reads, against
+bounds of 6.02 and 3.01 dB. The block's outcome gains at most 0.61 dB. Cycle
+slips set both. A read with ``cycle_slip`` is not merged and is decoded
+alone, and at these SNRs a single read fails, so the block's outcome after
+read N fails at least as often as read N slips. The latest average fails
+when too few of the reads up to N were merged. The table below gives the
+share of reads not merged. Nearly all of them carried ``cycle_slip``. At
+most 3.3% of the reads of a point (zone 7 at 0.5 dB) had no sync mark or a
+truncated field, and no read had ``itr_error``.
+
+.. list-table:: Share of reads not merged, 1,200 reads a point
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Plant and zone
+     - 0.5 or 3.5 dB
+     - 1.5 or 4.5 dB
+     - 2.5 or 5.5 dB
+     - 3.5 or 6.5 dB
+     - 1e-2 reached
+   * - AWGN, zone 0
+     - 28.2%
+     - 11.5%
+     - 4.2%
+     - 1.3%
+     - above 3.5 dB
+   * - AWGN, zone 7
+     - 26.0%
+     - 11.6%
+     - 4.3%
+     - 1.5%
+     - 3.84 dB
+   * - Jitter, zone 0
+     - 82.5%
+     - 25.3%
+     - 7.0%
+     - 2.1%
+     - 7.00 dB
+   * - Jitter, zone 7
+     - not run
+     - 10.8%
+     - 2.1%
+     - 0.7%
+     - 6.21 dB
+
+The first four columns hold the AWGN plant at 0.5, 1.5, 2.5 and 3.5 dB and
+the jitter plant at 3.5, 4.5, 5.5 and 6.5 dB. The last gives the SNR at
+which the reads lost to sync, slips or truncation fall to 1e-2, which is at
+or above the single read's 1e-2 point in every case. Averaging therefore
+reaches below that point only for sectors with enough reads that acquire
+without a slip, and the slip rate of single reads, not the merge, limits the
+gain. In zone 0 on the jitter plant a single read fails 4 of 300 sectors at
+both 7.0 and 7.5 dB, every one of them slipped, so its 1e-2 point lies above
+7.5 dB and no gain is formed there.
+
+The sign check rejected 0 to 97 rows a point on the AWGN plant, most at the
+lowest SNRs, and 143 rows of one read at 5.0 dB in zone 0 on the jitter
+plant, a read whose rows disagree from its first row on, as a slip without
+``cycle_slip`` gives. The check compares with the sum, so such a read taken
+as the first merged read of a session would set the signs, and the later
+good reads would be rejected in those rows until ``CLEAR``. These runs do
+not count how often that happened.
+
+A run with a pop in half of the reads (``--asperity 0.5``) in zone 7 at
+3.0 dB on 100 sectors failed 100, 8 and 4 sectors after 1, 2 and 4 reads by
+the block's outcome and 100, 8 and 0 by the latest average. The front-end
+model at the reset ``TA_CFG`` gave no erasure span for any read, and the
+sign check rejected 93 to 103 rows in each of reads 2 to 4 instead. This run was made
+by the runner line alone, outside the target.
 
 Timing
 ------
