@@ -1404,8 +1404,14 @@ lowest SNRs, and 143 rows of one read at 5.0 dB in zone 0 on the jitter
 plant, a read whose rows disagree from its first row on, as a slip without
 ``cycle_slip`` gives. The check compares with the sum, so such a read taken
 as the first merged read of a session would set the signs, and the later
-good reads would be rejected in those rows until ``CLEAR``. These runs do
-not count how often that happened.
+good reads would be rejected in those rows until ``CLEAR``. The runner
+counts a merged read as ``unflagged_slips`` when a window of 256 data bits
+holds more than 64 sample signs that disagree with the written bits, and
+``of_them_first`` when it was the first merged read of its sector. In zone 0
+on the AWGN plant, runner lines of 150 sectors outside the target found 6
+such first reads at 1.0 dB and 2 at 2.0 dB. The count also takes windows
+that noise alone spoils at these SNRs, so it bounds the slips without their
+flag from above.
 
 A run with a pop in half of the reads (``--asperity 0.5``) in zone 7 at
 3.0 dB on 100 sectors failed 100, 8 and 4 sectors after 1, 2 and 4 reads by

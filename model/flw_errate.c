@@ -1093,6 +1093,8 @@ typedef struct {
   long outcome[AVG_OUTCOMES];
   long rejected_rows;
   long erased_rows;  /* rows whose count is 0 after a merge */
+  long unflagged;    /* merged reads whose signs show a slip without its flag */
+  long unflagged_first;
 } merges_t;
 
 #ifndef FLW_FLOAT
@@ -1151,6 +1153,8 @@ static void run_average(const options_t *opt, tally_t tally[], tally_t latest[],
         int rejected = flw_avg_merge(&average, (int8_t (*)[FLW_AVG_ROW_BITS])sector.samples, span_lo,
                                      span_hi, opt->sign_limit, &span_lo, &span_hi);
         merges[read].rejected_rows += rejected;
+        merges[read].unflagged += sector.wrong_window >= 0;
+        merges[read].unflagged_first += sector.wrong_window >= 0 && average.reads == 1;
         sector.cfg.erase_start = span_lo <= span_hi ? span_lo : 0;
         sector.cfg.erase_len = span_lo <= span_hi ? span_hi - span_lo + 1 : 0;
         for (int row = 0; row < FLW_AVG_ROWS; row++) {
@@ -1635,8 +1639,9 @@ int main(int argc, char **argv)
       for (int k = AVG_MERGED; k <= AVG_TRUNCATED; k++) {
         printf(" %s %ld", AVG_NAMES[k], merges[n].outcome[k]);
       }
-      printf(" rejected_rows %ld zero_count_rows %ld\n", merges[n].rejected_rows,
-             merges[n].erased_rows);
+      printf(" rejected_rows %ld zero_count_rows %ld unflagged_slips %ld of_them_first %ld\n",
+             merges[n].rejected_rows, merges[n].erased_rows, merges[n].unflagged,
+             merges[n].unflagged_first);
       print_line(&opt, &latest[n], "sum", n + 1);
       printf(" reads %d\n", n + 1);
       print_line(&opt, &retries[n], "any", n + 1);
