@@ -1271,7 +1271,7 @@ their runner lines, and the report step was run on the joined lines. Every
 interval of these crossings is open at 300 sectors a point, so only the
 crossings are given, and a crossing between two points is given as a range.
 The retry count crossed where the latest average did, within 0.1 dB. The
-target fails: no aim is met.
+target fails, because no aim is met.
 
 .. list-table:: Sector failure rate of 1e-2 after 1, 2 and 4 reads
    :header-rows: 1
@@ -1347,9 +1347,12 @@ On the AWGN plant the latest average gains 2.18 dB with 4 reads in zone 0
 and 2.56 dB in zone 7, and 0.50 to 1.00 dB and 0.65 dB with 2 reads, against
 bounds of 6.02 and 3.01 dB. The block's outcome gains at most 0.61 dB. Cycle
 slips set both. A read with ``cycle_slip`` is not merged and is decoded
-alone, and at these SNRs a single read fails, so the block's outcome after
-read N fails at least as often as read N slips. The latest average fails
-when too few of the reads up to N were merged. The table below gives the
+alone, and below the single read's 1e-2 point a single read fails, so the
+block's outcome after read N fails at least as often as read N slips. The
+latest average fails about as often as a sector has too few merged reads.
+At 1.0 dB in zone 0, where 17.9% of the reads slipped, it failed 95 of 300
+sectors after 2 reads, and a loss of either read at that rate accounts for
+98. The table below gives the
 share of reads not merged. Nearly all of them carried ``cycle_slip``. At
 most 3.3% of the reads of a point (zone 7 at 0.5 dB) had no sync mark or a
 truncated field, and no read had ``itr_error``.
@@ -1401,8 +1404,9 @@ both 7.0 and 7.5 dB, every one of them slipped, so its 1e-2 point lies above
 
 The sign check rejected 0 to 97 rows a point on the AWGN plant, most at the
 lowest SNRs, and 143 rows of one read at 5.0 dB in zone 0 on the jitter
-plant, a read whose rows disagree from its first row on, as a slip without
-``cycle_slip`` gives. The check compares with the sum, so such a read taken
+plant, as a slip early in the data field without ``cycle_slip`` would give.
+That read was not examined further. The check compares with the sum, so a
+read that slipped without the flag, taken
 as the first merged read of a session would set the signs, and the later
 good reads would be rejected in those rows until ``CLEAR``. The runner
 counts a merged read as ``unflagged_slips`` when a window of 256 data bits
@@ -1417,8 +1421,9 @@ A run with a pop in half of the reads (``--asperity 0.5``) in zone 7 at
 3.0 dB on 100 sectors failed 100, 8 and 4 sectors after 1, 2 and 4 reads by
 the block's outcome and 100, 8 and 0 by the latest average. The front-end
 model at the reset ``TA_CFG`` gave no erasure span for any read, and the
-sign check rejected 93 to 103 rows in each of reads 2 to 4 instead. This run was made
-by the runner line alone, outside the target.
+sign check rejected 93 to 103 rows in each of reads 2 to 4 instead. Why no
+span was given was not examined. This run was made by the runner line
+alone, outside the target.
 
 Timing
 ------
