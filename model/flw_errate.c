@@ -319,6 +319,7 @@ static void parse(int argc, char **argv, options_t *opt)
       || opt->sign_limit > 255 || opt->asperity < 0.0 || opt->asperity > 1.0
       || opt->asperity_decay <= 0.0
       || ((opt->reads > 1 || opt->asperity > 0.0) && (opt->path != PATH_FRONTEND || opt->load))
+      || (opt->reads > 1 && opt->adapt)
       || ((opt->ctle >= 0 || opt->taps_in || opt->train || opt->adapt)
           && opt->path != PATH_FRONTEND)) {
     usage(argv[0]);
@@ -384,6 +385,7 @@ typedef struct {
   int has_data;
   int slip;
   int flags;  /* of the data field's end event */
+  int ends;
   int rows;
   int wrong_window;
   char draw[400];  /* timing of a slipped sector, empty otherwise */
@@ -865,6 +867,7 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
     }
   }
   sector->rows = rows;
+  sector->ends = ends;
 
   /* The detector takes the target that the data field ended with */
 #ifdef FLW_ADAPT
@@ -1082,26 +1085,27 @@ static void run_alone(const options_t *opt, tally_t *tally)
 
 /* Outcome codes of an averaged read that the runner can give */
 enum { AVG_MERGED = 1, AVG_NO_SYNC = 2, AVG_SLIP = 3, AVG_ITR_ERROR = 4, AVG_TRUNCATED = 5,
-       AVG_OUTCOMES = 10 };
+       AVG_OUTCOMES = 6 };
 
 static const char *const AVG_NAMES[AVG_OUTCOMES] = {
-    "none", "merged", "no_sync", "slip", "itr_error", "truncated", "settings", "last_pass",
-    "no_accumulator", "count_limit"};
+    "none", "merged", "no_sync", "slip", "itr_error", "truncated"};
 
 typedef struct {
   long outcome[AVG_OUTCOMES];
   long rejected_rows;
-  long erased_rows;  /* rows of the spans handed to the detector */
+  long erased_rows;  /* rows whose count is 0 after a merge */
+  long unflagged;    /* merged reads whose signs show a slip without its flag */
+  long unflagged_first;
 } merges_t;
 
 #ifndef FLW_FLOAT
-/* Merge checks of the runner: a complete data field, no slip flag and no
- * interpolator error. The settings never change during a run. */
+/* Merge checks of the scheduler that a read of the runner can fail, in
+ * their order. The accumulator is always held, the equalizer and target
+ * never change during a run, and reads are decoded alone. */
 static int merge_outcome(const sector_t *sector)
 {
   if (!sector->has_data) {
-    return (sector->flags & FLW_EVF_TRUNCATED) || sector->rows != ROWS ? AVG_TRUNCATED
-                                                                        : AVG_NO_SYNC;
+    return sector->ends == 0 || (sector->flags & FLW_EVF_NO_SYNC) ? AVG_NO_SYNC : AVG_TRUNCATED;
   }
   if (sector->flags & FLW_EVF_CYCLE_SLIP) return AVG_SLIP;
   if (sector->flags & FLW_EVF_ITR_ERROR) return AVG_ITR_ERROR;
@@ -1112,13 +1116,16 @@ static int merge_outcome(const sector_t *sector)
 /* Every sector is read opt->reads times from its written track. A read that
  * passes the checks is merged and its average decoded, and any other read is
  * decoded alone, as the scheduler does. tally[n] counts the decode after
- * read n + 1, and retry[n] fails a sector only when no decode up to read
- * n + 1 succeeded. */
-static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], merges_t merges[])
+ * read n + 1. latest[n] counts the decode of the last merged average up to
+ * read n + 1, which fails while no read is merged, and retry[n] fails a
+ * sector only when no decode up to read n + 1 succeeded. */
+static void run_average(const options_t *opt, tally_t tally[], tally_t latest[], tally_t retry[],
+                        merges_t merges[])
 {
 #ifdef FLW_FLOAT
   (void)opt;
   (void)tally;
+  (void)latest;
   (void)retry;
   (void)merges;
 #else
@@ -1127,6 +1134,7 @@ static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], 
 
   for (int s = 0; s < opt->sectors; s++) {
     int recovered = 0;
+    int average_good = 0;
     int spent = 0;
     int spent_passes = 0;
 
@@ -1146,6 +1154,8 @@ static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], 
         int rejected = flw_avg_merge(&average, (int8_t (*)[FLW_AVG_ROW_BITS])sector.samples, span_lo,
                                      span_hi, opt->sign_limit, &span_lo, &span_hi);
         merges[read].rejected_rows += rejected;
+        merges[read].unflagged += sector.wrong_window >= 0;
+        merges[read].unflagged_first += sector.wrong_window >= 0 && average.reads == 1;
         sector.cfg.erase_start = span_lo <= span_hi ? span_lo : 0;
         sector.cfg.erase_len = span_lo <= span_hi ? span_hi - span_lo + 1 : 0;
         for (int row = 0; row < FLW_AVG_ROWS; row++) {
@@ -1158,6 +1168,11 @@ static void run_average(const options_t *opt, tally_t tally[], tally_t retry[], 
         spent += used;
         spent_passes += passes;
       }
+      if (outcome == AVG_MERGED) {
+        average_good = syndrome_zero && info_errors(&sector) == 0;
+      }
+      latest[read].sectors++;
+      latest[read].failures += !average_good;
       recovered |= sector.has_data && syndrome_zero && info_errors(&sector) == 0;
       retry[read].sectors++;
       retry[read].failures += !recovered;
@@ -1613,20 +1628,23 @@ int main(int argc, char **argv)
   if (opt.reads > 1) {
     static tally_t tallies[FLW_AVG_MAX_READS];
     static tally_t retries[FLW_AVG_MAX_READS];
+    static tally_t latest[FLW_AVG_MAX_READS];
     static merges_t merges[FLW_AVG_MAX_READS];
     int failed = 0;
 
     for (int n = 0; n < opt.reads; n++) tallies[n].trace = opt.trace;
-    run_average(&opt, tallies, retries, merges);
+    run_average(&opt, tallies, latest, retries, merges);
     for (int n = 0; n < opt.reads; n++) {
       print_line(&opt, &tallies[n], "avg", n + 1);
       printf(" read_share %.4f reads %d", read_share(&opt), n + 1);
       for (int k = AVG_MERGED; k <= AVG_TRUNCATED; k++) {
         printf(" %s %ld", AVG_NAMES[k], merges[n].outcome[k]);
       }
-      printf(" rejected_rows %ld zero_count_rows %ld\n", merges[n].rejected_rows,
-             merges[n].erased_rows);
-      retries[n].bit_errors = 0;
+      printf(" rejected_rows %ld zero_count_rows %ld unflagged_slips %ld of_them_first %ld\n",
+             merges[n].rejected_rows, merges[n].erased_rows, merges[n].unflagged,
+             merges[n].unflagged_first);
+      print_line(&opt, &latest[n], "sum", n + 1);
+      printf(" reads %d\n", n + 1);
       print_line(&opt, &retries[n], "any", n + 1);
       printf(" reads %d\n", n + 1);
       failed |= opt.max_failures >= 0 && tallies[n].failures > opt.max_failures;
