@@ -410,6 +410,14 @@ the same tag. The next fragment is found by its resync mark. A gate that falls
 inside a data field before the sector is complete, with no continuation
 announced, truncates the sector.
 
+The gate may stay high past the postamble, or past the last data bit of a
+fragment whose ``len`` is not zero. The read path then ends the fragment at its
+data as if the gate had fallen there. The samples after it are ignored, the
+loops stop following the track (or hold for the continuation) within a
+pipeline delay, and the later gate fall has no further effect. The sector
+boundary at which the parameter banks are copied still waits for the gate to
+fall.
+
 Read data packets
 -----------------
 

@@ -880,10 +880,7 @@ The tests below are registered in ``dv/top/tests_train_model.mk``.
        returns the earlier value and one set up a cycle later the trained
        value. With the gate falling two cycles after ``o_done`` a read set up
        in the fall cycle returns the earlier value. Every write-back equals
-       the model's. The test fails and is listed as a known failure. On
-       seeds 1 and 2 every read against ``o_done`` gave the expected value,
-       but the first sector of the third pair ended with ``no_sync``, so its
-       pass and write-back are missing from the counts.
+       the model's, and every sector must decode.
    * - ``top_train_reset_load``
      - Two resets, each after a write-back that left the working set away
        from the reset predictors. ``i_train_load`` must be high with the

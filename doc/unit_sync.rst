@@ -73,12 +73,14 @@ seen low in cycle ``f``. The sequence is listed in the table below.
 ====================== ==========================================================
 Mode                   Cycles
 ====================== ==========================================================
-``MODE_IDLE``          gate low and no fragment pending
+``MODE_IDLE``          gate low and no fragment pending, or gate held past the
+                       postamble (section 3.2)
 ``MODE_GAIN_ACQ``      ``g + 1`` to ``g + L``
 ``MODE_TIMING_ACQ``    ``g + L + 1`` to ``g + 2L``
 ``MODE_SYNC_SEARCH``   from ``g + 2L + 1`` until the data field starts
 ``MODE_DATA``          from the cycle after the capture side finds a fragment's mark
-``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero
+``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero, or
+                       gate held past such a fragment (section 3.2)
 ====================== ==========================================================
 
 At the gate fall the mode becomes ``MODE_HOLD`` if the descriptor of the
@@ -103,13 +105,33 @@ treat ``MODE_SYNC_SEARCH`` and ``MODE_DATA`` alike, while flw_fe tracks the VGA
 gain only in ``MODE_DATA``, so the gain is tracked again in the data of a
 continuation.
 
-3.2 Hold
+3.2 Gate held past the data
+---------------------------
+
+A gate that stays high after a fragment's data ends the fragment as a fall
+would. When the capture side has compared the postamble of a sector, the mode
+becomes ``MODE_IDLE``. When it has taken the last data word of a fragment whose
+``len`` is not zero, the mode becomes ``MODE_HOLD``. The change is seen on
+``o_mode`` three cycles after the stream word that completes the postamble or
+the data word arrives on ``i_word``. Only ``MODE_DATA`` is left this way, and a
+gate fall or rise in the same cycle takes precedence. The fall that follows
+gives the mode it would give anyway, and the capture side ignores the words
+after the end.
+
+The mode must end there because the offset loop of flw_fe runs in every mode
+but ``MODE_IDLE`` and ``MODE_HOLD``. Over erased track after a sector it
+follows the track's DC level, and the next sector starts its acquisition with
+that offset, which can be large enough to miss both marks. Because the change
+is made on the equalized words, the loops still follow about ``TRACK_DELAY`` +
+3 cycles of the track beyond the fragment.
+
+3.3 Hold
 --------
 
 ``o_hold`` is high while ``o_mode`` is ``MODE_HOLD`` or ``i_ta`` is high. It is
 registered, so it follows ``i_ta`` by one cycle.
 
-3.3 Announcement
+3.4 Announcement
 ----------------
 
 A gate rise with ``i_frag.cont`` low announces a sector. ``o_announce`` is high
@@ -288,7 +310,14 @@ From                            To
 gate first seen high (``g``)    ``o_announce`` and ``MODE_GAIN_ACQ`` at ``g + 1``
 word completing a row           ``o_sample_req`` two cycles later
 mark found in a word            ``DATA_START`` two cycles later
+word completing a postamble     ``DATA_END`` two cycles later, and
+                                ``MODE_IDLE`` three cycles later with the
+                                gate high
+word completing a fragment      ``MODE_HOLD`` three cycles later, gate high
 =============================== ===========================================
+
+The postamble is taken as the two data words after word 4,607, so the word
+that completes it is the stream word after the one holding postamble bit 8.
 
 8. Registers
 ============

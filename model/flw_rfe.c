@@ -282,6 +282,7 @@ typedef struct {
   int length;
   frag_in_t frag;
   int64_t data_mode_edge;  /* -1 when not armed */
+  int64_t end_mode_edge;   /* end of a fragment's data under a held gate */
   int mode_hist[HIST];  /* o_mode and o_hold as sampled at each edge */
   int hold_hist[HIST];
   frag_in_t queue[FRAG_QUEUE];
@@ -557,6 +558,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   flw_eq_reset(&rfe->eq.eq);
 
   rfe->sync.data_mode_edge = -1;
+  rfe->sync.end_mode_edge = -1;
 }
 
 flw_rfe_cfg_t *flw_rfe_cfg(flw_rfe_t *rfe)
@@ -1275,6 +1277,9 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
       next->mode = FLW_MODE_DATA;
       next->data_mode_edge = -1;
     }
+  } else if (sync->mode == FLW_MODE_DATA && t + 1 == sync->end_mode_edge) {
+    /* Gate held past the fragment's data */
+    next->mode = sync->frag.len != 0 ? FLW_MODE_HOLD : FLW_MODE_IDLE;
   }
   next->hold = next->mode == FLW_MODE_HOLD || fe_ta(&rfe->fe);
 
@@ -1406,6 +1411,7 @@ static void sync_capture_data(flw_rfe_t *rfe, sync_t *next, int64_t t)
       }
       if (next->frag_words != 0 && next->data_words - next->frag_base == next->frag_words) {
         next->state = CAP_WAIT;
+        next->end_mode_edge = t + rfe->cfg.data_lag;
         break;
       }
     }
@@ -1414,9 +1420,13 @@ static void sync_capture_data(flw_rfe_t *rfe, sync_t *next, int64_t t)
       next->state = CAP_POST;
     }
   }
-  if (next->state == CAP_POST && next->stream_bits >= next->post_bit + 16) {
+  /* The postamble is taken as two more data words, each complete with the
+   * stream word after the one holding its first bit */
+  if (next->state == CAP_POST
+      && next->stream_bits >= (next->post_bit / FLW_LANES + 3) * FLW_LANES) {
     int flags = mark_distance(rfe, next->post_bit + 15, MARK_POST) > sync_thr ? FLW_EVF_CYCLE_SLIP : 0;
     sector_end(rfe, next, t, FLW_EVT_DATA_END, flags);
+    next->end_mode_edge = t + rfe->cfg.data_lag;
   }
 }
 

@@ -123,11 +123,13 @@ module tb_flw_sync;
     int split_at[$];  // fragment lengths, in data bits
     int ta_at;        // data bit of a TA pulse, -1 for none
     int ta_len;       // cycles
+    int held;         // bits the gate stays high past each fragment, 0 for the usual 4
   } sector_t;
 
   typedef struct {
     int start;
     int stop;
+    int data_end;  // first bit after the data, or after the postamble of the last fragment
     frag_t frag;
     int sector;
   } fragment_t;
@@ -202,6 +204,7 @@ module tb_flw_sync;
       data_index += remaining;
       if (remaining < length) begin
         piece.stop = track_bit.size();
+        piece.data_end = piece.stop;
         fragments.push_back(piece);
         break;
       end
@@ -209,9 +212,10 @@ module tb_flw_sync;
         if (sector.slip) push_noise(1);
         push_bits(64'(POSTAMBLE_PATTERN), POSTAMBLE_BITS);
       end
-      piece.stop = track_bit.size() + 4;
+      piece.data_end = track_bit.size();
+      piece.stop = track_bit.size() + ((sector.held != 0) ? sector.held : 4);
       fragments.push_back(piece);
-      push_noise($urandom_range(60, 200));
+      push_noise($urandom_range(60, 200) + sector.held);
     end
   endfunction
 
@@ -322,16 +326,26 @@ module tb_flw_sync;
   longint fall_cycle = -1;
   int announced = 0;
   int expected_announces = 0;
+  fragment_t live_piece;
+  bit ended_early = 1'b0;
 
   function automatic void expect_rise(fragment_t piece);
     rise_cycle = cycle;
+    live_piece = piece;
     acq_len = piece.frag.cont ? int'(zone_freq[23:20]) : int'(zone_freq[23:19]);
     if (!piece.frag.cont) expected_announces++;
   endfunction
 
+  // A gate held past the data must have ended the mode before it falls
   function automatic void expect_fall(fragment_t piece);
+    read_mode_e want;
     fall_cycle  = cycle;
     expect_hold = (piece.frag.len != 0);
+    want = expect_hold ? MODE_HOLD : MODE_IDLE;
+    if ((sectors[piece.sector].held != 0) && (mode != want)) begin
+      fail($sformatf("mode %s at the fall of a gate held past the data, expected %s", mode.name(),
+                     want.name()));
+    end
   endfunction
 
   // The gate is driven at a negedge and first seen high at the next edge
@@ -347,9 +361,15 @@ module tb_flw_sync;
         fail($sformatf(
              "mode %s at %0d cycles after the rise, expected %s", mode.name(), age, want.name()));
       end
+      // The mode ends under a held gate only once the data have passed
       if ((age > 2 * acq_len) && (mode != MODE_SYNC_SEARCH) && (mode != MODE_DATA)
           && read_gate) begin
-        fail($sformatf("mode %s in the search", mode.name()));
+        if ((mode != (live_piece.frag.len != 0 ? MODE_HOLD : MODE_IDLE))
+            || (bits_in < live_piece.data_end)) begin
+          fail($sformatf("mode %s in the search", mode.name()));
+        end else if ((mode == MODE_HOLD) && !hold) begin
+          fail("hold low after the fragment under a held gate");
+        end
       end
       if (age == 1) begin
         if (announce != !frag.cont) fail("announce pulse missing or extra");
@@ -490,6 +510,7 @@ module tb_flw_sync;
     sector.split_at = {};
     sector.ta_at = -1;
     sector.ta_len = 0;
+    sector.held = 0;
     return sector;
   endfunction
 
@@ -560,6 +581,16 @@ module tb_flw_sync;
         sectors.push_back(plain(20));
         sectors.push_back(plain(21));
         sectors.push_back(plain(22));
+      end
+      "sync_held": begin
+        sector = plain(23);
+        sector.held = $urandom_range(400, 900);
+        sectors.push_back(sector);
+        sector = plain(24);
+        sector.split_at = {8 * $urandom_range(10, 2000)};
+        sector.held = $urandom_range(400, 900);
+        sectors.push_back(sector);
+        sectors.push_back(plain(25));
       end
       "sync_ta": begin
         sector = plain(15);

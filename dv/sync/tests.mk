@@ -63,5 +63,13 @@ sync_reset_C     :=
 sync_reset_ARGS  := +TEST=sync_reset +RESET_SECTOR=1 +RESET_DATA=12000
 sync_reset_SEEDS := 1 2
 
+# Gates held past the postamble and past the end of a first fragment
+TESTS += sync_held
+sync_held_TOP   := tb_flw_sync
+sync_held_F     := $(SYNC_BENCH_F)
+sync_held_C     :=
+sync_held_ARGS  := +TEST=sync_held
+sync_held_SEEDS := 1 2
+
 # One build serves every test of this bench
-$(foreach t,sync_marks sync_slip sync_trunc sync_split sync_overrun sync_ta sync_rates sync_reset,$(eval $(t)_BIN := sync_marks))
+$(foreach t,sync_marks sync_slip sync_trunc sync_split sync_overrun sync_ta sync_rates sync_reset sync_held,$(eval $(t)_BIN := sync_marks))

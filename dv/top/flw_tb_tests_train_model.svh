@@ -806,8 +806,7 @@ typedef struct {
 // cycles after o_done the write-back waits for it.
 //
 // The rows are chosen so that the pass ends about 1,200 cycles after the held
-// sector's field. A gate held high much longer, over the next sector's place
-// on the track, was followed by no_sync on that sector's own read.
+// sector's field, with the gate high over erased track all that time.
 task automatic test_train_boundary();
   boundary_case_t cases[3] = '{'{0, 1, 1'b0}, '{0, 2, 1'b1}, '{2, 2, 1'b0}};
   flw_tb_sector   sectors[$];

@@ -74,6 +74,7 @@ module flw_sync
   logic [ACQ_W-1:0] acq_len;
   logic split_pending_r;
   logic capture_data_start;
+  logic capture_data_end;
 
   // Half a preamble is 8 x ZONE_FREQ cycles, a quarter for the resync field
   always_comb begin
@@ -113,6 +114,14 @@ module flw_sync
         MODE_SYNC_SEARCH: begin
           if (capture_data_start) begin
             mode_nxt = MODE_DATA;
+          end
+        end
+
+        // A gate held past the fragment's data ends the mode as a fall would,
+        // so that the loops do not follow the erased track behind it
+        MODE_DATA: begin
+          if (capture_data_end) begin
+            mode_nxt = split_pending_r ? MODE_HOLD : MODE_IDLE;
           end
         end
         default: begin
@@ -241,6 +250,7 @@ module flw_sync
       .i_target    (i_target),
       .i_array_free(i_array_free),
       .o_data_start(capture_data_start),
+      .o_data_end  (capture_data_end),
       .o_data_mark (o_data_mark),
       .o_event     (o_event),
       .o_sample_req(o_sample_req),

@@ -19,6 +19,7 @@ module flw_sync_capture
     input  target_t                 i_target,
     input  logic                    i_array_free,
     output logic                    o_data_start,
+    output logic                    o_data_end,
     output data_mark_t              o_data_mark,
     output sync_event_t             o_event,
     output sample_req_t             o_sample_req,
@@ -225,6 +226,7 @@ module flw_sync_capture
   logic row_write_nxt;
   logic [ROW_W-1:0] row_index_nxt;
   logic data_start_nxt;
+  logic data_end_nxt;
   logic emit;
   sync_event_t event_nxt;
 
@@ -292,6 +294,7 @@ module flw_sync_capture
     row_write_nxt  = 1'b0;
     row_index_nxt  = words_r[WORD_IDX_W-1:5];
     data_start_nxt = 1'b0;
+    data_end_nxt   = 1'b0;
     emit           = 1'b0;
     event_nxt      = '0;
     data_offset    = 6'(mark_lane) + 6'd1 + (mark_sm1 ? 6'(SM1_DATA_OFFSET) : 6'd0);
@@ -419,6 +422,7 @@ module flw_sync_capture
           end else begin
             event_nxt            = sector_event(SYNC_EVT_DATA_END);
             event_nxt.cycle_slip = !post_ok;
+            data_end_nxt         = 1'b1;
             state_nxt            = CAP_IDLE;
           end
         end
@@ -437,7 +441,8 @@ module flw_sync_capture
         target_nxt = i_target;
         state_nxt  = CAP_POST;
       end else if (limited_r && (frag_left_r == word_idx_t'(1))) begin
-        state_nxt = CAP_WAIT;
+        state_nxt    = CAP_WAIT;
+        data_end_nxt = 1'b1;
       end
     end
   end
@@ -506,6 +511,7 @@ module flw_sync_capture
   logic row_write_r;
   logic [ROW_W-1:0] row_index_r;
   logic data_start_r;
+  logic data_end_r;
   sync_event_t event_r;
 
   always_ff @(posedge i_clk) begin
@@ -519,10 +525,12 @@ module flw_sync_capture
     if (!i_rst_n) begin
       row_write_r  <= 1'b0;
       data_start_r <= 1'b0;
+      data_end_r   <= 1'b0;
       event_r      <= '0;
     end else begin
       row_write_r  <= row_write_nxt;
       data_start_r <= data_start_nxt;
+      data_end_r   <= data_end_nxt;
       event_r      <= event_nxt;
     end
   end
@@ -532,6 +540,7 @@ module flw_sync_capture
   assign o_sample_req.row   = row_index_r;
   assign o_sample_req.wdata = row_r;
   assign o_data_start       = data_start_r;
+  assign o_data_end         = data_end_r;
   assign o_event            = event_r;
   assign o_filling          = has_array_r && (state_r != CAP_IDLE) && (state_r != CAP_SKIP);
   assign o_fill_rows        = words_r[WORD_IDX_W-1:5];
