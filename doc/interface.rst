@@ -476,7 +476,8 @@ The status word is 64 bits, given below from bit 0.
        newer sector (see Forced release)
    * - 19
      - ``cycle_slip``
-     - postamble found one bit early or late, or not found
+     - postamble found one bit early or late, or not found, which noise
+       alone can also cause
    * - 20
      - ``ta``
      - thermal asperity inside the data field
@@ -878,7 +879,7 @@ The outcome of each error and special case is given below.
        sector queued, ``IRQ.LOST`` (see Output stream stalled)
    * - Reset in mid-operation
      - sectors in flight dropped, every port idle until reset ends (see Reset)
-   * - Postamble one bit early or late, or missing
+   * - Postamble one bit early or late, or missing, or corrupted by noise
      - ``cycle_slip``
    * - Interpolator count differs from the phase advance
      - sticky ``STATUS.ITR_ERROR``, ``itr_error`` in the sector status,

@@ -213,6 +213,18 @@ The 16 decisions that follow data bit 36,863 are compared with the postamble
 missing. When the delayed gate falls before the 16 bits have arrived,
 ``cycle_slip`` is also set.
 
+The flag therefore does not prove a slip. Noise can put more than
+``SYNC_THR`` tentative decisions of a postamble in place in error, and the
+sector is then flagged with its data field aligned. In the slip runner at
+4.6 dB in zone 7, 4 of 2,000 sectors were flagged without a slip in their
+output positions, each with exactly three decisions off the postamble at its
+expected bit (``make model-rfe-slip RFE_SLIP_SNR=4.6 RFE_SLIP_ZONES=7
+RFE_SLIP_TRACKS=200`` with ``FLW_SLIP_VERBOSE=1``). The 2 slipped sectors of
+those runs had 9 and 10 such decisions. Zone 0 gave no flag in its 2,000
+sectors (``RFE_SLIP_ZONES=0``). The flag of a postamble
+missed this way was kept, because a postamble that is not found is also what a
+slip of two or more bits gives.
+
 4.5 Erasure span
 ----------------
 

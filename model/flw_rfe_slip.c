@@ -315,9 +315,10 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       }
       if (verbose > 1 || (verbose && (slipped || flag))) {
         printf("  seed %llu sector %d: flags %02x, bit offset %ld at data start, %ld at postamble,"
-               " first change at data bit %ld, frequency error %+.4f%% at load, %+.4f%% refined,"
-               " phase after load %+.3f bit",
+               " first change at data bit %ld, %d decisions off the postamble at its expected bit,"
+               " frequency error %+.4f%% at load, %+.4f%% refined, phase after load %+.3f bit",
                (unsigned long long)seed, event.tag - 1, event.flags, offset_first, offset_post, slip_at,
+               mark_distance(rfe, post + 15, MARK_POST),
                100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0), phase);
         if (event.tag - 1 < entered) {
           printf("; ");
