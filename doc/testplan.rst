@@ -486,6 +486,26 @@ delivered clean or corrected carries the written payload.
        second). The second is failed, and the other three keep their data
        intact and must decode with their payload. The first and the last are
        clean or corrected with no flag.
+   * - ``top_gate_held``
+     - Three sectors at 24 dB in a random zone, each followed by 9,000 bits
+       of erased track and read with its gate held 5,000 to 8,000 bits past
+       the postamble. Every sector must decode with its payload and no flag.
+   * - ``top_gate_window``
+     - Four sectors at 24 dB in a random zone, back to back, with the gate
+       set so that the first sample after the edge that first sees it high
+       lies at the early end of the 4-bit window for the preamble start, then
+       at the late end, in turn. Every sector must decode with its payload
+       and no flag.
+   * - ``top_gate_resync_slip``
+     - A split sector between two plain sectors, with its first fragment of
+       1,000 to 3,000 bytes and one bit deleted in the second half of that
+       fragment's data, so that the rest of the fragment comes one bit early.
+       The split sector must have ``split`` and ``cycle_slip``, and the other
+       two decode with no flag. The test fails and is listed as a known
+       failure, because the sync unit has no reference for the resync mark's
+       position finer than the continuation's gate (Sync and sequencing,
+       Postamble). On seed 1 the split sector was failed by the decoder with
+       ``split`` as its only flag.
    * - ``top_case_status``
      - ``CTRL.TA_EN`` set, a random zone: a plain sector, SM1 overwritten by
        the tone, both marks overwritten, a pop mid-sector, a split sector, a

@@ -225,6 +225,14 @@ sectors (``RFE_SLIP_ZONES=0``). The flag of a postamble
 missed this way was kept, because a postamble that is not found is also what a
 slip of two or more bits gives.
 
+A slip inside a fragment that a continuation follows is not flagged. The
+resync mark restarts the data count wherever it is found, so the postamble
+arrives on time. The only reference for the mark's position in the stream is
+the continuation's gate, which may place the resync field 4 bits either way,
+and the loops acquire the resync field afresh, so a mark found one bit off is
+indistinguishable from a gate placed one bit off. The data of such a fragment
+are shifted from the slip to its end, and only the decoder sees them.
+
 4.5 Erasure span
 ----------------
 
