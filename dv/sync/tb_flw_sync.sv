@@ -327,11 +327,12 @@ module tb_flw_sync;
   int announced = 0;
   int expected_announces = 0;
   fragment_t live_piece;
-  bit ended_early = 1'b0;
+  longint flight_from = -1;
 
   function automatic void expect_rise(fragment_t piece);
-    rise_cycle = cycle;
-    live_piece = piece;
+    rise_cycle  = cycle;
+    live_piece  = piece;
+    flight_from = cycle + 2;
     acq_len = piece.frag.cont ? int'(zone_freq[23:20]) : int'(zone_freq[23:19]);
     if (!piece.frag.cont) expected_announces++;
   endfunction
@@ -408,6 +409,15 @@ module tb_flw_sync;
   endfunction
 
   always @(negedge clk) begin
+
+    // Idle only with no sector between its rise and its last event
+    if (rst_n && read_idle && (mode == MODE_HOLD)) fail("o_read_idle high in a hold");
+    if (rst_n && read_idle && (reset_sector < 0) && (current_sector >= 0) && (flight_from >= 0)
+        && (cycle >= flight_from) && !sectors[current_sector].lost
+        && (sector_seen <= current_sector)) begin
+      fail($sformatf("o_read_idle high with sector %0d in flight", current_sector));
+    end
+
     if (rst_n && sample_req.en) begin
       if (!started) fail("row written before the data start");
       if (!sample_req.we) fail("row read by the sync unit");
