@@ -491,11 +491,12 @@ delivered clean or corrected carries the written payload.
        of erased track and read with its gate held 5,000 to 8,000 bits past
        the postamble. Every sector must decode with its payload and no flag.
    * - ``top_gate_window``
-     - Four sectors at 24 dB in a random zone, back to back, with the gate
-       set so that the first sample after the edge that first sees it high
-       lies at the early end of the 4-bit window for the preamble start, then
-       at the late end, in turn. Every sector must decode with its payload
-       and no flag.
+     - Four sectors at 24 dB in a random zone, 1,000 bits apart. Before each
+       sector the head is put back at a phase that places the first sample
+       after the edge that first sees the gate high within one sample step
+       of the early end of the 4-bit window for the preamble start, then of
+       the late end, in turn. Every sector must decode with its payload and
+       no flag.
    * - ``top_gate_resync_slip``
      - A split sector between two plain sectors, with its first fragment of
        1,000 to 3,000 bytes and one bit deleted in the second half of that

@@ -221,9 +221,9 @@ output positions, each with exactly three decisions off the postamble at its
 expected bit (``make model-rfe-slip RFE_SLIP_SNR=4.6 RFE_SLIP_ZONES=7
 RFE_SLIP_TRACKS=200`` with ``FLW_SLIP_VERBOSE=1``). The 2 slipped sectors of
 those runs had 9 and 10 such decisions. Zone 0 gave no flag in its 2,000
-sectors (``RFE_SLIP_ZONES=0``). The flag of a postamble
-missed this way was kept, because a postamble that is not found is also what a
-slip of two or more bits gives.
+sectors (``RFE_SLIP_ZONES=0``). The flag of a postamble missed this way was
+kept, because a postamble that is not found is also what a slip of two or more
+bits gives.
 
 A slip inside a fragment that a continuation follows is not flagged. The
 resync mark restarts the data count wherever it is found, so the postamble

@@ -35,6 +35,7 @@ localparam real    GATES_SNR_DB = 24.0;
 localparam longint HELD_GAP_BITS = 9_000;  // unwritten track after each held sector
 localparam int     HELD_MIN_BITS = 5_000;  // gate held past the postamble
 localparam int     HELD_MAX_BITS = 8_000;
+localparam longint WINDOW_GAP_BITS = 1_000;  // room to put the head back before each sector
 
 // Sectors go straight onto an erased track
 task automatic gates_setup(int zone, int count, longint gap_bits);
@@ -46,13 +47,22 @@ task automatic gates_setup(int zone, int count, longint gap_bits);
 endtask
 
 // Gate set at the early or the late end of the window that wait_field draws
-// from. The head moves a whole cycle's travel between edges, so each end is
-// met to within that travel, on the inside of the window.
+// from. The head is put back 400 bits or more before the sector at a phase
+// that brings the first sample after the gate's edge within one sample step
+// of the chosen end, instead of within the whole cycle's travel.
 task automatic gate_at(flw_tb_sector sector, bit late);
   real first = real'(sector.track_start);
-  real travel = 8.0 * media.read_step;
+  real step;
+  real target;
+  int  cycles;
 
-  wait_head(late ? first + 4.0 - travel : first - 4.0);
+  @(negedge clk);
+  start_track_read(sector, media.read_offset);
+  step   = media.read_step;
+  target = late ? first + 4.0 - step : first - 4.0;
+  cycles = int'($ceil(400.0 / (8.0 * step)));
+  media.read_position = target - real'(cycles) * 8.0 * step + step * uniform();
+  wait_head(target);
   $display("tag %0d: gate set with the head %0.2f bits from the preamble", sector.tag,
            media.read_position - first);
   tb.frag_tag  <= sector.tag;
@@ -113,11 +123,10 @@ task automatic test_gate_window();
   flw_tb_sector sectors[$];
   int           zone = $urandom_range(7);
 
-  gates_setup(zone, 4, LOAD_GAP_BITS);
-  for (int i = 0; i < 4; i++) sectors.push_back(place_sector('{}, GATES_SNR_DB, LOAD_GAP_BITS));
+  gates_setup(zone, 4, WINDOW_GAP_BITS);
+  for (int i = 0; i < 4; i++) sectors.push_back(place_sector('{}, GATES_SNR_DB, WINDOW_GAP_BITS));
   $display("window: zone %0d", zone);
 
-  start_track_read(sectors[0], media.read_offset);
   foreach (sectors[i]) begin
     gate_at(sectors[i], i % 2 == 1);
     wait_head(real'(sectors[i].track_start + SECTOR_BITS) + 24.0);
