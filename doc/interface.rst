@@ -410,6 +410,14 @@ the same tag. The next fragment is found by its resync mark. A gate that falls
 inside a data field before the sector is complete, with no continuation
 announced, truncates the sector.
 
+The gate may stay high past the postamble, or past the last data bit of a
+fragment whose ``len`` is not zero. The read path then ends the fragment at its
+data as if the gate had fallen there. The samples after it are ignored, the
+loops stop following the track (or hold for the continuation) within a
+pipeline delay, and the later gate fall has no further effect. The sector
+boundary at which the parameter banks are copied still waits for the gate to
+fall.
+
 Read data packets
 -----------------
 
@@ -468,7 +476,8 @@ The status word is 64 bits, given below from bit 0.
        newer sector (see Forced release)
    * - 19
      - ``cycle_slip``
-     - postamble found one bit early or late, or not found
+     - postamble found one bit early or late, or not found, which noise
+       alone can also cause
    * - 20
      - ``ta``
      - thermal asperity inside the data field
@@ -857,11 +866,11 @@ write acts in the cycle of its access phase.
      - Not merged, outcome ``NO_SYNC``, status-only packet with
        ``no_sync``.
    * - A servo wedge inside an averaged read
-     - The sector is split as any sector. It is merged when its checks pass,
-       and a resync mark found off its expected bit sets ``cycle_slip``, so
-       the read is not merged, outcome ``SLIP``. A one-bit slip that the
-       marks miss leaves the rows after it with signs that disagree with the
-       sum, and the sign check keeps them out.
+     - The sector is split as any sector and is merged when its checks pass.
+       A slip in the first fragment is not flagged, because the resync mark
+       restarts the data count (sync unit, section 4.4). It leaves the
+       rows after it with signs that disagree with the sum, and the sign
+       check keeps them out.
    * - An averaged read released by force before its merge
      - Not merged, outcome ``LAST_PASS``, delivered as Forced release gives.
    * - An averaged read released by force after its merge and before its
@@ -1010,7 +1019,7 @@ The outcome of each error and special case is given below.
        sector queued, ``IRQ.LOST`` (see Output stream stalled)
    * - Reset in mid-operation
      - sectors in flight dropped, every port idle until reset ends (see Reset)
-   * - Postamble one bit early or late, or missing
+   * - Postamble one bit early or late, or missing, or corrupted by noise
      - ``cycle_slip``
    * - Interpolator count differs from the phase advance
      - sticky ``STATUS.ITR_ERROR``, ``itr_error`` in the sector status,

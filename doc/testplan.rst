@@ -486,6 +486,27 @@ delivered clean or corrected carries the written payload.
        second). The second is failed, and the other three keep their data
        intact and must decode with their payload. The first and the last are
        clean or corrected with no flag.
+   * - ``top_gate_held``
+     - Three sectors at 24 dB in a random zone, each followed by 9,000 bits
+       of erased track and read with its gate held 5,000 to 8,000 bits past
+       the postamble. Every sector must decode with its payload and no flag.
+   * - ``top_gate_window``
+     - Four sectors at 24 dB in a random zone, 1,000 bits apart. Before each
+       sector the head is put back at a phase that places the first sample
+       after the edge that first sees the gate high within one sample step
+       of the early end of the 4-bit window for the preamble start, then of
+       the late end, in turn. Every sector must decode with its payload and
+       no flag.
+   * - ``top_gate_resync_slip``
+     - A split sector between two plain sectors, with its first fragment of
+       1,000 to 3,000 bytes and one bit deleted in the second half of that
+       fragment's data, so that the rest of the fragment comes one bit early.
+       The split sector must have ``split`` and ``cycle_slip``, and the other
+       two decode with no flag. The test fails and is listed as a known
+       failure, because the sync unit has no reference for the resync mark's
+       position finer than the continuation's gate (Sync and sequencing,
+       Postamble). On seed 1 the split sector was failed by the decoder with
+       ``split`` as its only flag.
    * - ``top_case_status``
      - ``CTRL.TA_EN`` set, a random zone: a plain sector, SM1 overwritten by
        the tone, both marks overwritten, a pop mid-sector, a split sector, a
@@ -880,10 +901,7 @@ The tests below are registered in ``dv/top/tests_train_model.mk``.
        returns the earlier value and one set up a cycle later the trained
        value. With the gate falling two cycles after ``o_done`` a read set up
        in the fall cycle returns the earlier value. Every write-back equals
-       the model's. The test fails and is listed as a known failure. On
-       seeds 1 and 2 every read against ``o_done`` gave the expected value,
-       but the first sector of the third pair ended with ``no_sync``, so its
-       pass and write-back are missing from the counts.
+       the model's, and every sector must decode.
    * - ``top_train_reset_load``
      - Two resets, each after a write-back that left the working set away
        from the reset predictors. ``i_train_load`` must be high with the
