@@ -213,6 +213,11 @@ typedef struct {
   int64_t kappa;
   flw_wide_t sum_i[ACQ_WINDOWS];
   flw_wide_t sum_q[ACQ_WINDOWS];
+#ifdef FLW_RFE_IMAGE
+  int image_i[ACQ_WINDOWS];  /* image kernel weights summed over the window */
+  int image_q[ACQ_WINDOWS];
+  int samples[ACQ_WINDOWS];
+#endif
   int64_t step1_edge;  /* -1 when no load is pending */
   int64_t refine_edge;  /* -1 when no refinement is pending */
   int e1;
@@ -851,6 +856,40 @@ static void kernel_weights(int64_t kappa, int *re, int *im)
   }
 }
 
+#ifdef FLW_RFE_IMAGE
+/* Kernel at twice the tone frequency, which a window's image term follows */
+static void image_weights(int64_t kappa, int *re, int *im)
+{
+  int k = ((int)((kappa >> 15) & 127) + 1) >> 1;
+  kernel_weights((int64_t)((2 * k) & 63) << 16, re, im);
+}
+#endif
+
+/* Phase of one window for the CORDIC
+ *
+ * Measurement option, not in the RTL: with FLW_RFE_IMAGE the image of the
+ * real tone is taken off each window first. A tone a cos(theta + p) gives
+ * X = A + K conj(A), where K = G / (127 L) holds the window's own sum G of
+ * image weights over its L samples. X - K conj(X) is A (1 - |K|^2), so its
+ * phase is that of A. K is formed in floating point. */
+static int window_phase(const itr_t *itr, int win)
+{
+  flw_wide_t x_i = itr->sum_i[win];
+  flw_wide_t x_q = itr->sum_q[win];
+#ifdef FLW_RFE_IMAGE
+  if (itr->samples[win] > 0) {
+    double scale = 127.0 * itr->samples[win];
+    double k_i = itr->image_i[win] / scale;
+    double k_q = itr->image_q[win] / scale;
+    double y_i = (double)x_i - (k_i * (double)x_i + k_q * (double)x_q);
+    double y_q = (double)x_q - (k_q * (double)x_i - k_i * (double)x_q);
+    x_i = (flw_wide_t)floor(y_i);
+    x_q = (flw_wide_t)floor(y_q);
+  }
+#endif
+  return flw_rfe_cordic((int)scale_down(x_i, 256), (int)scale_down(x_q, 256));
+}
+
 #ifdef FLW_RFE_FLOAT
 /* The sinc reaches past the three words of the Farrow filter into the
  * history, up to the newest word of the delay line and back to the word of
@@ -998,6 +1037,11 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->kappa = 0;
     memset(next->sum_i, 0, sizeof(next->sum_i));
     memset(next->sum_q, 0, sizeof(next->sum_q));
+#ifdef FLW_RFE_IMAGE
+    memset(next->image_i, 0, sizeof(next->image_i));
+    memset(next->image_q, 0, sizeof(next->image_q));
+    memset(next->samples, 0, sizeof(next->samples));
+#endif
     next->step1_edge = -1;
     if (!itr->offset_ready) next->error = 1;
     next->refine_edge = -1;
@@ -1023,6 +1067,12 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
         kernel_weights(kappa, &re, &im);
         next->sum_i[win] += x * re;
         next->sum_q[win] += x * im;
+#ifdef FLW_RFE_IMAGE
+        image_weights(kappa, &re, &im);
+        next->image_i[win] += re;
+        next->image_q[win] += im;
+        next->samples[win]++;
+#endif
       }
     }
     {
@@ -1030,18 +1080,18 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
       next->kappa += 8 * recip;
       if (span == ACQ_SPAN && before_bits < skip + ACQ_MID + ACQ_LEN
           && (next->kappa >> 20) >= skip + ACQ_MID + ACQ_LEN)
-        next->e4 = flw_rfe_cordic((int)scale_down(next->sum_i[3], 256), (int)scale_down(next->sum_q[3], 256));
+        next->e4 = window_phase(next, 3);
       if (before_bits < skip + span + len && (next->kappa >> 20) >= skip + span + len) {
-        next->e1 = flw_rfe_cordic((int)scale_down(next->sum_i[0], 256), (int)scale_down(next->sum_q[0], 256));
-        next->e2 = flw_rfe_cordic((int)scale_down(next->sum_i[1], 256), (int)scale_down(next->sum_q[1], 256));
+        next->e1 = window_phase(next, 0);
+        next->e2 = window_phase(next, 1);
         /* step 1 waits for the grid restart to count its first edge */
         next->step1_edge = t + 10 > next->acq_entry + 18 ? t + 10 : next->acq_entry + 18;
         if (span != ACQ_SPAN) next->acq_active = 0;
       } else if ((next->kappa >> 20) >= skip + ACQ_GAP + ACQ_GAP_LEN) {
         /* window 5 ended earlier, so its phase is ready by now */
         next->acq_active = 0;
-        next->e3 = flw_rfe_cordic((int)scale_down(next->sum_i[2], 256), (int)scale_down(next->sum_q[2], 256));
-        next->e5 = flw_rfe_cordic((int)scale_down(next->sum_i[4], 256), (int)scale_down(next->sum_q[4], 256));
+        next->e3 = window_phase(next, 2);
+        next->e5 = window_phase(next, 4);
         next->refine_edge = t + 10;
       }
     }

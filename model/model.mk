@@ -150,15 +150,21 @@ $(MODEL_BUILD)/model_test_chain: model/flw_model_test.c $(MODEL_DEPS)
 RFE_SRC  := model/flw_rfe.c model/flw_eq.c model/flw_eq_lms.c
 RFE_DEPS := $(RFE_SRC) model/flw_rfe.h model/flw_eq_lms.h model/flw_model.h
 
+# Measurement options of the front-end checks and runners only, never of the
+# library that the testbenches load (-DFLW_RFE_IMAGE takes the tone's image off
+# the acquisition windows). A change does not rebuild, so give such a build a
+# BUILD folder of its own.
+RFE_OPTIONS ?=
+
 $(MODEL_BUILD)/rfe_test: model/flw_rfe_test.c $(RFE_DEPS)
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -o $@ model/flw_rfe_test.c $(RFE_SRC) -lm
+	$(MODEL_CC) $(MODEL_CFLAGS) $(RFE_OPTIONS) -D_DEFAULT_SOURCE -o $@ model/flw_rfe_test.c $(RFE_SRC) -lm
 
 # The slip count includes the front-end model's source to read its state
 $(MODEL_BUILD)/rfe_slip: model/flw_rfe_slip.c model/flw_rfe_track.h model/flw_rfe_draw.h \
                          $(RFE_DEPS) $(MODEL_DEPS)
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -D_DEFAULT_SOURCE -Imodel -o $@ model/flw_rfe_slip.c \
+	$(MODEL_CC) $(MODEL_CFLAGS) $(RFE_OPTIONS) -D_DEFAULT_SOURCE -Imodel -o $@ model/flw_rfe_slip.c \
 	  $(MODEL_SRC) model/flw_eq_lms.c -lm
 
 $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
