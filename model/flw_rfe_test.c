@@ -441,10 +441,11 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed, sect
   return rows == 144 && ends == 1 && flags == 0 && row_errors < 400;
 }
 
-/* Frequency error of the loop word after the refinement, on a clean preamble
- * that starts place bits after the first sample of the word sampled in the
- * cycle after the gate is first seen, with that sample fraction of a sample
- * before it. Returns 1 when the refinement was written. */
+/* Frequency error of the loop word after the refinement, on a clean preamble.
+ * The first sample of the word sampled in the cycle after the gate is first
+ * seen lies place bits, less fraction of a sample, after the preamble start,
+ * so a negative place starts the preamble after that sample. Returns 1 when
+ * the refinement was written. */
 static int clean_refine(double samples_per_bit, double offset, double place, double fraction,
                         double *error)
 {
@@ -471,6 +472,7 @@ static int clean_refine(double samples_per_bit, double offset, double place, dou
 
   flw_rfe_default_cfg(&cfg);
   cfg.zone_freq = (uint32_t)lround(samples_per_bit * 4194304.0);
+  if (getenv("FLW_ITR_CFG") != NULL) cfg.itr_cfg = (uint32_t)strtoul(getenv("FLW_ITR_CFG"), NULL, 0);
   flw_rfe_reset(rfe, &cfg);
 
   for (long edge = 0; edge < first_word + 200 && !done; edge++) {
