@@ -521,6 +521,7 @@ static void test_clean_refine(void)
 
   for (int z = 0; z < 2; z++) {
     double worst = 0.0;
+    double square = 0.0;
     int ran = 1;
     for (int o = 0; o < 3; o++) {
       for (int p = 0; p < 3; p++) {
@@ -528,11 +529,12 @@ static void test_clean_refine(void)
           double error = 1.0;
           ran &= clean_refine(zones[z], offsets[o], places[p], f / 4.0, &error);
           if (fabs(error) > worst) worst = fabs(error);
+          square += error * error;
         }
       }
     }
     snprintf(name, sizeof(name), "clean refined frequency error below 0.01%% at %.3f samples per bit,"
-             " worst %.4f%%", zones[z], 100.0 * worst);
+             " worst %.4f%%, RMS %.4f%%", zones[z], 100.0 * worst, 100.0 * sqrt(square / 36.0));
     if (!ran) {
       check(name, 0);
     } else if (worst >= 0.0001) {
