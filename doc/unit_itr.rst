@@ -988,20 +988,9 @@ Zone  Gate       Preamble start    Worst      RMS
 Both zone extremes leave more than 0.01% without noise, even with the
 interface's placement. The model check of ``make model-test`` on a clean
 readback, with the preamble 4 bits before, at and 4 bits after the first word,
-finds 0.025% at both extremes and is listed as a known issue. In zone 7 the
-image of the real tone at minus its frequency leaks through the windows,
-because their sample counts are not whole periods of the image at 1.143
-samples per bit. The kernel and windows of section 5.1 with exact arithmetic,
-run on a pure tone outside the repository, leave 0.017% at worst and 0.012%
-RMS, and 0.0001% on the same tone without its image. Subtracting each
-window's image term, which its kernel weights give, is a candidate and has
-not been built. In zone 0 the runner's largest errors come without an offset,
-where the samples fall on the same phases in every window, the ADC's rounding
-is not dithered and the window phases of a sector differ by up to 8/256 bit.
-At 30 dB, with the same sectors, the worst error is 0.015% in zone 0 and
-0.035% in zone 7 (0.005% and 0.013% RMS). The worst zone 0 case of the model
-check (-0.2%, preamble 4 bits early) has window 3 11/256 bit off the line of
-the other four, and its cause was not isolated.
+finds 0.025% at both extremes and is listed as a known issue. At 30 dB, with
+the same sectors as the table, the worst error is 0.015% in zone 0 and 0.035%
+in zone 7 (0.005% and 0.013% RMS). Section 8.7 gives the causes.
 
 The two zone 7 slips of ``make model-rfe-slip RFE_SLIP_TRACKS=200
 RFE_SLIP_SNR=4.87`` with the late gate (section 8.5) were reproduced and
@@ -1076,3 +1065,118 @@ most. Over 2,000 sectors at 4.87 dB in zone 7 (-0.2%), the weighted RMS
 distance of the five window phases from the refined line correlates with the
 refined error's magnitude by 0.02 only, so a bound on it would not remove the
 tail.
+
+8.7 Sources of the refinement's error without noise
+---------------------------------------------------
+
+Four sources of the error without noise were separated with the check of
+section 8.6 and the runner's clean sweep. The clean sweep is ``make
+model-rfe-slip RFE_SLIP_SNR=300 RFE_SLIP_TRACKS=20 RFE_SLIP_OFFSETS="-0.002
+-0.001 0 0.001 0.002"``, run with ``RFE_SLIP_GAP`` of 64 and of 928 and with
+``FLW_SLIP_JITTER=0``, ``FLW_SLIP_NLTS=0.05`` and ``FLW_SLIP_WINDOWS=1`` in the
+environment, over the 1,000 sectors of each zone. The check prints its worst
+and RMS error under ``make model-test``. ``RFE_ITR_CFG=0xB8001963`` sets
+``ACQ_SKIP`` to 6 for both.
+
+Placement of the windows. With the reset ``ACQ_SKIP`` of 4, window 1 starts on
+the first bit of a preamble that starts 4 bits after the first word, and
+window 3 starts on the first bit after SM1 of the same preamble. The
+transitions ahead of the preamble and those of SM1 then reach into the
+windows. At -0.2% the sample at ``kappa`` = 148 lies 0.3 bit earlier on the
+medium, so window 3 takes in the last bit of SM1. This is the worst zone 0
+case of the check (-0.2%, preamble 4 bits after the first word). With
+``ACQ_SKIP`` set to 6, every window stays at least 1.6 bits clear of the
+preamble start, SM1 and SM2 for any preamble start within 4 bits of the first
+word and offsets up to 0.2%, and the check's worst error in zone 0 falls from
+0.025% to 0.009%.
+
+Image of the tone. In zone 7 the windows' sample counts are not whole periods
+of the image at minus the tone frequency, so the image leaks into each window.
+A real tone gives a window the sum ``X = A + K conj(A)``, where ``A`` carries
+the tone's phase and ``K = G / (127 L)`` follows from the window's own sum
+``G`` of the kernel weights at twice the tone frequency over its ``L``
+samples. ``X - K conj(X)`` equals ``A (1 - |K|^2)`` and so has the phase of
+``A``. The model takes it before the CORDIC when it is built with
+``RFE_OPTIONS=-DFLW_RFE_IMAGE`` in a ``BUILD`` folder of its own. It forms
+``K`` in floating point, and the RTL does not hold the correction. In zone 0
+``G`` is zero, because every window holds whole periods of the image.
+
+Gain steps. In zone 0 without an offset the samples fall on the same phases
+of the tone in every window, so the rounding of the ADC and of the digital
+gain is not dithered and adds the same phase error to each window while the
+amplitude holds. The gain acquisition's step and the VGA's hand-back change
+the amplitude between windows 1 and 4 and windows 2, 5 and 3. In the sweep's
+worst sector (seed 55433, sector 4) the five phases are -58, -53, -50, -58 and
+-50 (``e_1`` to ``e_5``, 1/256 bit), and the refined error is 0.032%. A probe
+of the model that held the gain through the acquisition, not kept in the
+repository, cut the worst error of the 100 zone 0 sectors at 0% (gap 928,
+reset ``ACQ_SKIP``) from 0.032% to 0.011%, and the RMS from 0.013% to
+0.003%. On the check with ``ACQ_SKIP`` at 6 and the image taken off, it cut
+the worst error in zone 7 from 0.011% to 0.005%.
+
+Arithmetic. With the gain held, ``ACQ_SKIP`` at 6 and the image taken off, a
+least-squares line through the five window phases in floating point (a probe
+outside the repository) leaves 0.002% in zone 0 and 0.004% in zone 7 on the
+check. The fixed-point path (the CORDIC's 9 micro-rotations, its phase in
+1/256 bit and the floors of steps R1 to R3) raises those to 0.008% and
+0.005%.
+
+The table below gives the worst refined error for each combination, with
+the RMS error in parentheses.
+
+============== ======== ================= ================= ================= =================
+``ACQ_SKIP``   Image    Check, zone 0     Check, zone 7     Clean, zone 0     Clean, zone 7
+               taken
+               off
+============== ======== ================= ================= ================= =================
+4 (reset)      no       0.025 % (0.009)   0.026 % (0.012)   0.032 % (0.007)   0.028 % (0.012)
+4 (reset)      yes      0.025 % (0.009)   0.019 % (0.006)   0.032 % (0.007)   0.014 % (0.005)
+6              no       0.009 % (0.005)   0.013 % (0.006)   0.032 % (0.007)   0.017 % (0.005)
+6              yes      0.009 % (0.005)   0.011 % (0.005)   0.032 % (0.007)   0.014 % (0.004)
+============== ======== ================= ================= ================= =================
+
+No combination reaches 0.01% in both zones without noise. Both zones keep the
+gain steps and the fixed-point path. The image correction has therefore not
+been built in the RTL, and ``model_clean_refine`` stays a known issue. The
+table below gives the clean sweep's errors at 30 dB (``RFE_SLIP_SNR=30``).
+
+============== ======== ================= =================
+``ACQ_SKIP``   Image    Zone 0            Zone 7
+               taken
+               off
+============== ======== ================= =================
+4 (reset)      no       0.015 % (0.005)   0.035 % (0.013)
+4 (reset)      yes      0.015 % (0.005)   0.016 % (0.005)
+6              no       0.015 % (0.005)   0.021 % (0.005)
+6              yes      0.015 % (0.005)   0.013 % (0.004)
+============== ======== ================= =================
+
+At 4.87 dB the noise sets the refined error, and neither change moves the
+slips beyond a count of one. The table below gives ``make model-rfe-slip
+RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87`` (1,000 sectors a case) with
+``FLW_SLIP_WINDOWS=1`` for the worst error, built as above for the image.
+
+============== ======== ====== ======= ======= ============ ============
+``ACQ_SKIP``   Image    Zone   Offset  Slipped Refined      Refined
+               taken                           error (RMS)  error, worst
+               off
+============== ======== ====== ======= ======= ============ ============
+4 (reset)      no       0      +0.2 %  0       0.050 %      0.175 %
+4 (reset)      no       0      -0.2 %  0       0.050 %      0.172 %
+4 (reset)      no       7      +0.2 %  1       0.049 %      0.146 %
+4 (reset)      no       7      -0.2 %  0       0.046 %      0.147 %
+4 (reset)      yes      7      +0.2 %  1       0.046 %      0.145 %
+4 (reset)      yes      7      -0.2 %  0       0.045 %      0.151 %
+6              no       0      +0.2 %  0       0.050 %      0.161 %
+6              no       0      -0.2 %  1       0.050 %      0.160 %
+6              no       7      +0.2 %  1       0.045 %      0.146 %
+6              no       7      -0.2 %  1       0.045 %      0.146 %
+6              yes      7      +0.2 %  1       0.046 %      0.140 %
+6              yes      7      -0.2 %  1       0.045 %      0.141 %
+============== ======== ====== ======= ======= ============ ============
+
+In zone 0 the image correction changes nothing, so its rows are left out.
+Every slip was flagged. Each slip of zone 7 at +0.2% lost the data start, and
+section 8.6 describes the one with the reset values. The other slips with
+``ACQ_SKIP`` of 6 came within the first 2,000 data bits, and they were not
+examined.

@@ -509,7 +509,7 @@ static int clean_refine(double samples_per_bit, double offset, double place, dou
 
 /* Without noise the refined frequency error should stay below 0.01% for every
  * placement of the preamble that the interface allows. Both zone extremes
- * miss it (Timing recovery, section 8.6), so the check is a known issue,
+ * miss it (Timing recovery, sections 8.6 and 8.7), so the check is a known issue,
  * listed in dv/known_failures.txt, and a miss does not count as a failure.
  * A refinement that is never written does. */
 static void test_clean_refine(void)
