@@ -441,10 +441,11 @@ static int run_sector(double samples_per_bit, double offset, unsigned seed, sect
   return rows == 144 && ends == 1 && flags == 0 && row_errors < 400;
 }
 
-/* Frequency error of the loop word after the refinement, on a clean preamble
- * that starts place bits after the first sample of the word sampled in the
- * cycle after the gate is first seen, with that sample fraction of a sample
- * before it. Returns 1 when the refinement was written. */
+/* Frequency error of the loop word after the refinement, on a clean preamble.
+ * The first sample of the word sampled in the cycle after the gate is first
+ * seen lies place bits, less fraction of a sample, after the preamble start,
+ * so a negative place starts the preamble after that sample. Returns 1 when
+ * the refinement was written. */
 static int clean_refine(double samples_per_bit, double offset, double place, double fraction,
                         double *error)
 {
@@ -471,6 +472,7 @@ static int clean_refine(double samples_per_bit, double offset, double place, dou
 
   flw_rfe_default_cfg(&cfg);
   cfg.zone_freq = (uint32_t)lround(samples_per_bit * 4194304.0);
+  if (getenv("FLW_ITR_CFG") != NULL) cfg.itr_cfg = (uint32_t)strtoul(getenv("FLW_ITR_CFG"), NULL, 0);
   flw_rfe_reset(rfe, &cfg);
 
   for (long edge = 0; edge < first_word + 200 && !done; edge++) {
@@ -507,7 +509,7 @@ static int clean_refine(double samples_per_bit, double offset, double place, dou
 
 /* Without noise the refined frequency error should stay below 0.01% for every
  * placement of the preamble that the interface allows. Both zone extremes
- * miss it (Timing recovery, section 8.6), so the check is a known issue,
+ * miss it (Timing recovery, sections 8.6 and 8.7), so the check is a known issue,
  * listed in dv/known_failures.txt, and a miss does not count as a failure.
  * A refinement that is never written does. */
 static void test_clean_refine(void)
@@ -519,6 +521,7 @@ static void test_clean_refine(void)
 
   for (int z = 0; z < 2; z++) {
     double worst = 0.0;
+    double square = 0.0;
     int ran = 1;
     for (int o = 0; o < 3; o++) {
       for (int p = 0; p < 3; p++) {
@@ -526,11 +529,12 @@ static void test_clean_refine(void)
           double error = 1.0;
           ran &= clean_refine(zones[z], offsets[o], places[p], f / 4.0, &error);
           if (fabs(error) > worst) worst = fabs(error);
+          square += error * error;
         }
       }
     }
     snprintf(name, sizeof(name), "clean refined frequency error below 0.01%% at %.3f samples per bit,"
-             " worst %.4f%%", zones[z], 100.0 * worst);
+             " worst %.4f%%, RMS %.4f%%", zones[z], 100.0 * worst, 100.0 * sqrt(square / 36.0));
     if (!ran) {
       check(name, 0);
     } else if (worst >= 0.0001) {
