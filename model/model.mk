@@ -67,12 +67,14 @@ ERRATE_KDEC_VALUES   ?= 0 2 4 6 8 10 12 14
 ERRATE_KDEC_ARGS     ?= --path ideal --passes 3 --round-iters 10 --total-iters 30
 
 # Error-rate budget, stage by stage. Stages 1 to 6 run alone on
-# BUDGET_SECTORS a point, the later ones on BUDGET_LOOP_SECTORS.
-BUDGET_SECTORS      ?= 600
-BUDGET_LOOP_SECTORS ?= $(ERRATE_SECTORS)
-BUDGET_ZONES        ?= 0 7
-BUDGET_STAGES       ?= 1 2 3 4 5 6 7 8 9 10 11
-BUDGET_PHASE        ?= 0.37
+# BUDGET_SECTORS a point, stages 7 to 10 on BUDGET_LOOP_SECTORS and the
+# floating-point chain of stage 11 on BUDGET_CHAIN_SECTORS.
+BUDGET_SECTORS       ?= 600
+BUDGET_LOOP_SECTORS  ?= $(ERRATE_SECTORS)
+BUDGET_CHAIN_SECTORS ?= $(ERRATE_CHAIN_SECTORS)
+BUDGET_ZONES         ?= 0 7
+BUDGET_STAGES        ?= 1 2 3 4 5 6 7 8 9 10 11
+BUDGET_PHASE         ?= 0.37
 BUDGET_SNRS_1   ?= 2.65 2.7 2.72 2.75
 BUDGET_SNRS_2_0 ?= 2.65 2.7 2.72 2.75
 BUDGET_SNRS_2_7 ?= 3.2 3.35 3.4 3.44 3.47 3.52
@@ -471,7 +473,8 @@ budget_run = $(strip \
     $(call errate_calibrated,$(2))) \
   $(if $(filter 11,$(1)),$(MODEL_BUILD)/errate_chain --path frontend --zone $(2) $(ERRATE_CHAIN_ARGS) \
     $(call errate_calibrated,$(2))))
-budget_sectors = $(if $(filter 1 2 3 4 5 6,$(1)),$(BUDGET_SECTORS),$(BUDGET_LOOP_SECTORS))
+budget_sectors = $(if $(filter 1 2 3 4 5 6,$(1)),$(BUDGET_SECTORS),$(if \
+                   $(filter 11,$(1)),$(BUDGET_CHAIN_SECTORS),$(BUDGET_LOOP_SECTORS)))
 budget_points  = $(foreach snr,$(BUDGET_SNRS_$(1)$(if $(2),_$(2))), \
   "$(call budget_run,$(1),$(2)) --snr $(snr) --sectors $(call budget_sectors,$(1)) --seed $(ERRATE_SEED)")
 
