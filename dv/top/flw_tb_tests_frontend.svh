@@ -124,13 +124,18 @@ initial begin
     if ($value$plusargs("rfe_track_delay=%d", value)) flw_dpi_rfe_set(RFE_TRACK_DELAY, value);
     if ($value$plusargs("rfe_data_lag=%d", value)) flw_dpi_rfe_set(RFE_DATA_LAG, value);
   end
+  rfe_settings_reset();
+end
+
+// Zone settings as the register bank resets them
+function automatic void rfe_settings_reset();
   for (int z = 0; z < ZONES; z++) begin
     rfe_zone_freq[z] = 24'($rtoi(8.0 / (4.0 + 3.0 * z / 7.0) * 4194304.0 + 0.5));
     rfe_zone_ctle[z] = 4'h6;
     rfe_zone_taps[z] = 32'h06084004;
   end
   rfe_zone = '0;
-end
+endfunction
 
 function automatic void rfe_report(string message);
   if (rfe_reports++ < RFE_REPORTS) fail(message);
@@ -344,6 +349,10 @@ function automatic void rfe_edge(sample_req_t request);
 
   if (!tb.rst_n) begin
     flw_dpi_rfe_reset();
+    rfe_settings_reset();
+    flw_dpi_rfe_set(RFE_ZONE_FREQ, int'(rfe_zone_freq[rfe_zone]));
+    flw_dpi_rfe_set(RFE_CTLE, int'(rfe_zone_ctle[rfe_zone]));
+    flw_dpi_rfe_set(RFE_ITR_TAPS, int'(rfe_zone_taps[rfe_zone]));
     rfe_edges = 0;
     rfe_vga   = -1;
     rfe_ctle  = -1;
