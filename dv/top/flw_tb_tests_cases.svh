@@ -1063,6 +1063,10 @@ task automatic test_case_stats();
   start_track_read(sectors[0], media.read_offset);
   foreach (sectors[i]) read_sector(sectors[i], read_lba[i]);
   media.reading = 1'b0;
+
+  // The front end drains before the gate, because the decisions on noise
+  // over blank track are random and can match a mark within the threshold
+  wait_cycles(100);
   short_gates(1, 8'hE0);
   wait_delivered(announced.size());
   check_delivery_order();
