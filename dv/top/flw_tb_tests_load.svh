@@ -749,7 +749,7 @@ endtask
 task automatic test_llr_release();
   int           count = plusarg_int("sectors", 8);
   real          snr = plusarg_real("snr", OPERATING_SNR_DB);
-  real          hard_snr = plusarg_real("hard_snr", 4.0);
+  real          hard_snr = plusarg_real("hard_snr", 3.2);
   logic [31:0]  limits = {9'h0, 7'd60, 2'h0, 6'd60, 4'h0, 4'd1};
   logic [31:0]  value;
   int           order[$];

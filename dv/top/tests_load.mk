@@ -18,10 +18,10 @@ top_servo_ARGS  := +test=top_servo
 top_load_ARGS   := +test=top_load +sectors=20
 # The burst must keep the decoder busy. Since the timing loop stopped slipping
 # at 8 dB, sectors there decode in a few iterations, so the burst is read at 4 dB
-top_forced_ARGS := +test=top_forced +hard_snr=4
+top_forced_ARGS := +test=top_forced +hard_snr=3.2
 # The hard sectors must run to their limits and need their arrays after
 # decoder rounds. At 5 dB they now decode, so they are read at 4 dB
-top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=4 +hard=5
+top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=3.2 +hard=5
 # A hard sector at its limits ahead of easy sectors at the operating SNR
 top_llr_release_ARGS := +test=top_llr_release
 top_stall_ARGS  := +test=top_stall
