@@ -19,6 +19,9 @@ package flw_tb_plant_pkg;
   // zone 7 and the reset settings, fails one sector in a hundred. That point
   // is 4.37 dB (make errate ERRATE_SETTINGS=reset).
   localparam real OPERATING_SNR_DB = 4.87;
+  // CTLE code of each zone, zone 0 first, from the sweep of the plant
+  // description. Zones 1 to 6 have not been swept and keep the reset code.
+  localparam logic [3:0] ZONE_CTLE[8] = '{4'd10, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd3};
   // Noise of the earlier read-back runs, which took the SNR on the transition
   localparam real HIGH_SNR_DB = 17.8;
   localparam int NOISE_LOBES = 8;

@@ -11,6 +11,13 @@ task automatic set_read_channel(real snr_db, real offset);
   media.jitter_rms = 0.02;
   media.nlts = 0.05;
   media.read_offset = offset;
+
+  // CTLE field of ZONE_CTRL, zone by zone
+  for (int z = 0; z < 8; z++) begin
+    logic [31:0] zone_ctrl;
+    apb.read(12'h044 + 12'(8 * z), zone_ctrl);
+    apb.write(12'h044 + 12'(8 * z), {zone_ctrl[31:4], ZONE_CTLE[z]});
+  end
 endtask
 
 // Writes count good sectors at the zone and appends them to sectors
