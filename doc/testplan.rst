@@ -206,7 +206,8 @@ The table gives the stimulus and the expected outcome of each test.
 the operating SNR, 0.5 dB above the C model's 1e-2 point, which the plant
 section gives. The scheduling tests (``top_forced``, ``top_forced_finish``
 and ``top_stall``) run at 24 dB apart from their hard sectors. ``+snr=`` sets
-another SNR. ``top_load`` may fail one sector in a hundred, rounded up, so
+another SNR. Before every read the testbench writes each zone's CTLE code of
+the drive settings (plant description, Drive settings) into ``ZONE_CTRL``. ``top_load`` may fail one sector in a hundred, rounded up, so
 one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
 
 .. list-table:: Load and servo tests
@@ -252,7 +253,7 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        sectors, passes and iterations per sector and the occupancy of the
        decoder and the detector. ``make load-long`` runs 200 sectors.
    * - ``top_forced_finish``
-     - As ``top_forced``, with sectors 3 to 7 read at 4 dB, so that the hard
+     - As ``top_forced``, with sectors 3 to 7 read at 3.2 dB, so that the hard
        sectors are released by force after decoder rounds. With the reset
        rows no pass may be running at a release, which the Forced release
        section lets the status word show. A forced status-only packet must
@@ -265,7 +266,8 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        model of the detector and decoder.
    * - ``top_forced``
      - 14 back-to-back sectors at zone 7, of which sectors 3 to 6 are read
-       at 4 dB, where the decoder does not converge within its limits, so
+       at 3.2 dB, where at the zone's CTLE code the decoder does not converge
+       within its limits, so
        that newer sectors need their sample arrays. At least one sector
        must be released by force. Sectors ahead of the burst must be neither
        forced nor failed, and every other sector that is not forced must be
@@ -274,7 +276,7 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
    * - ``top_llr_release``
      - 8 back-to-back sectors at zone 7 with the limits ``passes`` 1,
        ``round_iters`` 60 and ``total_iters`` 60 and a sink with 20% stall
-       cycles. Sector 0 is read at 4 dB, where it does not converge, and the
+       cycles. Sector 0 is read at 3.2 dB, where it does not converge, and the
        others at the operating SNR. Sectors 1 and 2 wait for the decoder with
        their LLR arrays, and sector 3 waits for an LLR array when sector 5 is
        captured into the last free sample array. As the Forced release
@@ -421,7 +423,8 @@ delivered clean or corrected carries the written payload.
    * - ``top_case_stats``
      - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
        one read with a wrong LBA, a short write packet, a bank switch with the
-       gate low and a gate with no marks. The sector counters,
+       gate low and a gate with no marks, raised after the front end has
+       drained so that no noise reaches its search window. The sector counters,
        ``ITER_TOTAL``, ``LAST_ITERS`` and ``SERVO_STATUS`` match the delivered
        status words, ``LAST_MSE`` matches the squared error that a probe on
        ``flw_eq`` sums from the filter outputs and the data marks, and the
