@@ -507,7 +507,12 @@ shorter delay alone.
        timing-error path the zone 7 gap is 0.20 dB at the calibrated
        settings and 0.16 dB at the reset settings, and in zone 0 the
        floating-point chain crosses 0.36 dB above the fixed point, both
-       on slips.
+       on slips (256-tap sinc). With the 448-tap sinc the chain crosses at
+       3.67 dB in zone 7 and 3.52 dB in zone 0 (1,000 sectors a point,
+       intervals open), a gap of 0.20 dB in zone 7 and -0.32 dB in zone 0
+       to the fixed point's 3,000-sector line, and 0.21 and -0.10 dB to the
+       fixed point of the same run (``make errate-budget`` stages 10 and
+       11, plant description, Error-rate target).
    * - 25
      - A tap step along the prediction error times the noise sample. Under
        F = 64 y(t) + P1 y(t-1) + P2 y(t-2) the gradient is +e n, so that

@@ -348,12 +348,12 @@ build runs closed loop on its own instance of the plant with the same data,
 noise, phase and offset draws, so that its own VGA and CTLE codes reach its
 own samples.
 
-The drive settings, the floating-point build of the chain and the lines that
-compare the two builds below were measured on release 1.0's tracking loop,
-whose detector read the equalizer. The short timing-error path of the
-timing-recovery section came after them, and on it only the fixed-point build
-at the reset settings has been measured so far (zones 0 and 7, the
-short-path line of the table of the error-rate target).
+The drive settings were chosen on release 1.0's tracking loop, whose
+detector read the equalizer, and the first lines that compare the two builds
+below were measured on it. The short timing-error path of the
+timing-recovery section came after them, and both builds have since been
+measured on it at the reset and the calibrated settings (error-rate target
+and loss budget below).
 
 The slip runner takes the unwritten gap between sectors as ``RFE_SLIP_GAP``
 (928 bits by default, 64 for the testbench's spacing). The table below gives
@@ -481,19 +481,67 @@ table below gives the result with seed 1.
      - 298 (1)
 
 Zones 1 to 6 have not been swept, because the machine time went to the
-error-rate target. The testbench reads at the reset code of 6 in every zone.
-With the chosen codes written before every read, five top-level tests failed
-(``top_case_stats``, ``top_forced``, ``top_forced_finish``, ``top_llr_release``
-and ``top_frontend_reset``): the sectors that three of them make hard enough
-to be released by force decoded in time, a gate over no marks was delivered as
-truncated with SM1 missed rather than without sync, and the reset test's model
-kept the written code across the block's reset.
+error-rate target, and they keep the reset code of 6.
 The counts of neighbouring codes differ by a few sectors, which is within the
 spread of 300 sectors, so the sweep separates the poor codes from the good
 ones but does not rank the good ones. In zone 0 codes 0 to 2 give far more
 decoder iterations, and the load gives way. In zone 7 codes 8 to 12 and 15
 fail far more often than their neighbours. Their trained taps differ, and the
 sensitivity to the trained taps is described below.
+
+The testbench writes the chosen codes (``ZONE_CTLE`` of its plant package,
+code 10 in zone 0, code 3 in zone 7 and code 6 elsewhere) into the CTLE
+fields of ``ZONE_CTRL`` before every read, and keeps the reset equalizer and
+target. It therefore reads at the settings that ``ERRATE_SETTINGS=ctle`` gives
+the error-rate runner. When the codes were first written, five top-level
+tests failed. Each of them passed on the same bench with the writes left
+out, and each failure was traced to the check and sector given in the table
+below.
+
+.. list-table:: Top-level failures with the chosen CTLE codes written
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Cause
+     - Change
+   * - ``top_forced``, ``top_forced_finish``, ``top_llr_release``
+     - The hard sectors in zone 7 were read at 4 dB, where the decoder did
+       not converge at code 6. At code 3 they were corrected in one pass of
+       5 to 9 iterations, so no sector was released by force (``top_forced``
+       sectors 3 to 6, ``top_forced_finish`` sectors 3 to 7,
+       ``top_llr_release`` sector 0). At code 3 with the
+       reset equalizer the C model, one pass of 60 iterations on each sector
+       alone, failed 1 of 100 sectors at 3.7 dB and 200 of 200 at 3.2 dB,
+       against 65 of 100 at 4 dB at code 6 (runner by hand).
+     - The hard sectors are read at 3.2 dB.
+   * - ``top_frontend_reset``
+     - The front-end comparison kept its copy of the zone settings across
+       the block's reset and gave its model code 10 in zone 0, while the
+       register bank had returned to code 6, so the CTLE codes differed from
+       the first edge after the reset.
+     - The comparison returns its copy of the zone settings to the reset
+       values at reset and loads those of the selected zone into the model.
+   * - ``top_case_stats``
+     - The gate over no marks rose as soon as the last sector had been read,
+       so its search window held the last words of blank track in the front
+       end, whose decisions on noise are random. The window matched SM2
+       within the threshold, and the packet came with ``sm1_missed`` and
+       ``truncated`` in place of ``no_sync``, so ``IRQ.NO_SYNC`` stayed
+       clear. The codes only moved the draws, and a rebuilt bench at the same
+       codes gave ``no_sync`` on the same seed.
+     - The gate waits 100 cycles, so that the front end holds only the
+       plant's zero input and no mark can be matched.
+
+With the codes written and these changes, ``top_forced``, ``top_forced_finish``
+(seeds 1 and 2), ``top_llr_release``, ``top_case_stats`` and
+``top_frontend_reset`` (seeds 1 and 2) pass on their listed seeds, and so
+does ``top_readback_operating`` on seeds 1 to 3 at 4.87 dB, whose 12 sectors
+read with the written LBA were all corrected (zones 5, 1 and 7). The hard
+sectors of ``top_forced`` failed in one pass of 10 iterations (sector 6 in
+three passes) and were released by force, and the hard sector of
+``top_llr_release`` was released after 45 iterations of its round. The five
+tests were run with ``make test-NAME``.
 
 The equalizer and target are trained from their reset values with
 ``CTRL.LMS_EN`` set, over 6 sectors at the reset steps (``TAP_STEP`` 2,
@@ -530,7 +578,8 @@ register units (Q1.6 taps, Q2.5 target).
 
 The sets above were trained on release 1.0's tracking loop. On the short
 timing-error path the training lines of ``make errate`` give the sets below,
-at the same codes and from the same training sectors. The CTLE sweep has not
+at the same codes and from the same training sectors, and the run of ``make
+errate-budget`` in the loss budget below trained the same sets. The CTLE sweep has not
 been run again on the short path, so the codes are still those chosen on
 release 1.0's loop.
 
@@ -785,8 +834,51 @@ ahead of the interpolated point, so the window was lengthened behind it to
 320 samples, 448 taps in all, at a beta of 0.5. That sinc loses 0.0089 dB in
 zone 7 and 0.0001 dB in zone 0, and the test now checks both zones. The
 oldest sample that it reads lies 58 edges back, within the 64 edges of
-history. The error-rate points of the floating-point chain in this section
-have not been measured again with it.
+history. The floating-point points above were measured before the sinc was
+widened.
+
+The floating-point chain was measured again with the sinc of 448 taps at the
+calibrated settings, 1,000 sectors a point, as stage 11 of the run of ``make
+errate-budget`` in the loss budget below. Its runner lines are those of the
+chain in ``make errate ERRATE_CHAIN_SECTORS=1000`` at
+``ERRATE_CHAIN_SNRS_0="3.3 3.9"`` and ``ERRATE_CHAIN_SNRS_7="3.62 3.7"``, and
+the gap step of ``make errate`` (``model/py/errate_gap.py`` with
+``--fixed`` and ``--float``) was run on that run's lines. The table below
+gives the crossings beside the fixed point of the same run (stage 10, 600
+sectors a point at 3.0 and 3.5 dB in zone 0 and at 3.82 and 3.9 dB in zone 7,
+with the stage's runner line at 4.0 dB added after the run) and beside the
+fixed-point line of 3,000 sectors a point above.
+
+.. list-table:: Floating-point chain with the 448-tap sinc, calibrated settings
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and points
+     - Zone 0
+     - Zone 7
+   * - Floating-point chain, 448-tap sinc, 1,000 sectors
+     - 3.52 dB, interval open
+     - 3.67 dB, interval open
+   * - Failed sectors, slipped in parentheses
+     - 15 (15) at 3.3 dB, 5 (5) at 3.9 dB
+     - 53 (3) at 3.62 dB, 4 (1) at 3.7 dB
+   * - Fixed point of the same run, 600 sectors
+     - 3.42 dB, interval open
+     - 3.88 dB, interval open
+   * - Gap within the run
+     - -0.10 dB, interval open
+     - 0.21 dB, interval open
+   * - Gap to the fixed-point line of 3,000 sectors (3.20 and 3.87 dB)
+     - -0.32 dB, interval open
+     - 0.20 dB, interval open
+
+The wider sinc leaves the chain where the 256-tap sinc put it. In zone 7 its
+points failed 53 and 4 sectors against 53 and 3, and the crossing stays at
+3.67 dB, although the interval of the crossing no longer closes because the
+upper bound of 4 in 1,000 is 1.02%. In zone 0 the chain again crosses above
+the fixed point, and every one of its failures there had slipped. Zone 7
+meets the 0.3 dB of the requirements by its point, and neither gap has a
+closed interval.
 
 On the short path, at the reset settings, the zone 7 points failed 212 and 3 sectors of 3,000 at 4.30 and
 4.45 dB, of which 5 and 3 had slipped (``slip_failures`` of the runner's line).
@@ -866,9 +958,12 @@ ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2 4.3
 floor of two or three slipped sectors in 3,000 stays over 0.6 dB.
 
 The operating SNR is 4.87 dB, 0.5 dB above the fixed-point zone 7 point of
-the short timing-error path at the reset settings, which are the settings
-that the testbench reads at. The testbench names it ``OPERATING_SNR_DB``, and
-the top-level read-back and load tests run there (test plan).
+the short timing-error path at the reset settings. The testbench names it
+``OPERATING_SNR_DB``, and the top-level read-back and load tests run there
+(test plan). The testbench now reads at the chosen CTLE codes with the reset
+equalizer (drive settings below), whose zone 7 point lies below 3.9 dB and was
+not measured, so at its own settings it reads more than 0.97 dB above the
+point rather than 0.5 dB.
 
 The testbench's back-to-back reads slip more often than the C model's runs.
 The table below compares the plants of the error-rate runner (``make
@@ -1116,14 +1211,10 @@ recovery set their failure rate, and it falls only by about half from 3.7 to
      - 0.00 / -0.02
      - 1.41 / 2.50
 
-The budget was measured on the previous timing recovery, before stages 9 to 11
-were added, and ``make errate-budget`` has not been run again on the present
-one, because the machine time went to the error-rate target. On the present
-timing recovery stage 8 is the reset fixed-point line of the error-rate table
-above (3.69 and 4.56 dB), and stages 10 and 11 are its calibrated lines, which
-the budget runs at 3,000 sectors a point for both builds. Stage 9 has not been
-measured on the present timing recovery. Stages 1 to 4 do not depend on timing
-recovery. On the previous timing recovery, timing recovery took 1.19 dB of the
+The budget above was measured on the previous timing recovery, before stages
+9 to 11 were added. Its run on the short timing-error path is given below.
+Stages 1 to 4 do not depend on timing recovery. On the previous timing
+recovery, timing recovery took 1.19 dB of the
 1.41 dB gap in zone 0 and 1.05 dB of the 2.50 dB gap in zone 7, and nearly
 every sector that stage 7 fails has slipped (``slip_failures`` of the runner's
 line). In zone 0 stages 7 and 8 fail the same number of sectors at 4.0 and 4.3
@@ -1138,60 +1229,154 @@ against 46 with code 6. The Farrow interpolator (the previous, eight-tap cubic
 one), the front-end loops, the equalizer's rounding and the fixed-point
 detector and decoder cost 0.10 dB or less each.
 
-On the short timing-error path ``make errate-budget`` has not been run in
-full, because its 11 stages in two zones did not fit the machine time. Every
-stage runs. The runner line of each stage and zone that the target gives was
-run at 30 dB on 2 sectors without a failure. The table below gives the stages
-that have been measured on the short path, each from the target named in its
-row, and its gaps are taken from stage 1. Stages 1 to 4 do not depend on
-timing recovery and keep their values above. Stages 5 and 6 were measured
-with the previous eight-tap cubic interpolator and have not been measured
-with the present Farrow interpolator. Stage 7 was not measured on the short
-path, and stage 8 in zone 0 was not part of these runs. Stage 9 holds the
-interpolator at the known timing, so timing recovery does not act on it.
+On the short timing-error path ``make errate-budget`` was run with all 11
+stages at seed 1 and ``ERRATE_JOBS=3``, with 600 sectors a point for stages 1
+to 10 (``BUDGET_SECTORS`` and ``BUDGET_LOOP_SECTORS``) and 1,000 for stage 11
+(``BUDGET_CHAIN_SECTORS``). Its points were chosen near each stage's crossing
+from the figures above and from runs of the stages' runner lines by hand at
+300 sectors a point. The run was made in two parts to fit the machine time.
+The first ran stage 1 and stages 2 to 4 of zone 0 at four points each and was
+stopped there. The second ran stages 5 to 11 of both zones at two points
+each. Stages 2 to 4 of zone 7 and six more points of zone 7, meant to give a
+crossing or close its interval, were run afterwards as the runner lines that the target gives
+for them, and the target's gap step was run on the joined lines. The table
+below gives the crossings with their 95% intervals, the step from the stage
+above and the gap to stage 1, zone 0 first.
 
 .. list-table:: Loss budget on the short timing-error path, sector failure rate of 1e-2
    :header-rows: 1
-   :widths: 34 14 14 14 24
+   :widths: 32 20 20 14 14
 
    * - Stage
      - Zone 0
      - Zone 7
+     - Step
      - Gap to stage 1
-     - Measured by
    * - 1 Floating point at the bit centres
-     - 2.70 dB
-     - 2.70 dB
+     - 2.70 dB, 2.68 to 2.72 dB
+     - 2.70 dB, 2.68 to 2.72 dB
      -
-     - ``make errate-budget``, above
+     -
+   * - 2 Read head at the ADC instants
+     - 2.69 dB, 2.68 to 2.74 dB
+     - 3.42 dB, 3.41 to 3.46 dB
+     - -0.01 / +0.72
+     - -0.01 / 0.72
+   * - 3 CTLE and 6-bit ADC
+     - 2.73 dB, 2.72 to 2.78 dB
+     - 3.99 dB, interval open
+     - +0.04 / +0.58
+     - 0.03 / 1.29
+   * - 4 Offset, baseline and gain loops
+     - 2.83 dB, 2.81 to 2.88 dB
+     - 4.10 dB, interval open
+     - +0.10 / +0.10
+     - 0.13 / 1.40
+   * - 5 Farrow interpolator
+     - 2.86 dB, 2.84 to 2.90 dB
+     - 4.08 dB, 4.05 to 4.14 dB
+     - +0.03 / -0.02
+     - 0.16 / 1.38
+   * - 6 Equalizer rounding and sync marks
+     - 2.90 dB, 2.88 to 2.94 dB
+     - 4.12 dB, 4.10 to 4.17 dB
+     - +0.04 / +0.05
+     - 0.20 / 1.42
+   * - 7 Acquisition and tracking
+     - 3.26 dB, interval open
+     - 4.22 dB, interval open
+     - +0.36 / +0.09
+     - 0.56 / 1.52
    * - 8 Fixed-point detector and decoder, back to back
-     - not measured
-     - 4.37 dB
-     - none / 1.67
-     - ``make errate ERRATE_SETTINGS=reset``
+     - 3.21 dB, interval open
+     - 4.38 dB, 4.35 to 4.45 dB
+     - -0.06 / +0.16
+     - 0.51 / 1.68
    * - 9 Stage 8 at the known timing
-     - 2.93 dB (interval open)
-     - 4.28 dB
-     - 0.23 / 1.58
-     - ``make errate-known ERRATE_SECTORS=1000``
+     - 2.94 dB, interval open
+     - 4.31 dB, 4.29 to 4.33 dB
+     - -0.27 / -0.07
+     - 0.24 / 1.61
    * - 10 Stage 8 at the calibrated settings
-     - 3.20 dB, interval open
-     - 3.87 dB, 3.86 to 3.89 dB
-     - 0.50 / 1.17
-     - ``make errate ERRATE_CHAIN_SECTORS=1000``
+     - 3.42 dB, interval open
+     - 3.88 dB, interval open
+     - +0.48 / -0.43
+     - 0.72 / 1.18
    * - 11 Floating-point build of the chain at the calibrated settings
-     - 3.56 dB, interval open
-     - 3.67 dB, 3.65 to 3.69 dB
-     - 0.86 / 0.97
-     - ``make errate ERRATE_CHAIN_SECTORS=1000``
+     - 3.52 dB, interval open
+     - 3.67 dB, interval open
+     - +0.10 / -0.21
+     - 0.82 / 0.97
 
-Between the two builds at the calibrated settings, from stage 11 to stage 10,
-the fixed point loses 0.20 dB in zone 7, and its failures there are sectors
-released by force under the back-to-back load of stage 8. In zone 0 the fixed point crosses 0.36 dB below the floating-point
-chain, both crossings are set by slips, and both intervals are open. No gap
-on the short path exceeds the 0.3 dB of the requirements. In zone 7 the
-known timing of stage 9 lies 0.09 dB below stage 8, which is what the short
-path's acquisition and tracking cost at the reset settings.
+The points of each stage are given in the table below, with the failed
+sectors of each point and, for stages 7 to 11, the slipped ones in
+parentheses. Points marked with an asterisk were run after the target.
+
+.. list-table:: Failed sectors of the budget run on the short path
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Stage
+     - Zone 0
+     - Zone 7
+   * - 1
+     - 39, 6, 1 and 0 of 600 at 2.65, 2.70, 2.72 and 2.75 dB
+     - as zone 0
+   * - 2
+     - 37, 15, 4 and 1 at 2.64, 2.67, 2.70 and 2.74 dB
+     - 14* and 1* at 3.40 and 3.46 dB
+   * - 3
+     - 28, 5, 4 and 0 at 2.70, 2.73, 2.76 and 2.79 dB
+     - 8* and 3* at 3.98 and 4.03 dB
+   * - 4
+     - 26, 10, 4 and 1 at 2.78, 2.81, 2.84 and 2.88 dB
+     - 9* and 3* at 4.08 and 4.13 dB
+   * - 5
+     - 12 and 1 at 2.84 and 2.90 dB
+     - 53*, 7 and 1 at 4.00, 4.07 and 4.14 dB
+   * - 6
+     - 21 and 1 at 2.87 and 2.94 dB
+     - 26, 3 and 0* at 4.07, 4.15 and 4.20 dB
+   * - 7
+     - 15 (7) and 3 (3) at 2.95 and 3.5 dB
+     - 14 (2), 2 (1) and 2* (1) at 4.15, 4.30 and 4.45 dB
+   * - 8
+     - 9 (8) and 5 (5) at 3.0 and 3.3 dB
+     - 38 (1) and 1 (1) at 4.30 and 4.45 dB
+   * - 9
+     - 116 (0) and 4 (0) at 2.85 and 2.95 dB
+     - 75 (0), 21* (0), 5* (0) and 0 at 4.22, 4.28, 4.31 and 4.34 dB
+   * - 10
+     - 15 (9) and 5 (5) at 3.0 and 3.5 dB
+     - 35 (2), 3 (2) and 2* (2) at 3.82, 3.90 and 4.00 dB
+   * - 11
+     - 15 (15) and 5 (5) of 1,000 at 3.3 and 3.9 dB
+     - 53 (3) and 4 (1) of 1,000 at 3.62 and 3.70 dB
+
+Stages 1 to 4 keep the values of the earlier run within 0.01 dB, as they
+should, since they do not depend on timing recovery. The present Farrow
+interpolator costs 0.03 dB in zone 0 (stage 5), and in zone 7 stage 5 lies
+0.02 dB below stage 4, within the spread of 600 sectors. Of stages 1 to 6
+only stages 3 and 4 of zone 7 have open intervals, because neither of their
+lower points failed enough sectors. Acquisition and tracking on
+the short path (stage 7) cost 0.36 dB in zone 0 and 0.09 dB in zone 7, against
+1.19 and 1.05 dB for the previous timing recovery, and in zone 0 the cost is
+slips: 10 of its 18 failed sectors had slipped, and at 3.5 dB all 3. In zone 7
+the fixed point back to back (stage 8) loses 0.16 dB against the
+floating-point detector and decoder of stage 7, and all 38 sectors that it
+failed at 4.30 dB were released by force, so the load and not the word
+lengths sets that step. The known timing of stage 9 lies 0.07 dB below
+stage 8 in zone 7 and 0.27 dB below it in zone 0. No failed sector of stage 9
+had slipped, and its points released 117 and 3 sectors by force in zone 0 and
+every failed sector in zone 7. The calibrated settings
+(stage 10) gain 0.50 dB in zone 7, and in zone 0 the crossing of stage 10
+rests on two points across the slip floor, so its 3.42 dB against the 3.20 dB
+of the 3,000-sector line above says little. Stage 11 minus stage 10 is the gap
+of the error-rate target, -0.10 dB in zone 0 and 0.21 dB in zone 7 on this
+run (error-rate target above). The intervals of stages 7 to 11 stay open
+except for stages 8 and 9 in zone 7: at 600 sectors a point a crossing
+closes only if a point above it fails at most one sector, which the slips of
+zone 0 and the forced releases near the calibrated points do not allow.
 
 
 Timing
