@@ -16,11 +16,11 @@ $(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_C = $$(top_bench_C)))
 
 top_servo_ARGS  := +test=top_servo
 top_load_ARGS   := +test=top_load +sectors=20
-# The burst must keep the decoder busy. Since the timing loop stopped slipping
-# at 8 dB, sectors there decode in a few iterations, so the burst is read at 4 dB
+# The burst must keep the decoder busy. At zone 7's swept CTLE code sectors at
+# 4 dB decode in one pass, so the burst is read at 3.2 dB
 top_forced_ARGS := +test=top_forced +hard_snr=3.2
 # The hard sectors must run to their limits and need their arrays after
-# decoder rounds. At 5 dB they now decode, so they are read at 4 dB
+# decoder rounds. At 4 dB they now decode, so they are read at 3.2 dB
 top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=3.2 +hard=5
 # A hard sector at its limits ahead of easy sectors at the operating SNR
 top_llr_release_ARGS := +test=top_llr_release
