@@ -540,8 +540,14 @@ does ``top_readback_operating`` on seeds 1 to 3 at 4.87 dB, whose 12 sectors
 read with the written LBA were all corrected (zones 5, 1 and 7). The hard
 sectors of ``top_forced`` failed in one pass of 10 iterations (sector 6 in
 three passes) and were released by force, and the hard sector of
-``top_llr_release`` was released after 45 iterations of its round. The five
-tests were run with ``make test-NAME``.
+``top_llr_release`` was released after 45 iterations of its round. Every
+other top-level test that reads was then run on its listed seeds with ``make
+test-NAME`` (76 runs). All passed but the known failure ``top_train_boundary``,
+which failed on seeds 1 and 2 as listed, its first sector of the third pair
+ending with ``no_sync``. ``top_load`` corrected its 20 sectors in 3.30
+iterations a sector on average. The write-path tests and the long runs
+(``make load-long``, ``make sweep-long``, ``make train-load-long``) were not
+run with the codes written.
 
 The equalizer and target are trained from their reset values with
 ``CTRL.LMS_EN`` set, over 6 sectors at the reset steps (``TAP_STEP`` 2,
