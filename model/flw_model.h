@@ -246,6 +246,9 @@ double flw_media_position(const flw_media_t *media);
 double flw_media_step(const flw_media_t *media);
 /* Eight ADC samples at the VGA and CTLE codes of the cycle */
 void flw_media_adc(flw_media_t *media, int vga, int ctle, int adc[FLW_LANES]);
+/* Noise of each bit period drawn from the key and its track position, so that
+ * a read started elsewhere meets the same noise, and not from the media's draws */
+void flw_media_tie_noise(flw_media_t *media, uint64_t key);
 /* Analog gain and CTLE memory as at the start of a read, the head left in place */
 void flw_media_restart_analog(flw_media_t *media);
 

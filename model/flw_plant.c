@@ -252,6 +252,8 @@ struct flw_media {
   double step;
   long noise_next;  /* first bit period without a drawn noise value */
   double noise[NOISE_RING];
+  int noise_tied;
+  uint64_t noise_key;
   /* analog front end */
   double gain_db;
   double previous;
@@ -319,6 +321,12 @@ void flw_media_start_read(flw_media_t *media, double position, double samples_pe
   media->previous = 0.0;
 }
 
+void flw_media_tie_noise(flw_media_t *media, uint64_t key)
+{
+  media->noise_tied = 1;
+  media->noise_key = key;
+}
+
 void flw_media_restart_analog(flw_media_t *media)
 {
   media->gain_db = -12.0;
@@ -363,7 +371,15 @@ static double media_noise(flw_media_t *media, double t)
   double sum = 0.0;
 
   while (media->noise_next <= center + NOISE_LOBES) {
-    media->noise[media->noise_next & (NOISE_RING - 1)] = media->sigma * flw_rng_gauss(&media->rng);
+    double value;
+    if (media->noise_tied) {
+      flw_rng_t cell;
+      flw_rng_seed(&cell, media->noise_key + 0xD1B54A32D192ED03ULL * (uint64_t)media->noise_next);
+      value = flw_rng_gauss(&cell);
+    } else {
+      value = flw_rng_gauss(&media->rng);
+    }
+    media->noise[media->noise_next & (NOISE_RING - 1)] = media->sigma * value;
     media->noise_next++;
   }
   for (long j = center - NOISE_LOBES + 1; j <= center + NOISE_LOBES; j++) {
