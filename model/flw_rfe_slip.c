@@ -42,6 +42,9 @@ typedef struct {
   long misplaced;
   long first_sectors;
   long first_slipped;
+  long reference_slipped;
+  long only_moved;
+  long only_reference;
 } tally_t;
 
 static long bit_of(long index)
@@ -293,6 +296,88 @@ static int force_sector = -1;
 static int force_all;
 static double force_error;
 
+/* ============================================================================
+ * Stage results held from a reference placement
+ * ========================================================================== */
+
+/* A replay can read each track first with the first sector's read started at
+ * a reference lead-in, keep the results of chosen acquisition stages, and
+ * write them over the same stages when the track is read again at the lead-in
+ * under test. The noise is tied to the track for both reads, so that only the
+ * placement on the word grid moves. Phases are held as the distance of the
+ * next output from the lock point on the track. */
+enum { HOLD_GAIN = 1, HOLD_OFFSET = 2, HOLD_LOAD_FREQ = 4, HOLD_LOAD_PHASE = 8,
+       HOLD_REFINE_FREQ = 16, HOLD_REFINE_PHASE = 32 };
+
+typedef struct {
+  flw_wide_t off;
+  flw_value_t expo;
+  int pending;
+  int64_t load_w;
+  double load_phase;
+  int64_t refine_w;
+  double refine_phase;
+  int slipped;
+} stage_t;
+
+static int hold_stages;
+static int hold_requested;
+static double hold_lead = 500.0;
+static int tied_noise;
+static int capturing;
+static stage_t stage_ref[SECTORS];
+static stage_t stage_now[SECTORS];
+
+static const struct {
+  const char *name;
+  int bits;
+} HOLD_NAMES[] = {{"gain", HOLD_GAIN},
+                  {"offset", HOLD_OFFSET},
+                  {"load.freq", HOLD_LOAD_FREQ},
+                  {"load.phase", HOLD_LOAD_PHASE},
+                  {"load", HOLD_LOAD_FREQ | HOLD_LOAD_PHASE},
+                  {"refine.freq", HOLD_REFINE_FREQ},
+                  {"refine.phase", HOLD_REFINE_PHASE},
+                  {"refine", HOLD_REFINE_FREQ | HOLD_REFINE_PHASE},
+                  {"timing", HOLD_LOAD_FREQ | HOLD_LOAD_PHASE | HOLD_REFINE_FREQ | HOLD_REFINE_PHASE},
+                  {"none", 0}};
+
+static void choose_stages(const char *text)
+{
+  char *list = strdup(text);
+  for (char *token = strtok(list, " ,"); token != NULL; token = strtok(NULL, " ,")) {
+    int found = 0;
+    for (size_t i = 0; i < sizeof(HOLD_NAMES) / sizeof(HOLD_NAMES[0]); i++) {
+      if (strcmp(token, HOLD_NAMES[i].name) == 0) {
+        hold_stages |= HOLD_NAMES[i].bits;
+        found = 1;
+      }
+    }
+    if (!found) {
+      fprintf(stderr, "no stage is named %s\n", token);
+      exit(2);
+    }
+  }
+  free(list);
+}
+
+/* Distance of the next output from the lock point, in bits */
+static double next_output_phase(const flw_rfe_t *rfe, const flw_media_t *media)
+{
+  double position = word_at[(rfe->edge - FE_LAG) & (EDGE_RING - 1)]
+                    + (double)(rfe->itr.p + rfe->itr.table[0]) / 4194304.0 * flw_media_step(media)
+                    - LOCK_POINT;
+  return position - floor(position + 0.5);
+}
+
+/* Moves the accumulator so that the next output lies at the held phase */
+static void hold_phase(flw_rfe_t *rfe, const flw_media_t *media, double held)
+{
+  double shift = held - next_output_phase(rfe, media);
+  shift -= floor(shift + 0.5);
+  rfe->itr.p += llround(shift / flw_media_step(media) * 4194304.0);
+}
+
 static void run_track(int zone, double offset, double snr_db, int track, uint64_t seed,
                       int verbose, FILE *draws, tally_t *tally)
 {
@@ -323,6 +408,10 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   long idle_edges = 0;
   int reset_next = 1;
   double lead[SECTORS] = {0};
+  double read_lead = capturing ? hold_lead : lead_in;
+  int gain_window = 0;
+  int load_wait = -1;
+  int refine_wait = -1;
 
   if (media == NULL || rfe == NULL) {
     fprintf(stderr, "out of memory\n");
@@ -341,9 +430,11 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
   if (getenv("FLW_ITR_CFG") != NULL) cfg.itr_cfg = (uint32_t)strtoul(getenv("FLW_ITR_CFG"), NULL, 0);
   if (getenv("FLW_ITR_TAPS") != NULL) cfg.itr_taps = (uint32_t)strtoul(getenv("FLW_ITR_TAPS"), NULL, 0);
   flw_rfe_reset(rfe, &cfg);
+  gain_window = 4 << field(cfg.fe_cfg, 16, 2);
   true_w = cfg.zone_freq / (1.0 + offset);
-  flw_media_start_read(media, start[0] - lead_in, samples_per_bit, offset);
-  phase_start = (flw_media_position(media) - (start[0] - lead_in)) / flw_media_step(media);
+  if (tied_noise) flw_media_tie_noise(media, seed * 0x9E3779B97F4A7C15ULL);
+  flw_media_start_read(media, start[0] - read_lead, samples_per_bit, offset);
+  phase_start = (flw_media_position(media) - (start[0] - read_lead)) / flw_media_step(media);
   gate_on = gate_point(media, start[0], flw_media_uniform(media));
 
   while (drain < 4000) {
@@ -396,7 +487,23 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
     {
       int step1 = rfe->itr.step1_edge == flw_rfe_edges(rfe);
       int error_before = rfe->itr.error;
+      int gain_load = rfe->fe.phase == gain_window + 2;
+      int gain_entry = rfe->fe.phase == 0;
       flw_rfe_edge(rfe, adc, gate, 1 + sector, 0, 0, 0);
+
+      /* Held stage results, or those of the reference read */
+      if (sector < SECTORS && gain_entry && rfe->fe.phase == 1) {
+        if (!capturing && (hold_stages & HOLD_OFFSET)) rfe->fe.off = stage_ref[sector].off;
+        stage_now[sector].off = rfe->fe.off;
+      }
+      if (sector < SECTORS && gain_load && rfe->fe.phase == 0) {
+        if (!capturing && (hold_stages & HOLD_GAIN)) {
+          rfe->fe.expo = stage_ref[sector].expo;
+          rfe->fe.pending = stage_ref[sector].pending;
+        }
+        stage_now[sector].expo = rfe->fe.expo;
+        stage_now[sector].pending = rfe->fe.pending;
+      }
       if (rfe->itr.error && !error_before) {
         if (sector < SECTORS) {
           raised[sector] = 1;
@@ -416,14 +523,37 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       }
     }
 
+    /* A write reaches the accumulator's table one edge after the loop's */
+    if (load_wait == 0 && sector < SECTORS) {
+      if (!capturing && (hold_stages & HOLD_LOAD_PHASE)) hold_phase(rfe, media, stage_ref[sector].load_phase);
+      stage_now[sector].load_phase = next_output_phase(rfe, media);
+    }
+    if (refine_wait == 0 && sector < SECTORS) {
+      if (!capturing && (hold_stages & HOLD_REFINE_PHASE))
+        hold_phase(rfe, media, stage_ref[sector].refine_phase);
+      stage_now[sector].refine_phase = next_output_phase(rfe, media);
+    }
+    load_wait--;
+    refine_wait--;
+
     if (flw_rfe_acq_done(rfe) && !acq_before) {
+      if (sector < SECTORS) {
+        if (!capturing && (hold_stages & HOLD_LOAD_FREQ)) rfe->itr.w = stage_ref[sector].load_w;
+        stage_now[sector].load_w = rfe->itr.w;
+      }
       load_w = rfe->itr.w;
       load_index = placed + EQ_LAG;
+      load_wait = 1;
     }
     acq_before = flw_rfe_acq_done(rfe);
     if (refine_before >= 0 && rfe->itr.refine_edge < 0) {
       if (force_sector == sector || force_all) rfe->itr.w = llround(true_w * (1.0 + force_error / 100.0));
+      if (sector < SECTORS) {
+        if (!capturing && (hold_stages & HOLD_REFINE_FREQ)) rfe->itr.w = stage_ref[sector].refine_w;
+        stage_now[sector].refine_w = rfe->itr.w;
+      }
       refine_w = rfe->itr.w;
+      refine_wait = 1;
     }
     refine_before = rfe->itr.refine_edge;
 
@@ -467,6 +597,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       }
       flag = (event.flags & FLW_EVF_CYCLE_SLIP) != 0;
       slipped = offset_first != 0 || offset_post != 0 || slip_at >= 0;
+      stage_now[event.tag - 1].slipped = slipped;
       for (long i = load_index + 8; i < load_index + 24; i++) phase += error_of(i) / 16.0;
 
       tally->flagged += flag;
@@ -511,6 +642,12 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
                (unsigned long long)seed, event.tag - 1, event.flags, offset_first, offset_post, slip_at,
                100.0 * (load_w / true_w - 1.0), 100.0 * (refine_w / true_w - 1.0), phase);
         printf("; preamble %+.2f bits after the entry", lead[event.tag - 1]);
+        if (hold_requested) {
+          const stage_t *now = &stage_now[event.tag - 1];
+          printf("; offset %ld, gain exponent %ld, VGA steps %d, load phase %+.4f bit,"
+                 " refined phase %+.4f bit", (long)now->off, (long)now->expo, now->pending,
+                 now->load_phase, now->refine_phase);
+        }
         if (event.tag - 1 < entered) {
           printf("; ");
           print_entry(&entry[event.tag - 1]);
@@ -558,6 +695,13 @@ int main(int argc, char **argv)
   reset_offset = getenv("FLW_SLIP_OFFSET") != NULL;
   if (getenv("FLW_SLIP_READ") != NULL) read_count = atoi(getenv("FLW_SLIP_READ"));
   if (getenv("FLW_SLIP_LEAD_IN") != NULL) lead_in = atof(getenv("FLW_SLIP_LEAD_IN"));
+  tied_noise = getenv("FLW_SLIP_TIED") != NULL;
+  if (getenv("FLW_SLIP_HOLD") != NULL) {
+    hold_requested = 1;
+    tied_noise = 1;
+    choose_stages(getenv("FLW_SLIP_HOLD"));
+    if (getenv("FLW_SLIP_HOLD_LEAD") != NULL) hold_lead = atof(getenv("FLW_SLIP_HOLD_LEAD"));
+  }
   if (read_count < 1 || read_count > SECTORS) {
     fprintf(stderr, "FLW_SLIP_READ takes 1 to %d sectors\n", SECTORS);
     return 2;
@@ -588,8 +732,29 @@ int main(int argc, char **argv)
     return 2;
   }
   for (int i = 0; i < tracks; i++) {
-    run_track(zone, offset, snr_db, first_seed + i,
-              (uint64_t)(first_seed + i) * 7919u + (uint64_t)zone, verbose, draws, &tally);
+    uint64_t seed = (uint64_t)(first_seed + i) * 7919u + (uint64_t)zone;
+    if (hold_requested) {
+      tally_t scratch = {0};
+      memset(stage_now, 0, sizeof(stage_now));
+      capturing = 1;
+      if (verbose > 1) printf("  reference read, %.3f bits ahead\n", hold_lead);
+      run_track(zone, offset, snr_db, first_seed + i, seed, verbose > 1 ? verbose : 0, NULL, &scratch);
+      memcpy(stage_ref, stage_now, sizeof(stage_ref));
+      capturing = 0;
+      if (verbose > 1) printf("  read, %.3f bits ahead\n", lead_in);
+    }
+    memset(stage_now, 0, sizeof(stage_now));
+    run_track(zone, offset, snr_db, first_seed + i, seed, verbose, draws, &tally);
+    if (hold_requested) {
+      for (int s = 0; s < read_count; s++) {
+        tally.reference_slipped += stage_ref[s].slipped;
+        tally.only_moved += stage_now[s].slipped && !stage_ref[s].slipped;
+        tally.only_reference += stage_ref[s].slipped && !stage_now[s].slipped;
+        if (verbose && stage_ref[s].slipped != stage_now[s].slipped)
+          printf("  track %d sector %d slipped only %.3f bits ahead\n", first_seed + i, s,
+                 stage_now[s].slipped ? lead_in : hold_lead);
+      }
+    }
   }
   if (draws != NULL) fclose(draws);
   measured = tally.sectors - tally.no_data;
@@ -617,6 +782,11 @@ int main(int argc, char **argv)
               - (tally.phase_sum / measured) * (tally.phase_sum / measured)),
          tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0,
          tally.timing_error, tracks * read_count, tally.timing_error_step1, tally.timing_error_late);
+
+  if (hold_requested)
+    printf("reference read %.3f bits ahead: %ld slipped; %ld slipped only in the read under test,"
+           " %ld only in the reference read\n",
+           hold_lead, tally.reference_slipped, tally.only_moved, tally.only_reference);
 
   /* A gate that misses the interface's placement fails the run */
   if (tally.misplaced != 0) {
