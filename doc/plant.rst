@@ -435,26 +435,170 @@ of the later sectors' 11 of 8,000 at the default gap.
 With the gate in place, 8,000 first sectors read alone (tracks 1 to 4,000 at
 each sign) had no slip in their data, and one (track 2,153 at -0.2%) was
 framed a bit early, against 10 slips in the data of the 16,000 later sectors
-at both gaps. What spares the first sector is where its preamble falls on the
-word grid. The 500 bits read ahead of it put its preamble 1.1 to 2.0 bits
-after the acquisition's first sample at +0.2%, and 3.0 to 4.0 bits before or
-after it at -0.2%. Of the 10 later sectors that slipped in their data, 8 had
-their preamble start 0.1 to 2.7 bits before that sample, where about two
-fifths of the later sectors lie. That band was read off the slips and then tested.
-Read with 497 bits ahead at +0.2% and 502 at -0.2%, which puts the first
-preamble 1.0 to 1.8 bits before the sample, 7 of 7,999 first sectors slipped
-in their data and 2 before it. With the refined frequency error forced to
-+0.15% and to -0.15% (1,000 first sectors a run at +0.2%), the first sectors
-placed in that band slipped 6 and 30 against 2 and 19 at the default
-placement, so the placement acts through more than the refined frequency
-error. The mean phase after the load differed by only 0.006 bit between the
-two placements (-0.018 against -0.024 bit). At the default placement with
-``ACQ_SKIP`` 7, which moves the acquisition windows as far along the preamble
-as that band does, no first sector of 3,000 at +0.2% slipped in its data, so
-the windows' place on the preamble alone does not carry it either. The part
-of the acquisition or gain acquisition that carries this dependence on the
-placement, which the interface allows anywhere within 4 bits, was not
-found.
+at both gaps. The 500 bits read ahead of a first sector put its preamble 1.1
+to 2.0 bits after the acquisition's first sample at +0.2%, and 3.0 to 4.0 bits
+before or after it at -0.2%. Of the 10 later sectors that slipped in their
+data, 8 had their preamble start 0.1 to 2.7 bits before that sample, where
+about two fifths of the later sectors lie. That band was read off the slips
+and then tested. Read with 497 bits ahead at +0.2% and 502 at -0.2%, which
+puts the first preamble 1.0 to 1.8 bits before the sample, 7 of 7,999 first
+sectors slipped in their data and 2 before it. With the refined frequency
+error forced to +0.15% and to -0.15% (1,000 first sectors a run at +0.2%),
+the first sectors placed in that band slipped 6 and 30 against 2 and 19 at
+the default placement. The mean phase after the load differed by only 0.006
+bit between the two placements (-0.018 against -0.024 bit), and at the
+default placement with ``ACQ_SKIP`` 7 no first sector of 3,000 at +0.2%
+slipped in its data.
+
+These comparisons did not read the same noise at the two placements. The
+plant draws one noise value per bit period in the order in which the head
+reaches it, so a read that starts 3 bits earlier gives every bit period of the
+track the value of its neighbour 3 bits on, and the two reads of a sector are
+as independent as two sectors. The slip runner can instead draw the noise of
+each bit period from the seed and its track position (``FLW_SLIP_TIED``), and
+it can read every track twice, at a reference lead-in of 500 bits and at the
+lead-in under test, and count the sectors that slip at only one of them
+(``FLW_SLIP_HOLD``). A lead-in shorter by four sample periods (496.493 bits at
++0.2%) or longer by two (501.7465 bits at -0.2%) moves the preamble by 3.507
+or 1.747 bits against the word grid and keeps every ADC sample at its track
+position, so the two reads then differ only in how the samples are grouped
+into words. The table below gives these same-draw runs of first sectors read
+alone at 4.87 dB in zone 7 (``FLW_SLIP_READ=1 FLW_SLIP_HOLD=none
+FLW_SLIP_LEAD_IN=...`` with the runner's zone, offset, SNR, track count and
+first track as arguments).
+
+.. list-table:: First sectors slipped with the same draws at two placements
+   :header-rows: 1
+   :widths: 10 14 14 14 12 12 12 12
+
+   * - Offset
+     - Refined error
+     - Lead-in (bits)
+     - Tracks
+     - Slipped
+     - Slipped at 500
+     - Only at the lead-in
+     - Only at 500
+   * - +0.2%
+     - as acquired
+     - 497
+     - 1 to 2,000
+     - 2
+     - 0
+     - 2
+     - 0
+   * - -0.2%
+     - as acquired
+     - 502
+     - 1 to 2,000
+     - 2
+     - 3
+     - 1
+     - 2
+   * - +0.2%
+     - as acquired
+     - 496.493
+     - 2,001 to 4,000
+     - 1, before the data
+     - 0
+     - 1
+     - 0
+   * - -0.2%
+     - as acquired
+     - 501.7465
+     - 2,001 to 4,000
+     - 0, and 1 without data
+     - 0
+     - 0
+     - 0
+   * - +0.2%
+     - -0.15% forced
+     - 497
+     - 1 to 1,000
+     - 25
+     - 26
+     - 13
+     - 14
+   * - +0.2%
+     - -0.15% forced
+     - 496.493
+     - 1 to 1,000
+     - 26
+     - 26
+     - 13
+     - 13
+   * - +0.2%
+     - +0.15% forced
+     - 496.493
+     - 1 to 1,000
+     - 2
+     - 1
+     - 1
+     - 0
+
+With the same draws neither placement slips more, at either offset sign or
+refined error. With the noise tied to the track, 3 of the 8,000 first
+sectors of tracks 1 to 4,000 slipped at the default lead-in and 5 in the band
+(one before its data). The first sector is therefore not spared by its
+placement, and the earlier contrast of 0 of 8,000 against 9 of 7,999 is one
+between independent draws of a few slips each.
+Track 953 at +0.2%, which slipped 315 data bits in when read 497 bits ahead
+with the noise drawn in read order (refined error -0.1159%), slipped at
+neither lead-in with the tied noise (-0.0175% and -0.0042%), so that slip
+came with its noise draw and not with its placement.
+
+The placement does decide which of the marginal sectors slip. With the
+refined error forced to -0.15% and the samples in place, 26 of the 39
+sectors that slipped at either placement slipped at only one. These 26 were
+read again with the results of chosen stages of the reference read written
+over those of the read under test (``FLW_SLIP_HOLD``, phases held as the
+distance of the next output from the lock point on the track), and the table
+below gives those that still slipped at only one placement.
+
+.. list-table:: Sectors of the 26 that slipped at one placement, with stages held
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Stages held from the reference read
+     - Slipped at one placement
+   * - none
+     - 26
+   * - gain exponent and VGA steps
+     - 24
+   * - offset loop at the entry
+     - 26
+   * - gain and offset
+     - 24
+   * - frequency and phase of the load
+     - 15
+   * - phase of the refinement (its frequency forced)
+     - 18
+   * - load and refinement
+     - 11
+   * - gain, offset, load and refinement
+     - 10
+
+Gain acquisition carries almost none of the dependence and timing
+acquisition carries most of it, and the tracking loop's first cycles, where
+the grid still sets the outputs of each cycle, carry the rest. The load and
+the refinement pass a move of the word grid on as an error of no fixed sign.
+Over the first sectors of tracks 1 to 400 at +0.2% and 4.87 dB, moving the
+grid by four samples changed the frequency at the load by 0.047% RMS, the
+refined frequency by 0.030% RMS, and the phase of the next output by 0.025
+bit RMS after the load and 0.029 bit RMS after the refinement. The means moved
+by at most 0.005% and 0.004 bit, and the gain exponent by 0.03 of its 0.93
+RMS change. At 30 dB (tracks 1 to 200) the refined frequency still changed by
+0.021% RMS, more than its own spread of 0.012% to 0.014% RMS at either
+placement, so this part of the refinement's error is set by the samples'
+grouping into words and not by the noise. In zone 0, at two samples a bit,
+the same move (497.996 bits ahead, tracks 1 to 150 at 30 dB) changed the
+refined frequency by only 0.004% RMS. That points at the acquisition
+windows, which take whole samples and whose edges fall between samples in
+zone 7, but the arithmetic step that makes the error was not isolated. The placement of the preamble
+within the 4 bits that the interface allows therefore needs no fix of its
+own. A fix belongs in the timing acquisition, where the refined frequency
+must not depend on the word grid, and its effect on the slips has not been
+measured.
 
 At the default gap carried state was ruled out by replays that return every
 field of the front-end model and the plant's analog gain to reset 500 bits
@@ -490,6 +634,15 @@ variables below.
      - bits read ahead of the first sector (500)
    * - ``FLW_SLIP_REFINED``
      - refined frequency error of one sector or of all, forced
+   * - ``FLW_SLIP_TIED``
+     - noise of each bit period drawn from the seed and its track position
+   * - ``FLW_SLIP_HOLD``
+     - each track read first at the reference lead-in, with the sectors that
+       slip at only one placement counted, and the named stages (``gain``,
+       ``offset``, ``load``, ``refine``, ``timing``, ``none``) of the
+       reference read held in the read under test, with the noise tied
+   * - ``FLW_SLIP_HOLD_LEAD``
+     - reference lead-in (500 bits)
    * - ``FLW_SLIP_CLEAR``, ``FLW_SLIP_VGA``, ``FLW_SLIP_OFFSET``
      - step sum and detector history cleared at the entry edge, VGA or
        offset loop set to reset at each later gate rise

@@ -952,10 +952,11 @@ Zone  Offset  SNR (dB) Slipped  Flag without  Frequency    Residual
 7     -0.2 %  4.87     0        2             0.046 %      0.028 bit
 ===== ======= ======== ======== ============= ============ ===========
 
-A sector read from the reset state is not spared by its state. The first
-sector of a track escaped because the 500 bits read ahead of it put its
-preamble where few sectors slip. Most slips in zone 7 fell where the preamble
-starts 0.1 to 2.7 bits before the acquisition's first sample, and first
-sectors placed there slipped as often as later ones (Plant models, Operating
-point). Which part of the acquisition makes the slips depend on that
-placement, which the interface allows anywhere within 4 bits, was not found.
+A sector read from the reset state is not spared by its state. Most slips in
+zone 7 fell where the preamble starts 0.1 to 2.7 bits before the
+acquisition's first sample, but read twice with the same noise and samples,
+first sectors placed there slipped no more often than at the placement that
+500 bits of lead-in give (Plant models, Operating point). A move of the word
+grid changes which of the marginal sectors slip, mostly through the load and
+the refinement, whose refined frequency moves with the grid by 0.021% RMS at
+30 dB and 0.030% RMS at 4.87 dB.
