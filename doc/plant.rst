@@ -593,12 +593,26 @@ placement, so this part of the refinement's error is set by the samples'
 grouping into words and not by the noise. In zone 0, at two samples a bit,
 the same move (497.996 bits ahead, tracks 1 to 150 at 30 dB) changed the
 refined frequency by only 0.004% RMS. That points at the acquisition
-windows, which take whole samples and whose edges fall between samples in
-zone 7, but the arithmetic step that makes the error was not isolated. The placement of the preamble
-within the 4 bits that the interface allows therefore needs no fix of its
-own. A fix belongs in the timing acquisition, where the refined frequency
-must not depend on the word grid, and its effect on the slips has not been
-measured.
+windows, which take whole samples. In zone 7 a sample spans 0.877 bit, so a
+window of 20 or 32 bits holds one sample more or less as its edges fall
+between samples. A probe of the model (``FLW_SLIP_EDGE_SHARE``) counts each
+sample in a window by the share of its sample period that lies in the window.
+With the probe, the move of the grid changed the refined frequency by 0.006%
+RMS at 30 dB (tracks 1 to 200, with a mean change of +0.005%), and the refined
+error at either placement fell from 0.015% and 0.016% RMS to 0.008% and
+0.009%. At 4.87 dB (tracks 1 to 400) the change fell from 0.030% to 0.022%
+RMS, and the refined error from 0.051% and 0.049% RMS to 0.048% and 0.047%,
+because there the noise makes most of it. With the probe 1 of those 400 first
+sectors slipped at the default lead-in and none in the band, against none at
+either without it, which is too few to show an effect on the slips.
+
+The placement of the preamble within the 4 bits that the interface allows
+therefore needs no fix of its own. What the placement moves is the part of
+the refined frequency error that comes from the windows' whole-sample edges,
+and the fix for that belongs in the acquisition of flw_itr (Timing recovery,
+Acquisition), where each window would weight its edge samples by their share
+as the probe does. Its effect on the slip rate at 4.87 dB has not been
+measured, and from the refined errors above it can only be small.
 
 At the default gap carried state was ruled out by replays that return every
 field of the front-end model and the plant's analog gain to reset 500 bits
@@ -643,6 +657,9 @@ variables below.
        reference read held in the read under test, with the noise tied
    * - ``FLW_SLIP_HOLD_LEAD``
      - reference lead-in (500 bits)
+   * - ``FLW_SLIP_EDGE_SHARE``
+     - samples weighted by the share of their period inside each acquisition
+       window (a probe of the model, not the unit's rule)
    * - ``FLW_SLIP_CLEAR``, ``FLW_SLIP_VGA``, ``FLW_SLIP_OFFSET``
      - step sum and detector history cleared at the entry edge, VGA or
        offset loop set to reset at each later gate rise

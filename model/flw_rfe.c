@@ -877,6 +877,32 @@ static flw_value_t itr_interp(const itr_t *itr, int64_t t, const flw_value_t *x,
 }
 #endif
 
+/* Slip-runner probe, never set by the block's users: each sample counts in a
+ * window by the share of its sample period [kappa, kappa + r) that lies in it,
+ * so that a window's weight does not depend on where its edges fall between
+ * samples */
+static int acq_edge_probe;
+
+static void acq_weigh_sample(itr_t *next, int64_t kappa, int64_t recip, int skip, int span, int len,
+                             flw_value_t x)
+{
+  int64_t low[ACQ_WINDOWS] = {skip, skip + span, skip + ACQ_GAP, skip + ACQ_MID, skip + ACQ_END};
+  int64_t high[ACQ_WINDOWS] = {skip + len, skip + span + len, skip + ACQ_GAP + ACQ_GAP_LEN,
+                               skip + ACQ_MID + ACQ_LEN, skip + ACQ_END + ACQ_END_LEN};
+  int windows = span == ACQ_SPAN ? ACQ_WINDOWS : 2;
+  int re, im;
+  kernel_weights(kappa, &re, &im);
+  for (int w = 0; w < windows; w++) {
+    int64_t from = kappa > (low[w] << 20) ? kappa : low[w] << 20;
+    int64_t to = kappa + recip < (high[w] << 20) ? kappa + recip : high[w] << 20;
+    int64_t share;
+    if (to <= from) continue;
+    share = floor_div((to - from) * 256, recip);
+    next->sum_i[w] += scale_round((flw_wide_t)x * re * share, 256);
+    next->sum_q[w] += scale_round((flw_wide_t)x * im * share, 256);
+  }
+}
+
 static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
 {
   const itr_t *itr = &rfe->itr;
@@ -1017,7 +1043,9 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
         if (bit >= skip + ACQ_MID && bit < skip + ACQ_MID + ACQ_LEN) win = 3;
         if (bit >= skip + ACQ_END && bit < skip + ACQ_END + ACQ_END_LEN) win = 4;
       }
-      if (win >= 0) {
+      if (acq_edge_probe) {
+        acq_weigh_sample(next, kappa, recip, skip, span, len, valid ? fe->s[i] : 0);
+      } else if (win >= 0) {
         int re, im;
         flw_value_t x = valid ? fe->s[i] : 0;
         kernel_weights(kappa, &re, &im);

@@ -696,6 +696,7 @@ int main(int argc, char **argv)
   if (getenv("FLW_SLIP_READ") != NULL) read_count = atoi(getenv("FLW_SLIP_READ"));
   if (getenv("FLW_SLIP_LEAD_IN") != NULL) lead_in = atof(getenv("FLW_SLIP_LEAD_IN"));
   tied_noise = getenv("FLW_SLIP_TIED") != NULL;
+  acq_edge_probe = getenv("FLW_SLIP_EDGE_SHARE") != NULL;
   if (getenv("FLW_SLIP_HOLD") != NULL) {
     hold_requested = 1;
     tied_noise = 1;
