@@ -952,13 +952,14 @@ Zone  Offset  SNR (dB) Slipped  Flag without  Frequency    Residual
 7     -0.2 %  4.87     0        2             0.046 %      0.028 bit
 ===== ======= ======== ======== ============= ============ ===========
 
-A sector read from the reset state is not spared by its state. The first
-sector of a track escaped because the 500 bits read ahead of it put its
-preamble where few sectors slip. Most slips in zone 7 fell where the preamble
-starts 0.1 to 2.7 bits before the acquisition's first sample, and first
-sectors placed there slipped as often as later ones (Plant models, Operating
-point). Which part of the acquisition makes the slips depend on that
-placement, which the interface allows anywhere within 4 bits, was not found.
+A sector read from the reset state is not spared by its state. Most slips in
+zone 7 fell where the preamble starts 0.1 to 2.7 bits before the
+acquisition's first sample, but read twice with the same noise and samples,
+first sectors placed there slipped no more often than at the placement that
+500 bits of lead-in give (Plant models, Operating point). A move of the word
+grid changes which of the marginal sectors slip, mostly through the load and
+the refinement, whose refined frequency moves with the grid by 0.021% RMS at
+30 dB and 0.030% RMS at 4.87 dB.
 
 8.6 Preamble placement and the refinement's own error
 -----------------------------------------------------
@@ -1044,8 +1045,8 @@ Of the 10 in zone 0, six lost their data start by 107 to 135 bits with SM1
 missed, two by one bit after load errors of -0.27% and -0.31%, and two slipped
 at data bits 192 and 514 at refined errors of -0.18% and -0.14%. Every slipped
 sector was flagged. All 23 were later sectors of their tracks, and none of the
-8,000 first sectors slipped, because the runner's lead-in puts every first
-sector's preamble outside the placement band in which most slips fall. The three zone 0 sectors that lost their data
+8,000 first sectors slipped, a count that same-draw reads of first sectors
+at two placements (section 8.5) show to be chance. The three zone 0 sectors that lost their data
 start and were replayed with the window print each had two of windows 3 to 5
 38/256 to 100/256 bit off the line of the others. In the one replayed at 8, 12
 and 30 dB with the same draws (seed 7340913, sector 2) those distances scaled
