@@ -93,7 +93,7 @@ exact to the RTL, against the floating-point build of the same read chain.
      - Make target
    * - Fixed-point C model against the floating-point build of the same read chain (sinc interpolation in place of the Farrow filter, floating-point loops, equalizer and LLRs, one pass of 50 iterations, each sector alone), each closed loop on its own plant with the same draws, at the calibrated settings (CTLE code per zone from a sweep, equalizer and target trained and frozen), sector failure rate 1e-2, PW50/T 1.0
      - within 0.3 dB
-     - on the short timing-error path: zone 7 met, gap 0.20 dB (0.16 to 0.23 dB; fixed 3.87 dB back to back, floating point 3.67 dB), the fixed point's failures there being sectors released by force under the back-to-back load; zone 0 -0.36 dB (fixed 3.20 dB, floating point 3.56 dB, both intervals open, every failure of either build slipped); at the reset settings zone 7 0.16 dB (0.09 to 0.21 dB; 4.37 and 4.21 dB); the floating-point points used the 256-tap sinc
+     - on the short timing-error path: zone 7 met, gap 0.20 dB (fixed 3.87 dB back to back, floating point 3.67 dB), the fixed point's failures there being sectors released by force under the back-to-back load; zone 0 -0.32 dB (fixed 3.20 dB, floating point 3.52 dB, both intervals open, every failure of either build slipped); at the reset settings zone 7 0.16 dB (0.09 to 0.21 dB; 4.37 and 4.21 dB); with the 448-tap sinc the floating-point chain crosses at 3.67 dB (zone 7) and 3.52 dB (zone 0), intervals open at 1,000 sectors; measured with the runner's gate one word late
      - ``make errate ERRATE_CHAIN_SECTORS=1000``, runner lines in batches (plant description, Error-rate target)
    * - Floating-point chain with the predictor set that the fixed point trains, zone 7, reset settings
      - 
@@ -121,12 +121,12 @@ exact to the RTL, against the floating-point build of the same read chain.
      - ``make errate-live ERRATE_ZONES=7 ERRATE_SECTORS=1000``
    * - CTLE code per zone from a sweep of the 16 codes, 300 sectors a code
      - 
-     - zone 0 code 10 (3 failed), zone 7 code 3 (1 failed); zones 1 to 6 not swept and keep code 6
+     - zone 0 code 10 (3 failed), zone 7 code 3 (1 failed); zones 1 to 6 not swept and keep code 6; the testbench writes these codes before every read
      - ``make errate-ctle``
-   * - Loss budget from the float model to the fixed point, stage by stage (plant description, Loss budget)
+   * - Loss budget from the float model to the fixed point, stage by stage (plant description, Loss budget), 1e-2 points in dB, zone 0 and zone 7
      - 
-     - on the short path the stages were measured one target at a time, not by one run of ``make errate-budget`` (its 11 stages ran only at 30 dB on 2 sectors): from the bit-centre stage of 2.70 dB, the fixed point back to back at the reset settings 1.67 dB (zone 7), at the known timing 1.58 dB (zone 7) and 0.23 dB (zone 0), at the calibrated settings 1.17 and 0.50 dB, the floating-point chain at the calibrated settings 0.97 and 0.86 dB; the 448-tap sinc alone 0.0089 dB (zone 7) and 0.0001 dB (zone 0)
-     - ``make errate-budget`` stages 1, 8 to 11, ``make model-test`` (sinc loss)
+     - bit centres 2.70 and 2.70; read head 2.69 and 3.42; CTLE and ADC 2.73 and 3.99; front-end loops 2.83 and 4.10; Farrow 2.86 and 4.08; equalizer and sync 2.90 and 4.12; acquisition and tracking 3.26 and 4.22; fixed point back to back 3.21 and 4.38; known timing 2.94 and 4.31; calibrated settings 3.42 and 3.88; floating-point chain 3.52 and 3.67; intervals from stage 7 on mostly open (600 sectors a loop stage); the 448-tap sinc alone 0.0089 dB (zone 7)
+     - ``make errate-budget`` in two parts with added runner lines (plant description, Loss budget), ``make model-test`` (sinc loss)
    * - The same without the front end, on bit-rate samples, one pass and 50 iterations
      - 
      - 0.06 dB (fixed 5.40 dB, float 5.34 dB, 400 sectors a point)
@@ -146,17 +146,25 @@ recovery and the front end's adaptation.
      - Target
      - Measured
      - Make target
-   * - Cycle slips of the front-end model on the short timing-error path, 1,000 sectors for each zone extreme and offset sign, at the operating SNR (4.87 dB, from the reset settings' point) and at 5.9 dB
+   * - Cycle slips of the front-end model on the short timing-error path, 1,000 sectors for each zone extreme and offset sign, back to back, at the operating SNR (4.87 dB) and at 5.9 dB, with the read gate placed as the interface asks
      - none
-     - missed: at 4.87 dB zone 7 slipped 1 of 1,000 at each sign (both flagged), zone 0 none; in a longer run of 5,000 sectors a sign, zone 7 slipped 5 (-0.2%) and 6 (+0.2%), none of them in a first sector of a track; at 5.9 dB none of 4,000; refined frequency error 0.044% to 0.053% RMS; residual timing error of the unslipped sectors 0.023 to 0.028 bit RMS; release 1.0's loop slipped 3 of 400 zone-7 sectors at 5.9 dB
-     - ``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``, the same at 5.9, ``make model-rfe-slip RFE_SLIP_TRACKS=1000 RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7``
+     - missed: zone 0 none, zone 7 one at +0.2% (a sync mark found 128 bits early, in the preamble) and none at -0.2%; in 10,000 sectors a case, zone 0 slipped 4 (+0.2%) and 6 (-0.2%) and zone 7 6 and 7, every one flagged, 10 of the 23 a lost data start; refined frequency error 0.049% RMS in both zones, worst 0.19% (0.198%) over 20,000 sectors a zone; residual timing error 0.027 to 0.028 bit RMS; earlier runs of the slip runner raised the gate one word late, which put the preamble up to 14 bits ahead of the acquisition's first word in zone 7; at 5.9 dB none of 4,000 slipped with the late gate
+     - ``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``, the runner of ``make model-rfe-slip RFE_SLIP_TRACKS=2000 RFE_SLIP_SNR=4.87`` for the 10,000-sector cases
+   * - First and later sectors of a track
+     - 
+     - no difference by state: with every front-end field and the analog gain returned to reset ahead of each later sector, 8 slipped against 11 without; first sectors slipped less only because the runner's 500-bit lead-in puts their preambles outside the band 0.1 to 2.7 bits ahead of the acquisition's first sample, in which 8 of 10 slips of later sectors fell; first sectors placed in that band slipped 7 of 7,999 in the data
+     - ``make model-rfe-slip RFE_SLIP_TRACKS=1000 RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7`` with the probes ``FLW_SLIP_RESET``, ``FLW_SLIP_READ`` and ``FLW_SLIP_LEAD_IN`` (timing recovery, section 8.5)
+   * - Refined frequency error without noise, preamble within 4 bits of the acquisition's first word, +-0.2%
+     - under 0.01%
+     - missed: 0.025% (zone 0) and 0.026% (zone 7) on the model check's 36 cases, 0.032% and 0.028% over 1,000 clean sectors a zone; causes, found by bisection, are windows 1 and 3 on the edges of the preamble and SM1 at the interface's extremes, the gain steps of acquisition between windows, the tone's image through the windows (zone 7 only) and the floors of the line fit; removing the image alone gives 0.019% in zone 7 on the check
+     - ``make model-test`` (``model_clean_refine``), ``make model-rfe-slip RFE_SLIP_SNR=300 RFE_SLIP_TRACKS=20`` with the probes of timing recovery section 8.7
    * - Causes of release 1.0's slips (27 of 3,000 at 4.6 dB, 3 of 800 at 5.9 dB)
      - 
      - all 30 follow the refined frequency error; none returns at 12 dB, none follows a burst of slicer errors
      - ``make model-rfe-draws``
    * - First gear's hold, refined frequency error forced, 50 sectors a point
      - at least 3.5 times the RMS refined error at the 1e-2 point (0.175%)
-     - missed: 1 to 3 slipped at +-0.15% and 4 to 12 at +-0.18%, both zones; with every step in flight taken off, the proportional hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11)
+     - missed: 1 to 3 slipped at +-0.15% and 4 to 12 at +-0.18%, both zones; with every step in flight taken off, the proportional hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11); a stronger integral path (``KI_SHIFT`` 10), a stronger proportional path (``KP_SHIFT`` 2) and a longer gear (``GEAR_LEN`` 3) did not widen it (100 sectors a point in zone 7 at 4.56 dB), and the spread of the five window phases correlates with the refined error by 0.02 only, so no refinement can be rejected on it
      - ``make model-rfe-hold``
    * - Timing detector's S-curve with the loop held open, 5.9 dB
      - centred on the lock point without ``DETECTOR_OFFSET``
@@ -214,7 +222,7 @@ The table below gives the figures of the detector's predictor training.
      - ``make seeds-top_train_converge SEEDS="1 2"``
    * - Training at the top level: enable and bank switch at a write-back, APB read in its cycle, failed, forced and pressured sectors, a pop and a wedge in a trained sector, reset in a pass, a pass stopped by pressure, a pass ending in a boundary cycle, the load at reset
      - outcomes of the interface and scheduler sections
-     - the six tests of enable, bank, read, skip, erasure and reset pass on seeds 1 and 2 (12 runs), each expected set taken from the C model's trainer fed the logged rows of its passes and checked to differ from the loaded set where a write-back is due; a pass stopped by pressure after 12 of 144 rows writes back the model's set for those rows (``top_train_stop``, seeds 1 and 2); the load of the working set at reset and an access in the first cycle after it pass (``top_train_reset_load``, seeds 1 and 2); ``top_train_boundary`` is a known failure: every read of the active set around the write-back returns the specified value, but a later sector ends with ``no_sync``; 20 back-to-back sectors with training at 4.87 dB pass
+     - the six tests of enable, bank, read, skip, erasure and reset pass on seeds 1 and 2 (12 runs), each expected set taken from the C model's trainer fed the logged rows of its passes and checked to differ from the loaded set where a write-back is due; a pass stopped by pressure after 12 of 144 rows writes back the model's set for those rows (``top_train_stop``, seeds 1 and 2); the load of the working set at reset and an access in the first cycle after it pass (``top_train_reset_load``, seeds 1 and 2); ``top_train_boundary`` passes on seeds 1 and 2, now that a gate held past the postamble no longer keeps the sequencer in its data mode; 20 back-to-back sectors with training at 4.87 dB pass
      - ``make test-top_train_enable test-top_train_bank test-top_train_read test-top_train_skip test-top_train_erasure test-top_train_reset test-top_train_stop test-top_train_reset_load test-top_train_boundary test-top_train_load``
    * - 200 back-to-back sectors with training, zone 7, 4.87 dB
      - delivered once and in order
@@ -580,15 +588,20 @@ weakness, with its reason. The failing tests are listed in
 ``dv/known_failures.txt``, which CI reports apart.
 
 
-- The 0.3 dB target is measured against the floating-point build of the same read chain on the short timing-error path (``make errate ERRATE_CHAIN_SECTORS=1000``). It is met in zone 7 (0.20 dB at the calibrated settings, 0.16 dB at the reset settings), where the gap is the back-to-back load: the fixed point's failures near its crossing are sectors released by force, which no fixed-point rounding can remove. In zone 0 the floating-point chain crosses 0.36 dB above the fixed point, both intervals open and every failure slipped; the same 300 sectors read at 3.3 dB failed 5 in the fixed point and the same 5 and one more in the floating-point chain with either interpolator, and the cause of its extra slips was not isolated. The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period. It shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. Its points were measured with the 256-tap sinc, which lost 0.0137 dB in zone 7; the sinc is now 448 taps and loses 0.0089 dB, and the points were not run again with it. ``make errate-budget`` was not run whole on the short path (each of its 11 stages ran at 30 dB on 2 sectors only), stages 5 to 7 and stage 8 of zone 0 were not measured on it, and the budget's rows come from the separate targets named in the plant description. With the calibrated settings the trained taps of zone 7 failed 12 of 3,000 sectors at 3.9 dB against 5 with the reset equalizer at the same CTLE code. The zone 0 point at the reset settings was run at 2.9 dB as two halves of 1,500 sectors, each starting with an empty scheduler.
-- The operating SNR is 4.87 dB, from the short path's zone-7 point at the reset settings, and the testbench reads there. ``top_readback_operating`` (seeds 1 to 3), ``top_load``, ``top_train_load``, ``top_llr_release``, ``top_sweep`` and ``make load-long`` pass at it on their listed seeds, and other seeds were not run. ``make train-load-long`` and ``make sweep-long`` fail there and are known failures: back-to-back sectors are flagged ``cycle_slip`` in zone 7 (6 of the 400 reads of ``make train-load-long`` and 2 of the 100 zone-7 sectors of ``make sweep-long``, one failed in each). The error-rate runner reads every sector from the reset state, and in the slip runner no first sector of a track slipped (0 of 4,000) against 28 of 16,000 later sectors at 4.87 dB in zone 7, while the gap between sectors made no significant difference (17 against 11 slips in 10,000 sectors at gaps of 64 and 928 bits, ``make model-rfe-slip RFE_SLIP_TRACKS=1000 RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7 RFE_SLIP_GAP=64``). The operating SNR from the error-rate runner is therefore optimistic for back-to-back reads. The step sum, the detector history, the VGA code and the offset loop carried from the previous sector were each reset in probes without removing the slips, and what protects a sector read from reset was not found (plant description, Operating point). On those runs the short path slips about 1 sector in 1,000 at the operating SNR at the offset extremes (11 of 10,000 at the default gap). At the calibrated settings the fixed-point zone-7 point is 3.87 dB, but the testbench reads at the reset CTLE code and equalizer, so its operating SNR is taken from the reset settings' point. The testbench reads at the reset CTLE code, because five top-level tests failed with the swept codes written (plant description, Drive settings). At the swept code of zone 7 the short path's failures sit on a floor of two or three slipped sectors in 3,000 from 3.9 to 4.5 dB.
-- The short timing-error path misses the binding no-slip figure: at 4.87 dB each zone-7 case slipped 1 sector of 1,000, both flagged (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``), after two attempts, the short path with its gains, gears and taps swept in the model, and a variant that also took the frequency changes in flight off the error, which slipped more (29 of 50 at ``KI_SHIFT`` 9). The draws of those two slips were not recorded. The first gear holds only about 0.12 to 0.15% of refined frequency error against the 0.175% asked (``make model-rfe-hold``): with every step in flight taken off, the proportional path's hold is at most the detector's peak over 2^9 (2^KP_SHIFT + 11), and a frequency step is unseen for 12 cycles. The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side at the lock point of about 0.375 bit that the data path needs. 0.5 and 1.0 dB above each zone's point every failure is a slip, and the failure rate falls only by about a factor of 2 over the second 0.5 dB. At 4.6 dB some sectors were flagged ``cycle_slip`` without a slip in their output positions, which was not examined. The reset gains and taps were set on the reset equalizer and target at PW50/T 1.0.
-- The five-window refinement assumes that the preamble starts between 8 bits before and 4 bits after the cycle after the read gate, as the interface section asks. A gate placed outside that window loads a wrong refinement.
+- The 0.3 dB target is measured against the floating-point build of the same read chain on the short timing-error path. Zone 7 meets it: 0.20 dB at the calibrated settings against the 3,000-sector fixed line and 0.21 dB within one loss-budget run, 0.16 dB at the reset settings, where the fixed point's failures near its crossing are sectors released by force under the back-to-back load. In zone 0 the floating-point chain crosses above the fixed point (-0.32 dB against the 3,000-sector line, -0.10 dB within the budget run of 600 sectors), both builds on slips, and every zone 0 interval is open. The floating-point points were run again with the 448-tap sinc (zone 7 3.67 dB, zone 0 3.52 dB, both intervals open at 1,000 sectors). The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, and it shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. ``make errate-budget`` was run on the short path in two parts and with added runner lines, with 600 sectors for the loop stages, so its intervals from stage 7 on are mostly open (plant description, Loss budget).
+
+- Every error-rate figure of this document and of the plant description was measured with the error-rate runner's read gate one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. With the gate in place the zone 7 point at the reset settings failed 224 and 11 of 3,000 sectors at 4.30 and 4.45 dB against 212 and 3 before (22 slipped at 4.45 dB), which puts the crossing near 4.40 dB instead of 4.37 dB. The operating SNR stays 4.87 dB and the other figures were not run again. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. ``make train-load-long`` and ``make sweep-long`` fail at 4.87 dB on flagged slips and are known failures.
+
+- The no-slip figure is missed: with the gate placed as the interface asks, zone 7 slipped 1 of 1,000 sectors at +0.2% (a sync mark found 128 bits early, in the preamble) and none at -0.2%, zone 0 none, and in 10,000 sectors a case 4 to 7 slipped in each, 10 of those 23 a lost data start with SM1 missed (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). The earlier runs raised the slip runner's gate one word late. Later sectors of a track are not worse than first ones: the contrast of 0 of 4,000 first sectors against 28 of 16,000 later ones counted each first sector twice, and first sectors read again with the same noise slipped as often at every placement on the word grid (3 and 5 of 8,000, timing recovery section 8.5). The refined frequency error is 0.049% RMS at 4.87 dB with a worst of 0.19% in 20,000 sectors a zone, set by noise, while the first gear holds only about 0.12 to 0.15%; a stronger integral or proportional path and a longer gear did not widen the hold, and the spread of the windows does not mark the refinements that err, after two attempts. Without noise the refinement still leaves 0.025 to 0.032% against 0.01%, from the windows' placement at the interface's extremes, the gain steps of acquisition between windows, the tone's image (zone 7) and the floors of the line fit; a model probe that removes the image brings zone 7 to 0.014% only, and no RTL change was made (timing recovery section 8.7). The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side.
+
+- The five-window refinement assumes that the preamble starts within 4 bits of the acquisition's first word, as the interface section asks. At the reset ``ACQ_SKIP`` of 4 a preamble 3 to 4 bits late puts window 1 on the first preamble bit and window 3 on the end of SM1 at -0.2%, and one more than 8 bits early puts window 5 over SM1, so a gate placed outside the window loads a wrong refinement. ``ACQ_SKIP`` 6 keeps every window clear over the interface's range and lowers the clean error to 0.009 to 0.013% on the model check, but was not adopted as the reset value.
+
 - The error-rate harness leaves out precompensation and nonlinear transition shift, takes jitter only as an option of ``make errate-train``, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate. Zones 1 to 6 have not been swept for their CTLE code and keep code 6.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return time of review row 18 is measured on the scheduler bench's stand-in engines only (1,240 to 1,274 cycles, 33 to 34 rows, ``make test-sched_llr_release_timed``), and no timed run reaches a release in ``WAIT_LDPC``, whose return the section puts at up to 1,650 cycles. A formal cover of this release was not reached within 19 cycles; ``sched_llr_release*`` and ``top_llr_release`` reach it in simulation.
 - The servo fields have no check bits, and the specification gives the checks the controller must make on track and wedge numbers. The address-mark search still uses the sample choice of the preamble, so at 0.2% offset its last bits are read up to 0.74 samples from their centres, and the unit's real limit lies at about 0.25 to 0.3% (one missed mark and one wrong first pair in hand runs of the unit bench at 0.3%).
 - The range error for an offset beyond the loop's range is raised at step 1 of a preamble acquisition from the drifts of the span's two halves (timing-recovery section). It covers offsets from 0.78% to about 2.3%, and misses beyond that up to 3.9%. Near 2% a half whose drift sits close to its wrap can wrap on noise: in the front-end model at 5.9 dB 9 of 10 sectors raised it at -2% in zone 7 and 9 of 10 at +1.2% in zone 0. Continuations are not checked. In 1,600 model sectors at 2.9 and 3.5 dB and +-0.2% it was never raised (``make model-rfe-slip RFE_SLIP_TRACKS=40``). The widths of the shortened CORDIC rest on an exhaustive check of every input pair that was run outside the repository; the unit bench ``itr_cordic`` compares it with the specification on its own draws.
-- With release 1.0's loop one zone-7 slip at 5.9 dB slipped back before the postamble and was not flagged ``cycle_slip``; on the short path every slip seen was flagged.
+- ``cycle_slip`` does not prove a slip: noise can put three tentative decisions of a postamble in error, one more than ``SYNC_THR`` allows, and 4 of 2,000 zone 7 sectors at 4.6 dB were flagged with their data in place (sync unit section). A one-bit slip in the first fragment of a split sector is not flagged, because the resync mark restarts the data count and only the continuation's gate, placed within 4 bits, gives its expected position; ``top_gate_resync_slip`` shows it and is a known failure, and only the merge's sign check guards an averaged read against it. With release 1.0's loop one zone 7 slip at 5.9 dB slipped back before the postamble and was not flagged.
+
 - The detector is 95,924 um2 with the predictor trainer against an aim of 90,000 (``make synth-flw_det``; 94,682 before the trainer), after two attempts, and keeps 127 ps, 2 ps above the synthesis margin. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
@@ -605,7 +618,7 @@ weakness, with its reason. The failing tests are listed in
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (``make model-eq-loops EQ_LOOPS_SECTORS=40``). ``flw_eq`` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
-- Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. ``top_train_boundary`` is a known failure: the reads around the write-back return the specified values, but the first sector of its third pair, read after two pairs whose gate was held past the postamble, ends with ``no_sync``, with the VGA code carried from sector to sector, and the cause was not found.
+- Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. A gate held past the postamble kept the sequencer in its data mode, so the offset loop followed the erased track for about 1,200 cycles a held gate and the third pair of ``top_train_boundary`` lost its sync mark; the sequencer now leaves the data mode at the postamble, and the loops still follow about ``TRACK_DELAY`` + 3 cycles of track after each sector.
 - CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree, one documentation change short of it, on a clean clone with an empty HOME and an empty compiler cache, took 24.2 minutes (1,450 s) on the 8-core machine with nothing else running, inside the aim. Lint and elaboration were clean, 218 test runs passed and ``top_train_boundary`` failed as listed, coverage was met, all 8 proofs passed (the 8-entry scheduler proof 327 s), and of the 48 mutant rows 45 were killed, 1 proved equivalent and 2 waived. An earlier run of nearly the same tree took 35.6 minutes while a netlist simulation, a layout and bench builds ran beside it. A 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
 - The gain of trained predictors is small and depends on settings a drive must write. A trained set has scales of about 100 to 156 against the reset 64, so its LLRs are 2.3 (AWGN) to 3.6 (jitter) times larger, and it must be read with ``K_EXT`` 3 and ``K_AP`` 21 rather than the reset values (with ``K_EXT`` 2 it lost, 195 failed sectors of 400 against 37 at 3.0 dB in zone 0). ``VAR_STEP`` now resets to 10, the step that the error-rate runs trained at. Where slips set the failure rate (zone 0, and the jitter plant in zone 0) training gives nothing, and training cannot start below the reset set's own waterfall because no sector decodes there. The settings were chosen on seed-1 sectors that were also measured, some points were run by hand with the target's command lines, and the errate-train per-sector diagnostics came from an uncommitted copy of the runner. The trained set's write-back checks at the top level take their samples from the detector's own reads, which are not compared with what the sync unit wrote, and the erasure test's check of the four bits after the span depends on the data (1 to 3 patterns changed on the second pop sector, none on the first).
 
