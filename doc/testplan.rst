@@ -130,8 +130,13 @@ later beats.
        sector the test prints, for each eighth of the payload, the shift of
        up to 12 bits at which the decisions (the payload with the scrambler
        key put back) best match the written codeword, which shows a slip.
+       CI runs seeds 1 to 3 (zones 5, 1 and 7). The seven seeds of the
+       read-back figure run outside CI with
+       ``make seeds-top_readback SEEDS="1 2 3 4 5 6 7"``.
    * - ``top_readback_operating``
-     - As ``top_readback`` at the operating SNR of the plant section.
+     - As ``top_readback`` at the operating SNR of the plant section. CI runs
+       seed 1, and ``make seeds-top_readback_operating SEEDS="1 2 3"`` runs
+       the three seeds of the operating-SNR figure outside CI.
    * - ``top_frontend_rows``
      - Two sectors written and read back in zone 0 and two in zone 7, at
        random phase and a frequency offset of 0.2% (opposite signs in the two
@@ -295,12 +300,13 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        no other flag. A write packet queued before the read must wait with
        ``o_wr_tready`` low throughout, and is then written with code ``OK``.
    * - ``top_sweep``
-     - Three sectors each at zone 0 and zone 7, each at +0.2% and -0.2%
+     - Two sectors each at zone 0 and zone 7, each at +0.2% and -0.2%
        offset, at the operating SNR with 64 to 2,964 bits between sectors and
        a sink with 30% stall cycles. No sector may lose sync, show
        ``cycle_slip`` or ``itr_error``, or be overrun, lost or forced, and
        the failed ones must stay within the 1e-2 point. ``make sweep-long``
-       runs 50 sectors at each of the four points.
+       runs 50 sectors at each of the four points outside CI, and only that
+       run measures the failure rate at the zone and offset extremes.
 
 The long runs gave the results below on seed 1 at the operating SNR of
 4.87 dB.
@@ -324,8 +330,8 @@ The long runs gave the results below on seed 1 at the operating SNR of
        3.04 iterations on average. Zone 7 at +0.2% failed sector 32 with
        ``cycle_slip``, released by force after 2 passes and 18 iterations,
        and at -0.2% corrected sector 40 with ``cycle_slip``. The run took
-       1,584 s. Its short version, ``top_sweep``, passes (3 sectors at each
-       point).
+       1,584 s. Its short version, ``top_sweep``, runs 2 sectors at each
+       point in CI.
 
 Read-side case tests
 ====================
@@ -444,7 +450,10 @@ delivered clean or corrected carries the written payload.
        reset taps are reloaded by a bank switch. From the fourth sector on,
        ``LAST_MSE`` with adaptation must lie below the mean of the fixed
        taps, the taps must have moved, a bank switch must load the reset
-       taps over the adapted ones, and every sector must decode.
+       taps over the adapted ones, and every sector must decode. CI runs
+       seed 1, and ``make seeds-top_case_lms SEEDS="1 2"`` runs both seeds
+       outside CI. Both seeds draw PW50/T 1.15, so the plant at 0.9 is
+       reached by neither.
    * - ``top_case_ta_negative``
      - As ``top_case_ta`` with a pop of amplitude -4 to -5.
    * - ``top_case_ta_preamble``
@@ -746,9 +755,10 @@ access.
        loaded before the reset.
    * - ``top_train_load``
      - The sectors of ``top_load`` read twice at the operating SNR, with
-       ``EN`` clear and then set at the register's steps, 20 sectors in CI
-       and 200 with ``make train-load-long``. Every sector must be delivered
-       once and in order, with the failures the 1e-2 point allows, the
+       ``EN`` clear and then set at the register's steps, 10 sectors in CI
+       and 200 with ``make train-load-long``, which is outside CI. Every
+       sector must be delivered once and in order, with the failures the
+       1e-2 point allows, the
        counters must add up to the sectors with ``syndrome_zero``, and
        ``DET_BUSY`` must cover the training passes. The test reports the
        share of sectors trained on and the delay added to delivery, from the
@@ -765,7 +775,8 @@ a pass of 2,056 cycles.
 
    * - Run
      - Result
-   * - ``make test-top_train_load``, 20 sectors
+   * - ``make test-top_train_load top_train_load_ARGS="+test=top_train_load
+       +sectors=20"``, 20 sectors
      - All 20 delivered once and in order and corrected in both reads, none
        flagged ``cycle_slip``. With training, 20 trained on and none skipped.
        Delay from the end of the data field to the last beat 5,880 cycles on

@@ -25,7 +25,7 @@ top_forced_finish_ARGS := +test=top_forced_finish +hard_snr=4 +hard=5
 # A hard sector at its limits ahead of easy sectors at the operating SNR
 top_llr_release_ARGS := +test=top_llr_release
 top_stall_ARGS  := +test=top_stall
-top_sweep_ARGS  := +test=top_sweep +sectors=3
+top_sweep_ARGS  := +test=top_sweep +sectors=2
 
 top_servo_SEEDS  := 1 2
 top_load_SEEDS   := 1

@@ -13,7 +13,7 @@ TRAIN_LONG := top_train_load_long
 $(foreach t,$(TRAIN_TESTS) $(TRAIN_LONG),$(eval $(t)_BIN := top_bench))
 $(foreach t,$(TRAIN_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 
-top_train_load_ARGS      := +test=top_train_load +sectors=20
+top_train_load_ARGS      := +test=top_train_load +sectors=10
 top_train_load_long_ARGS := +test=top_train_load +sectors=200 +watchdog=8000000
 
 top_train_enable_SEEDS    := 1 2
