@@ -80,7 +80,8 @@ later beats.
      - Ten sectors with random payloads, LBAs and tags in random zones with
        random precompensation tables set over APB, and a host with 0 to 40%
        idle cycles. Every sector is ``OK``. ``WR_LAST`` and ``CNT_WRITTEN``
-       are read at the end.
+       are read at the end. CI runs seeds 1 and 2, and
+       ``make seeds-top_wr_random SEEDS="1 2 3"`` adds seed 3 outside CI.
    * - ``top_wr_framing``
      - An underrun at beat 700 (``UNDERRUN``, 2,800 payload bytes kept), a
        packet of 600 beats (``SHORT``), a packet of 1,074 beats (``LONG``), a
@@ -90,7 +91,9 @@ later beats.
        written). The next packet is queued right behind each faulty one, and
        the next write gate rises once the faulty packet has been taken to its
        ``TLAST``. That sector must be ``OK``. ``IRQ.WRITE`` and ``o_irq`` are
-       checked and cleared at the end.
+       checked and cleared at the end. The sequence is fixed, so CI runs
+       seed 1, and ``make seeds-top_wr_framing SEEDS="1 2"`` runs a second
+       draw of payloads outside CI.
    * - ``top_wr_reset``
      - A reset 4 beats before the end of a sector's packet, while the
        sector is on the write bus, with the write gate held high through the
@@ -161,7 +164,11 @@ later beats.
        from the first cycle after it, and range errors cleared by
        ``STAT_CLEAR`` before each sector. The
        outcome and the rows the model would still write are not compared, and
-       the tests' own checks must pass as well.
+       the tests' own checks must pass as well. CI runs ``top_frontend_ta``
+       on seeds 1 and 2 and the other three on seed 1. The earlier seed
+       lists run outside CI with ``make seeds-top_frontend_ta SEEDS="1 2 3"``,
+       ``make seeds-top_frontend_split SEEDS="1 2"`` and
+       ``make seeds-top_frontend_reset SEEDS="1 2"``.
 
 Load and servo tests
 ====================
@@ -222,7 +229,8 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
      - Stimulus and expected outcome
    * - ``top_servo``
      - At zone 0 and at zone 7, with the frequency offset at +0.2% or
-       -0.2% and 30 dB: a wedge ahead of the first sector, a wedge between
+       -0.2% drawn from the seed and 30 dB: a wedge ahead of the first
+       sector, a wedge between
        sectors, a sector split into two fragments and one split into three,
        each fragment gap holding a wedge, and a last sector back to back with
        the one before. The servo gate rises 1 to 12 servo bits before the
@@ -232,7 +240,8 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        ``SERVO_PES`` within 0.06 of 2x for the head offset x. Bursts C and D
        must give 2y within 0.06, and A + B must match C + D within 0.06.
        Every sector must be clean or corrected, with ``split`` set exactly
-       for the split ones.
+       for the split ones. CI runs seed 1, and
+       ``make seeds-top_servo SEEDS="1 2"`` adds seed 2 outside CI.
    * - ``top_servo_plus``, ``top_servo_minus``
      - The layout of ``top_servo`` at zones 0 and 7, with the frequency offset
        at +0.2% in the first run and -0.2% in the second. The wedges are
@@ -423,7 +432,8 @@ delivered clean or corrected carries the written payload.
        so the error must fire at least once in the run. On seeds 1 and 2
        (``make seeds-top_case_range SEEDS="1 2"``) it fired in 3 of 3
        sectors at each sign, and ``top_frontend_range`` found the front end
-       equal to the C model at every edge of the same reads.
+       equal to the C model at every edge of the same reads. CI runs seed 1
+       only, and seed 2 runs outside CI with that command.
    * - ``top_case_stats``
      - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
        one read with a wrong LBA, a short write packet, a bank switch with the

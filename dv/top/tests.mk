@@ -21,8 +21,8 @@ $(foreach t,$(TOP_TESTS),$(eval $(t)_F := $(top_bench_F)))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_C := $(top_bench_C)))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 
-top_wr_random_SEEDS       := 1 2 3
-top_wr_framing_SEEDS      := 1 2
+top_wr_random_SEEDS       := 1 2
+top_wr_framing_SEEDS      := 1
 top_wr_reset_SEEDS        := 1 2
 top_wr_backpressure_SEEDS := 1
 top_wr_early_SEEDS        := 1

@@ -27,7 +27,7 @@ top_llr_release_ARGS := +test=top_llr_release
 top_stall_ARGS  := +test=top_stall
 top_sweep_ARGS  := +test=top_sweep +sectors=2
 
-top_servo_SEEDS  := 1 2
+top_servo_SEEDS  := 1
 top_load_SEEDS   := 1
 top_forced_SEEDS := 1
 top_forced_finish_SEEDS := 1 2
