@@ -878,9 +878,10 @@ The tests below are registered in ``dv/top/tests_train_model.mk``.
        floor of e to 1/16), gets 4 sqrt(w / (2 - w)) sd(8 a^2) + 3 with w =
        2^-VAR_STEP and the spread sd of the squared error taken from the
        fit's residuals, and the scale and bias must lie between the table
-       entries of the two ends of that interval. Both seeds pass, with all
-       16 patterns inside these limits and every write-back equal to the C
-       model's.
+       entries of the two ends of that interval. Seeds 1 and 2 pass
+       (``make seeds-top_train_converge SEEDS="1 2"``), with all 16 patterns
+       inside these limits and every write-back equal to the C model's. CI
+       runs seed 1, and seed 2 runs outside CI with that command.
    * - ``top_train_stop``
      - Three sectors back to back from a random set, with ``TAP_STEP`` 4,
        ``VAR_STEP`` 8 and 144 rows. The first is trained, the second waits
