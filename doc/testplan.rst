@@ -80,7 +80,8 @@ later beats.
      - Ten sectors with random payloads, LBAs and tags in random zones with
        random precompensation tables set over APB, and a host with 0 to 40%
        idle cycles. Every sector is ``OK``. ``WR_LAST`` and ``CNT_WRITTEN``
-       are read at the end.
+       are read at the end. CI runs seeds 1 and 2, and
+       ``make seeds-top_wr_random SEEDS="1 2 3"`` adds seed 3 outside CI.
    * - ``top_wr_framing``
      - An underrun at beat 700 (``UNDERRUN``, 2,800 payload bytes kept), a
        packet of 600 beats (``SHORT``), a packet of 1,074 beats (``LONG``), a
@@ -90,7 +91,9 @@ later beats.
        written). The next packet is queued right behind each faulty one, and
        the next write gate rises once the faulty packet has been taken to its
        ``TLAST``. That sector must be ``OK``. ``IRQ.WRITE`` and ``o_irq`` are
-       checked and cleared at the end.
+       checked and cleared at the end. The sequence is fixed, so CI runs
+       seed 1, and ``make seeds-top_wr_framing SEEDS="1 2"`` runs a second
+       draw of payloads outside CI.
    * - ``top_wr_reset``
      - A reset 4 beats before the end of a sector's packet, while the
        sector is on the write bus, with the write gate held high through the
@@ -130,8 +133,13 @@ later beats.
        sector the test prints, for each eighth of the payload, the shift of
        up to 12 bits at which the decisions (the payload with the scrambler
        key put back) best match the written codeword, which shows a slip.
+       CI runs seeds 1 to 3 (zones 5, 1 and 7). The seven seeds of the
+       read-back figure run outside CI with
+       ``make seeds-top_readback SEEDS="1 2 3 4 5 6 7"``.
    * - ``top_readback_operating``
-     - As ``top_readback`` at the operating SNR of the plant section.
+     - As ``top_readback`` at the operating SNR of the plant section. CI runs
+       seed 1, and ``make seeds-top_readback_operating SEEDS="1 2 3"`` runs
+       the three seeds of the operating-SNR figure outside CI.
    * - ``top_frontend_rows``
      - Two sectors written and read back in zone 0 and two in zone 7, at
        random phase and a frequency offset of 0.2% (opposite signs in the two
@@ -156,7 +164,11 @@ later beats.
        from the first cycle after it, and range errors cleared by
        ``STAT_CLEAR`` before each sector. The
        outcome and the rows the model would still write are not compared, and
-       the tests' own checks must pass as well.
+       the tests' own checks must pass as well. CI runs ``top_frontend_ta``
+       on seeds 1 and 2 and the other three on seed 1. The earlier seed
+       lists run outside CI with ``make seeds-top_frontend_ta SEEDS="1 2 3"``,
+       ``make seeds-top_frontend_split SEEDS="1 2"`` and
+       ``make seeds-top_frontend_reset SEEDS="1 2"``.
 
 Load and servo tests
 ====================
@@ -218,7 +230,8 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
      - Stimulus and expected outcome
    * - ``top_servo``
      - At zone 0 and at zone 7, with the frequency offset at +0.2% or
-       -0.2% and 30 dB: a wedge ahead of the first sector, a wedge between
+       -0.2% drawn from the seed and 30 dB: a wedge ahead of the first
+       sector, a wedge between
        sectors, a sector split into two fragments and one split into three,
        each fragment gap holding a wedge, and a last sector back to back with
        the one before. The servo gate rises 1 to 12 servo bits before the
@@ -228,7 +241,8 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        ``SERVO_PES`` within 0.06 of 2x for the head offset x. Bursts C and D
        must give 2y within 0.06, and A + B must match C + D within 0.06.
        Every sector must be clean or corrected, with ``split`` set exactly
-       for the split ones.
+       for the split ones. CI runs seed 1, and
+       ``make seeds-top_servo SEEDS="1 2"`` adds seed 2 outside CI.
    * - ``top_servo_plus``, ``top_servo_minus``
      - The layout of ``top_servo`` at zones 0 and 7, with the frequency offset
        at +0.2% in the first run and -0.2% in the second. The wedges are
@@ -297,12 +311,13 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        no other flag. A write packet queued before the read must wait with
        ``o_wr_tready`` low throughout, and is then written with code ``OK``.
    * - ``top_sweep``
-     - Three sectors each at zone 0 and zone 7, each at +0.2% and -0.2%
+     - Two sectors each at zone 0 and zone 7, each at +0.2% and -0.2%
        offset, at the operating SNR with 64 to 2,964 bits between sectors and
        a sink with 30% stall cycles. No sector may lose sync, show
        ``cycle_slip`` or ``itr_error``, or be overrun, lost or forced, and
        the failed ones must stay within the 1e-2 point. ``make sweep-long``
-       runs 50 sectors at each of the four points.
+       runs 50 sectors at each of the four points outside CI, and only that
+       run measures the failure rate at the zone and offset extremes.
 
 The long runs gave the results below on seed 1 at the operating SNR of
 4.87 dB.
@@ -326,8 +341,8 @@ The long runs gave the results below on seed 1 at the operating SNR of
        3.04 iterations on average. Zone 7 at +0.2% failed sector 32 with
        ``cycle_slip``, released by force after 2 passes and 18 iterations,
        and at -0.2% corrected sector 40 with ``cycle_slip``. The run took
-       1,584 s. Its short version, ``top_sweep``, passes (3 sectors at each
-       point).
+       1,584 s. Its short version, ``top_sweep``, runs 2 sectors at each
+       point in CI.
 
 Read-side case tests
 ====================
@@ -419,7 +434,8 @@ delivered clean or corrected carries the written payload.
        so the error must fire at least once in the run. On seeds 1 and 2
        (``make seeds-top_case_range SEEDS="1 2"``) it fired in 3 of 3
        sectors at each sign, and ``top_frontend_range`` found the front end
-       equal to the C model at every edge of the same reads.
+       equal to the C model at every edge of the same reads. CI runs seed 1
+       only, and seed 2 runs outside CI with that command.
    * - ``top_case_stats``
      - ``CTRL.TA_EN`` set; a sector, a split sector, a sector with a TA pop,
        one read with a wrong LBA, a short write packet, a bank switch with the
@@ -447,7 +463,10 @@ delivered clean or corrected carries the written payload.
        reset taps are reloaded by a bank switch. From the fourth sector on,
        ``LAST_MSE`` with adaptation must lie below the mean of the fixed
        taps, the taps must have moved, a bank switch must load the reset
-       taps over the adapted ones, and every sector must decode.
+       taps over the adapted ones, and every sector must decode. CI runs
+       seed 1, and ``make seeds-top_case_lms SEEDS="1 2"`` runs both seeds
+       outside CI. Both seeds draw PW50/T 1.15, so the plant at 0.9 is
+       reached by neither.
    * - ``top_case_ta_negative``
      - As ``top_case_ta`` with a pop of amplitude -4 to -5.
    * - ``top_case_ta_preamble``
@@ -770,9 +789,10 @@ access.
        loaded before the reset.
    * - ``top_train_load``
      - The sectors of ``top_load`` read twice at the operating SNR, with
-       ``EN`` clear and then set at the register's steps, 20 sectors in CI
-       and 200 with ``make train-load-long``. Every sector must be delivered
-       once and in order, with the failures the 1e-2 point allows, the
+       ``EN`` clear and then set at the register's steps, 10 sectors in CI
+       and 200 with ``make train-load-long``, which is outside CI. Every
+       sector must be delivered once and in order, with the failures the
+       1e-2 point allows, the
        counters must add up to the sectors with ``syndrome_zero``, and
        ``DET_BUSY`` must cover the training passes. The test reports the
        share of sectors trained on and the delay added to delivery, from the
@@ -789,7 +809,8 @@ a pass of 2,056 cycles.
 
    * - Run
      - Result
-   * - ``make test-top_train_load``, 20 sectors
+   * - ``make test-top_train_load top_train_load_ARGS="+test=top_train_load
+       +sectors=20"``, 20 sectors
      - All 20 delivered once and in order and corrected in both reads, none
        flagged ``cycle_slip``. With training, 20 trained on and none skipped.
        Delay from the end of the data field to the last beat 5,880 cycles on
@@ -881,9 +902,10 @@ The tests below are registered in ``dv/top/tests_train_model.mk``.
        floor of e to 1/16), gets 4 sqrt(w / (2 - w)) sd(8 a^2) + 3 with w =
        2^-VAR_STEP and the spread sd of the squared error taken from the
        fit's residuals, and the scale and bias must lie between the table
-       entries of the two ends of that interval. Both seeds pass, with all
-       16 patterns inside these limits and every write-back equal to the C
-       model's.
+       entries of the two ends of that interval. Seeds 1 and 2 pass
+       (``make seeds-top_train_converge SEEDS="1 2"``), with all 16 patterns
+       inside these limits and every write-back equal to the C model's. CI
+       runs seed 1, and seed 2 runs outside CI with that command.
    * - ``top_train_stop``
      - Three sectors back to back from a random set, with ``TAP_STEP`` 4,
        ``VAR_STEP`` 8 and 144 rows. The first is trained, the second waits

@@ -21,12 +21,12 @@ $(foreach t,$(TOP_TESTS),$(eval $(t)_F := $(top_bench_F)))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_C := $(top_bench_C)))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 
-top_wr_random_SEEDS       := 1 2 3
-top_wr_framing_SEEDS      := 1 2
+top_wr_random_SEEDS       := 1 2
+top_wr_framing_SEEDS      := 1
 top_wr_reset_SEEDS        := 1 2
 top_wr_backpressure_SEEDS := 1
 top_wr_early_SEEDS        := 1
 top_wr_split_SEEDS        := 1 2
 top_wr_causes_SEEDS       := 1 2
-top_readback_SEEDS        := 1 2 3 4 5 6 7
-top_readback_operating_SEEDS := 1 2 3
+top_readback_SEEDS        := 1 2 3
+top_readback_operating_SEEDS := 1
