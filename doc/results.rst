@@ -59,7 +59,7 @@ top level.
    * - Sectors written and read back through the plant at 17.8 dB, PW50/T 1.0, random phase and up to +-0.2% offset
      - every sector as written
      - 28 of 28 clean with the written payload; the 7 read with a wrong LBA were failed by the CRC with zero syndrome (seeds 1 to 7)
-     - ``make test-top_readback``
+     - ``make seeds-top_readback SEEDS="1 2 3 4 5 6 7"``
    * - Sectors read back at the operating SNR
      - every sector that decodes as written
      - 12 of 12 corrected with the written payload; the 3 read with a wrong LBA failed on the CRC (seeds 1 to 3, zones 5, 1 and 7, 4.87 dB)
@@ -215,14 +215,14 @@ The table below gives the figures of the detector's predictor training.
    * - Predictor trainer against the C model's trainer
      - bit-exact
      - every trained set equal after every pass, with back-to-back updates of one pattern, stops, loads and taps at both rails (seeds 1 to 3); at the top level a monitor runs the C model's trainer on every training pass of every ``top_train*`` test and compares every write-back; in ``top_train_converge`` all 6 write-backs of each of seeds 1 and 2 are equal
-     - ``make test-det_train``, ``make test-top_train_converge``
+     - ``make test-det_train``, ``make seeds-top_train_converge SEEDS="1 2"``
    * - Training from reset predictors on jittered media against the bench's least-squares fit of the same samples
      - trained set within the fit's tolerance
      - met on seeds 1 and 2: every pattern's taps and scale inside the tolerance, with the taps kept in 2^-18 and the variance in 2^-19 units; later sectors decode with the trained set
      - ``make seeds-top_train_converge SEEDS="1 2"``
    * - Training at the top level: enable and bank switch at a write-back, APB read in its cycle, failed, forced and pressured sectors, a pop and a wedge in a trained sector, reset in a pass, a pass stopped by pressure, a pass ending in a boundary cycle, the load at reset
      - outcomes of the interface and scheduler sections
-     - the six tests of enable, bank, read, skip, erasure and reset pass on seeds 1 and 2 (12 runs), each expected set taken from the C model's trainer fed the logged rows of its passes and checked to differ from the loaded set where a write-back is due; a pass stopped by pressure after 12 of 144 rows writes back the model's set for those rows (``top_train_stop``, seeds 1 and 2); the load of the working set at reset and an access in the first cycle after it pass (``top_train_reset_load``, seeds 1 and 2); ``top_train_boundary`` passes on seeds 1 and 2, now that a gate held past the postamble no longer keeps the sequencer in its data mode; 20 back-to-back sectors with training at 4.87 dB pass
+     - the six tests of enable, bank, read, skip, erasure and reset pass on seeds 1 and 2 (12 runs), each expected set taken from the C model's trainer fed the logged rows of its passes and checked to differ from the loaded set where a write-back is due; a pass stopped by pressure after 12 of 144 rows writes back the model's set for those rows (``top_train_stop``, seeds 1 and 2); the load of the working set at reset and an access in the first cycle after it pass (``top_train_reset_load``, seeds 1 and 2); ``top_train_boundary`` passes on seeds 1 and 2, now that a gate held past the postamble no longer keeps the sequencer in its data mode; 20 back-to-back sectors with training at 4.87 dB pass (``make test-top_train_load top_train_load_ARGS="+test=top_train_load +sectors=20"``; CI runs 10)
      - ``make test-top_train_enable test-top_train_bank test-top_train_read test-top_train_skip test-top_train_erasure test-top_train_reset test-top_train_stop test-top_train_reset_load test-top_train_boundary test-top_train_load``
    * - 200 back-to-back sectors with training, zone 7, 4.87 dB
      - delivered once and in order
