@@ -594,7 +594,7 @@ weakness, with its reason. The failing tests are listed in
 
 - The no-slip figure is missed: with the gate placed as the interface asks, zone 7 slipped 1 of 1,000 sectors at +0.2% (a sync mark found 128 bits early, in the preamble) and none at -0.2%, zone 0 none, and in 10,000 sectors a case 4 to 7 slipped in each, 10 of those 23 a lost data start with SM1 missed (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). The earlier runs raised the slip runner's gate one word late. Later sectors of a track are not worse than first ones: the contrast of 0 of 4,000 first sectors against 28 of 16,000 later ones counted each first sector twice, and first sectors read again with the same noise slipped as often at every placement on the word grid (3 and 5 of 8,000, timing recovery section 8.5). The refined frequency error is 0.049% RMS at 4.87 dB with a worst of 0.19% in 20,000 sectors a zone, set by noise, while the first gear holds only about 0.12 to 0.15%; a stronger integral or proportional path and a longer gear did not widen the hold, and the spread of the windows does not mark the refinements that err, after two attempts. Without noise the refinement still leaves 0.025 to 0.032% against 0.01%, from the windows' placement at the interface's extremes, the gain steps of acquisition between windows, the tone's image (zone 7) and the floors of the line fit; a model probe that removes the image brings zone 7 to 0.014% only, and no RTL change was made (timing recovery section 8.7). The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side.
 
-- The five-window refinement assumes that the preamble starts within 4 bits of the acquisition's first word, as the interface section asks. At the reset ``ACQ_SKIP`` of 4 a preamble 3 to 4 bits late puts window 1 on the first preamble bit and window 3 on the end of SM1 at -0.2%, and one more than 8 bits early puts window 5 over SM1, so a gate placed outside the window loads a wrong refinement. ``ACQ_SKIP`` 6 keeps every window clear over the interface's range and lowers the clean error to 0.009 to 0.013% on the model check, but was not adopted as the reset value.
+- The five-window refinement assumes that the preamble starts within 4 bits of the acquisition's first word, as the interface section asks. At the reset ``ACQ_SKIP`` of 4 a preamble 3 to 4 bits late puts window 1 on the first preamble bit and window 3 on the end of SM1 at -0.2%, and one more than 8 bits early puts window 5 over SM1, so a gate placed outside the window loads a wrong refinement. ``ACQ_SKIP`` 6 keeps every window clear over the interface's range, lowers the clean error to 0.009 to 0.013% on the model check, and in the error-rate runner with the gate in place failed 6 of 3,000 zone 7 sectors at 4.45 dB against 11 at the reset value (19 and 22 slipped, ``FLW_ITR_CFG=0xB8001963`` on the runner line of ``make errate ERRATE_SETTINGS=reset``), but it was not adopted as the reset value, because those counts are too small to choose on.
 
 - The error-rate harness leaves out precompensation and nonlinear transition shift, takes jitter only as an option of ``make errate-train``, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate. Zones 1 to 6 have not been swept for their CTLE code and keep code 6.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return time of review row 18 is measured on the scheduler bench's stand-in engines only (1,240 to 1,274 cycles, 33 to 34 rows, ``make test-sched_llr_release_timed``), and no timed run reaches a release in ``WAIT_LDPC``, whose return the section puts at up to 1,650 cycles. A formal cover of this release was not reached within 19 cycles; ``sched_llr_release*`` and ``top_llr_release`` reach it in simulation.
