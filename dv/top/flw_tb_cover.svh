@@ -488,3 +488,35 @@ cover property (@(posedge clk) delivered && delivered_status.forced
                 && delivered_status.syndrome_zero && cover_train_ctrl[0]);
 train_reset_while_enabled:
 cover property (@(posedge clk) !tb.rst_n && cover_rst_previous && cover_train_ctrl[0]);
+
+// ---------------------------------------------------------------------------
+// Multi-read averaging
+// ---------------------------------------------------------------------------
+
+logic avg_status_read;
+assign avg_status_read = apb_read_done && tb.paddr == REG_AVG_STATUS;
+
+avg_outcome_merged:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_MERGED);
+avg_outcome_no_sync:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_NO_SYNC);
+avg_outcome_slip:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_SLIP);
+avg_outcome_itr_error:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_ITR_ERROR);
+avg_outcome_truncated:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_TRUNCATED);
+avg_outcome_eq_set:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_EQ_SET);
+avg_outcome_last_pass:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_LAST_PASS);
+avg_outcome_no_acc:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_NO_ACC);
+avg_outcome_reads_full:
+cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_READS_FULL);
+avg_row_rejected:
+cover property (@(posedge clk) avg_status_read && tb.prdata[23:16] != 0);
+avg_span_shrunk:
+cover property (@(posedge clk) flw_tb_avg_pkg::spans_shrunk != 0);
+avg_span_emptied:
+cover property (@(posedge clk) flw_tb_avg_pkg::spans_emptied != 0);

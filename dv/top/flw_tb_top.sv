@@ -455,6 +455,7 @@ module flw_tb_top;
   `include "flw_tb_tests_meet.svh"
   `include "flw_tb_tests_train.svh"
   `include "flw_tb_tests_train_model.svh"
+  `include "flw_tb_tests_avg.svh"
 
   // ===========================================================================
   // Cover points
@@ -511,6 +512,7 @@ module flw_tb_top;
       if (!found) run_load_test(test_name, found);
       if (!found) run_frontend_test(test_name, found);
       if (!found) run_train_model_test(test_name, found);
+      if (!found) run_avg_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
     end
 

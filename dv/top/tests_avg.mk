@@ -1,0 +1,26 @@
+# =============================================================================
+# dv/top/tests_avg.mk : multi-read averaging against the merge model
+# =============================================================================
+
+AVG_TESTS := top_avg_session top_avg_pop top_avg_reasons top_avg_ctrl top_avg_reset
+
+TESTS += $(AVG_TESTS)
+
+top_bench_C += model/flw_avg.c model/flw_dpi_avg.c
+
+$(foreach t,$(AVG_TESTS),$(eval $(t)_BIN := top_bench))
+$(foreach t,$(AVG_TESTS),$(eval $(t)_ARGS := +test=$(t)))
+
+top_avg_session_SEEDS := 1
+top_avg_pop_SEEDS     := 1
+top_avg_reasons_SEEDS := 1
+top_avg_ctrl_SEEDS    := 1
+top_avg_reset_SEEDS   := 1
+
+# Thirty-two reads of one sector, outside CI
+top_avg_full_BIN   := top_bench
+top_avg_full_ARGS  := +test=top_avg_full +watchdog=8000000
+top_avg_full_SEEDS := 1
+
+.PHONY: avg-long
+avg-long: test-top_avg_full
