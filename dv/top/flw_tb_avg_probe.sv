@@ -29,6 +29,7 @@ package flw_tb_avg_pkg;
   // the counts must come between the merge before and this one
   bit     active;
   bit     clear_plan      [$];
+  bit     merge_optional;  // one merge may come with no planned entry, without a clear
 
   // Model state after the last merge
   int     model_reads;
@@ -53,6 +54,7 @@ package flw_tb_avg_pkg;
   function automatic void start(bit on);
     active = on;
     clear_plan.delete();
+    merge_optional = 1'b0;
     model_reads = 0;
     foreach (model_count[r]) model_count[r] = 0;
     model_rejected = 0;
@@ -149,7 +151,9 @@ module flw_tb_avg_probe
     flw_tb_avg_pkg::cmd_span_lo = lo;
     flw_tb_avg_pkg::cmd_span_hi = hi;
     for (int r = 0; r < COLUMNS; r++) begin
-      if (!row_valid[slot][r]) report($sformatf("merge of slot %0d reads row %0d never written", slot, r));
+      if (!row_valid[slot][r]) begin
+        report($sformatf("merge of slot %0d reads row %0d never written", slot, r));
+      end
       for (int i = 0; i < Z; i++) begin
         logic signed [EQ_W-1:0] sample = row_data[slot][r][EQ_W*i+:EQ_W];
         new_row[i] = int'(sample);
@@ -237,13 +241,20 @@ module flw_tb_avg_probe
         end else if (i_sample_owner[ACC_SLOT] != SAMPLE_ACC_MERGE) begin
           report($sformatf("merge start with slot %0d owned by %0d", ACC_SLOT,
                            i_sample_owner[ACC_SLOT]));
-        end else if (flw_tb_avg_pkg::clear_plan.size() == 0) begin
+        end else if (flw_tb_avg_pkg::clear_plan.size() == 0
+                     && !flw_tb_avg_pkg::merge_optional) begin
           report("merge started that the test does not expect");
         end else begin
-          clear_before = flw_tb_avg_pkg::clear_plan.pop_front();
+          if (flw_tb_avg_pkg::clear_plan.size() != 0) begin
+            clear_before = flw_tb_avg_pkg::clear_plan.pop_front();
+          end else begin
+            clear_before = 1'b0;
+            flw_tb_avg_pkg::merge_optional = 1'b0;
+          end
           if (clear_before != clear_seen) begin
-            report($sformatf("merge %0d: count clear %s, expected %s", flw_tb_avg_pkg::merges_started,
-                             clear_seen ? "seen" : "not seen", clear_before ? "one" : "none"));
+            report($sformatf("merge %0d: count clear %s, expected %s",
+                             flw_tb_avg_pkg::merges_started, clear_seen ? "seen" : "not seen",
+                             clear_before ? "one" : "none"));
           end
           if (clear_before) begin
             flw_tb_avg_pkg::flw_dpi_avg_reset();

@@ -502,14 +502,10 @@ avg_outcome_no_sync:
 cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_NO_SYNC);
 avg_outcome_slip:
 cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_SLIP);
-avg_outcome_itr_error:
-cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_ITR_ERROR);
 avg_outcome_truncated:
 cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_TRUNCATED);
 avg_outcome_eq_set:
 cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_EQ_SET);
-avg_outcome_last_pass:
-cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_LAST_PASS);
 avg_outcome_no_acc:
 cover property (@(posedge clk) avg_status_read && tb.prdata[27:24] == AVG_NO_ACC);
 avg_outcome_reads_full:

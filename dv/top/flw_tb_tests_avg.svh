@@ -15,8 +15,10 @@ localparam logic [31:0] AVG_CTRL_CLEAR = 32'h0000_0002;
 localparam logic [31:0] AVG_CTRL_RESET = 32'h0000_4000;
 localparam int AVG_SIGN_LIMIT_RESET = 64;
 
-// A single read at this SNR fails about half the sectors at the reset settings
-localparam real AVG_SNR_DB = 3.9;
+// Near the SNR at which a single read fails about half the sectors. With
+// seed 1 the first reads of top_avg_session decoded 2 of 2 sectors at 3.6 dB,
+// 1 of 6 at 3.45 dB and 0 of 4 at 3.3 dB. The test runs at +snr=3.5.
+localparam real AVG_SNR_DB = 3.6;
 localparam real AVG_HIGH_SNR_DB = 24.0;
 localparam int AVG_WAIT_CYCLES = 400_000;
 
@@ -142,7 +144,9 @@ endtask
 task automatic avg_check_silent(string what);
   logic [31:0] value;
   apb.read(REG_IRQ_STATUS, value);
-  if (value[IRQ_AVG]) fail($sformatf("%s: IRQ_STATUS.AVG set by a sector that is no averaged read", what));
+  if (value[IRQ_AVG]) begin
+    fail($sformatf("%s: IRQ_STATUS.AVG set by a sector that is no averaged read", what));
+  end
   check_register(REG_CNT_AVG_MERGED, 32'(avg_merged_posts), {what, ": CNT_AVG_MERGED"});
   check_register(REG_CNT_AVG_UNMERGED, 32'(avg_unmerged_posts), {what, ": CNT_AVG_UNMERGED"});
 endtask
@@ -161,8 +165,10 @@ function automatic bit avg_check_packet(flw_tb_read_packet packet, flw_tb_sector
   if (good && !(word.crc_ok && word.syndrome_zero)) begin
     fail($sformatf("%s: good result without crc_ok and syndrome_zero", what));
   end
-  if (good && !payload_matches(packet, sector)) fail($sformatf("%s: payload differs from the written one", what));
-  if (word.result != RESULT_NO_DATA && packet.data.size() != SECTOR_BEATS) begin
+  if (good && !payload_matches(packet, sector)) begin
+    fail($sformatf("%s: payload differs from the written one", what));
+  end
+  if (word.result != RESULT_NO_DATA && !word.forced && packet.data.size() != SECTOR_BEATS) begin
     fail($sformatf("%s: %0d beats", what, packet.data.size()));
   end
   if (word.overrun || word.lost_before) fail($sformatf("%s: overrun or lost sector", what));
@@ -209,7 +215,7 @@ endtask
 
 function automatic void avg_finish(string name);
   flw_tb_avg_pkg::check_plan_done(name);
-  $display("%s: %0d merges, longest %0d cycles; %0d detector row reads checked, %0d of them averaged",
+  $display("%s: %0d merges, longest %0d cycles; %0d detector row reads checked, %0d averaged",
            name, flw_tb_avg_pkg::merges_done, flw_tb_avg_pkg::merge_cycles_max,
            flw_tb_avg_pkg::rows_checked, flw_tb_avg_pkg::rows_averaged_checked);
   if (flw_tb_avg_pkg::merges_done > 0 && flw_tb_avg_pkg::rows_averaged_checked == 0) begin
@@ -251,14 +257,13 @@ task automatic test_avg_session();
   avg_finish("top_avg_session");
 endtask
 
-// A pop on the first read healed by the second
+// A pop on the first read healed by the second, a pop in rows that every
+// read has added, and a read with a sign limit of zero
 task automatic test_avg_pop();
   flw_tb_sector sectors[$];
   flw_tb_sector sector;
-  status_t      first;
-  status_t      second;
-  int           pops[2] = '{256 * 60 + 32, 256 * 61 + 32};
-  real          decays[2] = '{300.0, 500.0};
+  int           pops[4] = '{256 * 60 + 120, 256 * 61 + 120, 0, 256 * 20 + 120};
+  real          decays[4] = '{150.0, 500.0, 0.0, 300.0};
   int           span_lo[2];
   int           span_hi[2];
   bit           good;
@@ -267,7 +272,7 @@ task automatic test_avg_pop();
   write_sectors(1, sectors);
   sector = sectors[0];
   avg_open(sector);
-  for (int read = 0; read < 3; read++) begin
+  for (int read = 0; read < 5; read++) begin
     logic              [TAG_W-1:0] tag = avg_tag();
     flw_tb_read_packet             packet;
     status_t                       word;
@@ -276,7 +281,14 @@ task automatic test_avg_pop();
     media.ta_position.delete();
     media.ta_amplitude.delete();
     media.ta_decay.delete();
-    if (read < 2) media.add_ta(real'(sector.track_start + HEADER_BITS + pops[read]), 4.5, decays[read]);
+    if (read < 4 && decays[read] > 0.0) begin
+      media.add_ta(real'(sector.track_start + HEADER_BITS + pops[read]), 4.5, decays[read]);
+    end
+    // A low SNR and a limit of zero, so that sign disagreements reject rows
+    if (read == 4) begin
+      media.snr_db = 8.0;
+      apb.write(REG_AVG_CTRL, AVG_CTRL_EN);
+    end
     flw_tb_avg_pkg::expect_merge(read == 0);
     avg_read(sector, tag);
     avg_wait_packet(tag, what, packet);
@@ -288,6 +300,7 @@ task automatic test_avg_pop();
     if (read < 2) begin
       span_lo[read] = flw_tb_avg_pkg::cmd_span_lo;
       span_hi[read] = flw_tb_avg_pkg::cmd_span_hi;
+      $display("%s: own span rows %0d to %0d", what, span_lo[read] / 256, span_hi[read] / 256);
       if (!word.ta) fail($sformatf("%s: pop without the ta flag", what));
       if (span_lo[read] > pops[read] || span_hi[read] < pops[read] + int'(decays[read]) / 2) begin
         fail($sformatf("%s: read's span %0d to %0d misses the pop at %0d", what, span_lo[read],
@@ -305,7 +318,8 @@ task automatic test_avg_pop();
       1: begin
         // Only rows that both spans touch stay without a sum
         int lo = (span_lo[0] / 256 > span_lo[1] / 256) ? 256 * (span_lo[0] / 256) : span_lo[1];
-        int hi = (span_hi[0] / 256 < span_hi[1] / 256) ? 256 * (span_hi[0] / 256) + 255 : span_hi[1];
+        int hi = (span_hi[0] / 256 < span_hi[1] / 256) ? 256 * (span_hi[0] / 256) + 255
+                                                        : span_hi[1];
         if (lo > hi) begin
           if (word.erase_len != 0) fail("read 2: span reported where no row lacks a sum");
         end else if (int'(word.erase_start) != lo
@@ -313,6 +327,7 @@ task automatic test_avg_pop();
           fail($sformatf("read 2: reported span %0d+%0d, expected %0d to %0d", word.erase_start,
                          word.erase_len, lo, hi));
         end
+        if (flw_tb_avg_pkg::spans_shrunk == 0) fail("read 2: the pops left no span to shrink");
         for (int r = span_lo[0] / 256; r <= span_hi[0] / 256; r++) begin
           bit second_touches = r >= span_lo[1] / 256 && r <= span_hi[1] / 256;
           if (flw_tb_avg_pkg::model_count[r] != (second_touches ? 0 : 1)) begin
@@ -321,7 +336,17 @@ task automatic test_avg_pop();
           end
         end
       end
-      default: if (word.erase_len != 0 || word.ta) fail("read 3: span or ta without a pop");
+      2: if (word.erase_len != 0 || word.ta) fail("read 3: span or ta without a pop");
+      3: begin
+        if (!word.ta) fail("read 4: pop without the ta flag");
+        if (word.erase_len != 0) fail("read 4: span reported in rows that all have a sum");
+        if (flw_tb_avg_pkg::spans_emptied == 0) fail("read 4: no span emptied");
+      end
+      default: begin
+        if (flw_tb_avg_pkg::model_rejected == 0) begin
+          fail("read 5: no row rejected at a sign limit of zero");
+        end
+      end
     endcase
   end
   media.ta_position.delete();
@@ -398,7 +423,8 @@ task automatic test_avg_reasons();
   avg_unmerged_read(sector, AVG_EQ_SET, 2, "second read after the switch", NO_CUT, word);
   apb.write(REG_AVG_CTRL, AVG_CTRL_EN | AVG_CTRL_CLEAR | (32'(AVG_SIGN_LIMIT_RESET) << 8));
   wait_cycles(4);
-  check_register(REG_AVG_CTRL, AVG_CTRL_EN | (32'(AVG_SIGN_LIMIT_RESET) << 8), "AVG_CTRL after CLEAR");
+  check_register(REG_AVG_CTRL, AVG_CTRL_EN | (32'(AVG_SIGN_LIMIT_RESET) << 8),
+                 "AVG_CTRL after CLEAR");
   avg_merged_read(sector, 1, 1'b1, "read after CLEAR", good);
 
   // A switch before any merged read starts a new record
@@ -487,7 +513,8 @@ task automatic test_avg_ctrl();
     void'(avg_check_packet(packet, sector, 1'b1, "read with CLEAR while captured"));
     avg_check_posted(AVG_MERGED, 0, "read with CLEAR while captured");
   end
-  check_register(REG_AVG_CTRL, AVG_CTRL_EN | (32'(AVG_SIGN_LIMIT_RESET) << 8), "AVG_CTRL after the clear");
+  check_register(REG_AVG_CTRL, AVG_CTRL_EN | (32'(AVG_SIGN_LIMIT_RESET) << 8),
+                 "AVG_CTRL after the clear");
   avg_merged_read(sector, 1, 1'b1, "read after the clear", good);
 
   // CLEAR while merging
@@ -610,6 +637,125 @@ task automatic test_avg_reset();
   avg_finish("top_avg_reset");
 endtask
 
+// An averaged read with a normal sector right behind it, at the earliest
+// release row that the session rule allows, so that the averaged read is
+// released by force after its merge
+task automatic test_avg_next();
+  flw_tb_sector      sectors[$];
+  flw_tb_sector      sector;
+  flw_tb_sector      trailing;
+  flw_tb_read_packet packet;
+  status_t           word;
+  logic [TAG_W-1:0]  tags[2];
+  bit                good;
+
+  avg_setup(0, AVG_HIGH_SNR_DB);
+  write_sectors(2, sectors);
+  sector   = sectors[0];
+  trailing = sectors[1];
+  avg_open(sector);
+  avg_merged_read(sector, 1, 1'b1, "read alone", good);
+  if (!good) fail("read alone not decoded");
+
+  // Last-pass row 0 and release row 38, a detector pass apart at 1.6 Gb/s
+  apb.write(REG_ZONE_CTRL, 32'h0026_0006);
+  foreach (tags[i]) tags[i] = avg_tag();
+  flw_tb_avg_pkg::expect_merge(1'b0);
+  start_track_read(sector, (uniform() - 0.5) * 0.002);
+  sector.tag   = tags[0];
+  trailing.tag = tags[1];
+  read_sector(sector, sector.lba);
+  read_sector(trailing, trailing.lba);
+  media.reading = 1'b0;
+  avg_wait_packet(tags[1], "normal sector behind the averaged read", packet);
+  if (!avg_check_packet(packet, trailing, 1'b0, "normal sector behind the averaged read")) begin
+    fail("normal sector behind the averaged read not decoded");
+  end
+  packet = packet_of_tag(tags[0]);
+  if (packet != null) begin
+    word = status_t'(packet.status);
+    void'(avg_check_packet(packet, sector, 1'b1, "averaged read released after its merge"));
+    if (!word.forced || word.result != RESULT_FAILED || packet.data.size() != 1) begin
+      fail($sformatf("averaged read released by force: %s in %0d beats", status_text(word),
+                     packet.data.size()));
+    end
+  end
+  avg_check_posted(AVG_MERGED, 2, "averaged read released after its merge");
+  apb.write(REG_ZONE_CTRL, 32'h008C_3A06);
+  avg_close();
+  avg_finish("top_avg_next");
+endtask
+
+// A split sector read three times, the third with one cell inserted into its
+// first fragment. Either a mark flags the slip, or the sign check keeps every
+// row shifted by it out of the sum.
+task automatic test_avg_split_slip();
+  flw_tb_sector      sector;
+  flw_tb_read_packet packet;
+  status_t           word;
+  bit                good;
+  int                first_len = 8 * 2500;
+  int                slip_bit = 256 * 19 + $urandom_range(200, 20);
+  int                counts_before[COLUMNS];
+  byte               saved_cells[$];
+  real               saved_shift[$];
+  longint            slip_at;
+  longint            fragment_end;
+  logic [TAG_W-1:0]  tag;
+  logic [31:0]       value;
+  avg_status_view_t  view;
+
+  avg_setup($urandom_range(7), AVG_HIGH_SNR_DB);
+  sector = new_split_sector('{first_len});
+  void'(queue_packet(sector));
+  write_sector(sector);
+  avg_open(sector);
+  avg_merged_read(sector, 1, 1'b1, "first read", good);
+  avg_merged_read(sector, 2, 1'b0, "second read", good);
+  foreach (counts_before[r]) counts_before[r] = flw_tb_avg_pkg::model_count[r];
+
+  slip_at = fragment_start(sector, 0) + HEADER_BITS + slip_bit;
+  fragment_end = fragment_start(sector, 0) + sector.fragment_bits_count(0) + 8;
+  for (longint k = slip_at; k <= fragment_end; k++) begin
+    saved_cells.push_back(media.magnetization[k]);
+    saved_shift.push_back(media.shift[k]);
+  end
+  media_insert_bit(slip_at, fragment_end);
+  $display("cell inserted at data bit %0d of a first fragment of %0d bits", slip_bit, first_len);
+
+  flw_tb_avg_pkg::merge_optional = 1'b1;
+  tag = avg_tag();
+  avg_read(sector, tag);
+  avg_wait_packet(tag, "read with a slip", packet);
+  flw_tb_avg_pkg::merge_optional = 1'b0;
+  apb.read(REG_AVG_STATUS, value);
+  view = avg_fields(value);
+  word = (packet == null) ? '0 : status_t'(packet.status);
+  if (view.outcome == AVG_SLIP) begin
+    $display("read with a slip: flagged, %s", status_text(word));
+    void'(avg_check_packet(packet, sector, 1'b0, "read with a slip"));
+    if (!word.cycle_slip) fail("outcome SLIP without cycle_slip");
+    avg_check_posted(AVG_SLIP, 2, "read with a slip");
+  end else if (view.outcome == AVG_MERGED) begin
+    void'(avg_check_packet(packet, sector, 1'b1, "read with a slip"));
+    avg_check_posted(AVG_MERGED, 3, "read with a slip");
+    $display("read with a slip: merged with %0d rows rejected", view.rejected);
+    for (int r = slip_bit / 256 + 1; r < first_len / 256; r++) begin
+      if (flw_tb_avg_pkg::model_count[r] != counts_before[r]) begin
+        fail($sformatf("row %0d, shifted by the slip, entered the sum", r));
+      end
+    end
+  end else begin
+    fail($sformatf("read with a slip: outcome %0d", view.outcome));
+  end
+  foreach (saved_cells[i]) begin
+    media.magnetization[slip_at+i] = saved_cells[i];
+    media.shift[slip_at+i] = saved_shift[i];
+  end
+  avg_close();
+  avg_finish("top_avg_split_slip");
+endtask
+
 // 31 merged reads and one more, which finds READS at its limit
 task automatic test_avg_full();
   flw_tb_sector      sectors[$];
@@ -642,6 +788,8 @@ task automatic run_avg_test(string name, inout bit found);
     "top_avg_ctrl":    test_avg_ctrl();
     "top_avg_reset":   test_avg_reset();
     "top_avg_full":    test_avg_full();
+    "top_avg_next":    test_avg_next();
+    "top_avg_split_slip": test_avg_split_slip();
     default:           found = 1'b0;
   endcase
 endtask

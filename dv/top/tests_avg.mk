@@ -2,7 +2,8 @@
 # dv/top/tests_avg.mk : multi-read averaging against the merge model
 # =============================================================================
 
-AVG_TESTS := top_avg_session top_avg_pop top_avg_reasons top_avg_ctrl top_avg_reset
+AVG_TESTS := top_avg_session top_avg_pop top_avg_reasons top_avg_ctrl top_avg_reset top_avg_next \
+             top_avg_split_slip
 
 TESTS += $(AVG_TESTS)
 
@@ -11,11 +12,17 @@ top_bench_C += model/flw_avg.c model/flw_dpi_avg.c
 $(foreach t,$(AVG_TESTS),$(eval $(t)_BIN := top_bench))
 $(foreach t,$(AVG_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 
-top_avg_session_SEEDS := 1
-top_avg_pop_SEEDS     := 1
-top_avg_reasons_SEEDS := 1
-top_avg_ctrl_SEEDS    := 1
-top_avg_reset_SEEDS   := 1
+# Between 3.45 dB, where one first read of six decoded with seed 1, and
+# 3.6 dB, where both did
+top_avg_session_ARGS := +test=top_avg_session +snr=3.5
+
+top_avg_session_SEEDS    := 1
+top_avg_pop_SEEDS        := 1
+top_avg_reasons_SEEDS    := 1
+top_avg_ctrl_SEEDS       := 1
+top_avg_reset_SEEDS      := 1
+top_avg_next_SEEDS       := 1
+top_avg_split_slip_SEEDS := 1
 
 # Thirty-two reads of one sector, outside CI
 top_avg_full_BIN   := top_bench
