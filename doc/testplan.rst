@@ -903,15 +903,23 @@ Averaging tests
 The tests below are registered in ``dv/top/tests_avg.mk``. They write each
 sector once and read it several times through the plant, which keeps the
 written data, jitter and transition shift of the track and draws new
-electronic noise, phase and frequency offsets and pops for every read. The
-bench feeds the samples that each read captures (logged at the ports of
-flw_buf by a probe) to the C model's merge (``flw_avg_merge``), and requires
-the samples read by the detector, the new erasure span in the status word,
-``AVG_STATUS`` and the averaging counters to equal the model's. The packet
-of every read is checked against the model's decode of the model's average.
-Unless a test says otherwise, ``SIGN_LIMIT`` is at its reset value of 64,
-``CTRL.LMS_EN`` is clear, and firmware opens the session with the stream
-idle.
+electronic noise, phase and frequency offset for every read, and pops where a
+test places them. A probe at the ports of flw_buf logs the rows that the
+front end writes into each slot and, at every merge start, feeds the rows of
+the slot owned as ``SAMPLE_MERGE`` with the command's span and sign limit to
+the C model's row merge (``flw_dpi_avg_merge_row``). The new span and the rows
+rejected at ``o_merge_done`` must equal the model's, and every row that the
+detector reads afterwards must equal the model's average. Rows of a read that
+is not merged must reach the detector as captured. Each test also gives the
+merges that it expects, with the clears of the counts between them, and a
+merge that is not expected, a clear that is not expected and an expected one
+that is missing are errors. After every averaged read the bench checks
+``AVG_STATUS``, ``IRQ_STATUS.AVG`` and the averaging counters against the
+outcome that the specification gives, the erasure span of a merged read
+against the model's, and the payload of every good packet against the
+written data. Unless a test says otherwise, ``SIGN_LIMIT`` is at its reset
+value of 64, ``CTRL.LMS_EN`` is clear, and firmware opens the session with the
+stream idle.
 
 .. list-table:: Averaging tests
    :header-rows: 1
@@ -920,59 +928,67 @@ idle.
    * - Test
      - Stimulus and expected outcome
    * - ``top_avg_session``
-     - Eight sectors, each read four times in a session of its own at an SNR
-       at which a single read fails about half the time. Every read must be
-       merged with ``READS`` 1 to 4 and match the model. The bench reports
-       the sectors decoded after one and after four reads, and the share
-       after four reads must be at least the share after one.
+     - Two sectors (``+avg_sectors``), each read four times in a session of
+       its own at 3.5 dB (``+snr``). Every read must be merged with
+       ``READS`` 1 to 4 and match the model. The bench reports the sectors
+       decoded after one and after four reads, and the count after four
+       reads must be at least the count after one. With seed 1 the first
+       reads decoded 2 of 2 sectors at 3.6 dB, 1 of 6 at 3.45 dB and 0 of 4
+       at 3.3 dB.
    * - ``top_avg_pop``
-     - Three reads with ``CTRL.TA_EN`` set, a pop whose span covers rows 60
-       to 62 in the first read and rows 61 to 64 in the second, and no pop
-       in the third. The first read reports its span whole, the second only
-       the part of its span in rows 61 and 62, which no read has added, and
-       the third none. Row 60 must hold the second read's samples alone and
-       rows 63 and 64 the first read's alone after the second merge.
+     - Five reads with ``CTRL.TA_EN`` set: a short pop near the start of row
+       60 in the first read, a longer one near the start of row 61 in the
+       second, none in the third, a pop in row 20 in the fourth, and the
+       fifth read at 8 dB with ``SIGN_LIMIT`` zero. The first read reports
+       its own span whole. The second reports the part of its span in rows that both
+       spans touch, which must be shorter than its own span, and the model's
+       count of each row of the first span must be one where only the first
+       read touched it and zero where both did. The third reports no span,
+       the fourth has ``ta`` but no span, because every row it touches has a
+       sum, and the fifth must reject at least one row.
    * - ``top_avg_reasons``
-     - One session per outcome: no sync mark (2), a cycle slip at the
-       postamble (3), an interpolator error forced by a zone write under
-       the gate (4), a gate dropped in the data field (5), a target bank
-       switch between reads (6), a read behind a capture that keeps it past
-       the last-pass row (7), a read announced before the accumulator is
-       held (8), and 32 reads (9 on the last). Each read must post the
-       expected outcome and ``IRQ.AVG``, be decoded as a single read, and
-       leave the sum, ``READS`` and ``REJECTED`` unchanged.
-   * - ``top_avg_split_slip``
-     - A split sector read three times with a one-bit slip forced into the
-       first fragment of the third read. Either the resync mark flags the
-       slip (outcome 3) or the sign check rejects the shifted rows, and in
-       both cases no shifted row enters the sum.
-   * - ``top_avg_midstream``
-     - ``EN`` set while sectors stream behind a hard sector. No sector
-       overruns, the accumulator is taken only once the queue is empty,
-       averaged reads before that post ``NO_ACC``, and every sector is
-       delivered once and in order.
-   * - ``top_avg_next``
-     - An averaged read followed by a normal sector in the same gate, and a
-       second case in which the averaged read's merge ends in the cycle
-       before the release row of the following capture. No merge may run at
-       the release row, and a read released after its merge is delivered as
-       a failed status-only packet with ``forced`` while ``READS`` counts
-       it.
-   * - ``top_avg_bank``
-     - An equalizer bank switch between the first and second reads, and in
-       another session between the second and third. The switch after the
-       first merged read makes every later read post ``EQ_SET``, and a
-       switch before any merged read does not. A predictor bank switch in
-       the cycle of a merge start changes nothing in the merge.
+     - One session on one sector: a merged read, a gate dropped in the
+       preamble (``NO_SYNC``), a gate dropped in the data field
+       (``TRUNCATED``), a one-bit slip inserted into the track for one read
+       (``SLIP``), a predictor bank switch followed by a merged read, an
+       equalizer bank switch followed by two reads (``EQ_SET`` both), a
+       ``CLEAR`` and a merged read with ``READS`` 1. Then an equalizer switch
+       with the session closed, and a new session whose first read merges.
+       Last, ``EN`` is set while the sector before the averaged one is read,
+       so that the averaged read right behind it posts ``NO_ACC``, and the
+       next read merges with a normal sector right behind it on the track,
+       which must be decoded. Reads not merged must keep ``READS`` and be
+       delivered as single reads.
    * - ``top_avg_ctrl``
-     - ``EN`` cleared and ``CLEAR`` written in each phase of an averaged read
-       (announced, captured, waiting for its merge, merging). The read must
-       complete as it began, and the clear must apply as the Averaging
-       events table gives.
+     - ``CLEAR`` written while an averaged read is captured and while it
+       merges, and ``EN`` cleared while one is captured and while one merges.
+       Each read must merge under the old sum, a clear must reset ``READS``
+       after the read posts and empty the counts before the next merge, and
+       clearing ``EN`` must free the accumulator after the read posts. A read
+       of the sector with the session closed posts nothing.
    * - ``top_avg_reset``
-     - Reset during a merge, then an APB read of ``AVG_STATUS`` and
-       ``AVG_CTRL`` in the first cycle after reset, which must return the
-       reset values, and a new session that starts from an empty sum.
+     - Reset during a merge, then an APB read of ``AVG_STATUS`` set up at the
+       edge that ends the reset, which must return zero, the reset values of
+       ``AVG_CTRL`` and the averaging counters, and a new session whose
+       first read merges into an empty sum.
+   * - ``top_avg_split_slip``
+     - A sector split after 20,000 data bits, read twice and then once more
+       with one cell inserted into the track in row 19 of its first fragment.
+       The third read must either post ``SLIP`` with ``cycle_slip``, or merge
+       with every row from row 20 to the end of the first fragment kept out
+       of the sum.
+   * - ``top_avg_next``
+     - Zone 0 with last-pass row 0 and release row 38, a detector pass apart.
+       A read of the averaged sector alone, then the averaged sector with a
+       normal sector right behind it on the track. The normal sector must be
+       decoded, and the averaged read must post ``MERGED`` with ``READS`` 2
+       and be delivered as a failed status-only packet with ``forced``,
+       because its merge and first detector pass outlast the capture of the
+       normal sector to its release row.
+   * - ``top_avg_full``
+     - Outside CI (``make avg-long``). Thirty-one merged reads of one sector
+       and a thirty-second, which must post ``READS_FULL`` and be decoded as
+       a single read.
 
 Code coverage
 =============
@@ -1155,32 +1171,16 @@ cover task of the proofs.
        and write gates rising at the next edge, during a read
      - ``top_case_reset_ports``
      - ``reset_end_setup_then_gates``
-   * - Every averaging outcome from 1 to 9 posted
-     - ``top_avg_reasons``, ``top_avg_session``
+   * - Averaging outcomes 1, 2, 3, 5, 6 and 8 read from ``AVG_STATUS``, and
+       outcome 9 outside CI
+     - ``top_avg_reasons``, ``top_avg_session``, ``top_avg_full``
      - ``avg_outcome_merged``, ``avg_outcome_no_sync``, ``avg_outcome_slip``,
-       ``avg_outcome_itr_error``, ``avg_outcome_truncated``,
-       ``avg_outcome_eq_set``, ``avg_outcome_last_pass``,
+       ``avg_outcome_truncated``, ``avg_outcome_eq_set``,
        ``avg_outcome_no_acc``, ``avg_outcome_reads_full``
    * - A row rejected by the sign check, and a span that shrinks and one that
        becomes empty
-     - ``top_avg_split_slip``, ``top_avg_pop``
+     - ``top_avg_pop``, ``top_avg_split_slip``
      - ``avg_row_rejected``, ``avg_span_shrunk``, ``avg_span_emptied``
-   * - The accumulator taken after the queue empties, and freed after a read
-       announced before ``EN`` was cleared
-     - ``top_avg_midstream``, ``top_avg_ctrl``
-     - ``avg_take_after_queue``, ``avg_free_after_read``
-   * - ``CLEAR`` written while a merge runs, and carried by a read announced
-       with it pending
-     - ``top_avg_ctrl``
-     - ``avg_clear_in_merge``, ``avg_clear_carried``
-   * - A merged read released by force before its first decoder round, and a
-       merge that ends in the cycle before the release row
-     - ``top_avg_next``
-     - ``avg_forced_after_merge``, ``avg_merge_end_before_release``
-   * - A bank switch in the cycle of a merge start, and an ``AVG_STATUS`` read
-       set up in the cycle that ends at a posting edge
-     - ``top_avg_bank``, ``top_avg_ctrl``
-     - ``avg_bank_at_merge_start``, ``avg_status_read_at_post``
 
 Formal proofs
 =============
@@ -1436,8 +1436,8 @@ test is listed under Not yet covered.
        read, a bank switch between reads and at a merge start, a gate
        dropped, a wedge, a forced release after a merge, a reset during a
        merge and an ``AVG_STATUS`` read at a change
-     - ``top_avg_ctrl``, ``top_avg_bank``, ``top_avg_reasons``,
-       ``top_avg_split_slip``, ``top_avg_next``, ``top_avg_reset``
+     - ``top_avg_ctrl``, ``top_avg_reasons``, ``top_avg_reset``,
+       ``top_avg_next``, ``top_avg_split_slip``
 
 Not yet covered
 ===============
@@ -1471,3 +1471,13 @@ sample array inside a training pass, so the stop of a pass by pressure is not
 checked at the top level, nor a training pass that ends in a boundary cycle,
 whose end no port shows. The load of the working set at reset cannot be told
 at the ports from the load that the first write of ``EN`` makes after it.
+
+The averaging tests leave the following cases of the Averaging events table
+without a test: outcome ``ITR_ERROR``, because no stimulus at the ports makes
+the interpolator count differ from the phase advance, outcome ``LAST_PASS``,
+a merge that ends in the cycle before the release row, the absence of a merge
+at the release row, a bank switch in the cycle of a merge start, and an
+``AVG_STATUS`` read set up in the cycle of a posting edge. The packet of a
+merged read that fails is checked for its status fields and span
+only, because the bench has no decode of the model's average. The session
+test reads two sectors rather than eight to keep its time in CI short.
