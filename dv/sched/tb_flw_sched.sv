@@ -1961,26 +1961,14 @@ module tb_flw_sched;
       @(posedge rst_n);
       @(negedge clk);
       avg_cfg.en = 1'b1;
+      pause_for_take();
       fork
         if (avg_toggle > 0) begin
           forever begin
             repeat ($urandom_range(1, 2 * avg_toggle)) @(negedge clk);
             if (avg_cfg.en) wait_phase();
             if (!avg_end) avg_cfg.en = !avg_cfg.en;
-            // Software that stops streaming to open a session, in a share
-            // of the openings
-            if (avg_cfg.en && ($urandom_range(99) < avg_pause)) begin
-              avg_pausing = 1'b1;
-              fork
-                begin
-                  repeat (40000) begin
-                    @(negedge clk);
-                    if (model_held || !avg_cfg.en) break;
-                  end
-                  avg_pausing = 1'b0;
-                end
-              join_none
-            end
+            if (avg_cfg.en) pause_for_take();
             avg_cfg.sign_limit = 8'($urandom);
           end
         end
@@ -2006,6 +1994,22 @@ module tb_flw_sched;
   end
 
   bit avg_end = 1'b0;
+
+  // Software that stops streaming to open a session, in a share of the
+  // openings, until the accumulator is taken
+  task automatic pause_for_take();
+    if ($urandom_range(99) >= avg_pause) return;
+    avg_pausing = 1'b1;
+    fork
+      begin
+        repeat (40000) begin
+          @(negedge clk);
+          if (model_held || !avg_cfg.en) break;
+        end
+        avg_pausing = 1'b0;
+      end
+    join_none
+  endtask
 
   // Wait, in most cases, for the next averaged read to be announced, to
   // start its data field or to start its merge, so that EN and CLEAR fall in

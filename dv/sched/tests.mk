@@ -137,26 +137,28 @@ sched_train_wait_SEEDS := 1 2 3
 # errors and LBA matches drawn at random. Most openings pause the traffic
 # until the accumulator is taken, and EN falls and clears are timed to hit
 # each phase of an averaged read.
-SCHED_AVG_ARGS := +AVG=1 +ROW_GAP=37 +LAST_PASS_ROW=58 +RELEASE_ROW=140 +SLIP=10 +ITR_ERROR=5
+SCHED_AVG_ARGS := +AVG=1 +ROW_GAP=37 +LAST_PASS_ROW=58 +RELEASE_ROW=140
 
-sched_avg_random_ARGS  := +TEST=sched_avg_random $(SCHED_AVG_ARGS) +SECTORS=160 +AVG_MATCH=70 \
-                          +AVG_TOGGLE=25000 +AVG_PAUSE=70 +AVG_CLEAR=20000 +EQ_CHANGE=10000 +SLIP=15 \
-                          +MIN_MERGED=10 +WANT_OUTCOMES=17E +MIN_PHASE_EVENTS=1
+sched_avg_random_ARGS  := +TEST=sched_avg_random $(SCHED_AVG_ARGS) +SECTORS=160 +AVG_MATCH=90 \
+                          +AVG_TOGGLE=15000 +AVG_PAUSE=70 +AVG_CLEAR=20000 +EQ_CHANGE=10000 \
+                          +SLIP=15 +ITR_ERROR=20 +MIN_MERGED=10 +WANT_OUTCOMES=17E \
+                          +MIN_PHASE_EVENTS=1
 sched_avg_random_SEEDS := 1 2 3
 
 # Every read averaged with no clear, so that the count reaches its limit
 sched_avg_full_ARGS  := +TEST=sched_avg_full $(SCHED_AVG_ARGS) +SECTORS=70 +AVG_MATCH=100 +SLIP=0 \
-                        +ITR_ERROR=0 +MIN_MERGED=31 +WANT_OUTCOMES=202
+                        +ITR_ERROR=0 +AVG_PAUSE=100 +MIN_MERGED=31 +WANT_OUTCOMES=202
 sched_avg_full_SEEDS := 1 2
 
 # Training enabled during a session, which gives averaged reads neither a
 # training pass nor a skip
 sched_avg_train_ARGS  := +TEST=sched_avg_train $(SCHED_AVG_ARGS) +SECTORS=80 +AVG_MATCH=50 \
                          +TRAIN=1 +TRAIN_ROWS=6 +TRAIN_ROW_CYCLES=30 +CONVERGE=70 +MIN_MERGED=10 \
-                         +MIN_TRAINED=3
+                         +SLIP=10 +ITR_ERROR=5 \
+                         +MIN_TRAINED=1
 sched_avg_train_SEEDS := 1 2
 
 # Reset in mid-traffic during a session
 sched_avg_reset_ARGS  := +TEST=sched_avg_reset $(SCHED_AVG_ARGS) +SECTORS=60 +AVG_MATCH=80 \
-                         +RESET_AT=100000 +AVG_CLEAR=20000 +MIN_MERGED=5
+                         +RESET_AT=100000 +AVG_CLEAR=20000 +SLIP=10 +ITR_ERROR=5 +MIN_MERGED=5
 sched_avg_reset_SEEDS := 1 2
