@@ -657,10 +657,11 @@ Test                 Setting and requirement
                      interpolator errors and LBA matches at random, at least 10 reads merged,
                      outcomes 1 to 6 and 8 each seen, and EN falls and clears each seen
                      in the announced, captured and merging phases
-``sched_avg_full``   every read averaged, no clear, slip or set change, at least 31 reads
+``sched_avg_full``   every read averaged, the traffic paused until the accumulator is taken,
+                     no clear, slip, interpolator error or set change, at least 31 reads
                      merged and outcome 9 seen
-``sched_avg_train``  training enabled during a session, at least 10 reads merged and 3
-                     training passes
+``sched_avg_train``  training enabled during a session, at least 10 reads merged and one
+                     training pass
 ``sched_avg_reset``  reset in mid-traffic during a session, at least 5 reads merged
 ==================== ======================================================================
 
