@@ -274,8 +274,15 @@ module flw_buf_merge
   logic [ROW_W-1:0] zero_last_r;
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_cfg_r <= '0;
+    end else if (part_valid_r) begin
+      pend_cfg_r <= cfg_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (part_valid_r) begin
-      pend_cfg_r   <= cfg_next;
       pend_count_r <= count_next;
     end
   end
@@ -380,8 +387,15 @@ module flw_buf_merge
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (!i_rst_n) begin
+      comp_cfg_r <= '0;
+    end else if (load) begin
       comp_cfg_r <= pend_cfg_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
       for (int g = 0; g < GROUPS - 1; g++) begin
         buffer_r[g] <= loaded[g+1];
       end
