@@ -199,6 +199,57 @@ recovery and the front end's adaptation.
      - worst adapted ``LAST_MSE`` 0.14 to 0.49 of the fixed taps' over 6 sectors a case; over 40 sectors a case and seeds 1 to 4, one slipped sector of 1,280
      - ``make model-eq-loops``, ``make model-eq-loops EQ_LOOPS_SECTORS=40 EQ_LOOPS_SEED=N``
 
+Multi-read averaging
+====================
+
+The table below gives the figures of multi-read averaging. The error-rate
+gains are those of the fixed-point C model with each sector read N times
+from one written track, 300 sectors a point at seed 1, where the latest
+average is the decode of the last merged average after N reads and the
+block's outcome the decode of read N itself, from the average where that read
+was merged. Every interval of these points is open at 300 sectors.
+
+.. list-table:: Multi-read averaging
+   :header-rows: 1
+   :widths: 22 18 42 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Merge engine against the C model's merge
+     - bit-exact
+     - every averaged row, sum, count, rejected row and new erasure span equal over random rows, spans, counts and sign limits, rows shifted by one position rejected, a sign limit of 64 against 65 disagreements, 31 reads, a clear in the start cycle and a reset mid-pass (seeds 1 to 3); merges through the buffer while another slot is written and read (seeds 1 and 2)
+     - ``make test-buf_merge test-buf_route``
+   * - Merge pass
+     - a row in at most 16 cycles on average, no longer than a detector pass
+     - 2,311 cycles from start to done in all 58 passes, a row written every 16 cycles
+     - ``make test-buf_merge``
+   * - Averaging at the top level, every merge compared at the buffer's ports with the C model fed the rows the front end wrote
+     - outcomes of the interface section
+     - pass on seed 1: a session of four reads at 3.5 dB, where no sector decoded on its first read and both after four; a pop healed by a later read with the span cut to the rows both pops hit; outcomes MERGED, NO_SYNC, TRUNCATED, SLIP, EQ_SET and NO_ACC with ``AVG_STATUS``, the interrupt and the counters; ``CLEAR`` and ``EN`` while captured and while merging; a reset mid-merge with ``AVG_STATUS`` read in the first cycle after it; a one-bit slip in a first fragment kept out of the sum by the sign check (59 rows rejected); an averaged read released by force after its merge behind a normal read in the same gate; 31 merged reads and a 32nd refused with READS_FULL (outside CI); outcomes ITR_ERROR and LAST_PASS not made
+     - ``make test-top_avg_session test-top_avg_pop test-top_avg_reasons test-top_avg_ctrl test-top_avg_reset test-top_avg_split_slip test-top_avg_next``, ``make avg-long``
+   * - Scheduler with the accumulator, merge decision and merge pass
+     - outcomes of the scheduler section
+     - ``sched_avg_random`` (seeds 1 to 8), ``sched_avg_full``, ``sched_avg_train`` and ``sched_avg_reset`` (seeds 1 to 4) pass against a cycle-by-cycle session model, and the 18 earlier scheduler tests with averaging off
+     - ``make test-sched_avg_random test-sched_avg_full test-sched_avg_train test-sched_avg_reset``
+   * - Scheduler proofs with the accumulator and the merge pass
+     - ownership, order, nothing lost, release bound
+     - pass at 4 entries (108 s) and at 8 entries (391 s on a loaded machine), covers reach a merged outcome posted at step 9
+     - ``make formal-sched formal-sched8 formal-sched_cover formal-sched8_cover``
+   * - Gain of the latest average on the AWGN plant, zones 0 and 7
+     - 2 dB with 2 reads, 3 dB with 4
+     - missed: 0.50 to 1.00 dB and 0.65 dB with 2 reads, 2.18 dB and 2.56 dB with 4 (bound 3.01 and 6.02 dB); the block's outcome gains at most 0.61 dB, because a read that slips is not merged and is decoded alone; reads lost to slips reach 1e-2 only at about the single read's point (3.84 dB in zone 7)
+     - ``make errate-avg ERRATE_AVG_SECTORS=300``
+   * - The same on the jitter plant (half of the noise redrawn by a re-read)
+     - 
+     - zone 7 6.46, 6.00 to 6.50 and 5.85 dB with 1, 2 and 4 reads (bound 1.25 and 2.04 dB), zone 0 above 7.5, 6.60 and 6.10 dB
+     - ``make errate-avg ERRATE_AVG_SECTORS=300``
+   * - Merge engine area and timing
+     - 5,000 um2, 2,500 ps with 125 ps for layout
+     - 3,422 um2, 22,742 cells, 5,332 registers, 127 ps
+     - ``make synth-flw_buf_merge``
+
 Predictor training
 ==================
 
@@ -291,9 +342,9 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 671,242
      - 127 ps
    * - ``flw_buf``
-     - 97,512
-     - 45,569
-     - 230 ps
+     - 105,545
+     - 96,063
+     - 127 ps
    * - ``flw_ldpc``
      - 58,656
      - 356,035
@@ -308,20 +359,20 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 461 ps
    * - ``flw_eq``
      - 3,410
-     - 23,963
+     - 23,972
      - 126 ps
    * - ``flw_sched``
-     - 3,413
-     - 23,737
-     - 165 ps
+     - 3,580
+     - 24,966
+     - 138 ps
    * - ``flw_regs``
-     - 1,780
-     - 12,362
-     - 414 ps
+     - 1,863
+     - 12,991
+     - 764 ps
    * - ``flw_sync``
-     - 1,296
-     - 8,767
-     - 716 ps
+     - 1,297
+     - 8,780
+     - 691 ps
    * - ``flw_fmt``
      - 685
      - 5,270
@@ -334,6 +385,10 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 460
      - 3,405
      - 273 ps
+   * - ``flw_buf_merge`` (in ``flw_buf``)
+     - 3,422
+     - 22,742
+     - 127 ps
 
 The buffer's and decoder's areas are mostly RAM macros.
 
@@ -387,13 +442,13 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 33.5
      - equivalent
    * - ``flw_sync``
-     - 11,074
+     - 11,101
      - 0
-     - 909.6
-     - 53.6
-     - 1,321.1
-     - 23.1
-     - equivalent
+     - 926.9
+     - 56.0
+     - 1,303.1
+     - 24.0
+     - equivalent (22 s)
    * - ``flw_regs``
      - 14,804
      - 0
