@@ -550,3 +550,80 @@ shorter delay alone.
      - None needed; ``top_frontend_rows`` compares the short path with the C
        model at every edge
      - ``top_frontend_rows`` passes on seeds 1 and 2
+
+The multi-read averaging addition was reviewed in the same way before its
+design, by one reviewer who had only the requirements and the plan. Its
+findings are below and continue the numbering above. The reviewer found the
+approach sound and put the gain at about 1 to 2 dB after three or four reads
+where media noise is a large share of the noise, with 3 dB the limit for two
+reads on electronic noise alone.
+
+.. list-table:: Cases of multi-read averaging
+   :header-rows: 1
+   :widths: 4 30 8 26 18 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - 28
+     - A session opened while sectors stream, with no accumulator yet. The
+       previous sector is hard in slot C, the averaged read fills slot A and
+       slot B is free, so forced release never acts. The read passes its
+       postamble check about 28 cycles before the next sector's data field
+       and takes slot B as its accumulator, and that sector finds no sample
+       array and is an overrun.
+     - High
+     - The session takes the accumulator in the first cycle after ``EN`` with
+       no sector in process and holds it until the session ends. Forced
+       release then counts only the two other slots, and an averaged read
+       announced before the accumulator is held is read as a single read
+       with outcome ``NO_ACC`` (scheduler, Multi-read averaging).
+     - ``top_avg_reasons`` (a session opened while sectors stream); ``sched_avg_random``; ``make formal-sched formal-sched8``
+     - ``top_avg_reasons`` passes on seed 1 with the early read posted ``NO_ACC`` and every sector delivered once and in order; the scheduler tests and both proofs pass with the accumulator. A session opened behind a hard sector was not made at the top level.
+   * - 29
+     - With the accumulator held, a sector read right behind an averaged
+       read leaves it 5,326 cycles to the next data field, and the merge, one
+       pass, one iteration and the output pass leave about 21. The read
+       reaches the release row with no decoder round.
+     - High
+     - The merge is scheduled like a detector pass, never started past the
+       last-pass row and never stopped, and is no longer than one pass, so
+       the release rows hold. A read released before its first round is
+       delivered as a failed status-only packet with its samples kept in the
+       sum.
+     - ``top_avg_next`` (an averaged read followed by a normal read in the same gate); assertion that no merge runs at the release row
+     - ``top_avg_next`` passes on seed 1: the averaged read was delivered as a failed status-only packet with ``forced``, outcome ``MERGED``. A merge ending in the cycle before the release row was not made, and the assertion runs in simulation only.
+   * - 30
+     - With single-port arrays and no write mask, one row buffer costs a read,
+       the latency, 16 lane cycles, the pipeline and a write, about 22 cycles
+       a row or 3,100 a merge, longer than a detector pass, and two row
+       buffers of 8,704 flops break the area aim.
+     - High
+     - The merge turns a row round in 16 cycles on average (buffer, Merge
+       engine), and the area aim is 5,000 um2.
+     - ``buf_merge`` (cycles per row and per pass against the C model);
+       ``make synth-flw_buf_merge``
+     - ``buf_merge`` passes on seeds 1 to 3 with 2,311 cycles a pass and a row written every 16 cycles. The engine is 3,422 um2 with 127 ps to spare.
+   * - 31
+     - A split sector slips one bit in its first fragment and the resync
+       mark realigns the count, so the postamble is on time and the read is
+       merged with rows one bit off, which every later average carries.
+     - Medium-high
+     - flw_sync flags a cycle slip when a resync mark is found off its
+       expected bit, and the merge adds a row with a nonzero count only if
+       no more of its signs than ``SIGN_LIMIT`` disagree with the sum.
+     - ``top_avg_split_slip`` (a bit deleted in a first fragment); ``top_gate_resync_slip``; ``buf_merge`` (rows shifted by one position rejected)
+     - The resync-mark flag was not built: the resync mark restarts the data count, and its expected bit is known only from the continuation's gate, which the interface places within 4 bits, so ``top_gate_resync_slip`` is a known failure. The sign check rejected 59 rows of the slipped read in ``top_avg_split_slip`` and shifted rows in ``buf_merge``, so no shifted row entered the sum.
+   * - 32
+     - Firmware steps through banks between revolutions, so reads under two
+       targets are summed while the detector uses the second. Live LMS
+       adaptation does the same on a smaller scale.
+     - Medium
+     - Adaptation is held while an averaged read is captured, and a read
+       under another equalizer or target set than the session's first merged
+       read is not merged (outcome ``EQ_SET``).
+     - ``top_avg_reasons`` (a target bank switch between averaged reads); ``eq_lms`` (held sector against the C model)
+     - ``top_avg_reasons`` passes on seed 1 with two reads posted ``EQ_SET`` after the switch and a new record after ``CLEAR``; ``eq_lms`` passes with a held sector equal to the C model.
