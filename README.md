@@ -27,18 +27,18 @@ known issues are in the results document (`doc/results.rst`).
 | `flw_wr` | AXI4-Stream to write bus: LBA-seeded CRC-64, scrambler, systematic QC-LDPC encoder, sync fields, resync fields for split sectors, precompensation, write status |
 | `flw_fe` | DC offset and baseline correction, feed-forward gain acquisition with hand-back to the VGA code, VGA tracking, CTLE code, thermal-asperity flag and correction |
 | `flw_itr` | 14-tap quartic Farrow interpolator, feed-forward phase and frequency acquisition refined over five tone windows, Mueller-Muller PI tracking on a short path of its own (12 cycles), resync reacquisition, slip and range errors |
-| `flw_eq` | 16-tap FIR toward a 3-tap monic target, both adapted by LMS through one shared multiplier, decision-feedback slicer, MSE statistic |
+| `flw_eq` | 16-tap FIR toward a 3-tap monic target, both adapted by LMS through one shared multiplier and held under an averaged read, decision-feedback slicer, MSE statistic |
 | `flw_sync` | Mode sequencer, sync and resync marks with a Hamming threshold, data rows, postamble check, split and truncated sectors, erasure span |
-| `flw_buf` | Three slots of sample and LLR arrays in single-port RAM macros, routed by owner |
+| `flw_buf` | Three slots of sample and LLR arrays in single-port RAM macros, routed by owner, and the merge engine of multi-read averaging (sum, per-row counts, sign check, reciprocal average, 16 cycles a row) |
 | `flw_det` | 16-state max-log-MAP detector with pattern-dependent noise prediction, eight radix-4 engines, a-priori input, LMS training of the predictors on decoded sectors |
 | `flw_ldpc` | Layered normalized min-sum on a 12 x 144 base matrix of 256 x 256 circulants, one circulant a cycle, no a-posteriori memory, exact syndrome |
-| `flw_sched` | Eight-entry in-order sector sequence, array ownership, global iterations, early stop, forced release, training passes |
+| `flw_sched` | Eight-entry in-order sector sequence, array ownership, global iterations, early stop, forced release, training passes, the averaging session with its accumulator, merge decision and merge pass |
 | `flw_fmt` | Descrambler, CRC check, AXI4-Stream output with per-sector status |
 | `flw_servo` | Servo address mark, Gray track and wedge numbers, burst DFT and position error |
-| `flw_regs` | APB4 registers, four banked parameter groups switched at sector boundaries, trained-predictor write-back, statistics, interrupts |
+| `flw_regs` | APB4 registers, four banked parameter groups switched at sector boundaries, trained-predictor write-back, averaging session registers, statistics, interrupts |
 
 Software sees the block through `include/flw_regs.h`. Of the requirements'
-later work, predictor training is built. Multi-read averaging, the
+later work, predictor training and multi-read averaging are built. The
 two-reader equalizer, the track parity sector and adaptive precompensation
 are not.
 
@@ -60,7 +60,7 @@ make -k -j$(nproc) PYTHON=build/venv/bin/python lint test elab coverage formal m
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv`, each on a copy of the tree |
 | `synth`, `synth-UNIT` | synthesis at the slow ASAP7 corner with area, cells and slack |
 | `pnr-UNIT`, `equiv-UNIT`, `gls`, `xsim-netlist`, `xsim-props` | layout, equivalence and netlist runs (outside CI) |
-| `load-long`, `sweep-long`, `train-load-long`, `errate*`, `model-rfe-*`, `model-eq-loops` | long runs and error-rate measurements (outside CI; the results document names each) |
+| `load-long`, `sweep-long`, `train-load-long`, `avg-long`, `errate*`, `model-rfe-*`, `model-eq-loops` | long runs and error-rate measurements (outside CI; the results document names each) |
 
 Bench builds go through ccache where it is installed. The synthesis, layout,
 simulation and equivalence tools and their targets are described in
@@ -72,36 +72,44 @@ The SNR and the operating SNR are defined in the plant description. The
 operating SNR is 4.87 dB, 0.5 dB above the fixed-point zone-7 point of
 4.37 dB at the reset settings. The table gives each target of the
 requirements and of the architecture with its figure, and the results
-document gives every other figure.
+document gives every other figure, with the conditions of each.
 
 | Target | Measured | Make target |
 |---|---|---|
-| Fixed point within 0.3 dB of the floating-point read chain at 1e-2 | zone 7: 0.20 dB (calibrated), 0.16 dB (reset settings); zone 0: -0.36 dB, both intervals open | `make errate ERRATE_CHAIN_SECTORS=1000` |
+| Fixed point within 0.3 dB of the floating-point read chain at 1e-2 | zone 7: 0.20 dB (calibrated), 0.16 dB (reset settings); zone 0: -0.32 dB, intervals open | `make errate ERRATE_CHAIN_SECTORS=1000` |
 | 200 back-to-back sectors at 2.8 Gb/s, 0.5 dB above the point, none dropped or reordered, occupancy reported | 200 of 200 in order and corrected; decoder occupancy 39.8%, detector 45.3% | `make load-long` |
 | Gain and timing lock within the 128-bit preamble from random phase and +-0.2% | loaded at preamble bits 101 to 106 | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Residual timing error under 5% RMS of a bit | 0.4% to 0.8% over the data field | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
-| No slip in 1,000 sectors per zone extreme and offset sign at the operating SNR | missed: zone 7 slipped 1 of 1,000 at each sign | `make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87` |
+| No slip in 1,000 sectors per zone extreme and offset sign at the operating SNR | missed: zone 7 slipped 1 of 1,000 at +0.2%, none elsewhere | `make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87` |
+| Refined frequency error without noise under 0.01% | missed: 0.025% to 0.032% | `make model-test` (`model_clean_refine`) |
 | SRAM under 1.5 Mbit | 1,430,528 bits | `make sram` |
 | Decoder iteration 432 cycles, detector pass about 2,420 | 421 and 2,420 cycles | `make test-ldpc_decode test-det_unit` |
-| C model bit-exact to the RTL | every written field, front-end row and trained set equal | `make test-model_det test-model_ldpc test-top_frontend_rows test-det_train` |
-| 400 MHz at the slow ASAP7 corner with 125 ps for layout | met, 133 ps, 273,155 um2 | `make synth-flw_top` |
+| Merge pass of multi-read averaging no longer than a detector pass | 2,311 cycles | `make test-buf_merge` |
+| Averaging gain on the AWGN plant: 2 dB with 2 reads, 3 dB with 4 | missed: 0.50 to 1.00 dB with 2 reads, 2.18 to 2.56 dB with 4 | `make errate-avg ERRATE_AVG_SECTORS=300` |
+| C model bit-exact to the RTL | every written field, front-end row, trained set and merged row equal | `make test-model_det test-model_ldpc test-top_frontend_rows test-det_train test-buf_merge` |
+| 400 MHz at the slow ASAP7 corner with 125 ps for layout | SYNTH_TOP | `make synth-flw_top` |
+| Merge engine under 5,000 um2 | 3,422 um2 | `make synth-flw_buf_merge` |
 | Every unit laid out with no DRC violation, no negative slack, routed netlist equivalent | met for ten units whole and for the detector's and decoder's modules apart; the whole block, the decoder's bank at full size and some detector modules not laid out | `make pnr-UNIT equiv-UNIT EQUIV_ROUTED=1` |
-| Line and branch coverage 90% | 98.4% of lines, 98.6% of branches, 96 of 96 cover properties | `make coverage` |
-| Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass | `make formal` |
-| Mutants killed or proved equivalent, at most two waived | 45 killed, 1 equivalent, 2 waived of 48 | `make mutants` |
-| Full CI within half an hour | 24.2 minutes on 8 cores | `.ci/run` |
+| Line and branch coverage 90% | COVERAGE | `make coverage` |
+| Proofs of order, ownership, nothing lost, release bound | FORMAL | `make formal` |
+| Mutants killed or proved equivalent, at most two waived | MUTANTS | `make mutants` |
+| Full CI within half an hour | CITIME | `.ci/run` |
 
 ## Known issues
 
 The results document gives each entry in full with its figures. The failing
 tests are listed in `dv/known_failures.txt`, which CI reports apart.
 
-- No-slip figure missed: zone 7 slips about 1 sector in 1,000 at the operating SNR, and the first gear holds 0.12 to 0.15% of refined frequency error against 0.175%.
-- Later sectors of a track slip more often than first sectors (28 of 16,000 against 0 of 4,000), cause not found, so `make train-load-long` and `make sweep-long` fail on flagged slips.
-- `top_train_boundary` fails: a sector read after two held gates ends with `no_sync`.
-- Zone 0 of the error-rate target: the floating-point chain crosses 0.36 dB above the fixed point, set by slips in both builds.
-- `make errate-budget` has not been run whole on the short timing-error path, and the floating-point points were not run again with the 448-tap sinc.
-- The testbench reads at the reset CTLE code, because five top-level tests failed with the swept codes.
+- No-slip figure missed after two attempts: zone 7 slips about 1 sector in 1,000 at the operating SNR, because noise leaves a refined frequency error of 0.049% RMS with tails to 0.19%, while the first gear holds 0.12 to 0.15%.
+- The refinement leaves 0.025% to 0.032% without noise against 0.01%, from the windows' placement, the gain steps of acquisition, the tone's image and the line fit's floors, after two attempts.
+- About 10 of the 23 slips in 20,000 sectors a zone at 4.87 dB are lost data starts, most 76 to 135 bits early with SM1 missed, cause not examined.
+- A one-bit slip in the first fragment of a split sector is not flagged (`top_gate_resync_slip`), because the interface gives the resync mark no reference closer than 4 bits.
+- `cycle_slip` is also raised by noise on the postamble (4 of 2,000 zone 7 sectors at 4.6 dB).
+- Multi-read averaging misses its gain aims, because reads that slip are not merged; outcomes ITR_ERROR and LAST_PASS are not made at the top level.
+- `make train-load-long` and `make sweep-long` fail at 4.87 dB on flagged slips.
+- The error-rate figures were measured with the runner's read gate one word late; with the gate in place the zone 7 point moves from 4.37 to about 4.40 dB.
+- Zone 0 of the error-rate target: the floating-point chain crosses 0.32 dB above the fixed point, both on slips, intervals open.
+- The testbench's operating SNR comes from the reset settings, while it reads at the swept CTLE codes; zones 1 to 6 keep CTLE code 6.
 - The timing detector's S-curve is 10% (zone 0) and 32% (zone 7) stronger on its late side.
 - The range error covers offsets from 0.78% to about 2.3% only.
 - The detector is 95,924 um2 against an aim of 90,000, and the trainer has 1,486 registers against about 1,000.
@@ -109,7 +117,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - The decoder's check-state banks are registers, and its group bank is laid out only at half its rows.
 - The whole block has not been laid out, and the routed `flw_itr` is proved only with x as don't-care.
 - Mutants `servo-002` and `det-008` are waived on reasoning.
-- The error-rate harness leaves out precompensation and nonlinear transition shift, and zones 1 to 6 keep CTLE code 6.
+- The error-rate harness leaves out precompensation and nonlinear transition shift.
 - The servo fields have no check bits, and the address-mark search's real limit is about 0.25 to 0.3% offset.
 - The LLR-array release rule ends up to about 20 rows early in slower zones and saves no sector in the review's case of a younger sector holding the decoder.
 - The detector's acquisition recursion uses the mean of the pattern scales, whose effect with programmed predictors was not measured.
