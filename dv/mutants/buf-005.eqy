@@ -3,24 +3,31 @@
 # =============================================================================
 # Assertions are left out because they do not drive any output. The extra
 # iteration writes a lane past the end of the row, which elaboration drops, so
-# both copies come out with the same cells. Internal names are purged and the
-# remaining ones numbered alike, so that the partitions stay few and each one
-# pairs identical logic.
+# both copies come out with the same cells. Every register is turned into a
+# pair of ports of the same name in both copies, so the proof is one
+# combinational comparison rather than hundreds of partitions, which ABC's
+# structural hashing settles at once.
 
 [gold]
 read_slang rtl/flw_pkg.sv gold/rtl/buf/flw_buf_merge.sv --ignore-assertions --top flw_buf_merge
 prep -top flw_buf_merge
-memory -nomap
+memory
+dffunmap
+expose -evert-dff
 opt_clean -purge
-autoname
 
 [gate]
 read_slang rtl/flw_pkg.sv rtl/buf/flw_buf_merge.sv --ignore-assertions --top flw_buf_merge
 prep -top flw_buf_merge
-memory -nomap
+memory
+dffunmap
+expose -evert-dff
 opt_clean -purge
-autoname
 
-[strategy sat]
-use sat
+[partition *]
+merge *
+
+[strategy abc]
+use sby
 depth 1
+engine abc pdr
