@@ -101,7 +101,7 @@ exact to the RTL, against the floating-point build of the same read chain.
      - ``make errate-chain-predictors ERRATE_CHAIN_SECTORS=1000``
    * - Fixed point on the short timing-error path at the reset settings, 3,000 sectors a point
      - 
-     - zone 0 3.05 dB (2.99 to 3.19 dB; 456, 35 and 19 failed at 2.9, 3.0 and 3.2 dB); 0.5 and 1.0 dB above each point 12 and 5 failed in zone 0 (3.55 and 4.05 dB), 2 and 1 in zone 7 (4.87 and 5.37 dB), every one slipped
+     - zone 0 3.05 dB (2.99 to 3.19 dB; 456, 35 and 19 failed at 2.9, 3.0 and 3.2 dB); 0.5 and 1.0 dB above each point 12 and 5 failed in zone 0 (3.55 and 4.05 dB), 2 and 1 in zone 7 (4.87 and 5.37 dB), every one slipped; with the runner's gate placed as the interface asks, 14 and 4 failed in zone 0 (11 and 4 slipped, 3 without data) and 5 and 2 in zone 7, every one slipped
      - fixed-point lines of ``make errate ERRATE_SETTINGS=reset ERRATE_FIXED_SNRS_0="2.9 3.0 3.2 3.55 4.05" ERRATE_FIXED_SNRS_7="4.87 5.37"``
    * - Fixed point on the short timing-error path, zone 7
      - 
@@ -312,11 +312,11 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - ``top_readback`` seed 1 passed in 763 s on a loaded machine, and every control output was known after reset, on the 1,215,699-cell netlist of this RTL before ``VAR_STEP`` came to reset to 10 (the block netlist was not synthesized again after that one-field change)
+     - ``top_readback`` seed 1 passed in 763 s on a loaded machine, and every control output was known after reset, on the 1,215,699-cell netlist of an earlier RTL, before ``VAR_STEP`` came to reset to 10 and before multi-read averaging and the held-gate fix; the present netlist was not run
      - ``make gls``, ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met: 133 ps, 273,155 um2, 1,215,699 cells, the latest path in the detector (synthesized before ``VAR_STEP`` came to reset to 10, which ``make synth-flw_regs`` gives as 414 ps for the register block); with the acquisition CORDIC at three micro-rotations a cycle the same flow gave 130 ps in one run and missed by 88 ps in an earlier one, so the figure moves with the netlist around the path
+     - met: 207 ps, 282,093 um2, 1,264,982 cells with multi-read averaging and the held-gate fix (133 ps, 273,155 um2 and 1,215,699 cells before them); the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
      - ``make synth-flw_top``
 
 Synthesis per unit
