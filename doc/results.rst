@@ -304,11 +304,11 @@ timing.
      - Make target
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - 98.4% of lines (4,434 of 4,504) and 98.6% of branches (1,599 of 1,621) over 218 merged seed runs; all 96 cover properties hit
+     - 98.6% of lines (4,915 of 4,984) and 98.7% of branches (1,766 of 1,789) over 231 merged seed runs; 105 of 106 cover properties hit, and ``avg_outcome_reads_full``, reached only by ``make avg-long``, is excluded with its reason in ``dv/coverage_exclusions.txt``
      - ``make coverage``
    * - Formal proofs
      - ordering, ownership, nothing lost or duplicated, progress within a bound
-     - all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the 8-entry scheduler proof took 255 s and the whole target 9 min 53 s with one job at a load of 10 to 17
+     - all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the scheduler's proofs include the averaging session, its accumulator and the merge pass, and the buffer's proof the merge engine's ports; in the CI run of this tree the 8-entry scheduler proof took 434 s
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
