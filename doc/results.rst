@@ -277,7 +277,7 @@ The table below gives the figures of the detector's predictor training.
      - ``make test-top_train_enable test-top_train_bank test-top_train_read test-top_train_skip test-top_train_erasure test-top_train_reset test-top_train_stop test-top_train_reset_load test-top_train_boundary test-top_train_load``
    * - 200 back-to-back sectors with training, zone 7, 4.87 dB
      - delivered once and in order
-     - all 200 delivered in order in both reads, 196 trained on and 3 skipped, 4.67 iterations a sector against 5.09 without, 1,053 cycles of delay added on average; known failure: without training 2 sectors corrected with ``cycle_slip``, with training 1 failed with ``cycle_slip`` and 3 corrected with it
+     - passes at the swept CTLE codes: all 200 delivered in order and corrected in the read with training, all 200 trained on, 3.62 iterations a sector, 1,594 cycles of delay added on average and 3,071 at most, no flag; at the reset CTLE code it failed on flagged slips (without training 2 corrected with ``cycle_slip``, with training 1 failed with it and 3 corrected with it)
      - ``make train-load-long``
    * - Trained against reset predictors, 1,000 sectors a point, trained set read at ``K_EXT`` 3 and ``K_AP`` 21 after 20 training sectors at ``TAP_STEP`` 4 and ``VAR_STEP`` 10
      - a gain in dB at the 1e-2 point
@@ -308,7 +308,7 @@ timing.
      - ``make coverage``
    * - Formal proofs
      - ordering, ownership, nothing lost or duplicated, progress within a bound
-     - all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the scheduler's proofs include the averaging session, its accumulator and the merge pass, and the buffer's proof the merge engine's ports; in the CI run of this tree the 8-entry scheduler proof took 434 s
+     - all eight pass: the FIFO (depth 4), the sector buffer's ownership, the formatter's framing and the scheduler's delivery, order, ownership and release bound at the block's queue of 8 entries and at 4 entries (3 slots), unbounded by induction at depth 10, and the cover tasks of the formatter and of both scheduler sizes; the scheduler's proofs include the averaging session, its accumulator and the merge pass, and the buffer's proof the merge engine's ports; in the CI run of this tree the 8-entry scheduler proof took 369 s
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
@@ -653,7 +653,7 @@ weakness, with its reason. The failing tests are listed in
 
 - The 0.3 dB target is measured against the floating-point build of the same read chain on the short timing-error path. Zone 7 meets it: 0.20 dB at the calibrated settings against the 3,000-sector fixed line and 0.21 dB within one loss-budget run, 0.16 dB at the reset settings, where the fixed point's failures near its crossing are sectors released by force under the back-to-back load. In zone 0 the floating-point chain crosses above the fixed point (-0.32 dB against the 3,000-sector line, -0.10 dB within the budget run of 600 sectors), both builds on slips, and every zone 0 interval is open. The floating-point points were run again with the 448-tap sinc (zone 7 3.67 dB, zone 0 3.52 dB, both intervals open at 1,000 sectors). The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, and it shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. ``make errate-budget`` was run on the short path in two parts and with added runner lines, with 600 sectors for the loop stages, so its intervals from stage 7 on are mostly open (plant description, Loss budget).
 
-- Every error-rate figure of this document and of the plant description was measured with the error-rate runner's read gate one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. With the gate in place the zone 7 point at the reset settings failed 224 and 11 of 3,000 sectors at 4.30 and 4.45 dB against 212 and 3 before (22 slipped at 4.45 dB), which puts the crossing near 4.40 dB instead of 4.37 dB. The operating SNR stays 4.87 dB and the other figures were not run again. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. ``make train-load-long`` and ``make sweep-long`` fail at 4.87 dB on flagged slips and are known failures.
+- Every error-rate figure of this document and of the plant description was measured with the error-rate runner's read gate one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. With the gate in place the zone 7 point at the reset settings failed 224 and 11 of 3,000 sectors at 4.30 and 4.45 dB against 212 and 3 before (22 slipped at 4.45 dB), which puts the crossing near 4.40 dB instead of 4.37 dB. The operating SNR stays 4.87 dB and the other figures were not run again. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. At 4.87 dB with the swept codes ``make train-load-long`` passes, and ``make sweep-long`` fails on one zone 7 sector at +0.2% that lost its data start (flagged ``cycle_slip``, released by force) and is a known failure.
 
 - The no-slip figure is missed: with the gate placed as the interface asks, zone 7 slipped 1 of 1,000 sectors at +0.2% (a sync mark found 128 bits early, in the preamble) and none at -0.2%, zone 0 none, and in 10,000 sectors a case 4 to 7 slipped in each, 10 of those 23 a lost data start with SM1 missed (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). The earlier runs raised the slip runner's gate one word late. Later sectors of a track are not worse than first ones: the contrast of 0 of 4,000 first sectors against 28 of 16,000 later ones counted each first sector twice, and first sectors read again with the same noise slipped as often at every placement on the word grid (3 and 5 of 8,000, timing recovery section 8.5). The refined frequency error is 0.049% RMS at 4.87 dB with a worst of 0.19% in 20,000 sectors a zone, set by noise, while the first gear holds only about 0.12 to 0.15%; a stronger integral or proportional path and a longer gear did not widen the hold, and the spread of the windows does not mark the refinements that err, after two attempts. Without noise the refinement still leaves 0.025 to 0.032% against 0.01%, from the windows' placement at the interface's extremes, the gain steps of acquisition between windows, the tone's image (zone 7) and the floors of the line fit; a model probe that removes the image brings zone 7 to 0.014% only, and no RTL change was made (timing recovery section 8.7). The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side.
 
@@ -684,6 +684,6 @@ weakness, with its reason. The failing tests are listed in
 - Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. A gate held past the postamble kept the sequencer in its data mode, so the offset loop followed the erased track for about 1,200 cycles a held gate and the third pair of ``top_train_boundary`` lost its sync mark; the sequencer now leaves the data mode at the postamble, and the loops still follow about ``TRACK_DELAY`` + 3 cycles of track after each sector.
 - Of the 23 slips in 20,000 sectors a zone at 4.87 dB with the interface's gate, 10 were lost data starts: 7 started the data 76 to 135 bits early, 6 of them with SM1 missed, where sync marks were found inside the preamble or gap, and 2 were one bit off after load errors of -0.27% and -0.31%. Their cause was not examined (timing recovery section 8.6).
 - Multi-read averaging misses its gain aims on the AWGN plant (``make errate-avg``): the latest average gains 0.50 to 1.00 dB with 2 reads and 2.18 to 2.56 dB with 4, against 2 and 3 dB, and a read is decoded from the average only when that read itself was merged, so the block's outcome gains at most 0.61 dB. Nearly every read not merged carried the slip flag, so the gain stops where single reads slip. The runner decodes each read alone and has no scheduler, so the outcomes that depend on it are not counted there. The front-end model gave no erasure span for a pop at the reset TA settings, so the pop probe's reads were healed by the sign check rather than by the span. The sign check trusts the first merged read: a first read that slipped without a flag would keep later good reads out of its rows until ``CLEAR``. The detector's scales are not matched to the lower noise of an average. At the top level, each averaging test runs on seed 1 only, ``top_avg_session`` reads 2 sectors, the outcomes ITR_ERROR and LAST_PASS, a merge ending in the cycle before the release row, a bank switch in a merge's start cycle and an ``AVG_STATUS`` read in its posting cycle were not made, and the top-level probe feeds the model the rows the design's front end wrote and the span of the design's merge command. With ``CTRL.LMS_EN`` set, any single read between two averaged reads ends the session's merges with ``EQ_SET`` until ``CLEAR``. Outcome 7 covers both a merge that could not start before the last-pass row and a read released before its decision, and the scheduler's analysis shows neither can occur while the accumulator holds a slot, because a waiting read holds the second sample array. The routed merge engine and the routed buffer are proved against their RTL only with x as don't-care: with x free the proofs gave no answer in about 1,700 s, most likely because a count is read at a row register that has no reset and can index past the 144 counts, which a guard or a reset would remove. The engine's lane multiply is 11 x 8 bits in one stage, past the architecture's 8 x 8, and it sets the engine's latest path (129 ps). Its data registers and several row registers have no reset. The engine's assertions run in simulation only. The buffer's hold slack after layout is 17.2 ps (WC) and 16.9 ps (BC), positive but under the flow's 20 ps margin.
-- CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree, one documentation change short of it, on a clean clone with an empty HOME and an empty compiler cache, took 24.2 minutes (1,450 s) on the 8-core machine with nothing else running, inside the aim. Lint and elaboration were clean, 218 test runs passed and ``top_train_boundary`` failed as listed, coverage was met, all 8 proofs passed (the 8-entry scheduler proof 327 s), and of the 48 mutant rows 45 were killed, 1 proved equivalent and 2 waived. An earlier run of nearly the same tree took 35.6 minutes while a netlist simulation, a layout and bench builds ran beside it. A 2-core machine has not been timed; from the CPU time of earlier runs it is estimated at 65 to 75 minutes, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
+- CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree, one documentation change short of it, on a clean clone with an empty HOME and an empty compiler cache, took 13.8 minutes (831 s) on the 8-core machine, with two long top-level runs beside it at low priority. Lint and elaboration were clean, 231 test runs passed and ``top_gate_resync_slip`` failed as listed, coverage was met with one cover point excluded, all 8 proofs passed (the 8-entry scheduler proof 369 s), and of the 62 mutant rows 57 were killed, 3 proved equivalent and 2 waived. The run used 98 CPU-minutes, so a 2-core machine, which has not been timed, would take about an hour, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
 - The gain of trained predictors is small and depends on settings a drive must write. A trained set has scales of about 100 to 156 against the reset 64, so its LLRs are 2.3 (AWGN) to 3.6 (jitter) times larger, and it must be read with ``K_EXT`` 3 and ``K_AP`` 21 rather than the reset values (with ``K_EXT`` 2 it lost, 195 failed sectors of 400 against 37 at 3.0 dB in zone 0). ``VAR_STEP`` now resets to 10, the step that the error-rate runs trained at. Where slips set the failure rate (zone 0, and the jitter plant in zone 0) training gives nothing, and training cannot start below the reset set's own waterfall because no sector decodes there. The settings were chosen on seed-1 sectors that were also measured, some points were run by hand with the target's command lines, and the errate-train per-sector diagnostics came from an uncommitted copy of the runner. The trained set's write-back checks at the top level take their samples from the detector's own reads, which are not compared with what the sync unit wrote, and the erasure test's check of the four bits after the span depends on the data (1 to 3 patterns changed on the second pop sector, none on the first).
 

@@ -93,7 +93,7 @@ document gives every other figure, with the conditions of each.
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
 | Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass, the scheduler's with the averaging session | `make formal` |
 | Mutants killed or proved equivalent, at most two waived | 57 killed, 3 proved equivalent, 2 waived of 62 | `make mutants` |
-| Full CI within half an hour | CITIME2 | `.ci/run` |
+| Full CI within half an hour | 13.8 minutes on 8 cores, one documentation change short of this tree | `.ci/run` |
 
 ## Known issues
 
@@ -106,7 +106,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - A one-bit slip in the first fragment of a split sector is not flagged (`top_gate_resync_slip`), because the interface gives the resync mark no reference closer than 4 bits.
 - `cycle_slip` is also raised by noise on the postamble (4 of 2,000 zone 7 sectors at 4.6 dB).
 - Multi-read averaging misses its gain aims, because reads that slip are not merged; outcomes ITR_ERROR and LAST_PASS are not made at the top level.
-- `make train-load-long` and `make sweep-long` fail at 4.87 dB on flagged slips.
+- `make sweep-long` fails at 4.87 dB on one zone 7 sector that lost its data start; `make train-load-long` passes.
 - The error-rate figures were measured with the runner's read gate one word late; with the gate in place the zone 7 point moves from 4.37 to about 4.40 dB.
 - Zone 0 of the error-rate target: the floating-point chain crosses 0.32 dB above the fixed point, both on slips, intervals open.
 - The testbench's operating SNR comes from the reset settings, while it reads at the swept CTLE codes; zones 1 to 6 keep CTLE code 6.
