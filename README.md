@@ -88,8 +88,8 @@ document gives every other figure, with the conditions of each.
 | Averaging gain on the AWGN plant: 2 dB with 2 reads, 3 dB with 4 | missed: 0.50 to 1.00 dB with 2 reads, 2.18 to 2.56 dB with 4 | `make errate-avg ERRATE_AVG_SECTORS=300` |
 | C model bit-exact to the RTL | every written field, front-end row, trained set and merged row equal | `make test-model_det test-model_ldpc test-top_frontend_rows test-det_train test-buf_merge` |
 | 400 MHz at the slow ASAP7 corner with 125 ps for layout | met, 207 ps, 282,093 um2 | `make synth-flw_top` |
-| Merge engine under 5,000 um2 | 3,422 um2 | `make synth-flw_buf_merge` |
-| Every unit laid out with no DRC violation, no negative slack, routed netlist equivalent | met for ten units whole and for the detector's and decoder's modules apart; the whole block, the decoder's bank at full size and some detector modules not laid out | `make pnr-UNIT equiv-UNIT EQUIV_ROUTED=1` |
+| Merge engine under 5,000 um2 | 3,430 um2 | `make synth-flw_buf_merge` |
+| Every unit laid out with no DRC violation, no negative slack, routed netlist equivalent | met for ten units whole, the merge engine and the detector's and decoder's modules apart, with `flw_itr`, `flw_buf` and the merge engine proved only with x as don't-care; the whole block, the decoder's bank at full size and some detector modules not laid out | `make pnr-UNIT equiv-UNIT EQUIV_ROUTED=1` |
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
 | Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass, the scheduler's with the averaging session | `make formal` |
 | Mutants killed or proved equivalent, at most two waived | 57 killed, 3 proved equivalent, 2 waived of 62 | `make mutants` |
@@ -105,7 +105,9 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - About 10 of the 23 slips in 20,000 sectors a zone at 4.87 dB are lost data starts, most 76 to 135 bits early with SM1 missed, cause not examined.
 - A one-bit slip in the first fragment of a split sector is not flagged (`top_gate_resync_slip`), because the interface gives the resync mark no reference closer than 4 bits.
 - `cycle_slip` is also raised by noise on the postamble (4 of 2,000 zone 7 sectors at 4.6 dB).
-- Multi-read averaging misses its gain aims, because reads that slip are not merged; outcomes ITR_ERROR and LAST_PASS are not made at the top level.
+- Multi-read averaging misses its gain aims, because reads that slip are not merged.
+- The averaging tests run on seed 1 only, and a session behind a hard sector, a merge ending just before the release row, a bank switch in a merge's start cycle, an `AVG_STATUS` read at its posting edge and the outcomes ITR_ERROR and LAST_PASS are not made at the top level.
+- The merge engine's lane multiply is 11 x 8 bits in one stage, past the architecture's 8 x 8, and a count is read at a row index without reset.
 - `make sweep-long` fails at 4.87 dB on one zone 7 sector that lost its data start; `make train-load-long` passes.
 - The error-rate figures were measured with the runner's read gate one word late; with the gate in place the zone 7 point moves from 4.37 to about 4.40 dB.
 - Zone 0 of the error-rate target: the floating-point chain crosses 0.32 dB above the fixed point, both on slips, intervals open.
@@ -115,7 +117,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - The detector is 95,924 um2 against an aim of 90,000, and the trainer has 1,486 registers against about 1,000.
 - A trained predictor set must be read with `K_EXT` 3 and `K_AP` 21, and its gain is 0.07 to 0.23 dB.
 - The decoder's check-state banks are registers, and its group bank is laid out only at half its rows.
-- The whole block has not been laid out, and the routed `flw_itr` is proved only with x as don't-care.
+- The whole block has not been laid out, and the routed `flw_itr`, `flw_buf` and merge engine are proved only with x as don't-care.
 - Mutants `servo-002` and `det-008` are waived on reasoning.
 - The error-rate harness leaves out precompensation and nonlinear transition shift.
 - The servo fields have no check bits, and the address-mark search's real limit is about 0.25 to 0.3% offset.
