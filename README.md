@@ -100,8 +100,8 @@ document gives every other figure, with the conditions of each.
 The results document gives each entry in full with its figures. The failing
 tests are listed in `dv/known_failures.txt`, which CI reports apart.
 
-- No-slip figure missed after two attempts: zone 7 slips about 1 sector in 1,000 at the operating SNR, because noise leaves a refined frequency error of 0.049% RMS with tails to 0.19%, while the first gear holds 0.12 to 0.15%.
-- The refinement leaves 0.025% to 0.032% without noise against 0.01%, from the windows' placement, the gain steps of acquisition, the tone's image and the line fit's floors, after two attempts.
+- No-slip figure missed after two attempts: zone 7 slips about 1 sector in 1,000 at 4.87 dB, as noise leaves a refined frequency error of 0.049% RMS with tails to 0.19% and the first gear holds 0.12 to 0.15%.
+- The refinement leaves 0.025% to 0.032% without noise against 0.01% (window placement, gain steps, the tone's image, fit floors), after two attempts.
 - About 10 of the 23 slips in 20,000 sectors a zone at 4.87 dB are lost data starts, most 76 to 135 bits early with SM1 missed, cause not examined.
 - A one-bit slip in the first fragment of a split sector is not flagged (`top_gate_resync_slip`), because the interface gives the resync mark no reference closer than 4 bits.
 - `cycle_slip` is also raised by noise on the postamble (4 of 2,000 zone 7 sectors at 4.6 dB).
@@ -121,7 +121,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - Mutants `servo-002` and `det-008` are waived on reasoning.
 - The error-rate harness leaves out precompensation and nonlinear transition shift.
 - The servo fields have no check bits, and the address-mark search's real limit is about 0.25 to 0.3% offset.
-- The LLR-array release rule ends up to about 20 rows early in slower zones and saves no sector in the review's case of a younger sector holding the decoder.
+- The LLR-array release rule ends up to 20 rows early in slower zones.
 - The detector's acquisition recursion uses the mean of the pattern scales, whose effect with programmed predictors was not measured.
 - Payloads of sectors released by force are not compared with the C model at the top level.
 - LMS updates one coefficient per valid word, and the cursor tap is held at tap 8.
