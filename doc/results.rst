@@ -66,7 +66,7 @@ top level.
      - ``make seeds-top_readback_operating SEEDS="1 2 3"``
    * - 200 back-to-back sectors at 2.8 Gb/s at the operating SNR
      - none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported
-     - 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged ``cycle_slip`` or released by force; 1.00 detector passes and 5.11 iterations a sector on average (4 to 7); decoder occupancy 39.8%, detector 45.3% (seed 1, zone 7, -0.14% offset, 4.87 dB)
+     - 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged ``cycle_slip`` or released by force; 1.00 detector passes and 3.61 iterations a sector on average (3 to 5); decoder occupancy 27.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 4.87 dB, at the swept CTLE code 3; 5.11 iterations and 39.8% at the reset code)
      - ``make load-long``
    * - Thermal-asperity pop of four units mid-sector
      - span covers the pop, loops held, next sectors unharmed

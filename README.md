@@ -77,7 +77,7 @@ document gives every other figure, with the conditions of each.
 | Target | Measured | Make target |
 |---|---|---|
 | Fixed point within 0.3 dB of the floating-point read chain at 1e-2 | zone 7: 0.20 dB (calibrated), 0.16 dB (reset settings); zone 0: -0.32 dB, intervals open | `make errate ERRATE_CHAIN_SECTORS=1000` |
-| 200 back-to-back sectors at 2.8 Gb/s, 0.5 dB above the point, none dropped or reordered, occupancy reported | 200 of 200 in order and corrected; decoder occupancy 39.8%, detector 45.3% | `make load-long` |
+| 200 back-to-back sectors at 2.8 Gb/s, 0.5 dB above the point, none dropped or reordered, occupancy reported | 200 of 200 in order and corrected; decoder occupancy 27.9%, detector 45.3% | `make load-long` |
 | Gain and timing lock within the 128-bit preamble from random phase and +-0.2% | loaded at preamble bits 101 to 106 | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Residual timing error under 5% RMS of a bit | 0.4% to 0.8% over the data field | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | No slip in 1,000 sectors per zone extreme and offset sign at the operating SNR | missed: zone 7 slipped 1 of 1,000 at +0.2%, none elsewhere | `make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87` |
