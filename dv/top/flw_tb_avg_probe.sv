@@ -5,25 +5,7 @@
 package flw_tb_avg_pkg;
 
   import flw_pkg::*;
-
-  import "DPI-C" function void flw_dpi_avg_reset();
-  import "DPI-C" function void flw_dpi_avg_merge_row(
-    input int row,
-    input int new_row[Z],
-    input int span_lo,
-    input int span_hi,
-    input int sign_limit,
-    output int out_avg[Z],
-    output int out_sum[Z],
-    output int out_count,
-    output int out_rejected
-  );
-  import "DPI-C" function void flw_dpi_avg_new_span(
-    input  int span_lo,
-    input  int span_hi,
-    output int out_lo,
-    output int out_hi
-  );
+  import flw_avg_dpi_pkg::*;
 
   // Checks on, and one entry per merge the test expects: whether a clear of
   // the counts must come between the merge before and this one
@@ -158,12 +140,12 @@ module flw_tb_avg_probe
         logic signed [EQ_W-1:0] sample = row_data[slot][r][EQ_W*i+:EQ_W];
         new_row[i] = int'(sample);
       end
-      flw_tb_avg_pkg::flw_dpi_avg_merge_row(r, new_row, lo, hi, limit, avg, sum, count, rejected);
+      flw_avg_dpi_pkg::flw_dpi_avg_merge_row(r, new_row, lo, hi, limit, avg, sum, count, rejected);
       for (int i = 0; i < Z; i++) merged_rows[r][EQ_W*i+:EQ_W] = EQ_W'(avg[i]);
       flw_tb_avg_pkg::model_count[r] = count;
     end
     flw_tb_avg_pkg::model_rejected = rejected;
-    flw_tb_avg_pkg::flw_dpi_avg_new_span(lo, hi, flw_tb_avg_pkg::model_span_lo,
+    flw_avg_dpi_pkg::flw_dpi_avg_new_span(lo, hi, flw_tb_avg_pkg::model_span_lo,
                                          flw_tb_avg_pkg::model_span_hi);
     flw_tb_avg_pkg::model_reads++;
   endfunction
@@ -257,7 +239,7 @@ module flw_tb_avg_probe
                              clear_before ? "one" : "none"));
           end
           if (clear_before) begin
-            flw_tb_avg_pkg::flw_dpi_avg_reset();
+            flw_avg_dpi_pkg::flw_dpi_avg_reset();
             flw_tb_avg_pkg::model_reads = 0;
           end
           model_merge(merge_slot);
