@@ -300,6 +300,7 @@ def summarize(rows, verdicts):
         return 1
 
     killed = proved = waived_count = failed = 0
+    missed = []
     for row, verdict in zip(rows, verdicts):
         waiver = row["waiver"] and not row["waiver"].startswith(EQUIVALENT)
         note = f"  waived: {row['waiver']}" if waiver and verdict != "killed" else ""
@@ -313,8 +314,13 @@ def summarize(rows, verdicts):
             waived_count += 1
         else:
             failed += 1
+            missed.append(f"{row['id']} ({verdict})")
     print(f"mutants: {killed} killed, {proved} proved equivalent, {waived_count} waived,"
           f" {failed} not killed")
+
+    # Repeated last, because a long log is often read from its tail
+    if missed:
+        print("mutants not killed: " + ", ".join(missed))
     return 1 if failed else 0
 
 
