@@ -233,27 +233,84 @@ endfunction
 task automatic test_avg_session();
   flw_tb_sector sectors[$];
   int           count = 2;
+  int           reads = 4;
+  int           zone = $urandom_range(7);
   real          snr_db = AVG_SNR_DB;
+  int           good_on_read[4] = '{default: 0};
   int           good_first = 0;
   int           good_last = 0;
-  bit           good;
+  int           recovered = 0;
+  int           unmerged = 0;
 
   void'($value$plusargs("avg_sectors=%d", count));
   void'($value$plusargs("snr=%f", snr_db));
-  avg_setup($urandom_range(7), snr_db);
+  void'($value$plusargs("zone=%d", zone));
+  void'($value$plusargs("avg_reads=%d", reads));
+  if (reads < 1 || reads > 4) fail($sformatf("+avg_reads=%0d outside 1 to 4", reads));
+  avg_setup(zone, snr_db);
   write_sectors(count, sectors);
   foreach (sectors[s]) begin
+    int    merged = 0;
+    int    first_good = 0;
+    bit    clear_due = 1'b1;
+    bit    average_good = 1'b0;
+    string marks = "";  // a read is M merged or U not, and + decoded or - not
+
     avg_open(sectors[s]);
-    for (int read = 1; read <= 4; read++) begin
-      avg_merged_read(sectors[s], read, read == 1, $sformatf("sector %0d read %0d", s, read), good);
-      if (read == 1) good_first += good;
-      if (read == 4) good_last += good;
+    for (int read = 1; read <= reads; read++) begin
+      logic              [TAG_W-1:0] tag = avg_tag();
+      flw_tb_read_packet             packet;
+      status_t                       word;
+      int                            outcome;
+      bit                            good;
+      string                         what = $sformatf("sector %0d read %0d", s, read);
+
+      flw_tb_avg_pkg::expect_merge(clear_due);
+      avg_read(sectors[s], tag);
+      avg_wait_packet(tag, what, packet);
+      word = (packet == null) ? '0 : status_t'(packet.status);
+
+      // Near the decoder's limit noise alone can hide both marks or upset the
+      // postamble check, so the outcome follows the read's own flags. The
+      // planned merge of a read that must not merge is taken back.
+      if (word.no_sync) outcome = AVG_NO_SYNC;
+      else if (word.truncated || word.overrun) outcome = AVG_TRUNCATED;
+      else if (word.cycle_slip) outcome = AVG_SLIP;
+      else if (word.itr_error) outcome = AVG_ITR_ERROR;
+      else outcome = AVG_MERGED;
+      if (outcome == AVG_MERGED) begin
+        merged++;
+        clear_due = 1'b0;
+      end else begin
+        if (flw_tb_avg_pkg::clear_plan.size() != 0) void'(flw_tb_avg_pkg::clear_plan.pop_back());
+        unmerged++;
+      end
+
+      good = avg_check_packet(packet, sectors[s], outcome == AVG_MERGED, what);
+      avg_check_posted(outcome, merged, what);
+      if (word.forced) fail($sformatf("%s: released by force while read alone", what));
+      if (outcome == AVG_MERGED) average_good = good;
+      else if (merged == 0) average_good = good;
+      good_on_read[read-1] += good;
+      if (good && first_good == 0) first_good = read;
+      marks = {marks, $sformatf(" %s%s", outcome == AVG_MERGED ? "M" : "U", good ? "+" : "-")};
     end
     avg_close();
+    $display("sector %0d: reads%s, %0d merged, first decoded on read %0d", s, marks, merged,
+             first_good);
+    if (first_good == 1) good_first++;
+    if (first_good != 0) recovered++;
+    good_last += average_good;
   end
-  $display("SNR %0.2f dB: %0d of %0d sectors decoded after one read, %0d after four", snr_db,
-           good_first, count, good_last);
-  if (good_last < good_first) fail("fewer sectors decoded after four reads than after one");
+  $display("SNR %0.2f dB zone %0d: %0d of %0d sectors decoded after one read, %0d after %0d",
+           snr_db, zone, good_first, count, good_last, reads);
+  $display("%0d sectors decoded by some read, %0d of %0d reads not merged", recovered, unmerged,
+           reads * count);
+  $display("decoded on read 1 to 4: %0d %0d %0d %0d", good_on_read[0], good_on_read[1],
+           good_on_read[2], good_on_read[3]);
+  if (good_last < good_first) begin
+    fail("fewer sectors decoded after the last merged read than after the first read");
+  end
   avg_finish("top_avg_session");
 endtask
 
