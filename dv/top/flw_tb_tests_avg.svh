@@ -249,6 +249,18 @@ task automatic test_avg_session();
   if (reads < 1 || reads > 4) fail($sformatf("+avg_reads=%0d outside 1 to 4", reads));
   avg_setup(zone, snr_db);
   write_sectors(count, sectors);
+
+  // Sector positions wrap on the track, so a later sector would overwrite
+  // an earlier one and the earlier sector's reads return a foreign codeword
+  foreach (sectors[s]) begin
+    for (int other = 0; other < s; other++) begin
+      if (sectors[other].track_start == sectors[s].track_start) begin
+        fail($sformatf("sector %0d written over sector %0d; +avg_sectors=%0d exceeds the track",
+                       s, other, count));
+      end
+    end
+  end
+
   foreach (sectors[s]) begin
     int    merged = 0;
     int    first_good = 0;
