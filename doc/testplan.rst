@@ -971,13 +971,20 @@ stream idle.
    * - Test
      - Stimulus and expected outcome
    * - ``top_avg_session``
-     - Two sectors (``+avg_sectors``), each read four times in a session of
-       its own at 3.5 dB (``+snr``). Every read must be merged with
-       ``READS`` 1 to 4 and match the model. The bench reports the sectors
-       decoded after one and after four reads, and the count after four
-       reads must be at least the count after one. With seed 1 the first
-       reads decoded 2 of 2 sectors at 3.6 dB, 1 of 6 at 3.45 dB and 0 of 4
-       at 3.3 dB.
+     - Two sectors (``+avg_sectors``), each read four times (``+avg_reads``)
+       in a session of its own at 3.5 dB (``+snr``), in a zone drawn from the
+       seed (``+zone``). A read must be merged and match the model unless its
+       own status has ``no_sync``, ``truncated``, ``overrun``, ``cycle_slip``
+       or ``itr_error``, which noise alone can set at this SNR. Such a read
+       must post the outcome of its first failed check, keep ``READS`` and
+       be decoded alone. A run with more sectors than the track holds fails,
+       because a later sector would overwrite an earlier one. The bench
+       reports, sector by sector, which reads merged and decoded, and the
+       count decoded at the last merged read must be at least the count
+       after the first read. With seed 1 (zone 5) the first reads decoded 1
+       of 2 sectors, and with seed 3 (zone 7) the fourth read of a sector was
+       flagged ``cycle_slip`` and posted ``SLIP``
+       (``make seeds-top_avg_session SEEDS="1 3"``).
    * - ``top_avg_pop``
      - Five reads with ``CTRL.TA_EN`` set: a short pop near the start of row
        60 in the first read, a longer one near the start of row 61 in the
@@ -1032,6 +1039,11 @@ stream idle.
      - Outside CI (``make avg-long``). Thirty-one merged reads of one sector
        and a thirty-second, which must post ``READS_FULL`` and be decoded as
        a single read.
+   * - ``top_avg_session_long``
+     - Outside CI (``make avg-long``). ``top_avg_session`` with fifteen
+       sectors, as many as the bench's track holds, in zone 7 at 3.45 dB,
+       where a single read decoded about half of the sectors in a short
+       sweep of the test.
 
 Code coverage
 =============

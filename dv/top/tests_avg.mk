@@ -29,5 +29,15 @@ top_avg_full_BIN   := top_bench
 top_avg_full_ARGS  := +test=top_avg_full +watchdog=8000000
 top_avg_full_SEEDS := 1
 
+# Fifteen sectors, as many as the track holds, read four times each in zone 7,
+# outside CI. With one read a sector (top_avg_session_ARGS="+test=top_avg_session
+# +zone=7 +avg_sectors=12 +avg_reads=1 +snr=N" and seed 2), 1 of 12 sectors
+# decoded at 3.4 dB, 6 of 12 at 3.45 dB and 9 of 12 at 3.5 dB.
+AVG_LONG_SNR               := 3.45
+top_avg_session_long_BIN   := top_bench
+top_avg_session_long_ARGS  := +test=top_avg_session +zone=7 +snr=$(AVG_LONG_SNR) \
+                              +avg_sectors=15 +watchdog=4000000
+top_avg_session_long_SEEDS := 1
+
 .PHONY: avg-long
-avg-long: test-top_avg_full
+avg-long: test-top_avg_full test-top_avg_session_long
