@@ -314,8 +314,8 @@ task automatic test_avg_session();
     if (first_good != 0) recovered++;
     good_last += average_good;
   end
-  $display("SNR %0.2f dB zone %0d: %0d of %0d sectors decoded after one read, %0d after %0d",
-           snr_db, zone, good_first, count, good_last, reads);
+  $display("SNR %0.2f dB zone %0d: %0d of %0d sectors decoded on one read, %0d at the last merge",
+           snr_db, zone, good_first, count, good_last);
   $display("%0d sectors decoded by some read, %0d of %0d reads not merged", recovered, unmerged,
            reads * count);
   $display("decoded on read 1 to 4: %0d %0d %0d %0d", good_on_read[0], good_on_read[1],
