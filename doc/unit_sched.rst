@@ -621,13 +621,16 @@ reset the record.
 Field             Bits   Meaning
 ================= ====== =============================================================
 ``held``          1      the accumulator is held
-``busy``          1      a merge pass runs, from the cycle after ``o_merge_start``
-                         through the cycle of ``i_merge_done``
+``busy``          1      a merge pass runs
 ``reads``         5      reads merged since the accumulator was taken or the last clear
 ``rejected``      8      rows rejected by the sign check in the last merged read
 ``outcome``       4      outcome of the last averaged read posted, 0 before the first
 ``clear_pending`` 1      a clear is pending
 ================= ====== =============================================================
+
+``busy``, which software reads as ``AVG_STATUS.BUSY``, rises at the edge that
+ends the cycle of ``o_merge_start`` and falls at the posting edge, which ends
+the cycle of ``i_merge_done``.
 
 7.8 Unit bench
 --------------

@@ -169,7 +169,7 @@ module flw_sched_avg
     end
   end
 
-  assign busy_nxt = (i_merge_busy && !i_merge_done) || o_merge;
+  assign busy_nxt = i_merge_busy && !i_merge_done;
 
   // ===========================================================================
   // Registers
@@ -198,7 +198,7 @@ module flw_sched_avg
       o_post                 <= post_nxt;
       o_merge_clear          <= merge_clear_nxt;
       o_status.held          <= held_nxt;
-      o_status.busy          <= busy_nxt && !o_merge;
+      o_status.busy          <= busy_nxt;
       o_status.reads         <= reads_nxt;
       o_status.rejected      <= rejected_nxt;
       o_status.outcome       <= outcome_nxt;
