@@ -55,7 +55,9 @@ package flw_sched_pkg;
     logic              avg_changed;
   } entry_ctrl_t;
 
-  // Descriptor part, written at announcement and by the capture events
+  // Descriptor part, written at announcement and by the capture events. The
+  // end event's flags are copied one by one, because a whole sync_event_t
+  // would keep its kind and fragment in every entry.
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
     logic [TAG_W-1:0]       tag;
