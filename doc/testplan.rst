@@ -1305,26 +1305,32 @@ after the merge engine was added to the buffer.
        answers within 4.
      - Queue of four entries, three slots
      - Proved, unbounded (k-induction, depth 10)
-     - 74
+     - 271
    * - ``sched_cover``
-     - The cover points of the scheduler environment: a delivery finished by
-       force (step 12), a tracked delivery with data (step 12) and one after a
-       lost sector (step 17), and a release wait of two cycles (step 10).
+     - The cover points of the scheduler environment: the posting of outcome
+       4 (step 7), a release wait of two cycles (step 8), the posting of a
+       merged read (step 9), a delivery finished by force (step 10), a
+       tracked delivery with data (step 12) and one after a lost sector
+       (step 17), a training pass stopped by pressure (step 12) and a
+       delivery after a training pass (step 13).
      - Queue of four entries, three slots
      - All reached
-     - 117
+     - 511
    * - ``sched8``
      - The properties of ``sched``.
      - Queue of eight entries as in the block, three slots
      - Proved, unbounded (k-induction, depth 10)
-     - 255
+     - 843
    * - ``sched8_cover``
      - The cover points of ``sched_cover``, reached in the same steps except
        the delivery after a lost sector (step 33), for which the queue must
-       first be filled with eight sectors.
+       first be filled with eight sectors, and the posting of outcome 7 with
+       the accumulator held (step 15), which takes six entries.
      - Queue of eight entries as in the block, three slots
      - All reached
-     - 123
+     - 269
+
+The four scheduler rows were timed under a load average of about 22.
 
 The buffer's induction closes at depth 3 as it stands. The induction proofs
 of the formatter and the scheduler are closed by invariants that their

@@ -671,11 +671,32 @@ Test                 Setting and requirement
 ==================== ======================================================================
 
 While the accumulator is held, only two sample arrays serve the sectors. An
-averaged read waits for its decision only behind the merge of an older read,
-which holds the other array, so no capture can run and the pressure condition
-cannot hold. Outcome 7 and a release before the decision therefore do not
-arise with these rules, and no run of the tests above has given them. The check is kept
-so that a later change of the decision timing stays safe.
+averaged read waits for its decision behind the merge of an older read, which
+holds the other array, and behind older averaged reads that wait for theirs.
+Reads without a data field hold no array, so several of them can wait behind
+one merge, and they are decided one a cycle after it ends. Outcome 7 can
+therefore be given to a read announced with the accumulator held. The cover
+task of the eight-entry proof reaches such a posting in 15 cycles
+(``make formal-sched8_cover``). A bounded run of the same proof with the
+opposite asserted failed with the sequence below, which takes six entries.
+
+#. Averaged read M is captured and merged, and three averaged reads with no
+   data field end while its merge runs and wait.
+#. Read R is captured into the other array while the merge runs, and its
+   ``DATA_END`` comes in the cycle after ``i_merge_done``. M, the candidate,
+   is released in that cycle (section 5.1), because R was still filling with
+   both arrays owned at the release row.
+#. A younger sector is captured into the array of M while the three waiting
+   reads are decided. R is then the candidate under pressure, and its decision
+   gives outcome 7 with ``held`` high.
+
+At the rates of the interface this sequence does not occur, because R's whole
+data field would have to fit within M's merge pass and a few cycles around it,
+whereas a merge pass takes at most 2,400 cycles and a data field at least
+5,266 cycles (36,864 bits at 2.8 Gb/s). The proof leaves these times free, so
+this bound is argued and not proved.
+No run of the tests above has given outcome 7 or a release before the
+decision.
 
 8. Status
 =========
@@ -769,10 +790,11 @@ The proofs are unbounded, by k-induction at a depth of
 10 cycles, closed by invariants that tie the queue pointers, the entry
 states, the owners, the engines, the averaged entries, the merge engine and
 the accumulator together. At either depth the cover task reaches the posting
-of a merged read in 9 cycles, a delivery finished by force in 10 cycles, a
-training pass stopped by pressure in 12 cycles and a delivery after a
-training pass in 13 cycles (``make formal-sched_cover`` and
-``make formal-sched8_cover``).
+of outcome 4 in 7 cycles, of a merged read in 9 cycles, a delivery finished
+by force in 10 cycles, a training pass stopped by pressure in 12 cycles and a
+delivery after a training pass in 13 cycles (``make formal-sched_cover`` and
+``make formal-sched8_cover``). At eight entries it also reaches the posting
+of outcome 7 with the accumulator held in 15 cycles (section 7.8).
 
 10. Reset
 =========

@@ -238,6 +238,17 @@ module fv_flw_sched
   cover property (@(posedge i_clk) i_rst_n && fmt_start && fmt_cmd.status.forced);
   f_merged_cover :
   cover property (@(posedge i_clk) i_rst_n && avg_post && (avg_status.outcome == AVG_MERGED));
+  f_itr_error_cover :
+  cover property (@(posedge i_clk) i_rst_n && avg_post && (avg_status.outcome == AVG_ITR_ERROR));
+
+  // Three averaged reads without a data field wait behind a merge, so that
+  // the read after them is decided once the merged read has been released
+  // and a younger capture has filled its array. This needs six entries.
+  if (QUEUE_DEPTH >= 6) begin : g_last_pass
+    f_last_pass_held_cover :
+    cover property (@(posedge i_clk) i_rst_n && avg_post && (avg_status.outcome == AVG_LAST_PASS)
+                    && avg_status.held);
+  end
 
 `ifdef FV_INVARIANTS
   // ===========================================================================
