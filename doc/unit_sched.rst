@@ -693,8 +693,8 @@ opposite asserted failed with the sequence below, which takes six entries.
 At the rates of the interface this sequence does not occur, because R's whole
 data field would have to fit within M's merge pass and a few cycles around it,
 whereas a merge pass takes at most 2,400 cycles and a data field at least
-5,266 cycles (36,864 bits at 2.8 Gb/s). The proof leaves these times free, so
-this bound is argued and not proved.
+5,266 cycles (36,864 bits at 2.8 Gb/s). The proof leaves these times and the
+fill rows free, so this bound is argued and not proved.
 No run of the tests above has given outcome 7 or a release before the
 decision.
 
