@@ -701,6 +701,14 @@ variables below.
    * - ``FLW_SLIP_CLEAR``, ``FLW_SLIP_VGA``, ``FLW_SLIP_OFFSET``
      - step sum and detector history cleared at the entry edge, VGA or
        offset loop set to reset at each later gate rise
+   * - ``FLW_SLIP_MARKS``
+     - at each data start, the distance to SM1 or SM2 of the nearest other
+       window searched in timing acquisition and in the search, and the
+       sector's decision errors when a mark was found off its place or a
+       window came within 3 (every sector with 2); at the end, the error rate
+       of the decisions by 8 bits of the sector and the count of such windows
+   * - ``FLW_SLIP_NONE``
+     - the run fails if any sector slipped or gave no data
 
 Drive settings
 --------------

@@ -313,6 +313,106 @@ static long track_length;
 static uint8_t *track_bits;
 static draw_stream_t stream;
 
+/* Search window probe: false-mark distances and decision errors by preamble bit */
+#define MARK_BINS 40
+static int show_marks;
+static long first_armed = -1;   /* stream bit of the first armed word, -1 before it */
+static long first_search = -1;  /* the same from delayed MODE_SYNC_SEARCH on */
+static long load_at = -1;
+static long nearest_count[2][17];
+static long error_count[MARK_BINS];
+static long bit_count[MARK_BINS];
+static long close_count[MARK_BINS];
+static long place_range[3][2] = {{9999, -9999}, {9999, -9999}, {9999, -9999}};
+
+/* Range of the first armed bit, the first searched bit and the load */
+static void widen(int which, long at)
+{
+  if (at < place_range[which][0]) place_range[which][0] = at;
+  if (at > place_range[which][1]) place_range[which][1] = at;
+}
+
+static int bin_of(long at)
+{
+  return at < -64 || at >= 8 * MARK_BINS - 64 ? -1 : (int)((at + 64) / 8);
+}
+
+/* Windows searched before the mark that started the data, against the marks,
+ * and the decisions of the sector so far against the written bits */
+static void probe_marks(const flw_rfe_t *rfe, int sector, long sector_start)
+{
+  const sync_t *sync = &rfe->sync;
+  long mark_end = (long)sync->first_bit - ((sync->flags & FLW_EVF_SM1_MISSED) ? 1 : 49);
+  long search_from = first_search >= 0 ? first_search : mark_end + 1;
+  int nearest[2] = {16, 16};
+
+  if (first_armed < 0) return;
+
+  /* Window ends other than those of SM1 and SM2 */
+  for (long e = first_armed; e <= mark_end; e++) {
+    long at = bit_of(e) - sector_start;
+    int one = mark_distance(rfe, e, MARK_SM1);
+    int two = mark_distance(rfe, e, MARK_SM2);
+    int distance = one < two ? one : two;
+    int searching = e >= search_from;
+    if (at == 143 || at == 191) continue;
+    if (distance <= 3 && bin_of(at) >= 0) close_count[bin_of(at)]++;
+    if (distance < nearest[searching]) nearest[searching] = distance;
+  }
+  nearest_count[0][nearest[0]]++;
+  nearest_count[1][nearest[1]]++;
+  widen(0, bit_of(first_armed) - sector_start);
+  if (first_search >= 0) widen(1, bit_of(first_search) - sector_start);
+  widen(2, bit_of(load_at) - sector_start);
+
+  /* Decision errors */
+  for (long i = first_armed - 128; i < mark_end; i++) {
+    long at = bit_of(i);
+    if (bin_of(at - sector_start) < 0) continue;
+    bit_count[bin_of(at - sector_start)]++;
+    error_count[bin_of(at - sector_start)] += rfe->bits[i & (STREAM - 1)] != track_bits[at];
+  }
+
+  if (show_marks < 2 && nearest[0] > 3 && nearest[1] > 3
+      && (bit_of(mark_end) - sector_start == 143 || bit_of(mark_end) - sector_start == 191))
+    return;
+  printf("  sector %d: mark ending at track bit %+ld of the sector, SM1 %d, SM2 %d, flags %02x;"
+         " armed from bit %+ld, searched from bit %+ld, load at bit %+ld; nearest other window"
+         " %d in timing acquisition, %d in the search\n",
+         sector, bit_of(mark_end) - sector_start, mark_distance(rfe, mark_end, MARK_SM1),
+         mark_distance(rfe, mark_end, MARK_SM2), sync->flags, bit_of(first_armed) - sector_start,
+         first_search >= 0 ? bit_of(first_search) - sector_start : 0, bit_of(load_at) - sector_start,
+         nearest[0], nearest[1]);
+  printf("    decisions in error at track bits:");
+  for (long i = first_armed - 128; i <= mark_end; i++) {
+    long at = bit_of(i);
+    if (at - sector_start >= -8 && rfe->bits[i & (STREAM - 1)] != track_bits[at])
+      printf(" %ld", at - sector_start);
+  }
+  printf("\n");
+}
+
+static void print_mark_tally(void)
+{
+  for (int searching = 0; searching < 2; searching++) {
+    printf("nearest other window to SM1 or SM2 %s, sectors by distance:",
+           searching ? "in the search" : "in timing acquisition");
+    for (int d = 0; d <= 16; d++)
+      if (nearest_count[searching][d] != 0) printf(" %d: %ld", d, nearest_count[searching][d]);
+    printf("\n");
+  }
+  printf("first armed bit %+ld to %+ld, first searched bit %+ld to %+ld, load at bit %+ld to %+ld\n",
+         place_range[0][0], place_range[0][1], place_range[1][0], place_range[1][1], place_range[2][0],
+         place_range[2][1]);
+  printf("decision error rate by 8 track bits from bit -64:");
+  for (int b = 0; b < MARK_BINS; b++)
+    if (bit_count[b] != 0) printf(" %+d: %.4f", b * 8 - 64, (double)error_count[b] / bit_count[b]);
+  printf("\nwindows within 3 of SM1 or SM2 by 8 track bits of their end:");
+  for (int b = 0; b < MARK_BINS; b++)
+    if (close_count[b] != 0) printf(" %+d: %ld", b * 8 - 64, close_count[b]);
+  printf("\n");
+}
+
 /* Slicer decisions and positions of the outputs around a data field */
 static void copy_stream(const flw_rfe_t *rfe, long from, long to)
 {
@@ -523,7 +623,18 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       int error_before = rfe->itr.error;
       int gain_load = rfe->fe.phase == gain_window + 2;
       int gain_entry = rfe->fe.phase == 0;
+      long bits_before = (long)rfe->sync.stream_bits;
+      int state_before = rfe->sync.state;
       flw_rfe_edge(rfe, adc, gate, 1 + sector, 0, 0, 0);
+      if (state_before != CAP_SEARCH) {
+        first_armed = -1;
+        first_search = -1;
+      } else if ((long)rfe->sync.stream_bits != bits_before) {
+        int dmode = rfe->sync.mode_hist[(rfe->edge - 1 - cfg.track_delay) & (HIST - 1)];
+        if (first_armed < 0 && (dmode == FLW_MODE_TIMING_ACQ || dmode == FLW_MODE_SYNC_SEARCH))
+          first_armed = bits_before;
+        if (first_search < 0 && dmode == FLW_MODE_SYNC_SEARCH) first_search = bits_before;
+      }
 
       /* Held stage results, or those of the reference read */
       if (sector < SECTORS && gain_entry && rfe->fe.phase == 1) {
@@ -577,6 +688,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       }
       load_w = rfe->itr.w;
       load_index = placed + EQ_LAG;
+      load_at = load_index;
       load_wait = 1;
     }
     acq_before = flw_rfe_acq_done(rfe);
@@ -617,6 +729,7 @@ static void run_track(int zone, double offset, double snr_db, int track, uint64_
       int flag;
       int slipped;
 
+      if (event.kind == FLW_EVT_DATA_START && show_marks) probe_marks(rfe, event.tag - 1, start[event.tag - 1]);
       if (event.kind == FLW_EVT_NO_DATA) {
         tally->sectors++;
         tally->no_data++;
@@ -747,6 +860,7 @@ int main(int argc, char **argv)
   gate_fixed = getenv("FLW_SLIP_GATE") != NULL;
   gate_late = getenv("FLW_SLIP_GATE_LATE") != NULL;
   show_windows = getenv("FLW_SLIP_WINDOWS") != NULL;
+  if (getenv("FLW_SLIP_MARKS") != NULL) show_marks = atoi(getenv("FLW_SLIP_MARKS")) > 1 ? 2 : 1;
   if (gate_fixed) gate_lag = atof(getenv("FLW_SLIP_GATE"));
   if (getenv("FLW_SLIP_READ") != NULL) read_count = atoi(getenv("FLW_SLIP_READ"));
   if (getenv("FLW_SLIP_LEAD_IN") != NULL) lead_in = atof(getenv("FLW_SLIP_LEAD_IN"));
@@ -839,10 +953,16 @@ int main(int argc, char **argv)
          tally.jitter_count ? sqrt(tally.jitter_square / tally.jitter_count) : 0.0,
          tally.timing_error, tracks * read_count, tally.timing_error_step1, tally.timing_error_late);
 
+  if (show_marks) print_mark_tally();
   if (hold_requested)
     printf("reference read %.3f bits ahead: %ld slipped; %ld slipped only in the read under test,"
            " %ld only in the reference read\n",
            hold_lead, tally.reference_slipped, tally.only_moved, tally.only_reference);
+
+  if (getenv("FLW_SLIP_NONE") != NULL && (tally.slipped != 0 || tally.no_data != 0)) {
+    printf("%ld sectors slipped and %ld gave no data, where none may\n", tally.slipped, tally.no_data);
+    return 1;
+  }
 
   /* A gate that misses the interface's placement fails the run */
   if (tally.misplaced != 0) {
