@@ -1425,6 +1425,7 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
     int64_t base = next->stream_bits;
     int armed = dmode == FLW_MODE_TIMING_ACQ || dmode == FLW_MODE_SYNC_SEARCH
                 || dmode == FLW_MODE_DATA;
+    int sync_limit = dmode == FLW_MODE_TIMING_ACQ ? 0 : sync_thr;
     for (int i = 0; i < FLW_LANES; i++) {
       rfe->bits[(base + i) & (STREAM - 1)] = (uint8_t)eq->word.decision[i];
       rfe->samples[(base + i) & (STREAM - 1)] = (flw_sample_t)eq->word.q[i];
@@ -1442,10 +1443,10 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
               next->first_bit = end + 1;
               found = 1;
             }
-          } else if (mark_distance(rfe, end, MARK_SM1) <= sync_thr) {
+          } else if (mark_distance(rfe, end, MARK_SM1) <= sync_limit) {
             next->first_bit = end + 49;
             found = 1;
-          } else if (mark_distance(rfe, end, MARK_SM2) <= sync_thr) {
+          } else if (mark_distance(rfe, end, MARK_SM2) <= sync_limit) {
             next->first_bit = end + 1;
             next->flags |= FLW_EVF_SM1_MISSED;
             found = 1;

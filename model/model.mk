@@ -178,6 +178,9 @@ $(MODEL_BUILD)/libflw_float.so: $(MODEL_DEPS)
 # Checks
 # ============================================================================
 
+# Track 78 of the zone 7 slip run at +0.2% and 4.87 dB holds a sector whose
+# decisions ahead of the timing load come within SYNC_THR of SM2 in the
+# preamble, so FLW_SLIP_NONE fails the run if that sector loses its data start.
 model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MODEL_BUILD)/rfe_test \
             $(MODEL_BUILD)/errate_fixed $(MODEL_BUILD)/errate_float $(MODEL_BUILD)/model_test_chain \
             $(MODEL_BUILD)/errate_chain $(MODEL_BUILD)/rfe_slip
@@ -186,6 +189,7 @@ model-test: $(MODEL_BUILD)/model_test_fixed $(MODEL_BUILD)/model_test_float $(MO
 	$(MODEL_BUILD)/model_test_chain
 	$(MODEL_BUILD)/rfe_test
 	$(foreach zone,0 7,$(foreach offset,0.002 -0.002,$(MODEL_BUILD)/rfe_slip $(zone) $(offset) 30 1 1$(newline)))
+	FLW_SLIP_NONE=1 $(MODEL_BUILD)/rfe_slip 7 0.002 4.87 1 78 928
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 3 --max-failures 0
 	$(MODEL_BUILD)/errate_float --path ideal --snr 30 --sectors 2 --max-failures 0
 	$(MODEL_BUILD)/errate_fixed --path frontend --load 1 --snr 30 --sectors 2 --max-failures 0 \

@@ -124,6 +124,8 @@ module tb_flw_sync;
     int ta_at;        // data bit of a TA pulse, -1 for none
     int ta_len;       // cycles
     int held;         // bits the gate stays high past each fragment, 0 for the usual 4
+    int lead;         // noise bits from the gate to the preamble, -1 for a random count
+    int flips[$];     // decisions in error, counted from the first preamble bit
   } sector_t;
 
   typedef struct {
@@ -182,11 +184,14 @@ module tb_flw_sync;
       piece.frag.cont = (f != 0);
       piece.frag.len = (f < lengths.size()) ? FRAG_LEN_W'(length) : '0;
       if (f == 0) begin
-        push_noise($urandom_range(0, 64));
+        int preamble;
+        push_noise((sector.lead >= 0) ? sector.lead : $urandom_range(0, 64));
+        preamble = track_bit.size();
         push_tone(PREAMBLE_BITS);
         push_bits(64'(sector.corrupt_sm1 ? corrupt(SM1_PATTERN) : SM1_PATTERN), SM_BITS);
         push_tone(GAP_BITS);
         push_bits(64'(sector.corrupt_sm2 ? corrupt(SM2_PATTERN) : SM2_PATTERN), SM_BITS);
+        foreach (sector.flips[i]) track_bit[preamble+sector.flips[i]] ^= 1'b1;
       end else begin
         push_noise($urandom_range(0, 16));
         push_tone(RESYNC_BITS);
@@ -521,6 +526,8 @@ module tb_flw_sync;
     sector.ta_at = -1;
     sector.ta_len = 0;
     sector.held = 0;
+    sector.lead = -1;
+    sector.flips = {};
     return sector;
   endfunction
 
@@ -601,6 +608,20 @@ module tb_flw_sync;
         sector.held = $urandom_range(400, 900);
         sectors.push_back(sector);
         sectors.push_back(plain(25));
+      end
+      "sync_early": begin
+
+        // Decision errors of track 78, sector 3 of the slip runner (zone 7,
+        // +0.2%, 4.87 dB), where the tone ending at preamble bit 63 came
+        // within 2 of SM2. The search opens 25 bits later in the preamble here
+        // than at the top level, so as many noise bits ahead of the preamble
+        // put the first armed word on bits 57 to 64, as in that run.
+        sectors.push_back(plain(26));
+        sector = plain(27);
+        sector.lead = 25;
+        sector.flips = {0, 7, 29, 37, 39, 41, 49, 50, 57, 61, 63, 69, 73};
+        sectors.push_back(sector);
+        sectors.push_back(plain(28));
       end
       "sync_ta": begin
         sector = plain(15);

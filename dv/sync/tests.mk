@@ -71,5 +71,16 @@ sync_held_C     :=
 sync_held_ARGS  := +TEST=sync_held
 sync_held_SEEDS := 1 2
 
+# Preamble decisions of a slip-runner sector that lost its data start, with
+# the gate placed so that timing acquisition covers the same preamble bits as
+# at the top level
+TESTS += sync_early
+sync_early_TOP   := tb_flw_sync
+sync_early_F     := $(SYNC_BENCH_F)
+sync_early_C     :=
+sync_early_ARGS  := +TEST=sync_early +LATENCY=22
+sync_early_SEEDS := 1 2
+
 # One build serves every test of this bench
-$(foreach t,sync_marks sync_slip sync_trunc sync_split sync_overrun sync_ta sync_rates sync_reset sync_held,$(eval $(t)_BIN := sync_marks))
+$(foreach t,sync_marks sync_slip sync_trunc sync_split sync_overrun sync_ta sync_rates sync_reset sync_held \
+  sync_early,$(eval $(t)_BIN := sync_marks))

@@ -229,12 +229,14 @@ module flw_sync
 
   logic live;
   logic armed;
+  logic timing;
   logic capture_idle;
 
   assign live = (tracked.mode == MODE_GAIN_ACQ) || (tracked.mode == MODE_TIMING_ACQ)
               || (tracked.mode == MODE_SYNC_SEARCH) || (tracked.mode == MODE_DATA);
   assign armed = (tracked.mode == MODE_TIMING_ACQ) || (tracked.mode == MODE_SYNC_SEARCH)
                || (tracked.mode == MODE_DATA);
+  assign timing = (tracked.mode == MODE_TIMING_ACQ);
 
   flw_sync_capture u_capture (
       .i_clk       (i_clk),
@@ -242,6 +244,7 @@ module flw_sync
       .i_word      (i_word),
       .i_live      (live),
       .i_armed     (armed),
+      .i_timing    (timing),
       .i_start     (capture_start),
       .i_fragment  (pop_fragment),
       .i_cfg       (sync_cfg_t'(i_sync_cfg)),

@@ -11,6 +11,7 @@ module flw_sync_capture
     input  eq_word_t                i_word,
     input  logic                    i_live,
     input  logic                    i_armed,
+    input  logic                    i_timing,
     input  logic                    i_start,
     input  fragment_t               i_fragment,
     input  sync_cfg_t               i_cfg,
@@ -67,13 +68,19 @@ module flw_sync_capture
   lane_mask_t sm1_hit;
   lane_mask_t sm2_hit;
   lane_mask_t resync_hit;
+  logic [DIST_W-1:0] sync_limit;
 
   assign stream = {i_word.decision, history_r};
 
+  // SM1 and SM2 must match exactly while timing is still being acquired. The
+  // decisions ahead of the timing load err often enough that the preamble tone
+  // comes within SYNC_THR of SM2.
+  assign sync_limit = i_timing ? '0 : DIST_W'(i_cfg.sync_thr);
+
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      sm1_hit[k]    = distance(stream[k+:SM_BITS], SM1_REV) <= DIST_W'(i_cfg.sync_thr);
-      sm2_hit[k]    = distance(stream[k+:SM_BITS], SM2_REV) <= DIST_W'(i_cfg.sync_thr);
+      sm1_hit[k]    = distance(stream[k+:SM_BITS], SM1_REV) <= sync_limit;
+      sm2_hit[k]    = distance(stream[k+:SM_BITS], SM2_REV) <= sync_limit;
       resync_hit[k] = distance(stream[k+:SM_BITS], RESYNC_REV) <= DIST_W'(i_cfg.resync_thr);
     end
   end
