@@ -168,9 +168,13 @@ mark's most significant bit first). The distance is the number of differing
 bits. Bits before the first word after reset count as zero.
 
 A new sector looks for SM1 (``BC12``) and SM2 (``51F6``) with the threshold
-``SYNC_THR``. A continuation looks for the resync mark (``7E51``) with
-``RESYNC_THR``. A mark is found at the smallest ``e`` whose distance is at most
-the threshold, and SM1 wins over SM2 at the same ``e``. The search stops at the
+``SYNC_THR`` in words whose delayed mode is ``MODE_SYNC_SEARCH`` or
+``MODE_DATA``, and with a threshold of zero in words whose delayed mode is
+``MODE_TIMING_ACQ``, so that only an exact mark is taken while timing is
+acquired. A continuation looks for the resync mark (``7E51``)
+with ``RESYNC_THR`` in every armed word. A mark is found at the smallest ``e``
+whose distance is at most the threshold, and SM1 wins over SM2 at the same
+``e``. The search stops at the
 first mark found. It also stops when 40 words of the fragment have passed its
 delayed rise without a mark, because random data would soon match a mark
 within the threshold. The first data bit of the fragment is listed in the
@@ -185,6 +189,65 @@ Resync      ``e + 1``             unchanged
 =========== ===================== ==================
 
 The bits between SM1 and the data field (gap and SM2) are not checked.
+
+The exact match keeps the preamble from passing for a mark. The preamble tone
+lies 7 bits from SM1 and from SM2 in every window, so at the reset
+``SYNC_THR`` of 2 five decision errors in one window are enough. At the top
+level's ``TRACK_DELAY`` the first armed word starts between preamble bits 51
+and 66, while the interpolator's load takes effect at bits 67 to 83, so the
+first one to four armed words hold decisions made before the timing is known.
+The table below gives the slip runner's decision error rates over 1,000
+sectors a case, and the range of the first word compared with
+``SYNC_THR`` (``FLW_SLIP_MARKS=1`` with ``make model-rfe-slip
+RFE_SLIP_TRACKS=200`` at the given ``RFE_SLIP_SNR``, ``RFE_SLIP_ZONES`` and
+``RFE_SLIP_OFFSETS``, and with ``RFE_SLIP_TRACKS=40`` at 30 dB).
+
+====== ======== ======== ================ ================ ====================
+Zone   Offset   SNR      Preamble bits    Preamble bits    First bit compared
+                         8 to 71          88 to 127        with ``SYNC_THR``
+====== ======== ======== ================ ================ ====================
+0      -0.2 %   4.87 dB  7.4 to 8.5 %     0.2 to 0.4 %     115 to 127
+7      +0.2 %   4.87 dB  6.9 to 7.3 %     0.7 to 1.0 %     116 to 129
+0      -0.2 %   30 dB    1.6 to 2.7 %     0                116 to 127
+7      +0.2 %   30 dB    1.1 to 2.1 %     0                116 to 129
+====== ======== ======== ================ ================ ====================
+
+With ``SYNC_THR`` in every armed word, sector 3 of track 78 in zone 7 at
++0.2% and 4.87 dB had five errors in preamble bits 48 to 63 (bits 49, 50,
+57, 61 and 63), which brought the window ending at bit 63 within 2 of SM2.
+Its data field was taken from preamble bit 64, 128 bits early, with
+``sm1_missed`` set, and the sector was lost. The unit test ``sync_early``
+replays that preamble, and ``make model-test`` replays the track.
+
+In the 10,000-sector runs the data starts that were lost to a mark found in
+the preamble are counted in the table below (``FLW_SLIP_VERBOSE=1`` with the
+runner of ``make model-rfe-slip RFE_SLIP_TRACKS=2000 RFE_SLIP_SNR=4.87``).
+Every one of them had its mark end at preamble bit 56 to 84, in timing
+acquisition, and none remained with the exact match. The other 15 slipped
+sectors of those runs slipped in the same places before and after, two of
+them one bit off at the data start after load errors of -0.27% and -0.31%.
+
+====== ======== ========================== ======================
+Zone   Offset   ``SYNC_THR`` in every      Exact in timing
+                armed word                 acquisition
+====== ======== ========================== ======================
+0      +0.2 %   3 (127 to 135 bits early)  0
+0      -0.2 %   3 (107 to 116 bits early)  0
+7      +0.2 %   2 (76 and 128 bits early)  0
+7      -0.2 %   0                          0
+====== ======== ========================== ======================
+
+An exact match in timing acquisition needs all seven differing bits of a
+window in error and no other. In the 2,000 sectors at 4.87 dB of the first
+table the nearest window in timing acquisition came within 2 once (the
+sector above) and within 3 in 29 others. A mark that ends in such a word with
+a decision error is not taken, and the search goes on to SM2 or ends with
+``no_sync``. At the top level SM1 ends in a word compared with ``SYNC_THR``,
+because that comparison starts 14 bits or more ahead of its end, but a
+``TRACK_DELAY`` further above the latency moves the start later and can put
+SM1 in timing acquisition at the top zone. A continuation keeps
+``RESYNC_THR`` in timing acquisition, because its resync mark follows a field
+of only 64 bits. Its exposure to the same fault was not measured.
 
 4.3 Data field
 --------------
