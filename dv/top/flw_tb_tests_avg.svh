@@ -779,6 +779,8 @@ task automatic test_avg_full();
   avg_finish("top_avg_full");
 endtask
 
+`include "flw_tb_tests_avg_meet.svh"
+
 task automatic run_avg_test(string name, inout bit found);
   found = 1'b1;
   case (name)
@@ -790,6 +792,6 @@ task automatic run_avg_test(string name, inout bit found);
     "top_avg_full":    test_avg_full();
     "top_avg_next":    test_avg_next();
     "top_avg_split_slip": test_avg_split_slip();
-    default:           found = 1'b0;
+    default:           run_avg_meet_test(name, found);
   endcase
 endtask

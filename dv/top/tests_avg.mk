@@ -3,7 +3,8 @@
 # =============================================================================
 
 AVG_TESTS := top_avg_session top_avg_pop top_avg_reasons top_avg_ctrl top_avg_reset top_avg_next \
-             top_avg_split_slip
+             top_avg_split_slip top_avg_behind top_avg_release_edge top_avg_bank_merge \
+             top_avg_status_edge top_avg_itr top_avg_phases
 
 TESTS += $(AVG_TESTS)
 
@@ -23,6 +24,12 @@ top_avg_ctrl_SEEDS       := 1
 top_avg_reset_SEEDS      := 1
 top_avg_next_SEEDS       := 1
 top_avg_split_slip_SEEDS := 1
+top_avg_behind_SEEDS       := 1
+top_avg_release_edge_SEEDS := 1
+top_avg_bank_merge_SEEDS   := 1
+top_avg_status_edge_SEEDS  := 1
+top_avg_itr_SEEDS          := 1
+top_avg_phases_SEEDS       := 1
 
 # Thirty-two reads of one sector, outside CI
 top_avg_full_BIN   := top_bench
