@@ -944,25 +944,29 @@ Averaging tests
 ===============
 
 The tests below are registered in ``dv/top/tests_avg.mk``. They write each
-sector once and read it several times through the plant, which keeps the
-written data, jitter and transition shift of the track and draws new
-electronic noise, phase and frequency offset for every read, and pops where a
-test places them. A probe at the ports of flw_buf logs the rows that the
-front end writes into each slot and, at every merge start, feeds the rows of
-the slot owned as ``SAMPLE_MERGE`` with the command's span and sign limit to
-the C model's row merge (``flw_dpi_avg_merge_row``). The new span and the rows
-rejected at ``o_merge_done`` must equal the model's, and every row that the
-detector reads afterwards must equal the model's average. Rows of a read that
-is not merged must reach the detector as captured. Each test also gives the
-merges that it expects, with the clears of the counts between them, and a
-merge that is not expected, a clear that is not expected and an expected one
-that is missing are errors. After every averaged read the bench checks
-``AVG_STATUS``, ``IRQ_STATUS.AVG`` and the averaging counters against the
-outcome that the specification gives, the erasure span of a merged read
-against the model's, and the payload of every good packet against the
-written data. Unless a test says otherwise, ``SIGN_LIMIT`` is at its reset
-value of 64, ``CTRL.LMS_EN`` is clear, and firmware opens the session with the
-stream idle.
+sector once, through the write path or straight onto the track, and read it
+several times through the plant, which keeps the written data, jitter and
+transition shift of the track and draws new electronic noise, phase and
+frequency offset for every read, and pops where a test places them. A probe at
+the ports of flw_buf logs the rows that the front end writes into each slot
+and, at every merge start, feeds the rows of the slot owned as ``SAMPLE_MERGE``
+with the command's span and sign limit to the C model's row merge
+(``flw_dpi_avg_merge_row``). The new span and the rows rejected at
+``o_merge_done`` must equal the model's, and every row that the detector reads
+afterwards must equal the model's average. Rows of a read that is not merged
+must reach the detector as captured. Each test also gives the merges that it
+expects, with the clears of the counts between them, and a merge that is not
+expected, a clear that is not expected and an expected one that is missing are
+errors. After every averaged read the bench checks ``AVG_STATUS``,
+``IRQ_STATUS.AVG`` and the averaging counters against the outcome that the
+specification gives, the erasure span of a merged read against the model's, and
+the payload of every good packet against the written data. Unless a test says
+otherwise, ``SIGN_LIMIT`` is at its reset value of 64, ``CTRL.LMS_EN`` is
+clear, and firmware opens the session with the stream idle. A second probe at
+the same ports counts the edges and records the edge of each row that the front
+end writes into the newest capture and of each merge start, merge end and
+detector read, so that a test can place an APB access in a chosen cycle and
+judge it afterwards.
 
 .. list-table:: Averaging tests
    :header-rows: 1
@@ -1028,6 +1032,78 @@ stream idle.
        and be delivered as a failed status-only packet with ``forced``,
        because its merge and first detector pass outlast the capture of the
        normal sector to its release row.
+   * - ``top_avg_behind``
+     - Two sectors on the track at 3 dB, where neither decodes in its first
+       round, and the session opened in the data field of the first. The bench
+       reads ``STATUS`` and ``AVG_STATUS`` in turn from the write on. No read
+       may find ``HELD`` set with the queue depth of a later read above zero,
+       ``HELD`` must be read set within three cycles of the first read that
+       finds the queue empty, and the queue must be empty when ``HELD`` is
+       first seen. The first sector must have taken at least two passes,
+       neither sector may be overrun, lost or forced, nothing may be posted for
+       them, and the next two reads of the averaged sector must merge with
+       ``READS`` 1 and 2.
+   * - ``top_avg_release_edge``
+     - Zone 3 with last-pass row 0 and release row 50, the least distance that
+       the session rule allows, and a normal sector 64 bits behind the averaged
+       one on the track. After a read of the averaged sector alone, the
+       averaged read must post ``MERGED`` with ``READS`` 2 and be delivered as
+       a failed status-only packet with ``forced``, the normal sector must be
+       decoded, the merge must start before row 0 of the normal sector is
+       written, and ``o_merge_done`` must come before the edge at which that
+       capture writes row 49. A merge ends 2,311 cycles after its start (the
+       probe's count), and a detector pass takes 2,420 cycles, so the merge can
+       end no closer to the release row than the header of the next sector and
+       about 110 cycles. Seeds 1 and 2 ended it 156 and 160 cycles before.
+   * - ``top_avg_bank_merge``
+     - An equalizer bank switch written with its access phase in the cycle of
+       ``i_merge_start``, aimed from the cycles between the last row of the
+       capture and the merge start of the read before it, in up to three
+       attempts. The read must merge with ``READS`` 2, ``BANK_SWITCH`` must
+       read one when set up in the cycle after the access phase and zero two
+       cycles later, and the next read must post ``EQ_SET``. Then a target bank
+       switch between two reads after a merged one, which must post ``EQ_SET``
+       twice, and a target switch after a ``CLEAR``, after which two reads
+       merge with ``READS`` 1 and 2.
+   * - ``top_avg_status_edge``
+     - Five merged reads after a first one, whose merge length predicts the
+       posting edge, the edge that ends the cycle of ``o_merge_done``.
+       ``AVG_STATUS``, ``IRQ_STATUS`` and ``CNT_AVG_MERGED`` are read with
+       their setup phases from two cycles before to four cycles after it.
+       ``AVG_STATUS`` must equal the whole word before the edge for a read set
+       up in the cycle that ends at it or earlier and the whole word after it
+       from the next cycle on, and ``IRQ_STATUS.AVG`` and the counter must
+       change for a read set up two cycles after the edge and not one cycle
+       after it. Each of these cycles must have been read.
+   * - ``top_avg_itr``
+     - Five reads. A merged read, then a read with ``ZONE_FREQ`` of the zone
+       written 2 to 12 cycles before its gate rises, which must set
+       ``STATUS.ITR_ERROR`` and post ``ITR_ERROR`` if it has ``itr_error`` and
+       ``MERGED`` otherwise. Then a read in which the head speeds up from data
+       bit 4,000 over 3,000 cycles to about 0.02% past the loop's range, and a
+       read with ``ZONE_FREQ`` moved by 2^16 + 1,024 in its data field, so that
+       the tracking range leaves the loop's frequency just outside it. The
+       outcome of the first of these must follow from the flags of its own
+       status word in the order of the checks and be ``ITR_ERROR``. Each must
+       carry ``itr_error`` and no ``cycle_slip``, set ``STATUS.ITR_ERROR``,
+       post ``ITR_ERROR`` with ``READS`` unchanged and be decoded as a single
+       read, the second must also set ``IRQ.ITR``, and the next read must
+       merge. With seeds 1 and 2 the read with the early write merged without
+       ``itr_error``.
+   * - ``top_avg_phases``
+     - ``CLEAR`` written while an averaged read is announced and while one is
+       decoded, and ``EN`` cleared while one is announced and while one is
+       decoded. An announced write has its access phase within three cycles of
+       the announcement, more than a row's time before row 0 of the capture,
+       and a write while decoding comes after the merge, after 40 detector row
+       reads and before the packet. Each read must merge and be delivered as
+       the sum gives. ``CLEAR`` while announced must leave ``READS`` zero after
+       the posting and empty the counts before the next merge. ``CLEAR`` while
+       decoding finds no averaged read in process, so ``AVG_CTRL.CLEAR`` must
+       read one when set up in the cycle after the access phase, ``READS`` zero
+       three cycles after it, and ``CLEAR`` low five cycles after it. ``EN``
+       cleared in either phase must leave ``HELD`` clear after the read, or
+       five cycles after the write while decoding.
    * - ``top_avg_full``
      - Outside CI (``make avg-long``). Thirty-one merged reads of one sector
        and a thirty-second, which must post ``READS_FULL`` and be decoded as
@@ -1479,8 +1555,13 @@ test is listed under Not yet covered.
        read, a bank switch between reads and at a merge start, a gate
        dropped, a wedge, a forced release after a merge, a reset during a
        merge and an ``AVG_STATUS`` read at a change
-     - ``top_avg_ctrl``, ``top_avg_reasons``, ``top_avg_reset``,
-       ``top_avg_next``, ``top_avg_split_slip``
+     - ``top_avg_ctrl``, ``top_avg_phases``, ``top_avg_reasons``,
+       ``top_avg_bank_merge``, ``top_avg_reset``, ``top_avg_next``,
+       ``top_avg_release_edge``, ``top_avg_split_slip``,
+       ``top_avg_status_edge``
+   * - Session opened while sectors are in process, and outcome
+       ``ITR_ERROR``
+     - ``top_avg_behind``, ``top_avg_itr``
 
 Not yet covered
 ===============
@@ -1515,12 +1596,19 @@ checked at the top level, nor a training pass that ends in a boundary cycle,
 whose end no port shows. The load of the working set at reset cannot be told
 at the ports from the load that the first write of ``EN`` makes after it.
 
-The averaging tests leave the following cases of the Averaging events table
-without a test: outcome ``ITR_ERROR``, because no stimulus at the ports makes
-the interpolator count differ from the phase advance, outcome ``LAST_PASS``,
-a merge that ends in the cycle before the release row, the absence of a merge
-at the release row, a bank switch in the cycle of a merge start, and an
-``AVG_STATUS`` read set up in the cycle of a posting edge. The packet of a
-merged read that fails is checked for its status fields and span
-only, because the bench has no decode of the model's average. The session
-test reads two sectors rather than eight to keep its time in CI short.
+Outcome ``LAST_PASS`` has no averaging test, because the scheduler section
+shows that it cannot arise while the accumulator is held, and none of the
+averaging tests accepts it, since each requires the outcome it expects. A merge
+cannot end in the cycle before the release row while the session rule holds,
+because the release row lies at least a detector pass (2,420 cycles) past the
+last-pass row, a merge takes 2,311 cycles, and it starts before the next
+sector's data field. ``top_avg_release_edge`` brings the end to 156 cycles
+before the release row with seed 1 and 160 with seed 2. ``top_avg_itr`` reaches
+``ITR_ERROR`` by moving ``ZONE_FREQ`` in the data field and by speeding the
+head up past the loop's range, and the interface section neither allows nor
+forbids either in the data field. A ``ZONE_FREQ`` write just before the gate
+sets ``STATUS.ITR_ERROR`` but, with seeds 1 and 2, not the sector's
+``itr_error``, so that read merged. The packet of a merged read that fails is
+checked for its status fields and span only, because the bench has no decode of
+the model's average. The session test reads two sectors rather than eight to
+keep its time in CI short.
