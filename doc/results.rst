@@ -148,7 +148,7 @@ recovery and the front end's adaptation.
      - Make target
    * - Cycle slips of the front-end model on the short timing-error path, 1,000 sectors for each zone extreme and offset sign, back to back, at the operating SNR (4.87 dB) and at 5.9 dB, with the read gate placed as the interface asks
      - none
-     - missed: zone 0 none, zone 7 one at +0.2% (a sync mark found 128 bits early, in the preamble) and none at -0.2%; in 10,000 sectors a case, zone 0 slipped 4 (+0.2%) and 6 (-0.2%) and zone 7 6 and 7, every one flagged, 10 of the 23 a lost data start; refined frequency error 0.049% RMS in both zones, worst 0.19% (0.198%) over 20,000 sectors a zone; residual timing error 0.027 to 0.028 bit RMS; earlier runs of the slip runner raised the gate one word late, which put the preamble up to 14 bits ahead of the acquisition's first word in zone 7; at 5.9 dB none of 4,000 slipped with the late gate
+     - met: none of 1,000 in any of the four cases, since SM1 and SM2 are taken only without error during timing acquisition (one zone 7 sector at +0.2% slipped before, its sync mark found 128 bits early in the preamble); in 10,000 sectors a case, zone 0 slipped 1 (+0.2%) and 3 (-0.2%) and zone 7 4 and 7, 15 in all against 23 before, each of them a sector that slipped before too, and 2 of them a lost data start (one bit off after load errors of -0.27% and -0.31%) against 10 before; refined frequency error 0.049% RMS in both zones, worst 0.19% (0.198%) over 20,000 sectors a zone; residual timing error 0.027 to 0.028 bit RMS; earlier runs of the slip runner raised the gate one word late, which put the preamble up to 14 bits ahead of the acquisition's first word in zone 7; at 5.9 dB none of 4,000 slipped with the late gate
      - ``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``, the runner of ``make model-rfe-slip RFE_SLIP_TRACKS=2000 RFE_SLIP_SNR=4.87`` for the 10,000-sector cases
    * - First and later sectors of a track
      - 
@@ -227,8 +227,8 @@ was merged. Every interval of these points is open at 300 sectors.
      - ``make test-buf_merge``
    * - Averaging at the top level, every merge compared at the buffer's ports with the C model fed the rows the front end wrote
      - outcomes of the interface section
-     - pass on seed 1: a session of four reads at 3.5 dB, where no sector decoded on its first read and both after four; a pop healed by a later read with the span cut to the rows both pops hit; outcomes MERGED, NO_SYNC, TRUNCATED, SLIP, EQ_SET and NO_ACC with ``AVG_STATUS``, the interrupt and the counters; ``CLEAR`` and ``EN`` while captured and while merging; a reset mid-merge with ``AVG_STATUS`` read in the first cycle after it; a one-bit slip in a first fragment kept out of the sum by the sign check (59 rows rejected); an averaged read released by force after its merge behind a normal read in the same gate; 31 merged reads and a 32nd refused with READS_FULL (outside CI); outcomes ITR_ERROR and LAST_PASS not made
-     - ``make test-top_avg_session test-top_avg_pop test-top_avg_reasons test-top_avg_ctrl test-top_avg_reset test-top_avg_split_slip test-top_avg_next``, ``make avg-long``
+     - pass on seeds 1 to 6 (the six newer tests on seeds 1 and 2): a session of four reads at 3.5 dB, where a read that noise flags as slipped is decoded alone (seed 3); fifteen sectors of four reads each at 3.45 dB in zone 7 (outside CI), 5 decoded on the first read, 14 on the second and all 15 at their last merge, with 59 of 60 reads merged and every merge checked; a pop healed by a later read with the span cut to the rows both pops hit; outcomes MERGED, NO_SYNC, TRUNCATED, SLIP, EQ_SET and NO_ACC with ``AVG_STATUS``, the interrupt and the counters; ``CLEAR`` and ``EN`` while captured and while merging; a reset mid-merge with ``AVG_STATUS`` read in the first cycle after it; a one-bit slip in a first fragment kept out of the sum by the sign check (59 rows rejected); an averaged read released by force after its merge behind a normal read in the same gate; 31 merged reads and a 32nd refused with READS_FULL (outside CI); a session opened behind two hard sectors, the accumulator taken 2 cycles after the queue emptied; a merge ending 156 to 160 cycles before the release row, the least that the session rule allows; an equalizer bank switch in a merge's start cycle, merged under the old set with the next read posting EQ_SET; ``AVG_STATUS`` read in its posting cycle whole old and in the next whole new; ITR_ERROR from a head speeding up past the loop's range and from a ``ZONE_FREQ`` write in the data field; ``CLEAR`` and ``EN`` while announced and while decoding; LAST_PASS never posted
+     - ``make test-top_avg_session test-top_avg_pop test-top_avg_reasons test-top_avg_ctrl test-top_avg_reset test-top_avg_split_slip test-top_avg_next test-top_avg_behind test-top_avg_release_edge test-top_avg_bank_merge test-top_avg_status_edge test-top_avg_itr test-top_avg_phases``, ``make avg-long``
    * - Scheduler with the accumulator, merge decision and merge pass
      - outcomes of the scheduler section
      - ``sched_avg_random`` (seeds 1 to 8), ``sched_avg_full``, ``sched_avg_train`` and ``sched_avg_reset`` (seeds 1 to 4) pass against a cycle-by-cycle session model, and the 18 earlier scheduler tests with averaging off
@@ -655,7 +655,7 @@ weakness, with its reason. The failing tests are listed in
 
 - Every error-rate figure of this document and of the plant description was measured with the error-rate runner's read gate one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. With the gate in place the zone 7 point at the reset settings failed 224 and 11 of 3,000 sectors at 4.30 and 4.45 dB against 212 and 3 before (22 slipped at 4.45 dB), which puts the crossing near 4.40 dB instead of 4.37 dB. The operating SNR stays 4.87 dB and the other figures were not run again. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. At 4.87 dB with the swept codes ``make train-load-long`` passes, and ``make sweep-long`` fails on one zone 7 sector at +0.2% that lost its data start (flagged ``cycle_slip``, released by force) and is a known failure.
 
-- The no-slip figure is missed: with the gate placed as the interface asks, zone 7 slipped 1 of 1,000 sectors at +0.2% (a sync mark found 128 bits early, in the preamble) and none at -0.2%, zone 0 none, and in 10,000 sectors a case 4 to 7 slipped in each, 10 of those 23 a lost data start with SM1 missed (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). The earlier runs raised the slip runner's gate one word late. Later sectors of a track are not worse than first ones: the contrast of 0 of 4,000 first sectors against 28 of 16,000 later ones counted each first sector twice, and first sectors read again with the same noise slipped as often at every placement on the word grid (3 and 5 of 8,000, timing recovery section 8.5). The refined frequency error is 0.049% RMS at 4.87 dB with a worst of 0.19% in 20,000 sectors a zone, set by noise, while the first gear holds only about 0.12 to 0.15%; a stronger integral or proportional path and a longer gear did not widen the hold, and the spread of the windows does not mark the refinements that err, after two attempts. Without noise the refinement still leaves 0.025 to 0.032% against 0.01%, from the windows' placement at the interface's extremes, the gain steps of acquisition between windows, the tone's image (zone 7) and the floors of the line fit; a model probe that removes the image brings zone 7 to 0.014% only, and no RTL change was made (timing recovery section 8.7). The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side.
+- Slips remain at the operating SNR although none of 1,000 sectors slipped in any of the four cases of the no-slip figure (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). In 10,000 sectors a case 1 to 7 slipped, 15 in all, each flagged, and 2 of them lost their data start one bit off after load errors of -0.27% and -0.31%. Before SM1 and SM2 were taken only without error during timing acquisition, 23 slipped and 10 were lost data starts, 8 of them 76 to 135 bits early, where the preamble tone read with the errors of the unlocked timing came within ``SYNC_THR`` of SM2 (sync unit section). A window ending over the start of SM1 after the load came within 3 of SM2 in 3 of 1,000 zone 7 sectors, without a slip in 40,000, and the resync search of a continuation keeps ``RESYNC_THR`` during its timing acquisition, which the slip runner, having no wedges, does not measure. Later sectors of a track are not worse than first ones: the contrast of 0 of 4,000 first sectors against 28 of 16,000 later ones counted each first sector twice, and first sectors read again with the same noise slipped as often at every placement on the word grid (3 and 5 of 8,000, timing recovery section 8.5). The refined frequency error is 0.049% RMS at 4.87 dB with a worst of 0.19% in 20,000 sectors a zone, set by noise, while the first gear holds only about 0.12 to 0.15%; a stronger integral or proportional path and a longer gear did not widen the hold, and the spread of the windows does not mark the refinements that err, after two attempts. Without noise the refinement still leaves 0.025 to 0.032% against 0.01%, from the windows' placement at the interface's extremes, the gain steps of acquisition between windows, the tone's image (zone 7) and the floors of the line fit; a model probe that removes the image brings zone 7 to 0.014% only, and no RTL change was made (timing recovery section 8.7). The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side.
 
 - The five-window refinement assumes that the preamble starts within 4 bits of the acquisition's first word, as the interface section asks. At the reset ``ACQ_SKIP`` of 4 a preamble 3 to 4 bits late puts window 1 on the first preamble bit and window 3 on the end of SM1 at -0.2%, and one more than 8 bits early puts window 5 over SM1, so a gate placed outside the window loads a wrong refinement. ``ACQ_SKIP`` 6 keeps every window clear over the interface's range, lowers the clean error to 0.009 to 0.013% on the model check, and in the error-rate runner with the gate in place failed 6 of 3,000 zone 7 sectors at 4.45 dB against 11 at the reset value (19 and 22 slipped, ``FLW_ITR_CFG=0xB8001963`` on the runner line of ``make errate ERRATE_SETTINGS=reset``), but it was not adopted as the reset value, because those counts are too small to choose on.
 
@@ -682,8 +682,7 @@ weakness, with its reason. The failing tests are listed in
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (``make model-eq-loops EQ_LOOPS_SECTORS=40``). ``flw_eq`` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
 - Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. A gate held past the postamble kept the sequencer in its data mode, so the offset loop followed the erased track for about 1,200 cycles a held gate and the third pair of ``top_train_boundary`` lost its sync mark; the sequencer now leaves the data mode at the postamble, and the loops still follow about ``TRACK_DELAY`` + 3 cycles of track after each sector.
-- Of the 23 slips in 20,000 sectors a zone at 4.87 dB with the interface's gate, 10 were lost data starts: 7 started the data 76 to 135 bits early, 6 of them with SM1 missed, where sync marks were found inside the preamble or gap, and 2 were one bit off after load errors of -0.27% and -0.31%. Their cause was not examined (timing recovery section 8.6).
-- Multi-read averaging misses its gain aims on the AWGN plant (``make errate-avg``): the latest average gains 0.50 to 1.00 dB with 2 reads and 2.18 to 2.56 dB with 4, against 2 and 3 dB, and a read is decoded from the average only when that read itself was merged, so the block's outcome gains at most 0.61 dB. Nearly every read not merged carried the slip flag, so the gain stops where single reads slip. The runner decodes each read alone and has no scheduler, so the outcomes that depend on it are not counted there. The front-end model gave no erasure span for a pop at the reset TA settings, so the pop probe's reads were healed by the sign check rather than by the span. The sign check trusts the first merged read: a first read that slipped without a flag would keep later good reads out of its rows until ``CLEAR``. The detector's scales are not matched to the lower noise of an average. At the top level, each averaging test runs on seed 1 only, ``top_avg_session`` reads 2 sectors, the outcomes ITR_ERROR and LAST_PASS, a merge ending in the cycle before the release row, a bank switch in a merge's start cycle and an ``AVG_STATUS`` read in its posting cycle were not made, and the top-level probe feeds the model the rows the design's front end wrote and the span of the design's merge command. With ``CTRL.LMS_EN`` set, any single read between two averaged reads ends the session's merges with ``EQ_SET`` until ``CLEAR``. Outcome 7 covers both a merge that could not start before the last-pass row and a read released before its decision, and the scheduler's analysis shows neither can occur while the accumulator holds a slot, because a waiting read holds the second sample array. The routed merge engine and the routed buffer are proved against their RTL only with x as don't-care: with x free the proofs gave no answer in about 1,700 s, most likely because a count is read at a row register that has no reset and can index past the 144 counts, which a guard or a reset would remove. The engine's lane multiply is 11 x 8 bits in one stage, past the architecture's 8 x 8, and it sets the engine's latest path (129 ps). Its data registers and several row registers have no reset. The engine's assertions run in simulation only. The buffer's hold slack after layout is 17.2 ps (WC) and 16.9 ps (BC), positive but under the flow's 20 ps margin.
+- Multi-read averaging misses its gain aims on the AWGN plant (``make errate-avg``): the latest average gains 0.50 to 1.00 dB with 2 reads and 2.18 to 2.56 dB with 4, against 2 and 3 dB, and a read is decoded from the average only when that read itself was merged, so the block's outcome gains at most 0.61 dB. Nearly every read not merged carried the slip flag, so the gain stops where single reads slip. The runner decodes each read alone and has no scheduler, so the outcomes that depend on it are not counted there. The front-end model gave no erasure span for a pop at the reset TA settings, so the pop probe's reads were healed by the sign check rather than by the span. The sign check trusts the first merged read: a first read that slipped without a flag would keep later good reads out of its rows until ``CLEAR``. The detector's scales are not matched to the lower noise of an average. At the top level the averaging tests take the design's own ``cycle_slip`` and ``no_sync`` flags as the reference for whether a read merges, a failed average is not compared with what the model would decode, and the top-level probe feeds the model the rows the design's front end wrote and the span of the design's merge command. With ``CTRL.LMS_EN`` set, any single read between two averaged reads ends the session's merges with ``EQ_SET`` until ``CLEAR``. Outcome 7 covers both a merge that could not start before the last-pass row and a read released before its decision. The 8-entry scheduler proof, whose environment leaves times and fill rows free, reaches it with the accumulator held, after three averaged reads without a data field queue behind a merge (scheduler section), and no simulation has posted it; at the interface's rates the sequence needs a data field inside one merge pass, which cannot occur, but no proof bounds it that way. The routed merge engine and the routed buffer are proved against their RTL only with x as don't-care: with x free the proofs gave no answer in about 1,700 s, most likely because a count is read at a row register that has no reset and can index past the 144 counts, which a guard or a reset would remove. The engine's lane multiply is 11 x 8 bits in one stage, past the architecture's 8 x 8, and it sets the engine's latest path (129 ps). Its data registers and several row registers have no reset. The engine's assertions run in simulation only. The buffer's hold slack after layout is 17.2 ps (WC) and 16.9 ps (BC), positive but under the flow's 20 ps margin.
 - CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree before its last documentation changes, on a clean clone with an empty HOME and an empty compiler cache, took 13.8 minutes (831 s) on the 8-core machine, with two long top-level runs beside it at low priority. Lint and elaboration were clean, 231 test runs passed and ``top_gate_resync_slip`` failed as listed, coverage was met with one cover point excluded, all 8 proofs passed (the 8-entry scheduler proof 369 s), and of the 62 mutant rows 57 were killed, 3 proved equivalent and 2 waived. The run used 98 CPU-minutes, so a 2-core machine, which has not been timed, would take about an hour, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
 - The gain of trained predictors is small and depends on settings a drive must write. A trained set has scales of about 100 to 156 against the reset 64, so its LLRs are 2.3 (AWGN) to 3.6 (jitter) times larger, and it must be read with ``K_EXT`` 3 and ``K_AP`` 21 rather than the reset values (with ``K_EXT`` 2 it lost, 195 failed sectors of 400 against 37 at 3.0 dB in zone 0). ``VAR_STEP`` now resets to 10, the step that the error-rate runs trained at. Where slips set the failure rate (zone 0, and the jitter plant in zone 0) training gives nothing, and training cannot start below the reset set's own waterfall because no sector decodes there. The settings were chosen on seed-1 sectors that were also measured, some points were run by hand with the target's command lines, and the errate-train per-sector diagnostics came from an uncommitted copy of the runner. The trained set's write-back checks at the top level take their samples from the detector's own reads, which are not compared with what the sync unit wrote, and the erasure test's check of the four bits after the span depends on the data (1 to 3 patterns changed on the second pop sector, none on the first).
 
