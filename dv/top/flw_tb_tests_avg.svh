@@ -15,9 +15,10 @@ localparam logic [31:0] AVG_CTRL_CLEAR = 32'h0000_0002;
 localparam logic [31:0] AVG_CTRL_RESET = 32'h0000_4000;
 localparam int AVG_SIGN_LIMIT_RESET = 64;
 
-// Near the SNR at which a single read fails about half the sectors. With
-// seed 1 the first reads of top_avg_session decoded 2 of 2 sectors at 3.6 dB,
-// 1 of 6 at 3.45 dB and 0 of 4 at 3.3 dB. The test runs at +snr=3.5.
+// Near the SNR at which a single read fails about half the sectors. Single
+// reads of top_avg_session decoded 6 of 12 sectors at 3.45 dB and 9 of 12 at
+// 3.5 dB in zone 7, and 6 of 12 at 3.4 dB in zone 0 (seed 2). The test runs
+// at +snr=3.5.
 localparam real AVG_SNR_DB = 3.6;
 localparam real AVG_HIGH_SNR_DB = 24.0;
 localparam int AVG_WAIT_CYCLES = 400_000;

@@ -13,11 +13,11 @@ top_bench_C += model/flw_avg.c model/flw_dpi_avg.c
 $(foreach t,$(AVG_TESTS),$(eval $(t)_BIN := top_bench))
 $(foreach t,$(AVG_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 
-# Between 3.45 dB, where one first read of six decoded with seed 1, and
-# 3.6 dB, where both did
+# Near the single read's half-failure point, which lies at 3.4 to 3.5 dB in
+# zones 0 and 7; seed 3 has a read that noise flags as slipped
 top_avg_session_ARGS := +test=top_avg_session +snr=3.5
 
-top_avg_session_SEEDS    := 1
+top_avg_session_SEEDS    := 1 3
 top_avg_pop_SEEDS        := 1
 top_avg_reasons_SEEDS    := 1
 top_avg_ctrl_SEEDS       := 1
