@@ -173,11 +173,16 @@ module flw_buf_merge
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_r) begin
-      data_row_r <= fetch_row_r;
-    end
-    if (load) begin
-      comp_row_r <= data_row_r;
+    if (!i_rst_n) begin
+      data_row_r <= '0;
+      comp_row_r <= '0;
+    end else begin
+      if (fetch_r) begin
+        data_row_r <= fetch_row_r;
+      end
+      if (load) begin
+        comp_row_r <= data_row_r;
+      end
     end
   end
 
@@ -199,7 +204,12 @@ module flw_buf_merge
   assign span_hi = i_cmd.erasure.erase_start + i_cmd.erasure.erase_len - 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      sign_limit_r <= '0;
+      span_any_r   <= 1'b0;
+      span_lo_r    <= '0;
+      span_hi_r    <= '0;
+    end else if (start) begin
       sign_limit_r <= i_cmd.sign_limit;
       span_any_r   <= (i_cmd.erasure.erase_len != '0);
       span_lo_r    <= i_cmd.erasure.erase_start;
@@ -240,7 +250,8 @@ module flw_buf_merge
   count_t count_next;
   row_cfg_t cfg_next;
 
-  assign count_now = count_r[data_row_r];
+  // A row past the last reads zero, so the read never leaves the counts
+  assign count_now = (data_row_r <= LAST_ROW) ? count_r[data_row_r] : '0;
 
   always_comb begin
     disagree = '0;
@@ -275,21 +286,22 @@ module flw_buf_merge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_cfg_r <= '0;
+      pend_cfg_r   <= '0;
+      pend_count_r <= '0;
     end else if (part_valid_r) begin
-      pend_cfg_r <= cfg_next;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (part_valid_r) begin
+      pend_cfg_r   <= cfg_next;
       pend_count_r <= count_next;
     end
   end
 
   // Rejected rows and the rows left at count zero
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      rejected_r   <= '0;
+      zero_any_r   <= 1'b0;
+      zero_first_r <= '0;
+      zero_last_r  <= '0;
+    end else if (start) begin
       rejected_r <= '0;
       zero_any_r <= 1'b0;
     end else if (part_valid_r) begin
@@ -478,7 +490,9 @@ module flw_buf_merge
 
   // Held from the done pulse until the next pass ends
   always_ff @(posedge i_clk) begin
-    if (last_write) begin
+    if (!i_rst_n) begin
+      result_r <= '0;
+    end else if (last_write) begin
       result_r.erasure.erase_start <= zero_any_r ? zero_lo : '0;
       result_r.erasure.erase_len   <= zero_any_r ? zero_hi - zero_lo + 1'b1 : '0;
       result_r.rejected            <= rejected_r;
