@@ -34,6 +34,8 @@ module flw_buf_merge
   localparam int unsigned SHIFT_MIN = 7;
   localparam int unsigned SHIFTS = 6;
   localparam int unsigned SHIFT_SEL_W = $clog2(SHIFTS);
+  localparam int unsigned LOW_W = AVG_MANTISSA_W;
+  localparam int unsigned HIGH_W = AVG_SUM_W - LOW_W;
   localparam int unsigned PRODUCT_W = AVG_SUM_W + AVG_MANTISSA_W + 1;
   localparam int unsigned QUOTIENT_W = PRODUCT_W - SHIFT_MIN;
   localparam int AVG_MIN = -(2 ** (EQ_W - 1));
@@ -54,6 +56,17 @@ module flw_buf_merge
   } entry_t;
 
   typedef entry_t [MERGE_LANES-1:0] group_t;
+
+  // One position between the lane stages: the sum split at bit 8, each part
+  // times the mantissa
+  typedef struct packed {
+    sum_t                                    sum;
+    sample_t sample;
+    logic signed [HIGH_W+AVG_MANTISSA_W-1:0] high;
+    logic [LOW_W+AVG_MANTISSA_W-1:0]         low;
+  } partial_t;
+
+  typedef partial_t [MERGE_LANES-1:0] partial_group_t;
 
   typedef enum logic [1:0] {
     ROW_KEEP  = 2'd0,
@@ -330,12 +343,9 @@ module flw_buf_merge
   // Lanes
   // ===========================================================================
 
-  function automatic entry_t merge_lane(entry_t entry, row_cfg_t cfg);
+  function automatic partial_t lane_products(entry_t entry, row_cfg_t cfg);
     sum_t sum;
-    logic signed [PRODUCT_W-1:0] product;
-    logic signed [PRODUCT_W-1:0] rounded;
-    logic signed [QUOTIENT_W-1:0] quotient;
-    entry_t result;
+    partial_t result;
 
     case (cfg.mode)
       ROW_ADD:   sum = entry.sum + sum_t'(entry.sample);
@@ -343,13 +353,30 @@ module flw_buf_merge
       default:   sum = entry.sum;
     endcase
 
-    product = sum * $signed({1'b0, cfg.mantissa});
-    rounded = product + (PRODUCT_W'(1) << (SHIFT_MIN - 1 + 32'(cfg.shift)));
-    quotient = QUOTIENT_W'(rounded >>> (SHIFT_MIN + 32'(cfg.shift)));
+    result.sum    = sum;
+    result.sample = entry.sample;
+    result.high   = $signed(sum[AVG_SUM_W-1:LOW_W]) * $signed({1'b0, cfg.mantissa});
+    result.low    = sum[LOW_W-1:0] * cfg.mantissa;
+    return result;
+  endfunction
 
-    result.sum = sum;
+  function automatic entry_t lane_average(partial_t partial, row_cfg_t cfg);
+    logic signed [PRODUCT_W-1:0] high;
+    logic signed [PRODUCT_W-1:0] low;
+    logic signed [PRODUCT_W-1:0] product;
+    logic signed [PRODUCT_W-1:0] rounded;
+    logic signed [QUOTIENT_W-1:0] quotient;
+    entry_t result;
+
+    high       = PRODUCT_W'(partial.high);
+    low        = PRODUCT_W'(partial.low);
+    product    = (high <<< LOW_W) + low;
+    rounded    = product + (PRODUCT_W'(1) << (SHIFT_MIN - 1 + 32'(cfg.shift)));
+    quotient   = QUOTIENT_W'(rounded >>> (SHIFT_MIN + 32'(cfg.shift)));
+
+    result.sum = partial.sum;
     if (cfg.raw) begin
-      result.sample = entry.sample;
+      result.sample = partial.sample;
     end else if (quotient > QUOTIENT_W'(AVG_MAX)) begin
       result.sample = sample_t'(AVG_MAX);
     end else if (quotient < QUOTIENT_W'(AVG_MIN)) begin
@@ -366,14 +393,18 @@ module flw_buf_merge
 
   // The lanes take the first group from the read data in the load cycle and
   // the others from the bottom of the buffer, which moves down one group a
-  // cycle while the results enter at the top. The finished row is written
-  // from the buffer in the next row's load cycle.
+  // cycle while the results enter at the top a cycle later. The finished row
+  // is written in the next row's load cycle, from buffer groups 1 to 15 and
+  // with its last group straight from the second lane stage.
   group_t [GROUPS-1:0] buffer_r;
   row_cfg_t comp_cfg_r;
   row_cfg_t lane_cfg;
   group_t lane_in;
+  partial_group_t lane_partial;
+  partial_group_t partial_r;
   group_t lane_out;
   group_t [GROUPS-1:0] loaded;
+  group_t [GROUPS-1:0] finished;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -392,9 +423,22 @@ module flw_buf_merge
   assign lane_in  = load ? loaded[0] : buffer_r[0];
   assign lane_cfg = load ? pend_cfg_r : comp_cfg_r;
 
+  // Lane stages
   always_comb begin
     for (int l = 0; l < MERGE_LANES; l++) begin
-      lane_out[l] = merge_lane(lane_in[l], lane_cfg);
+      lane_partial[l] = lane_products(lane_in[l], lane_cfg);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    partial_r <= lane_partial;
+  end
+
+  // The second stage always works on the row of comp_cfg_r, since the
+  // settings change at a load, one cycle after the first stage took them
+  always_comb begin
+    for (int l = 0; l < MERGE_LANES; l++) begin
+      lane_out[l] = lane_average(partial_r[l], comp_cfg_r);
     end
   end
 
@@ -434,13 +478,20 @@ module flw_buf_merge
   assign acc_write = write_r && (comp_cfg_r.mode != ROW_KEEP);
 
   always_comb begin
+    for (int g = 0; g < GROUPS - 1; g++) begin
+      finished[g] = buffer_r[g+1];
+    end
+    finished[GROUPS-1] = lane_out;
+  end
+
+  always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int l = 0; l < MERGE_LANES; l++) begin
         int   position;
         sum_t sum;
         position = g * MERGE_LANES + l;
-        sum = buffer_r[g][l].sum;
-        average_row[position*EQ_W+:EQ_W] = buffer_r[g][l].sample;
+        sum = finished[g][l].sum;
+        average_row[position*EQ_W+:EQ_W] = finished[g][l].sample;
         sum_low_row[position*EQ_W+:EQ_W] = sum[EQ_W-1:0];
         sum_high_row[position*LLR_FIELD_W+:LLR_FIELD_W] = sum[AVG_SUM_W-1:EQ_W];
       end
