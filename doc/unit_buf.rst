@@ -202,7 +202,8 @@ c     M     S     c     M     S     c     M     S
 11    186   11    22    186   12
 ===== ===== ===== ===== ===== ===== ===== ===== =====
 
-The product of an 11-bit sum and an 8-bit mantissa is one 11 x 8 multiply.
+The product of the 11-bit sum and the 8-bit mantissa is exact. The lanes
+form it from two partial products (section 4.8).
 
 4.4 Erasure span
 ----------------
@@ -233,7 +234,7 @@ single-port with no write mask, so each row costs one read and one write of
 the new sample array, one read and one write of the accumulator's sample
 array and one LLR read and write, and the engine keeps at least two rows in
 flight. It never reads and writes one array in the same cycle (section 4.8).
-Multipliers are at most 11 x 8 in one stage, and the area aim of the engine
+Multipliers are at most 8 x 8 in one stage, and the area aim of the engine
 is 5,000 um2.
 
 4.6 Properties
@@ -302,14 +303,21 @@ its step, its new count and its table entry. In the load cycle the lanes take
 the row's first 16 positions from the read data, and the other 240 enter a
 row buffer of 256 entries, each an 11-bit sum and a 6-bit sample. The buffer
 moves down 16 entries a cycle while the lanes take its lowest 16 and their
-results enter at its top. After 16 cycles it holds the row's new sums and
-averages, which are written in the next row's load cycle. The next row is
+results enter at its top one cycle later. After 16 cycles it holds the first
+240 new sums and averages of the row. The row is written in the next row's
+load cycle, with its last 16 positions taken straight from the lanes' second
+stage. The next row is
 fetched in the cycle after a load, so that no array is read and written in
 the same cycle. The accumulator is written only for a row whose sum changed.
 
-Each lane adds the new sample to the sum (or takes it alone in a row of count
-zero), multiplies the sum by ``M[c]``, adds ``2^(S[c] - 1)``, shifts, and
-clamps, all in one cycle. ``o_merge_done`` comes 2,311 cycles after the cycle
+Each lane works in two stages. The first adds the new sample to the sum (or
+takes it alone in a row of count zero) and multiplies the two parts of the
+sum by ``M[c]``: the low 8 bits as an unsigned number and the high 3 bits as
+a signed one. Both partial products are registered with the sum. The second
+stage adds them, the high one shifted left by 8 bits, adds
+``2^(S[c] - 1)``, shifts and clamps. It takes its table entry from the
+settings of the row in treatment, which change at a load, one cycle after the
+first stage took the new row's entry. ``o_merge_done`` comes 2,311 cycles after the cycle
 of ``i_merge_start``: the first row is fetched in the cycle after the start,
 loaded six cycles later, and every row after it is loaded 16 cycles after the
 one before.
@@ -329,4 +337,5 @@ Reset clears the request pipeline, and the RAM enables are gated by
 dropped. The RAM contents and the read data outputs are not reset.
 Reading a row that has not been written since power-up returns unknown data.
 Reset ends a merge pass without its done pulse and clears every count, so the
-sum is empty after reset although the arrays keep their contents.
+sum is empty after reset although the arrays keep their contents. It also
+sets ``o_merge_result`` to an empty span and no rejected rows.
