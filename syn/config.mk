@@ -36,6 +36,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # paths, enough to leave a register into a RAM macro short at the fast corner
 export HOLD_SLACK_MARGIN = 20
 
+# The buffer came out of detailed routing at 17 ps of hold at both corners,
+# so its repair keeps 30 ps to end above 20 ps after routing
+ifeq ($(DESIGN_NAME),flw_buf)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
