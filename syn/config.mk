@@ -46,6 +46,13 @@ endif
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
+# The buffer is placed at a density of 0.62, because its macros as arranged
+# at 0.60 left global routing with about 1,700 overflows once the merge lanes
+# had two stages
+ifeq ($(DESIGN_NAME),flw_buf)
+export PLACE_DENSITY = 0.62
+endif
+
 # The detector's pass control has over 10,000 ports for about 1,000 um2 of
 # cells, so its die is sized for its pins rather than its cells
 ifeq ($(DESIGN_NAME),flw_det_pass)
