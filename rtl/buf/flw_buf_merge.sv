@@ -343,11 +343,12 @@ module flw_buf_merge
   // Lanes
   // ===========================================================================
 
-  function automatic partial_t lane_products(entry_t entry, row_cfg_t cfg);
+  function automatic partial_t lane_products(entry_t entry, row_mode_e mode,
+                                             logic [AVG_MANTISSA_W-1:0] mantissa);
     sum_t sum;
     partial_t result;
 
-    case (cfg.mode)
+    case (mode)
       ROW_ADD:   sum = entry.sum + sum_t'(entry.sample);
       ROW_FRESH: sum = sum_t'(entry.sample);
       default:   sum = entry.sum;
@@ -355,12 +356,13 @@ module flw_buf_merge
 
     result.sum    = sum;
     result.sample = entry.sample;
-    result.high   = $signed(sum[AVG_SUM_W-1:LOW_W]) * $signed({1'b0, cfg.mantissa});
-    result.low    = sum[LOW_W-1:0] * cfg.mantissa;
+    result.high   = $signed(sum[AVG_SUM_W-1:LOW_W]) * $signed({1'b0, mantissa});
+    result.low    = sum[LOW_W-1:0] * mantissa;
     return result;
   endfunction
 
-  function automatic entry_t lane_average(partial_t partial, row_cfg_t cfg);
+  function automatic entry_t lane_average(partial_t partial, logic raw,
+                                          logic [SHIFT_SEL_W-1:0] shift);
     logic signed [PRODUCT_W-1:0] high;
     logic signed [PRODUCT_W-1:0] low;
     logic signed [PRODUCT_W-1:0] product;
@@ -371,11 +373,11 @@ module flw_buf_merge
     high       = PRODUCT_W'(partial.high);
     low        = PRODUCT_W'(partial.low);
     product    = (high <<< LOW_W) + low;
-    rounded    = product + (PRODUCT_W'(1) << (SHIFT_MIN - 1 + 32'(cfg.shift)));
-    quotient   = QUOTIENT_W'(rounded >>> (SHIFT_MIN + 32'(cfg.shift)));
+    rounded    = product + (PRODUCT_W'(1) << (SHIFT_MIN - 1 + 32'(shift)));
+    quotient   = QUOTIENT_W'(rounded >>> (SHIFT_MIN + 32'(shift)));
 
     result.sum = partial.sum;
-    if (cfg.raw) begin
+    if (raw) begin
       result.sample = partial.sample;
     end else if (quotient > QUOTIENT_W'(AVG_MAX)) begin
       result.sample = sample_t'(AVG_MAX);
@@ -398,7 +400,8 @@ module flw_buf_merge
   // with its last group straight from the second lane stage.
   group_t [GROUPS-1:0] buffer_r;
   row_cfg_t comp_cfg_r;
-  row_cfg_t lane_cfg;
+  row_mode_e lane_mode;
+  logic [AVG_MANTISSA_W-1:0] lane_mantissa;
   group_t lane_in;
   partial_group_t lane_partial;
   partial_group_t partial_r;
@@ -420,13 +423,14 @@ module flw_buf_merge
     end
   end
 
-  assign lane_in  = load ? loaded[0] : buffer_r[0];
-  assign lane_cfg = load ? pend_cfg_r : comp_cfg_r;
+  assign lane_in       = load ? loaded[0] : buffer_r[0];
+  assign lane_mode     = load ? pend_cfg_r.mode : comp_cfg_r.mode;
+  assign lane_mantissa = load ? pend_cfg_r.mantissa : comp_cfg_r.mantissa;
 
   // Lane stages
   always_comb begin
     for (int l = 0; l < MERGE_LANES; l++) begin
-      lane_partial[l] = lane_products(lane_in[l], lane_cfg);
+      lane_partial[l] = lane_products(lane_in[l], lane_mode, lane_mantissa);
     end
   end
 
@@ -438,7 +442,7 @@ module flw_buf_merge
   // settings change at a load, one cycle after the first stage took them
   always_comb begin
     for (int l = 0; l < MERGE_LANES; l++) begin
-      lane_out[l] = lane_average(partial_r[l], comp_cfg_r);
+      lane_out[l] = lane_average(partial_r[l], comp_cfg_r.raw, comp_cfg_r.shift);
     end
   end
 
