@@ -247,7 +247,7 @@ was merged. Every interval of these points is open at 300 sectors.
      - ``make errate-avg ERRATE_AVG_SECTORS=300``
    * - Merge engine area and timing
      - 5,000 um2, 2,500 ps with 125 ps for layout
-     - 3,680 um2, 24,140 cells and 6,037 registers, 130 ps, after its row and control registers were given a reset and its lane multiply was split into two stages (3,430 um2 and 22,802 cells before)
+     - 3,684 um2, 24,224 cells and 6,037 registers, 126 ps, after its row and control registers were given a reset and its lane multiply was split into two stages (3,430 um2 and 22,802 cells before)
      - ``make synth-flw_buf_merge``
 
 Predictor training
@@ -386,9 +386,9 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 3,405
      - 273 ps
    * - ``flw_buf_merge`` (in ``flw_buf``)
-     - 3,680
-     - 24,140
-     - 130 ps
+     - 3,684
+     - 24,224
+     - 126 ps
 
 The buffer's and decoder's areas are mostly RAM macros.
 
@@ -498,13 +498,13 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 23.8
      - equivalent with x free (125 s)
    * - ``flw_buf_merge``
-     - 33,742
+     - 33,892
      - 0
-     - 596.9
-     - 54.6
-     - 1,318.6
-     - 31.3
-     - equivalent with x free (44 s)
+     - 604.2
+     - 50.5
+     - 1,318.0
+     - 33.7
+     - equivalent with x free (41 s)
    * - ``flw_det_bm``
      - 29,311
      - 0
