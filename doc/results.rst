@@ -496,7 +496,7 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 21.5
      - 1,511.5
      - 23.8
-     - equivalent with x free (125 s)
+     - equivalent with x free (49 s)
    * - ``flw_buf_merge``
      - 33,892
      - 0
