@@ -315,12 +315,12 @@ takes it alone in a row of count zero) and multiplies the two parts of the
 sum by ``M[c]``: the low 8 bits as an unsigned number and the high 3 bits as
 a signed one. Both partial products are registered with the sum. The second
 stage adds them, the high one shifted left by 8 bits, adds
-``2^(S[c] - 1)``, shifts and clamps. It takes its table entry from the
-settings of the row in treatment, which change at a load, one cycle after the
-first stage took the new row's entry. ``o_merge_done`` comes 2,311 cycles after the cycle
-of ``i_merge_start``: the first row is fetched in the cycle after the start,
-loaded six cycles later, and every row after it is loaded 16 cycles after the
-one before.
+``2^(S[c] - 1)``, shifts and clamps. Its table entry comes from the settings
+of the row in treatment, which are loaded with the row's first group and so
+reach the second stage together with it. ``o_merge_done`` comes 2,311 cycles
+after the cycle of ``i_merge_start``: the first row is fetched in the cycle
+after the start, loaded six cycles later, and every row after it is loaded 16
+cycles after the one before.
 
 The engine's own assertions (start and clear only while idle, a count rising
 by one at most and never past 31, no fetch in a write cycle, every row loaded
