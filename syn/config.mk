@@ -36,9 +36,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # paths, enough to leave a register into a RAM macro short at the fast corner
 export HOLD_SLACK_MARGIN = 20
 
+# The buffer came out of detailed routing at 17 ps of hold at both corners,
+# so its repair keeps 30 ps to end above 20 ps after routing
+ifeq ($(DESIGN_NAME),flw_buf)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# The buffer is placed at a density of 0.62, because its macros as arranged
+# at 0.60 left global routing with about 1,700 overflows once the merge lanes
+# had two stages
+ifeq ($(DESIGN_NAME),flw_buf)
+export PLACE_DENSITY = 0.62
+endif
 
 # The detector's pass control has over 10,000 ports for about 1,000 um2 of
 # cells, so its die is sized for its pins rather than its cells

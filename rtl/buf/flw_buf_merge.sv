@@ -34,6 +34,8 @@ module flw_buf_merge
   localparam int unsigned SHIFT_MIN = 7;
   localparam int unsigned SHIFTS = 6;
   localparam int unsigned SHIFT_SEL_W = $clog2(SHIFTS);
+  localparam int unsigned LOW_W = AVG_MANTISSA_W;
+  localparam int unsigned HIGH_W = AVG_SUM_W - LOW_W;
   localparam int unsigned PRODUCT_W = AVG_SUM_W + AVG_MANTISSA_W + 1;
   localparam int unsigned QUOTIENT_W = PRODUCT_W - SHIFT_MIN;
   localparam int AVG_MIN = -(2 ** (EQ_W - 1));
@@ -54,6 +56,17 @@ module flw_buf_merge
   } entry_t;
 
   typedef entry_t [MERGE_LANES-1:0] group_t;
+
+  // One position between the lane stages: the sum split at bit 8, each part
+  // times the mantissa
+  typedef struct packed {
+    sum_t                                    sum;
+    sample_t sample;
+    logic signed [HIGH_W+AVG_MANTISSA_W-1:0] high;
+    logic [LOW_W+AVG_MANTISSA_W-1:0]         low;
+  } partial_t;
+
+  typedef partial_t [MERGE_LANES-1:0] partial_group_t;
 
   typedef enum logic [1:0] {
     ROW_KEEP  = 2'd0,
@@ -173,11 +186,16 @@ module flw_buf_merge
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_r) begin
-      data_row_r <= fetch_row_r;
-    end
-    if (load) begin
-      comp_row_r <= data_row_r;
+    if (!i_rst_n) begin
+      data_row_r <= '0;
+      comp_row_r <= '0;
+    end else begin
+      if (fetch_r) begin
+        data_row_r <= fetch_row_r;
+      end
+      if (load) begin
+        comp_row_r <= data_row_r;
+      end
     end
   end
 
@@ -199,7 +217,12 @@ module flw_buf_merge
   assign span_hi = i_cmd.erasure.erase_start + i_cmd.erasure.erase_len - 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      sign_limit_r <= '0;
+      span_any_r   <= 1'b0;
+      span_lo_r    <= '0;
+      span_hi_r    <= '0;
+    end else if (start) begin
       sign_limit_r <= i_cmd.sign_limit;
       span_any_r   <= (i_cmd.erasure.erase_len != '0);
       span_lo_r    <= i_cmd.erasure.erase_start;
@@ -240,7 +263,8 @@ module flw_buf_merge
   count_t count_next;
   row_cfg_t cfg_next;
 
-  assign count_now = count_r[data_row_r];
+  // A row past the last reads zero, so the read never leaves the counts
+  assign count_now = (data_row_r <= LAST_ROW) ? count_r[data_row_r] : '0;
 
   always_comb begin
     disagree = '0;
@@ -275,21 +299,22 @@ module flw_buf_merge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_cfg_r <= '0;
+      pend_cfg_r   <= '0;
+      pend_count_r <= '0;
     end else if (part_valid_r) begin
-      pend_cfg_r <= cfg_next;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (part_valid_r) begin
+      pend_cfg_r   <= cfg_next;
       pend_count_r <= count_next;
     end
   end
 
   // Rejected rows and the rows left at count zero
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      rejected_r   <= '0;
+      zero_any_r   <= 1'b0;
+      zero_first_r <= '0;
+      zero_last_r  <= '0;
+    end else if (start) begin
       rejected_r <= '0;
       zero_any_r <= 1'b0;
     end else if (part_valid_r) begin
@@ -318,26 +343,42 @@ module flw_buf_merge
   // Lanes
   // ===========================================================================
 
-  function automatic entry_t merge_lane(entry_t entry, row_cfg_t cfg);
+  function automatic partial_t lane_products(entry_t entry, row_mode_e mode,
+                                             logic [AVG_MANTISSA_W-1:0] mantissa);
     sum_t sum;
-    logic signed [PRODUCT_W-1:0] product;
-    logic signed [PRODUCT_W-1:0] rounded;
-    logic signed [QUOTIENT_W-1:0] quotient;
-    entry_t result;
+    partial_t result;
 
-    case (cfg.mode)
+    case (mode)
       ROW_ADD:   sum = entry.sum + sum_t'(entry.sample);
       ROW_FRESH: sum = sum_t'(entry.sample);
       default:   sum = entry.sum;
     endcase
 
-    product = sum * $signed({1'b0, cfg.mantissa});
-    rounded = product + (PRODUCT_W'(1) << (SHIFT_MIN - 1 + 32'(cfg.shift)));
-    quotient = QUOTIENT_W'(rounded >>> (SHIFT_MIN + 32'(cfg.shift)));
+    result.sum    = sum;
+    result.sample = entry.sample;
+    result.high   = $signed(sum[AVG_SUM_W-1:LOW_W]) * $signed({1'b0, mantissa});
+    result.low    = sum[LOW_W-1:0] * mantissa;
+    return result;
+  endfunction
 
-    result.sum = sum;
-    if (cfg.raw) begin
-      result.sample = entry.sample;
+  function automatic entry_t lane_average(partial_t partial, logic raw,
+                                          logic [SHIFT_SEL_W-1:0] shift);
+    logic signed [PRODUCT_W-1:0] high;
+    logic signed [PRODUCT_W-1:0] low;
+    logic signed [PRODUCT_W-1:0] product;
+    logic signed [PRODUCT_W-1:0] rounded;
+    logic signed [QUOTIENT_W-1:0] quotient;
+    entry_t result;
+
+    high       = PRODUCT_W'(partial.high);
+    low        = PRODUCT_W'(partial.low);
+    product    = (high <<< LOW_W) + low;
+    rounded    = product + (PRODUCT_W'(1) << (SHIFT_MIN - 1 + 32'(shift)));
+    quotient   = QUOTIENT_W'(rounded >>> (SHIFT_MIN + 32'(shift)));
+
+    result.sum = partial.sum;
+    if (raw) begin
+      result.sample = partial.sample;
     end else if (quotient > QUOTIENT_W'(AVG_MAX)) begin
       result.sample = sample_t'(AVG_MAX);
     end else if (quotient < QUOTIENT_W'(AVG_MIN)) begin
@@ -354,14 +395,19 @@ module flw_buf_merge
 
   // The lanes take the first group from the read data in the load cycle and
   // the others from the bottom of the buffer, which moves down one group a
-  // cycle while the results enter at the top. The finished row is written
-  // from the buffer in the next row's load cycle.
+  // cycle while the results enter at the top a cycle later. The finished row
+  // is written in the next row's load cycle, from buffer groups 1 to 15 and
+  // with its last group straight from the second lane stage.
   group_t [GROUPS-1:0] buffer_r;
   row_cfg_t comp_cfg_r;
-  row_cfg_t lane_cfg;
+  row_mode_e lane_mode;
+  logic [AVG_MANTISSA_W-1:0] lane_mantissa;
   group_t lane_in;
+  partial_group_t lane_partial;
+  partial_group_t partial_r;
   group_t lane_out;
   group_t [GROUPS-1:0] loaded;
+  group_t [GROUPS-1:0] finished;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -377,12 +423,26 @@ module flw_buf_merge
     end
   end
 
-  assign lane_in  = load ? loaded[0] : buffer_r[0];
-  assign lane_cfg = load ? pend_cfg_r : comp_cfg_r;
+  assign lane_in       = load ? loaded[0] : buffer_r[0];
+  assign lane_mode     = load ? pend_cfg_r.mode : comp_cfg_r.mode;
+  assign lane_mantissa = load ? pend_cfg_r.mantissa : comp_cfg_r.mantissa;
 
+  // Lane stages
   always_comb begin
     for (int l = 0; l < MERGE_LANES; l++) begin
-      lane_out[l] = merge_lane(lane_in[l], lane_cfg);
+      lane_partial[l] = lane_products(lane_in[l], lane_mode, lane_mantissa);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    partial_r <= lane_partial;
+  end
+
+  // The second stage always works on the row of comp_cfg_r, since the
+  // settings change at a load, one cycle after the first stage took them
+  always_comb begin
+    for (int l = 0; l < MERGE_LANES; l++) begin
+      lane_out[l] = lane_average(partial_r[l], comp_cfg_r.raw, comp_cfg_r.shift);
     end
   end
 
@@ -422,13 +482,20 @@ module flw_buf_merge
   assign acc_write = write_r && (comp_cfg_r.mode != ROW_KEEP);
 
   always_comb begin
+    for (int g = 0; g < GROUPS - 1; g++) begin
+      finished[g] = buffer_r[g+1];
+    end
+    finished[GROUPS-1] = lane_out;
+  end
+
+  always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int l = 0; l < MERGE_LANES; l++) begin
         int   position;
         sum_t sum;
         position = g * MERGE_LANES + l;
-        sum = buffer_r[g][l].sum;
-        average_row[position*EQ_W+:EQ_W] = buffer_r[g][l].sample;
+        sum = finished[g][l].sum;
+        average_row[position*EQ_W+:EQ_W] = finished[g][l].sample;
         sum_low_row[position*EQ_W+:EQ_W] = sum[EQ_W-1:0];
         sum_high_row[position*LLR_FIELD_W+:LLR_FIELD_W] = sum[AVG_SUM_W-1:EQ_W];
       end
@@ -478,7 +545,9 @@ module flw_buf_merge
 
   // Held from the done pulse until the next pass ends
   always_ff @(posedge i_clk) begin
-    if (last_write) begin
+    if (!i_rst_n) begin
+      result_r <= '0;
+    end else if (last_write) begin
       result_r.erasure.erase_start <= zero_any_r ? zero_lo : '0;
       result_r.erasure.erase_len   <= zero_any_r ? zero_hi - zero_lo + 1'b1 : '0;
       result_r.rejected            <= rejected_r;
