@@ -21,8 +21,8 @@ ERRATE_TARGET        ?= 1e-2
 ERRATE_ZONES         ?= 0 7
 ERRATE_FIXED_SNRS_0  ?= 3.1 3.3 3.5
 ERRATE_FIXED_SNRS_7  ?= 3.75 3.82 3.9
-ERRATE_CHAIN_SNRS_0  ?= 3.5 3.7
-ERRATE_CHAIN_SNRS_7  ?= 3.62 3.7
+ERRATE_CHAIN_SNRS_0  ?= 3.1 3.3
+ERRATE_CHAIN_SNRS_7  ?= 3.55 3.62
 ERRATE_FLOAT_ARGS    ?= --path ideal --passes 1 --round-iters 50 --total-iters 50
 ERRATE_CHAIN_ARGS    ?= --passes 1 --round-iters 50 --total-iters 50
 
