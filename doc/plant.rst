@@ -876,10 +876,13 @@ register units (Q1.6 taps, Q2.5 target).
 
 The sets above were trained on release 1.0's tracking loop. On the short
 timing-error path the training lines of ``make errate`` give the sets below,
-at the same codes and from the same training sectors, and the run of ``make
-errate-budget`` in the loss budget below trained the same sets. The CTLE sweep has not
-been run again on the short path, so the codes are still those chosen on
-release 1.0's loop.
+at the same codes and from the same training sectors. The first two were
+trained with the runner's read gate one word later than the interface asks,
+and the run of ``make errate-budget`` in the loss budget below trained the
+same sets. The last two are trained with the gate placed as the interface
+asks, and the short-path lines of the error-rate target below read them. The
+CTLE sweep has not been run again on the short path, so the codes are still
+those chosen on release 1.0's loop.
 
 .. list-table:: Trained equalizer and target on the short timing-error path
    :header-rows: 1
@@ -888,12 +891,18 @@ release 1.0's loop.
    * - Set
      - Taps h0 to h15
      - g1, g2
-   * - Zone 0, code 10
+   * - Zone 0, code 10, late gate
      - 0 -2 -1 -2 1 -2 2 -7 82 20 -3 0 -1 0 0 0
      - 8, -2
-   * - Zone 7, code 3
+   * - Zone 7, code 3, late gate
      - 1 -2 -1 1 0 1 0 -11 82 16 -4 2 -1 0 1 -2
      - 9, -2
+   * - Zone 0, code 10
+     - 0 -2 -1 -2 1 -2 2 -7 82 20 -3 -1 0 0 0 0
+     - 8, -2
+   * - Zone 7, code 3
+     - 1 -2 0 0 1 1 1 -12 82 15 2 1 -1 1 0 -1
+     - 8, 0
 
 Error-rate target
 -----------------
@@ -937,9 +946,10 @@ whose rate falls slowly.
    * - Gap, reset settings
      - below 0.09 dB
      - 0.16 dB
-   * - Fixed point, reset settings, back to back, short timing-error path
-     - 3.05 dB, 2.99 to 3.19 dB
-     - 4.37 dB, 4.35 to 4.39 dB
+   * - Fixed point, reset settings, back to back, short timing-error path,
+       read gate placed as the interface asks
+     - 3.08 dB, 3.03 to 3.14 dB
+     - 4.39 dB, 4.38 to 4.40 dB
    * - Floating point at the bit centres, one pass, 50 iterations
      - 2.71 dB, 2.70 to 2.72 dB
      - 2.71 dB, 2.70 to 2.72 dB
@@ -1000,21 +1010,25 @@ reset steps leave the taps as noisy as in training, and ``LMS_EN`` also
 removes the detector offset. Zone 0 was not run with adaptation live.
 
 On the short timing-error path both builds were run at the calibrated
-settings by the runner lines of ``make errate ERRATE_CHAIN_SECTORS=1000``,
-3,000 sectors a point for the fixed point and 1,000 for the floating point,
-seed 1, at the points of ``ERRATE_FIXED_SNRS_0`` (3.1, 3.3 and 3.5 dB),
-``ERRATE_FIXED_SNRS_7`` (3.75, 3.82 and 3.9 dB), ``ERRATE_CHAIN_SNRS_0`` (3.5
-and 3.7 dB) and ``ERRATE_CHAIN_SNRS_7`` (3.62 and 3.7 dB). The lines were run
-in batches, and the gap step of the target was run on the joined lines. The
-floating-point reset lines are the chain's runner lines of ``make errate
-ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000`` at ``ERRATE_CHAIN_SNRS_0="3.8 4.1"`` and ``ERRATE_CHAIN_SNRS_7="4.0 4.15
-4.3"``, with points at 3.4 and 3.6 dB in zone 0 added on 500 sectors each
-(``ERRATE_CHAIN_SECTORS=500``). The
-fixed-point reset line of zone 7 is the short-path line of the table above,
-and the zone 0 one was not part of these runs. Every floating-point point was
-measured with the sinc of 256 taps at a Kaiser beta of 0.5, before the sinc
-was widened to 448 taps as described below. The table below gives the
-crossings.
+settings, with the runner's read gate placed as the interface asks, by the
+runner lines of ``make errate ERRATE_CHAIN_SNRS_0="3.1 3.3 3.5"
+ERRATE_CHAIN_SNRS_7="3.55 3.62 3.7"``, 3,000 sectors a point for each build,
+seed 1. The fixed point ran at the points of ``ERRATE_FIXED_SNRS_0`` (3.1 and
+3.3 dB, its 3.5 dB point left out) and ``ERRATE_FIXED_SNRS_7`` (3.75, 3.82
+and 3.9 dB). The chain's earlier points of 3.5 and 3.7 dB in zone 0 and 3.62
+and 3.7 dB in zone 7 did not bracket its crossing, so lower points were
+added, and ``ERRATE_CHAIN_SNRS_0`` and ``ERRATE_CHAIN_SNRS_7`` now hold 3.1
+and 3.3 dB and 3.55 and 3.62 dB. The lines were run in batches, and the gap
+step of the target was run on the joined lines. The floating-point chain
+reads through the sinc of 448 taps described below. At the reset settings
+the fixed-point lines are those of ``make errate ERRATE_SETTINGS=reset
+ERRATE_FIXED_SNRS_0="2.9 3.0 3.2" ERRATE_FIXED_SNRS_7="4.3 4.45"``, with
+10,000 sectors at 4.45 dB and 6,000 at 3.2 dB (two runs each, the second
+from ``--first-sector`` 5000 or 3000, counts added) and 3,000 at the others. The
+floating-point reset line of zone 7 is the chain's lines of ``make errate
+ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000 ERRATE_CHAIN_SNRS_7="4.15
+4.3"``. The floating-point chain was not run at the reset settings in zone
+0. The table below gives the crossings.
 
 .. list-table:: Sector failure rate of 1e-2 on the short timing-error path
    :header-rows: 1
@@ -1024,20 +1038,23 @@ crossings.
      - Zone 0
      - Zone 7
    * - Fixed point, calibrated, back to back
-     - 3.20 dB, interval open
-     - 3.87 dB, 3.86 to 3.89 dB
+     - 3.25 dB, interval open
+     - 3.78 dB, 3.77 to 3.80 dB
    * - Floating-point chain, calibrated, alone
-     - 3.56 dB, interval open
-     - 3.67 dB, 3.65 to 3.69 dB
+     - 3.27 dB, interval open
+     - 3.59 dB, 3.58 to 3.62 dB
    * - Gap, calibrated
-     - -0.36 dB, interval open
-     - 0.20 dB, 0.16 to 0.23 dB
+     - -0.02 dB, interval open
+     - 0.19 dB, 0.15 to 0.22 dB
+   * - Fixed point, reset settings, back to back
+     - 3.08 dB, 3.03 to 3.14 dB
+     - 4.39 dB, 4.38 to 4.40 dB
    * - Floating-point chain, reset settings, alone
-     - below 3.4 dB, the lowest point
-     - 4.21 dB, 4.18 to 4.26 dB
+     - not run
+     - 4.26 dB, interval open
    * - Gap, reset settings
-     - not formed here
-     - 0.16 dB, 0.09 to 0.21 dB
+     - not formed
+     - 0.13 dB, interval open
 
 The failed sectors of each point are given in the table below, with the
 sectors that had slipped (``slip_failures`` of the runner's line) and those
@@ -1051,35 +1068,45 @@ released by force in parentheses.
      - Zone 0
      - Zone 7
    * - Fixed point, calibrated, 3,000 sectors
-     - 36 (35, 3) at 3.1 dB, 25 (25, 0) at 3.3 dB, 21 (21, 0) at 3.5 dB
-     - 619 (6, 620) at 3.75 dB, 127 (4, 127) at 3.82 dB, 12 (3, 12) at
-       3.9 dB
-   * - Floating-point chain, calibrated, 1,000 sectors
-     - 11 (11, 0) at 3.5 dB, 8 (8, 0) at 3.7 dB
-     - 53 (3, 0) at 3.62 dB, 3 (1, 0) at 3.7 dB
+     - 42 (40, 4) at 3.1 dB, 27 (27, 2) at 3.3 dB
+     - 65 (9, 65) at 3.75 dB, 12 (8, 12) at 3.82 dB, 8 (7, 8) at 3.9 dB
+   * - Floating-point chain, calibrated, 3,000 sectors
+     - 45 (42, 0) at 3.1 dB, 28 (28, 0) at 3.3 dB, 22 (21, 0) at 3.5 dB
+     - 67 (12, 0) at 3.55 dB, 19 (12, 0) at 3.62 dB, 9 (8, 0) at 3.7 dB
+   * - Fixed point, reset settings
+     - 563 (30, 576) at 2.9 dB and 47 (22, 23) at 3.0 dB of 3,000, 32 (28, 0) at 3.2 dB of 6,000
+     - 224 (9, 222) at 4.3 dB of 3,000, 26 (13, 21) at 4.45 dB of 10,000
    * - Floating-point chain, reset settings, 1,000 sectors
-     - 4 (4, 0) at 3.4 dB and 1 (1, 0) at 3.6 dB of 500, 2 (2, 0) at 3.8 dB, 2 (2, 0)
-       at 4.1 dB
-     - 509 (9, 0) at 4.0 dB, 43 (1, 0) at 4.15 dB, 1 (1, 0) at 4.3 dB
-   * - Floating-point chain, reset settings, trained predictors, 1,000 sectors
+     - not run
+     - 53 (5, 0) at 4.15 dB, 5 (4, 0) at 4.3 dB
+   * - Floating-point chain, reset settings, trained predictors, 1,000
+       sectors, late gate
      - not run
      - 36 (1, 0) at 4.0 dB, 4 (1, 0) at 4.15 dB
 
 In zone 7 the fixed point's failures near its crossing are sectors released
-by force (127 of 127 at 3.82 dB and 12 of 12 at 3.9 dB), because the
+by force (65 of 65 at 3.75 dB and 12 of 12 at 3.82 dB), because the
 back-to-back load gives way, while the floating-point chain decodes each
-sector alone and slipped on 3 of its 53 failed sectors at 3.62 dB. The
+sector alone and slipped on 12 of its 67 failed sectors at 3.55 dB. The
 calibrated gap of zone 7 is therefore the cost of the scheduler's limits on
 the fixed point's detector and decoder, stage 8 of the loss budget, and not a
 rounding or word length. The RTL cannot remove it by a fixed-point change.
 Only more decoder iterations within the sector period, an architecture
-decision, would move it. In zone 0 every failure of either build has
+decision, would move it. In zone 0 nearly every failure of either build has
 slipped, so both builds meet the same slip floor there, and the zone 0 gap
-measures that floor rather than the detector and decoder. With the trained
-taps the fixed point failed 12 of 3,000 sectors at 3.9 dB in zone 7, against
-5 of 3,000 at the same code with the reset equalizer (the short-path lines of
-``ERRATE_SETTINGS=ctle`` below), so on the short path the trained taps of
-zone 7 did not lower the failure rate there.
+measures that floor rather than the detector and decoder. The slip floor
+falls slowly with SNR, so the zone 0 crossings have open intervals.
+
+With the late gate the calibrated crossings were 3.87 dB (fixed point) and
+3.67 dB (floating-point chain, 1,000 sectors a point) in zone 7 and 3.20 and
+3.56 dB in zone 0. Placing the gate as the interface asks also changes the
+training sectors, and the trained sets moved as given in the drive settings
+above, so these runs do not separate the gate's effect on training from its
+effect on the measured sectors. With the trained taps the fixed point failed
+8 of 3,000 sectors at 3.9 dB in zone 7. The same code with the reset
+equalizer failed 5 of 3,000 there with the late gate (the
+``ERRATE_SETTINGS=ctle`` lines below), which was not run again, so the two
+are not compared.
 
 On release 1.0's loop the floating-point chain in zone 0 did not cross 1e-2
 below 3.5 dB, its highest point, while the fixed point crossed at 3.48 dB.
@@ -1094,18 +1121,22 @@ fixed point failed 5 sectors, and each floating-point chain failed the same 5
 and one more, all of them slipped. The sinc is therefore not the cause. The
 extra slip comes from the floating-point front-end loops or from the values
 that timing recovery reads in that build, and it was not isolated further.
-On the short path the floating-point chain again crosses above the fixed
-point in zone 0 (3.56 against 3.20 dB, both intervals open), with 11 slipped
-sectors of 1,000 at 3.5 dB against 21 of 3,000 for the fixed point. At the
-reset settings the chain failed only 2 of 1,000 sectors at 3.8 and at 4.1 dB
-in zone 0, so its slips at the calibrated settings come with CTLE code 10 or
-the trained taps.
+On the short path with the late gate the floating-point chain again crossed
+above the fixed point in zone 0 (3.56 against 3.20 dB, both intervals open).
+With the gate placed as the interface asks it crosses at 3.27 dB against the
+fixed point's 3.25 dB, and at 3.3 dB it failed 28 of 3,000 sectors against
+27 for the fixed point, every one of them slipped. With the late gate the
+chain at the reset settings failed only 2 of 1,000 sectors at 3.8 and at
+4.1 dB in zone 0, so its slips at the calibrated settings came with CTLE code
+10 or the trained taps. That line was not run again.
 The LLR scaling cannot move the floating-point build, because its decoder is
 a normalized min-sum, which does not change with a common scale of its
 inputs, and its single pass takes no a-priori values. Decoding alone does not
 explain the line either, because its failures in zone 0 are slips. No fault
-of the floating-point build was located, so it was not changed for zone 0,
-and its higher slip rate in zone 0 remains an open issue.
+of the floating-point build was located, so it was not changed for zone 0.
+With the gate in place its zone 0 failures are as many as the fixed
+point's (45 and 28 of 3,000 at 3.1 and 3.3 dB against 42 and 27), so its
+higher slip rate in zone 0 is not seen on these lines.
 
 The floating-point chain was also run in zone 7 at the reset settings with
 the predictor set that the fixed point trains at each point's SNR, on 20
@@ -1114,8 +1145,9 @@ sectors of their own with the options of ``make errate-train`` (144 rows,
 build cannot train, so the fixed point writes the set with the runner's
 ``--predictors-out`` and the chain reads it with ``--predictors``. These are
 the runner lines of ``make errate-chain-predictors
-ERRATE_CHAIN_SECTORS=1000``, run in the same batches, and the reset-predictor
-points are those of the reset line. At 4.0 and 4.15 dB the chain failed 509 and 43 of 1,000 sectors with the
+ERRATE_CHAIN_SECTORS=1000``, run in the same batches with the late gate, and
+the reset-predictor points are those of the late gate's reset line, which
+crossed at 4.21 dB. They were not run again. At 4.0 and 4.15 dB the chain failed 509 and 43 of 1,000 sectors with the
 reset predictors and 36 and 4 with the trained sets, which cross 1e-2 at
 4.09 dB (interval open), 0.12 dB below the reset predictors' 4.21 dB. K_EXT and K_AP do not act on the
 floating-point build's single pass.
@@ -1132,12 +1164,13 @@ ahead of the interpolated point, so the window was lengthened behind it to
 320 samples, 448 taps in all, at a beta of 0.5. That sinc loses 0.0089 dB in
 zone 7 and 0.0001 dB in zone 0, and the test now checks both zones. The
 oldest sample that it reads lies 58 edges back, within the 64 edges of
-history. The floating-point points above were measured before the sinc was
-widened.
+history. The short-path chain points above were measured with the 448-tap
+sinc, and the late gate's earlier points with the 256-tap sinc.
 
-The floating-point chain was measured again with the sinc of 448 taps at the
-calibrated settings, 1,000 sectors a point, as stage 11 of the run of ``make
-errate-budget`` in the loss budget below. Its runner lines are those of the
+With the late gate the floating-point chain was measured with the sinc of 448
+taps at the calibrated settings, 1,000 sectors a point, as stage 11 of the
+run of ``make errate-budget`` in the loss budget below. That run was not
+repeated with the gate in place. Its runner lines are those of the
 chain in ``make errate ERRATE_CHAIN_SECTORS=1000`` at
 ``ERRATE_CHAIN_SNRS_0="3.3 3.9"`` and ``ERRATE_CHAIN_SNRS_7="3.62 3.7"``, and
 the gap step of ``make errate`` (``model/py/errate_gap.py`` with
@@ -1145,7 +1178,7 @@ the gap step of ``make errate`` (``model/py/errate_gap.py`` with
 gives the crossings beside the fixed point of the same run (stage 10, 600
 sectors a point at 3.0 and 3.5 dB in zone 0 and at 3.82 and 3.9 dB in zone 7,
 with the stage's runner line at 4.0 dB added after the run) and beside the
-fixed-point line of 3,000 sectors a point above.
+late gate's fixed-point line of 3,000 sectors a point (3.20 and 3.87 dB).
 
 .. list-table:: Floating-point chain with the 448-tap sinc, calibrated settings
    :header-rows: 1
@@ -1178,20 +1211,75 @@ the fixed point, and every one of its failures there had slipped. Zone 7
 meets the 0.3 dB of the requirements by its point, and neither gap has a
 closed interval.
 
-On the short path, at the reset settings, the zone 7 points failed 212 and 3 sectors of 3,000 at 4.30 and
-4.45 dB, of which 5 and 3 had slipped (``slip_failures`` of the runner's line).
-They are the fixed-point runner lines that ``make errate ERRATE_SETTINGS=reset
-ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"`` gives, run before the drive
-settings were merged. The run had points at 4.6 and 4.75 dB as well, which
-were stopped unfinished to free the machine, so the line rests on two points.
-In zone 0 the points failed 456, 35 and 19 sectors at 2.9, 3.0 and 3.2 dB, of
-which 31, 26 and 18 had slipped, and cross at 3.05 dB, 0.64 dB below release
-1.0's loop. They are the fixed-point runner lines of ``make errate
-ERRATE_SETTINGS=reset ERRATE_ZONES=0 ERRATE_FIXED_SNRS_0="2.9 3.0 3.2"``, run
-without the floating-point lines, with the 2.9 dB point run as two halves of
-1,500 sectors (``--first-sector 1500`` for the second). At 2.9 dB 470
-sectors were released by force, so below the crossing the back-to-back load
-gives way.
+On the short path at the reset settings, with the gate placed as the interface
+asks, the zone 7 line crosses at 4.39 dB (4.38 to 4.40 dB) on two points, 224
+of 3,000 sectors at 4.30 dB and 26 of 10,000 at 4.45 dB. At 4.30 dB 222 of the
+failed sectors were released by force and 9 had slipped. In zone 0 the line
+crosses at 3.08 dB (3.03 to 3.14 dB), with 563 and 47 of 3,000 sectors failed
+at 2.9 and 3.0 dB and 32 of 6,000 at 3.2 dB. At 2.9 dB 576 sectors were
+released by force, so below the crossing the back-to-back load gives way, and
+at 3.2 dB none were. With the late gate the same lines crossed at 4.37 dB in
+zone 7 (212 and 3 of 3,000 failed at 4.30 and 4.45 dB) and at 3.05 dB in zone
+0 (456, 35 and 19 at 2.9, 3.0 and 3.2 dB), 0.64 dB below release 1.0's loop in
+zone 0.
+
+The acquisition skip ``ACQ_SKIP`` (``ITR_CFG`` bits 17 to 10) was compared at
+its reset value of 4 and at 6 on the same sectors at the reset settings, with
+``FLW_ITR_CFG=0xB8001963`` on the runner lines of ``make errate
+ERRATE_SETTINGS=reset`` for 6. Zone 7 was read at 4.45 dB on 10,000 sectors
+and zone 0 at 3.2 dB, the highest point of its reset line, on 6,000, the same
+runs as the reset lines above. The causes were read from the runner's
+``--trace 1`` output. A slipped failure is one counted in ``slip_failures``, a
+failure without sync found no data start (``no_data``), and the rest failed in
+the decoder. The table below gives the counts with the 95% interval of each
+failure rate.
+
+
+.. list-table:: Failed sectors at ACQ_SKIP 4 and 6, reset settings
+   :header-rows: 1
+   :widths: 14 14 14 22 12 12 12
+
+   * - Zone
+     - ``ACQ_SKIP``
+     - Sectors
+     - Failed (95% interval)
+     - Slipped
+     - No sync
+     - Decode
+   * - 7
+     - 4
+     - 10,000
+     - 26 (0.18% to 0.38%)
+     - 13
+     - 5
+     - 8
+   * - 7
+     - 6
+     - 10,000
+     - 21 (0.14% to 0.32%)
+     - 11
+     - 3
+     - 7
+   * - 0
+     - 4
+     - 6,000
+     - 32 (0.38% to 0.75%)
+     - 28
+     - 4
+     - 0
+   * - 0
+     - 6
+     - 6,000
+     - 39 (0.48% to 0.89%)
+     - 36
+     - 2
+     - 1
+
+In zone 7, 12 sectors failed at both values, 14 at 4 only and 9 at 6 only, and
+a sign test on the 23 that differ gives p = 0.40. In zone 0, 21 failed at
+both, 11 at 4 only and 18 at 6 only (p = 0.27). Neither zone shows a
+difference outside the intervals, so the reset value stays 4.
+
 With release 1.0's tracking loop, whose lock point lay 0.39 bit after the cell
 start, zone 7 crossed at 4.56 dB, and its points failed 80, 33, 28 and 24
 sectors at 4.4, 4.5, 4.6 and 4.7 dB, of which 29, 29, 27 and 24 had slipped.
@@ -1245,20 +1333,26 @@ those with ``cycle_slip``, whether they decoded or not.
 Above either point every failure had slipped, so the failure rate there is
 the loop's slip floor. It falls by only a factor of 2.4 (zone 0) and 2 (zone
 7) over the second 0.5 dB. The zone 7 failures were released by force and
-the zone 0 ones were not.
+the zone 0 ones were not. The table was measured with the late gate. With the
+gate placed as the interface asks the same lines failed 14 and 4 sectors in
+zone 0 (11 and 4 slipped, 3 without data) and 5 and 2 in zone 7, every one
+slipped.
 
 On the short path at the chosen CTLE code of zone 7 (code 3) with the reset
-equalizer, the fixed point failed 5, 3, 3, 2, 2, 2 and 1 of 3,000 sectors at
+equalizer and the late gate, the fixed point failed 5, 3, 3, 2, 2, 2 and 1 of 3,000 sectors at
 3.9, 4.0, 4.1, 4.2, 4.3, 4.4 and 4.5 dB, and every failure had slipped and
 was released by force (the fixed-point lines of ``make errate
 ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2 4.3
 4.4 4.5"``). Its 1e-2 crossing lies below 3.9 dB and was not measured, and the
 floor of two or three slipped sectors in 3,000 stays over 0.6 dB.
 
-The operating SNR is 4.87 dB, 0.5 dB above the fixed-point zone 7 point of
-the short timing-error path at the reset settings. The testbench names it
+The operating SNR is 0.5 dB above the fixed-point zone 7 point of the short
+timing-error path at the reset settings. The testbench names it
 ``OPERATING_SNR_DB``, and the top-level read-back and load tests run there
-(test plan). The testbench now reads at the chosen CTLE codes with the reset
+(test plan). It is set to 4.87 dB, from the point of 4.37 dB measured with
+the late gate. With the gate placed as the interface asks the point is
+4.39 dB, which puts the operating SNR at 4.89 dB, and the testbench has not
+been changed to it. The testbench now reads at the chosen CTLE codes with the reset
 equalizer (drive settings below), whose zone 7 point lies below 3.9 dB and was
 not measured, so at its own settings it reads more than 0.97 dB above the
 point rather than 0.5 dB.
@@ -1333,11 +1427,14 @@ The error-rate runner reads every sector from the reset state. In the slip
 runner a sector read from the reset state slips as often as one read after
 another when its preamble falls at the same place on the word grid, and no
 carried state was found that causes slips. The equalizer-loop runner still places the gate by the slip runner's
-earlier rule. The error-rate runner also raises it one cycle late, and there
+earlier rule. The error-rate runner also raised it one cycle late, and there
 the preamble started 2.7 to 7.6 bits ahead of the acquisition's first
 sample in zone 0 and 6.7 to 8.5 bits ahead in zone 7 (40 sectors of each zone
 at 30 dB, run by hand), where window 3 reaches at most half a bit into SM2.
-The figures of both runners were measured with that placement.
+Both runners now raise the gate as the interface asks. The short-path lines
+of the error-rate target at the reset and calibrated settings were measured
+again with the gate in place, and every other figure of both runners in this
+description was measured with the late gate and was not run again.
 
 The runner's known timing (``--timing known --phase P``) places every output
 after the acquisition load P bit after the start of its bit cell at the true
@@ -1346,7 +1443,8 @@ that way in zones 0 and 7 at ``ERRATE_KNOWN_PHASE`` of 0.37, the phase where
 the reset equalizer and detector do best. The table below gives its 1e-2
 points beside those of the timing loop, measured by ``make errate-known
 ERRATE_SECTORS=1000 ERRATE_KNOWN_SNRS_0="2.8 2.95" ERRATE_KNOWN_SNRS_7="4.2
-4.35"`` (1,000 sectors a point). The zone 0 crossing rests on 435 and 5 failed
+4.35"`` (1,000 sectors a point) with the late gate, and the loop's points are
+the short-path reset lines above, with the gate in place. The zone 0 crossing rests on 435 and 5 failed
 sectors at 2.80 and 2.95 dB, and its interval stays open because the upper
 bound at 2.95 dB lies above 1e-2.
 
@@ -1359,13 +1457,14 @@ bound at 2.95 dB lies above 1e-2.
      - Timing loop
    * - 0
      - 2.93 dB (interval open)
-     - 3.05 dB (2.99 to 3.19 dB)
+     - 3.08 dB (3.03 to 3.14 dB)
    * - 7
      - 4.28 dB (4.26 to 4.33 dB)
-     - 4.37 dB (4.35 to 4.39 dB)
+     - 4.39 dB (4.38 to 4.40 dB)
 
-The short path's acquisition and tracking therefore cost about 0.09 dB
-against known timing in zone 7 and about 0.12 dB in zone 0. Known timing is steep in phase. With the
+The short path's acquisition and tracking therefore cost about 0.11 dB
+against known timing in zone 7 and about 0.15 dB in zone 0, with known
+timing not run again since the gate was moved. Known timing is steep in phase. With the
 runner's command of ``make errate-known`` run by hand (seed 1), zone 7 at
 4.3 dB failed 41 of 300, 10 of 600, 21 of 300, 167 of 600 and 599 of 600
 sectors at phases of 0.33, 0.37, 0.40, 0.42 and 0.47, and zone 0 at 3.0 dB

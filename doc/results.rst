@@ -18,9 +18,11 @@ RAM macros' area from their Liberty files (about 100,700 um2 of the block).
 The SNR is defined in the plant description. The operating SNR is 0.5 dB
 above the SNR at which the fixed-point C model, read through its own front
 end at the top zone with sectors back to back, fails one sector in a hundred.
-It is 4.87 dB, from the zone-7 point of 4.37 dB on the short timing-error
-path at the reset settings, at which the testbench reads (plant description,
-Operating point).
+The testbench reads at 4.87 dB, set from the zone-7 point of 4.37 dB on the
+short timing-error path at the reset settings, which was measured with the
+error-rate runner's read gate one word late. With the gate placed as the
+interface asks that point is 4.39 dB, which puts the operating SNR at
+4.89 dB (plant description, Operating point).
 
 Function and throughput
 =======================
@@ -93,23 +95,23 @@ exact to the RTL, against the floating-point build of the same read chain.
      - Make target
    * - Fixed-point C model against the floating-point build of the same read chain (sinc interpolation in place of the Farrow filter, floating-point loops, equalizer and LLRs, one pass of 50 iterations, each sector alone), each closed loop on its own plant with the same draws, at the calibrated settings (CTLE code per zone from a sweep, equalizer and target trained and frozen), sector failure rate 1e-2, PW50/T 1.0
      - within 0.3 dB
-     - on the short timing-error path: zone 7 met, gap 0.20 dB (fixed 3.87 dB back to back, floating point 3.67 dB), the fixed point's failures there being sectors released by force under the back-to-back load; zone 0 -0.32 dB (fixed 3.20 dB, floating point 3.52 dB, both intervals open, every failure of either build slipped); at the reset settings zone 7 0.16 dB (0.09 to 0.21 dB; 4.37 and 4.21 dB); with the 448-tap sinc the floating-point chain crosses at 3.67 dB (zone 7) and 3.52 dB (zone 0), intervals open at 1,000 sectors; measured with the runner's gate one word late
-     - ``make errate ERRATE_CHAIN_SECTORS=1000``, runner lines in batches (plant description, Error-rate target)
+     - on the short timing-error path, 3,000 sectors a point for each build: zone 7 met, gap 0.19 dB (0.15 to 0.22 dB; fixed 3.78 dB back to back, floating point 3.59 dB), the fixed point's failures there being sectors released by force under the back-to-back load; zone 0 gap -0.02 dB (fixed 3.25 dB, floating point 3.27 dB, both intervals open, nearly every failure of either build slipped); at the reset settings zone 7 0.13 dB (fixed 4.39 dB, floating point 4.26 dB on 1,000 sectors a point, interval open)
+     - runner lines of ``make errate`` with the chain's 3.5 dB (zone 0) and 3.7 dB (zone 7) points added and the fixed point's 3.5 dB point of zone 0 left out, and of ``make errate ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000 ERRATE_CHAIN_SNRS_7="4.15 4.3"``, in batches (plant description, Error-rate target)
    * - Floating-point chain with the predictor set that the fixed point trains, zone 7, reset settings
      - 
-     - 4.09 dB (interval open) against 4.21 dB with the reset predictors, 0.12 dB lower
+     - 4.09 dB (interval open) against 4.21 dB with the reset predictors, 0.12 dB lower, measured with the runner's gate one word late and not run again
      - ``make errate-chain-predictors ERRATE_CHAIN_SECTORS=1000``
-   * - Fixed point on the short timing-error path at the reset settings, 3,000 sectors a point
+   * - Fixed point on the short timing-error path at the reset settings, 3,000 sectors a point (6,000 at 3.2 dB)
      - 
-     - zone 0 3.05 dB (2.99 to 3.19 dB; 456, 35 and 19 failed at 2.9, 3.0 and 3.2 dB); 0.5 and 1.0 dB above each point 12 and 5 failed in zone 0 (3.55 and 4.05 dB), 2 and 1 in zone 7 (4.87 and 5.37 dB), every one slipped; with the runner's gate placed as the interface asks, 14 and 4 failed in zone 0 (11 and 4 slipped, 3 without data) and 5 and 2 in zone 7, every one slipped
+     - zone 0 3.08 dB (3.03 to 3.14 dB; 563 and 47 of 3,000 failed at 2.9 and 3.0 dB and 32 of 6,000 at 3.2 dB) with the runner's gate placed as the interface asks; above the late gate's points, at 3.55 and 4.05 dB in zone 0 and 4.87 and 5.37 dB in zone 7, 14 and 4 failed in zone 0 (11 and 4 slipped, 3 without data) and 5 and 2 in zone 7, every one slipped
      - fixed-point lines of ``make errate ERRATE_SETTINGS=reset ERRATE_FIXED_SNRS_0="2.9 3.0 3.2 3.55 4.05" ERRATE_FIXED_SNRS_7="4.87 5.37"``
    * - Fixed point on the short timing-error path, zone 7
      - 
-     - 4.37 dB at the reset settings (212 and 3 of 3,000 failed at 4.30 and 4.45 dB, 5 and 3 of them slipped); at the chosen CTLE code 3 with the reset equalizer 5, 3, 3 and 2 of 3,000 failed at 3.9, 4.0, 4.1 and 4.2 dB, every one slipped and released by force, so that crossing lies below 3.9 dB and was not measured
-     - ``make errate ERRATE_SETTINGS=reset ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"``, ``make errate ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2"`` (fixed-point lines)
+     - 4.39 dB (4.38 to 4.40 dB) at the reset settings (224 of 3,000 failed at 4.30 dB and 26 of 10,000 at 4.45 dB); at the chosen CTLE code 3 with the reset equalizer, with the runner's gate one word late and not run again, 5, 3, 3 and 2 of 3,000 failed at 3.9, 4.0, 4.1 and 4.2 dB, every one slipped and released by force, so that crossing lies below 3.9 dB and was not measured
+     - fixed-point lines of ``make errate ERRATE_SETTINGS=reset ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"`` (4.45 dB on 10,000 sectors), ``make errate ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2"``
    * - The same with known timing at 0.37 bit, 1,000 sectors a point
      - 
-     - 4.28 dB in zone 7 and 2.93 dB in zone 0 (interval open)
+     - 4.28 dB in zone 7 and 2.93 dB in zone 0 (interval open), with the runner's gate one word late
      - ``make errate-known ERRATE_SECTORS=1000 ERRATE_KNOWN_SNRS_0="2.8 2.95" ERRATE_KNOWN_SNRS_7="4.2 4.35"``
    * - Floating-point detector and decoder on ideal bit-centre samples (first stage of the loss budget)
      - 
@@ -117,15 +119,15 @@ exact to the RTL, against the floating-point build of the same read chain.
      - ``make errate-budget`` stage 1
    * - Fixed point with the equalizer adapting through the measured sectors, zone 7, release 1.0's loop
      - 
-     - does not reach 1e-2 from 4.0 to 4.3 dB (946 to 576 of 1,000 failed, nearly all released by force)
+     - does not reach 1e-2 from 4.0 to 4.3 dB (946 to 576 of 1,000 failed, nearly all released by force), with the runner's gate one word late
      - ``make errate-live ERRATE_ZONES=7 ERRATE_SECTORS=1000``
    * - CTLE code per zone from a sweep of the 16 codes, 300 sectors a code
      - 
-     - zone 0 code 10 (3 failed), zone 7 code 3 (1 failed); zones 1 to 6 not swept and keep code 6; the testbench writes these codes before every read
+     - zone 0 code 10 (3 failed), zone 7 code 3 (1 failed), with the runner's gate one word late; zones 1 to 6 not swept and keep code 6; the testbench writes these codes before every read
      - ``make errate-ctle``
    * - Loss budget from the float model to the fixed point, stage by stage (plant description, Loss budget), 1e-2 points in dB, zone 0 and zone 7
      - 
-     - bit centres 2.70 and 2.70; read head 2.69 and 3.42; CTLE and ADC 2.73 and 3.99; front-end loops 2.83 and 4.10; Farrow 2.86 and 4.08; equalizer and sync 2.90 and 4.12; acquisition and tracking 3.26 and 4.22; fixed point back to back 3.21 and 4.38; known timing 2.94 and 4.31; calibrated settings 3.42 and 3.88; floating-point chain 3.52 and 3.67; intervals from stage 7 on mostly open (600 sectors a loop stage); the 448-tap sinc alone 0.0089 dB (zone 7)
+     - bit centres 2.70 and 2.70; read head 2.69 and 3.42; CTLE and ADC 2.73 and 3.99; front-end loops 2.83 and 4.10; Farrow 2.86 and 4.08; equalizer and sync 2.90 and 4.12; acquisition and tracking 3.26 and 4.22; fixed point back to back 3.21 and 4.38; known timing 2.94 and 4.31; calibrated settings 3.42 and 3.88; floating-point chain 3.52 and 3.67; intervals from stage 7 on mostly open (600 sectors a loop stage); stages 2 to 11 with the runner's gate one word late; the 448-tap sinc alone 0.0089 dB (zone 7)
      - ``make errate-budget`` in two parts with added runner lines (plant description, Loss budget), ``make model-test`` (sinc loss)
    * - The same without the front end, on bit-rate samples, one pass and 50 iterations
      - 
@@ -651,13 +653,13 @@ weakness, with its reason. The failing tests are listed in
 ``dv/known_failures.txt``, which CI reports apart.
 
 
-- The 0.3 dB target is measured against the floating-point build of the same read chain on the short timing-error path. Zone 7 meets it: 0.20 dB at the calibrated settings against the 3,000-sector fixed line and 0.21 dB within one loss-budget run, 0.16 dB at the reset settings, where the fixed point's failures near its crossing are sectors released by force under the back-to-back load. In zone 0 the floating-point chain crosses above the fixed point (-0.32 dB against the 3,000-sector line, -0.10 dB within the budget run of 600 sectors), both builds on slips, and every zone 0 interval is open. The floating-point points were run again with the 448-tap sinc (zone 7 3.67 dB, zone 0 3.52 dB, both intervals open at 1,000 sectors). The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, and it shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. ``make errate-budget`` was run on the short path in two parts and with added runner lines, with 600 sectors for the loop stages, so its intervals from stage 7 on are mostly open (plant description, Loss budget).
+- The 0.3 dB target is measured against the floating-point build of the same read chain on the short timing-error path, with the runner's read gate placed as the interface asks. Zone 7 meets it: 0.19 dB (0.15 to 0.22 dB) at the calibrated settings and 0.13 dB (interval open, the chain on 1,000 sectors a point) at the reset settings, where the fixed point's failures near its crossing are sectors released by force under the back-to-back load. In zone 0 the two builds cross 0.02 dB apart (fixed 3.25 dB, floating point 3.27 dB), both on slips, and every zone 0 interval is open. The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, and it shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. The floating-point chain at the reset settings was run on 1,000 sectors a point in zone 7 only. ``make errate-budget`` was run on the short path with the late gate, in two parts and with added runner lines, with 600 sectors for the loop stages, so its intervals from stage 7 on are mostly open, and it was not run again (plant description, Loss budget).
 
-- Every error-rate figure of this document and of the plant description was measured with the error-rate runner's read gate one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. With the gate in place the zone 7 point at the reset settings failed 224 and 11 of 3,000 sectors at 4.30 and 4.45 dB against 212 and 3 before (22 slipped at 4.45 dB), which puts the crossing near 4.40 dB instead of 4.37 dB. The operating SNR stays 4.87 dB and the other figures were not run again. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. At 4.87 dB with the swept codes ``make train-load-long`` passes, and ``make sweep-long`` fails on one zone 7 sector at +0.2% that lost its data start (flagged ``cycle_slip``, released by force) and is a known failure.
+- Until the error-rate runner was corrected, its read gate rose one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. The short-path lines at the reset and calibrated settings were run again with the gate in place (the rows above), and the zone 7 crossings moved: the reset point up from 4.37 to 4.39 dB, the calibrated fixed point down from 3.87 to 3.78 dB and the calibrated floating-point chain down from 3.67 to 3.59 dB. The trained equalizer sets changed with the gate too, and these runs do not separate the two effects. The known timing, trained predictor, live adaptation, CTLE sweep, loss budget, chain predictor and ``ERRATE_SETTINGS=ctle`` figures were measured with the late gate and were not run again. The operating SNR from the new point is 4.89 dB, while the testbench still reads at 4.87 dB. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. At 4.87 dB with the swept codes ``make train-load-long`` passes, and ``make sweep-long`` fails on one zone 7 sector at +0.2% that lost its data start (flagged ``cycle_slip``, released by force) and is a known failure.
 
 - The no-slip figure is missed: with the gate placed as the interface asks, zone 7 slipped 1 of 1,000 sectors at +0.2% (a sync mark found 128 bits early, in the preamble) and none at -0.2%, zone 0 none, and in 10,000 sectors a case 4 to 7 slipped in each, 10 of those 23 a lost data start with SM1 missed (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). The earlier runs raised the slip runner's gate one word late. Later sectors of a track are not worse than first ones: the contrast of 0 of 4,000 first sectors against 28 of 16,000 later ones counted each first sector twice, and first sectors read again with the same noise slipped as often at every placement on the word grid (3 and 5 of 8,000, timing recovery section 8.5). The refined frequency error is 0.049% RMS at 4.87 dB with a worst of 0.19% in 20,000 sectors a zone, set by noise, while the first gear holds only about 0.12 to 0.15%; a stronger integral or proportional path and a longer gear did not widen the hold, and the spread of the windows does not mark the refinements that err, after two attempts. Without noise the refinement still leaves 0.025 to 0.032% against 0.01%, from the windows' placement at the interface's extremes, the gain steps of acquisition between windows, the tone's image (zone 7) and the floors of the line fit; a model probe that removes the image brings zone 7 to 0.014% only, and no RTL change was made (timing recovery section 8.7). The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side.
 
-- The five-window refinement assumes that the preamble starts within 4 bits of the acquisition's first word, as the interface section asks. At the reset ``ACQ_SKIP`` of 4 a preamble 3 to 4 bits late puts window 1 on the first preamble bit and window 3 on the end of SM1 at -0.2%, and one more than 8 bits early puts window 5 over SM1, so a gate placed outside the window loads a wrong refinement. ``ACQ_SKIP`` 6 keeps every window clear over the interface's range, lowers the clean error to 0.009 to 0.013% on the model check, and in the error-rate runner with the gate in place failed 6 of 3,000 zone 7 sectors at 4.45 dB against 11 at the reset value (19 and 22 slipped, ``FLW_ITR_CFG=0xB8001963`` on the runner line of ``make errate ERRATE_SETTINGS=reset``), but it was not adopted as the reset value, because those counts are too small to choose on.
+- The five-window refinement assumes that the preamble starts within 4 bits of the acquisition's first word, as the interface section asks. At the reset ``ACQ_SKIP`` of 4 a preamble 3 to 4 bits late puts window 1 on the first preamble bit and window 3 on the end of SM1 at -0.2%, and one more than 8 bits early puts window 5 over SM1, so a gate placed outside the window loads a wrong refinement. ``ACQ_SKIP`` 6 keeps every window clear over the interface's range, lowers the clean error to 0.009 to 0.013% on the model check, and in the error-rate runner with the gate in place at the reset settings failed 21 of 10,000 zone 7 sectors at 4.45 dB against 26 at the reset value (11 and 13 slipped, 3 and 5 without sync, 7 and 8 in the decoder) and 39 of 6,000 zone 0 sectors at 3.2 dB against 32 (36 and 28 slipped, 2 and 4 without sync, 1 and 0 in the decoder), with ``FLW_ITR_CFG=0xB8001963`` on the runner lines of ``make errate ERRATE_SETTINGS=reset`` (plant description, Error-rate target). Each difference lies within the 95% intervals of the two counts, so 6 was not adopted as the reset value.
 
 - The error-rate harness leaves out precompensation and nonlinear transition shift, takes jitter only as an option of ``make errate-train``, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate. Zones 1 to 6 have not been swept for their CTLE code and keep code 6.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return time of review row 18 is measured on the scheduler bench's stand-in engines only (1,240 to 1,274 cycles, 33 to 34 rows, ``make test-sched_llr_release_timed``), and no timed run reaches a release in ``WAIT_LDPC``, whose return the section puts at up to 1,650 cycles. A formal cover of this release was not reached within 19 cycles; ``sched_llr_release*`` and ``top_llr_release`` reach it in simulation.
