@@ -7,6 +7,8 @@
 module tb_flw_top_xreset;
 
   localparam int RESET_CYCLES = 4;
+  localparam logic [7:0] VGA_INIT_RESET = 8'h80;
+  localparam logic [3:0] CTLE_RESET = 4'h6;
   int   idle_cycles = 200;
 
   logic clk = 1'b0;
@@ -107,6 +109,15 @@ module tb_flw_top_xreset;
                                !== '0 || prdata !== '0)) begin
       errors++;
       $display("ERROR reset cycle %0d: a handshake, interrupt or read data output is not 0", cycle);
+    end
+
+    // Gates stay low, so the codes keep their reset values after reset too
+    if (vga_code !== VGA_INIT_RESET || ctle_code !== CTLE_RESET) begin
+      errors++;
+      if (errors <= 20) begin
+        $display("ERROR %s cycle %0d: VGA code %h, CTLE code %h, reset values %h and %h", phase,
+                 cycle, vga_code, ctle_code, VGA_INIT_RESET, CTLE_RESET);
+      end
     end
     if ($isunknown(
             {wb_nrz, wb_precomp, wst_tag, wst_code, rd_tdata, rd_tlast, rd_tuser, prdata}
