@@ -2,10 +2,11 @@
 // flw_gls_top.sv : block netlist shell for the top-level testbench
 // =============================================================================
 
-// The testbench reads a few unit outputs by hierarchical name in its
-// front-end tests, and binds probes into three units. The flat netlist has
-// neither, so this shell gives the names as unknown values and the binds
-// empty targets. Only tests that use none of them can pass on the netlist.
+// The testbench reads unit ports and a few registers by hierarchical name in
+// its front-end, training and gate tests, and binds probes into four units.
+// The flat netlist has neither, so this shell gives the names as unknown
+// values and the binds empty targets. Only tests that use none of them can
+// pass on the netlist.
 
 module flw_top (
     input  logic        i_clk,
@@ -101,12 +102,16 @@ module flw_top (
 
 endmodule
 
-// Unit outputs named by the testbench, never driven
+// Unit ports and registers named by the testbench, never driven
 module flw_gls_fe_view;
   logic [flw_pkg::LANES-1:0][flw_pkg::FE_W-1:0] o_sample;
   logic o_valid;
   flw_pkg::read_mode_e o_mode;
   logic o_hold;
+  logic [flw_pkg::VGA_W-1:0] vga_r;
+  logic signed [flw_fe_pkg::EXPO_W-1:0] exponent_r;
+  logic signed [flw_fe_pkg::EXPO_W:0] pending_r;
+  logic signed [flw_fe_pkg::LOOP_W-1:0] offset_r;
 endmodule
 
 module flw_gls_itr_view;
@@ -123,6 +128,10 @@ module flw_gls_sync_view;
   flw_pkg::read_mode_e o_mode;
   logic o_hold;
   flw_pkg::sample_req_t o_sample_req;
+  flw_pkg::sync_event_t o_event;
+  flw_pkg::read_mode_e mode_r;
+  logic rise;
+  logic fall;
 endmodule
 
 module flw_gls_det_view;
