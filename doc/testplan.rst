@@ -1362,12 +1362,14 @@ so it has no cover point there; the scheduler bench exercises it.
 Netlist runs
 ============
 
-The block netlist of ``make synth-flw_top`` (1,397,687 cells, whose timing
-estimate missed the clock by 33 ps) runs in the four-state simulator with
-the ASAP7 cell models, without timing, as listed below. The times include
-the build of the simulation. Neither run is part of CI, and the unit
-netlists were not simulated, because the top-level test finished on the
-block netlist.
+The block netlist of ``make synth-flw_top`` runs in the four-state simulator
+with the ASAP7 cell models and the RAM macros' models, without timing, as
+listed below. A shell of the block's name stands in for the netlist under the
+testbench and gives the unit ports and registers that the testbench reads by
+hierarchical name as unknown values, so only tests that read none of them can
+pass on the netlist. The figures are from the 1,264,982-cell netlist of the
+RTL at commit fd8fbf5. The times include the build of the simulation. Neither
+run is part of CI, and the unit netlists were not simulated.
 
 .. list-table:: Netlist runs
    :header-rows: 1
@@ -1378,13 +1380,16 @@ block netlist.
      - Result
    * - ``make gls``
      - ``top_readback``, seed 1, on the block netlist
-     - Passed, 339 s
+     - Passed, 578 s
    * - ``make xsim-netlist``
-     - From unknown state, reset held four cycles, then 200 idle cycles
-     - Fails in reset: ``o_vga_code`` and ``o_ctle_code`` are unknown in the
-       first cycle after the first reset edge, on the RTL as well, and hold
-       their reset values from the second. Every control output is known in
-       the 200 cycles after reset. 27 s.
+     - From unknown state with every input low, reset held four cycles, then
+       200 idle cycles. The outputs of the interface's table of outputs in
+       reset are checked against their values from the cycle after the first
+       reset edge, and the control outputs must stay known and the VGA and
+       CTLE codes at their reset values after reset.
+     - Passed, 11 s. The write bus data, the write status tag and code and
+       the read stream's data, ``TLAST`` and ``TUSER`` stay unknown after
+       reset while their valids are low.
 
 Special cases and their tests
 =============================
