@@ -312,12 +312,12 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - ``top_readback`` seed 1 passed in 763 s on a loaded machine, and every control output was known after reset, on the 1,215,699-cell netlist of an earlier RTL, before ``VAR_STEP`` came to reset to 10 and before multi-read averaging and the held-gate fix; the present netlist was not run
+     - on the 1,264,982-cell netlist of the RTL at commit fd8fbf5, with multi-read averaging and the held-gate fix: ``top_readback`` seed 1 passed in 578 s at a load average of about 22 to 25, and its printed lines (zone, offset, and the result and status of each of its five sectors) were identical to those of the same test and seed on the RTL in the same simulator, run by hand; from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; no other test or seed was run on the netlist
      - ``make gls``, ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met: 207 ps, 282,093 um2, 1,264,982 cells with multi-read averaging and the held-gate fix (133 ps, 273,155 um2 and 1,215,699 cells before them); the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
-     - ``make synth-flw_top``
+     - met: 207 ps, 282,093 um2, 1,264,982 cells (203,563 registers) at commit fd8fbf5, with multi-read averaging and the held-gate fix, in 300 s on two threads, the worst path inside the merge engine (133 ps, 273,155 um2 and 1,215,699 cells before averaging); the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
+     - ``make synth-flw_top SYNTH_THREADS=2``
 
 Synthesis per unit
 ==================
@@ -672,7 +672,7 @@ weakness, with its reason. The failing tests are listed in
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
 - Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (500 s); with x fully checked the earlier layout gave no answer within 3,250 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
 - Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` is equivalent and proved so by its proof in ``dv/mutants/``. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
-- The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one seed.
+- The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one test and seed, and only tests that read no unit port or register by hierarchical name can run on the netlist, so the front-end, training and gate tests and the averaging probe's checks are not run there.
 - The front-end comparison with the C model (``+rfe_compare``) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with ``STAT_CLEAR`` (``top_frontend_*``), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's ``TRACK_DELAY``: ``top_frontend_rows`` and ``top_case_split +rfe_compare`` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.
 - Up to about 0.16 unit of a thermal-asperity pop is left to the slow baseline loop when the guard ends.
 - Both thermal-asperity pops of ``top_case_ta_preamble`` clip the ADC, so the popped sectors usually fail; a weaker pop did not raise the flag, and no test shows a sector decoding under a flagged pop over its preamble.
