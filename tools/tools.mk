@@ -126,14 +126,16 @@ XSIM_DIR   := $(BUILD)/xsim
 XSIM_TESTS ?= $(TESTS)
 
 # Every registered test and seed again, from X rather than Verilator's random
-# start values. A run passes on the same rule as under `make test`.
+# start values. A run passes on the same rule as under `make test`. Files,
+# models and top come from the test's bench, as in the Verilator builds.
 .PHONY: xsim
 xsim:
 	@command -v $(POPPY) > /dev/null || { echo "$(POPPY) not found on PATH"; exit 1; }
 	@pass=0; fail=0; \
 	$(foreach t,$(XSIM_TESTS),$(foreach s,$($(t)_SEEDS), \
 	  mkdir -p $(XSIM_DIR)/$(t); log=$(XSIM_DIR)/$(t)/seed$(s).log; \
-	  if $(POPPY) sim $(addprefix -f ,$($(t)_F)) $($(t)_C) --top $($(t)_TOP) --seed $(s) \
+	  if $(POPPY) sim $(addprefix -f ,$($(call bin_of,$(t))_F)) $($(call bin_of,$(t))_C) \
+	      --top $($(call bin_of,$(t))_TOP) --seed $(s) \
 	      $($(t)_ARGS) > $$log 2>&1 && grep -Eq '^PASS( .*)?$$' $$log \
 	      && ! grep -Eq '%Error|%Fatal|ERROR|Assertion failed' $$log; then \
 	    pass=$$((pass + 1)); echo "pass: $(t) seed $(s)"; \
