@@ -312,11 +312,11 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - on the 1,264,982-cell netlist of the RTL at commit fd8fbf5, with multi-read averaging and the held-gate fix: ``top_readback`` seed 1 passed in 578 s at a load average of about 22 to 25, and its printed lines (zone, offset, and the result and status of each of its five sectors) were identical to those of the same test and seed on the RTL in the same simulator, run by hand; from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; no other test or seed was run on the netlist
+     - on the 1,256,970-cell netlist of the RTL at commit 392246b, after the merge engine's resets and two-stage lanes: ``top_readback`` seed 1 passed in 551 s at a load average of about 9 to 24, and its printed lines (zone, offset, and the result and status of each of its five sectors) were identical to those of the same test and seed on the RTL in the same simulator, run by hand; from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; both runs passed in the same way on the 1,264,982-cell netlist of commit fd8fbf5 (``top_readback`` in 578 s); no other test or seed was run on the netlist
      - ``make gls``, ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met: 207 ps, 282,093 um2, 1,264,982 cells (203,563 registers) at commit fd8fbf5, with multi-read averaging and the held-gate fix, in 300 s on two threads, the worst path inside the merge engine (133 ps, 273,155 um2 and 1,215,699 cells before averaging); the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
+     - met: 126 ps, 281,349 um2, 1,256,970 cells (204,269 registers) at commit 392246b, after the merge engine's resets and two-stage lanes, in 222 s on two threads; its four worst paths, from ``ITR_CFG`` to the timing loop's step, in the merge lanes, and two into the detector's branch metrics, lie within 3 ps of the synthesis aim (207 ps, 282,093 um2 and 1,264,982 cells at commit fd8fbf5 before those changes, and 133 ps, 273,155 um2 and 1,215,699 cells before multi-read averaging); the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
      - ``make synth-flw_top SYNTH_THREADS=2``
 
 Synthesis per unit

@@ -1461,8 +1461,8 @@ with the ASAP7 cell models and the RAM macros' models, without timing, as
 listed below. A shell of the block's name stands in for the netlist under the
 testbench and gives the unit ports and registers that the testbench reads by
 hierarchical name as unknown values, so only tests that read none of them can
-pass on the netlist. The figures are from the 1,264,982-cell netlist of the
-RTL at commit fd8fbf5. The times include the build of the simulation. Neither
+pass on the netlist. The figures are from the 1,256,970-cell netlist of the
+RTL at commit 392246b. The times include the build of the simulation. Neither
 run is part of CI, and the unit netlists were not simulated.
 
 .. list-table:: Netlist runs
@@ -1474,14 +1474,15 @@ run is part of CI, and the unit netlists were not simulated.
      - Result
    * - ``make gls``
      - ``top_readback``, seed 1, on the block netlist
-     - Passed, 578 s
+     - Passed, 551 s
    * - ``make xsim-netlist``
      - From unknown state with every input low, reset held four cycles, then
        200 idle cycles. The outputs of the interface's table of outputs in
        reset are checked against their values from the cycle after the first
        reset edge, and the control outputs must stay known and the VGA and
        CTLE codes at their reset values after reset.
-     - Passed, 11 s. The write bus data, the write status tag and code and
+     - Passed, 11 s on the netlist of commit fd8fbf5 and 3 s in a repeat on
+       this one. The write bus data, the write status tag and code and
        the read stream's data, ``TLAST`` and ``TUSER`` stay unknown after
        reset while their valids are low.
 
