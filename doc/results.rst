@@ -680,6 +680,7 @@ weakness, with its reason. The failing tests are listed in
 - Both thermal-asperity pops of ``top_case_ta_preamble`` clip the ADC, so the popped sectors usually fail; a weaker pop did not raise the flag, and no test shows a sector decoding under a flagged pop over its preamble.
 - Coverage: the CRC-64 matrix functions run only while the simulator builds its model, so ``flw_crc64`` reads 3 of 29 lines, and they stay counted. Verilator puts no points in functions declared inside packages, and expression and toggle coverage are not collected.
 - The detector's acquisition recursion forms its branch costs without noise prediction, with the mean of the pattern scales and no bias (detector section), which took the unit from 122,904 to 94,682 um2. Its output is bit-identical to the full form at the reset predictor, bias and scale settings that every test and error-rate run uses. Its effect with programmed predictors, and under strongly pattern-dependent media noise, has not been measured by a committed run.
+- The gate tests' trace reads registers inside the front end and the sync unit by hierarchical name (``flw_tb_tests_gates.svh``), although top-level tests should observe the top's ports only, and the netlist shell gives those names without driving them. Tests that read unit ports or bind probes into ``flw_buf`` cannot run on the netlist.
 - The payloads of sectors released by force are not compared with the C model at the top level, because the top-level bench has no detector or decoder model.
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (``make model-eq-loops EQ_LOOPS_SECTORS=40``). ``flw_eq`` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
