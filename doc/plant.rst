@@ -1360,7 +1360,11 @@ timing-error path at the reset settings. The testbench names it
 (test plan). It is set to 4.87 dB, from the point of 4.37 dB measured with
 the late gate. With the gate placed as the interface asks the point is
 4.39 dB, which puts the operating SNR at 4.89 dB, and the testbench has not
-been changed to it. The testbench now reads at the chosen CTLE codes with the reset
+been changed to it, so its reads and every figure given at 4.87 dB lie 0.02 dB
+below the operating SNR. Taking SM1 and SM2 only without error during timing
+acquisition left the point at 4.39 dB (223 of 3,000 sectors failed at 4.30 dB
+and 25 of 10,000 at 4.45 dB, against 224 and 26 before, runner lines of
+``make errate ERRATE_SETTINGS=reset`` with ``ERRATE_FIXED_SNRS_7="4.30 4.45"``). The testbench now reads at the chosen CTLE codes with the reset
 equalizer (drive settings below), whose zone 7 point lies below 3.9 dB and was
 not measured, so at its own settings it reads more than 0.97 dB above the
 point rather than 0.5 dB.

@@ -17,7 +17,9 @@ package flw_tb_plant_pkg;
   // 0.5 dB above the SNR of the plant description at which the fixed-point C
   // model, read through its front end with the short timing-error path at
   // zone 7 and the reset settings, fails one sector in a hundred. That point
-  // is 4.37 dB (make errate ERRATE_SETTINGS=reset).
+  // was 4.37 dB (make errate ERRATE_SETTINGS=reset) with the runner's read
+  // gate one word late, and is 4.39 dB with the gate in place; the bench
+  // still reads at the earlier value.
   localparam real OPERATING_SNR_DB = 4.87;
   // CTLE code of each zone, zone 0 first, from the sweep of the plant
   // description. Zones 1 to 6 have not been swept and keep the reset code.

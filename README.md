@@ -69,14 +69,15 @@ simulation and equivalence tools and their targets are described in
 ## Targets and measured results
 
 The SNR and the operating SNR are defined in the plant description. The
-operating SNR is 4.87 dB, 0.5 dB above the fixed-point zone-7 point of
-4.37 dB at the reset settings. The table gives each target of the
+operating SNR is 0.5 dB above the fixed-point zone-7 point at the reset
+settings, 4.39 dB, so 4.89 dB; the testbench and the figures below read at
+4.87 dB, from the earlier point of 4.37 dB. The table gives each target of the
 requirements and of the architecture with its figure, and the results
 document gives every other figure, with the conditions of each.
 
 | Target | Measured | Make target |
 |---|---|---|
-| Fixed point within 0.3 dB of the floating-point read chain at 1e-2 | zone 7: 0.20 dB (calibrated), 0.16 dB (reset settings); zone 0: -0.32 dB, intervals open | `make errate ERRATE_CHAIN_SECTORS=1000` |
+| Fixed point within 0.3 dB of the floating-point read chain at 1e-2 | zone 7: 0.19 dB (calibrated), 0.13 dB (reset settings, interval open); zone 0: -0.02 dB, interval open | `make errate`, `make errate ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000` |
 | 200 back-to-back sectors at 2.8 Gb/s, 0.5 dB above the point, none dropped or reordered, occupancy reported | 200 of 200 in order and corrected; decoder occupancy 27.9%, detector 45.3% | `make load-long` |
 | Gain and timing lock within the 128-bit preamble from random phase and +-0.2% | loaded at preamble bits 101 to 106 | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Residual timing error under 5% RMS of a bit | 0.4% to 0.8% over the data field | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
@@ -109,8 +110,8 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - Outcome LAST_PASS is reached only in the scheduler proof, whose times are free, and a read gate raised sooner than the interface allows after a `ZONE_FREQ` write sets `STATUS.ITR_ERROR` but not the sector's `itr_error`, so that read can still merge.
 - `flw_buf` routes only with its own placement density and hold margin, and its hold slack is 21.5 ps against the flow's 20 ps margin.
 - `make sweep-long` fails at 4.87 dB on one zone 7 sector that lost its data start; `make train-load-long` passes.
-- The error-rate figures were measured with the runner's read gate one word late; with the gate in place the zone 7 point moves from 4.37 to about 4.40 dB.
-- Zone 0 of the error-rate target: the floating-point chain crosses 0.32 dB above the fixed point, both on slips, intervals open.
+- The operating SNR's definition gives 4.89 dB, and the testbench still reads at 4.87 dB; the loss budget, the CTLE sweep and the other error-rate figures apart from the 1e-2 points were measured with the runner's read gate one word late.
+- Zone 0 of the error-rate target: both builds fail almost only on slips, and the intervals are open.
 - The testbench's operating SNR comes from the reset settings, while it reads at the swept CTLE codes; zones 1 to 6 keep CTLE code 6.
 - The timing detector's S-curve is 10% (zone 0) and 32% (zone 7) stronger on its late side.
 - The range error covers offsets from 0.78% to about 2.3% only.
