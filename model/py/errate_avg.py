@@ -17,6 +17,11 @@ a re-read draws anew, which the runner prints as read_share. A line that
 does not parse, a read count without a crossing of the block's outcome, or
 an aim that the block's outcome does not meet fails the run. Aims apply to
 the AWGN plant.
+
+The reads not merged are counted by reason over every read of a point, each
+share with its 95% Wilson interval, and the SNR where the reads lost to slips,
+to sync or truncation, and to either fall to the target is interpolated as a
+sector failure rate is.
 """
 
 import argparse
@@ -27,9 +32,12 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from errate_gap import LINE, bounds, crossing, crossings_of, read_points  # noqa: E402
+from errate_gap import LINE, bounds, crossing, crossings_of, read_points, wilson  # noqa: E402
 
 REASONS = ("no_sync", "slip", "itr_error", "truncated")
+LOST = {"sync, slips or truncation": ("no_sync", "slip", "truncated"),
+        "slips": ("slip",),
+        "sync or truncation": ("no_sync", "truncated")}
 KINDS = ("avg", "sum", "any")
 LABELS = {"avg": "Block's outcome", "sum": "Latest average", "any": "Retry"}
 FIELD = re.compile(r"(\w+) (-?[\d.]+)")
@@ -37,6 +45,12 @@ FIELD = re.compile(r"(\w+) (-?[\d.]+)")
 
 def bound(share, reads):
     return -10.0 * math.log10(share / reads + 1.0 - share)
+
+
+def share_of(count, total):
+    """Share of the reads with its 95% Wilson interval"""
+    low, high = wilson(count, total)
+    return f"{count / total:.4f} ({low:.4f} to {high:.4f})"
 
 
 def bracket(points, target):
@@ -127,22 +141,27 @@ def plant_zone(args, plant, zone):
     # Reads not merged, by reason, over every read of each point
     print("\n| SNR dB | Reads | Not merged | " + " | ".join(REASONS) + " | Rows rejected |")
     print("|---|---|---|" + "---|" * len(REASONS) + "---|")
-    lost = []
+    lost = {group: [] for group in LOST}
     per_count = [fields(args.results, f"{base}-avg{count}") for count in range(1, args.reads + 1)]
     for snr in sorted(per_count[0]):
         lines = [values[snr] for values in per_count if snr in values]
-        total = sum(line.get("merged", 0) + sum(line.get(r, 0) for r in REASONS) for line in lines)
-        counts = {r: sum(line.get(r, 0) for line in lines) for r in REASONS}
+        total = int(sum(line.get("merged", 0) + sum(line.get(r, 0) for r in REASONS) for line in lines))
+        counts = {r: int(sum(line.get(r, 0) for line in lines)) for r in REASONS}
         rejected = sum(line.get("rejected_rows", 0) for line in lines)
-        missed = sum(counts.values())
-        lost.append((snr, counts["no_sync"] + counts["slip"] + counts["truncated"], total))
-        shares = " | ".join(f"{counts[r] / total:.4f}" for r in REASONS)
-        print(f"| {snr:.2f} | {int(total)} | {missed / total:.4f} | {shares} | {int(rejected)} |")
-    acquisition, problem = crossing([(snr, n / total) for snr, n, total in lost], args.target)
-    if problem:
-        print(f"reads lost to sync, slips or truncation: {args.target:g} not crossed, {problem}")
-    else:
-        print(f"reads lost to sync, slips or truncation: {args.target:g} at {acquisition:.2f} dB")
+        for group, reasons in LOST.items():
+            lost[group].append((snr, sum(counts[r] for r in reasons), total))
+        shares = " | ".join(share_of(counts[r], total) for r in REASONS)
+        print(f"| {snr:.2f} | {total} | {share_of(sum(counts.values()), total)} | {shares} | {int(rejected)} |")
+    print("share of the reads with its 95% interval")
+    for group, points in lost.items():
+        value, problem = crossing([(snr, n / total) for snr, n, total in points], args.target)
+        if problem:
+            print(f"reads lost to {group}: {args.target:g} not crossed, {problem}")
+            continue
+        low, high = bounds(points, args.target)
+        interval = (f", 95% interval {low:.2f} to {high:.2f} dB"
+                    if low is not None and high is not None else ", 95% interval open")
+        print(f"reads lost to {group}: {args.target:g} at {value:.2f} dB{interval}")
     print()
     return ok
 
