@@ -1710,24 +1710,30 @@ decode of read N. The latest average is the decode of the average after the
 last merged read up to read N, and it fails while no read has been merged.
 The retry count fails a sector only when no decode up to read N succeeded,
 which is what firmware sees when it stops at the first good read. For each
-plant and zone the target prints the SNR of each count's 1e-2 point after
-1, 2 and 4 reads with its 95% interval, the gain over one read, the bound
--10 log10(a / N + 1 - a) with a from section Re-reads, and for each point
-the share of reads not merged by reason. Where the point above one with
+plant and zone the target prints the SNR of each count's 1e-2 point after 1,
+2 and 4 reads with its 95% interval, the gain over one read, the bound -10
+log10(a / N + 1 - a) with a from section Re-reads, and for each point the
+share of reads not merged by reason with its 95% interval. It also gives the
+SNR at which the reads lost to slips, to missing sync marks or truncated
+fields, and to either fall to the target. Where the point above one with
 failures has none, the crossing is given as lying between the two. The
 target fails when the block's outcome has no crossing or misses an aim. The
 aims are a gain of 2 dB with 2 reads and 3 dB with 4 reads on the AWGN plant
 (``ERRATE_AVG_AIMS``).
 
-The table below gives the 1e-2 points measured by ``make errate-avg
-ERRATE_AVG_SECTORS=300 ERRATE_JOBS=3`` at seed 1, 300 sectors a point, at
-the target's SNR lists. The points at 0.5 and 1.0 dB in zone 7 on the AWGN
-plant and at 7.0 and 7.5 dB in zone 0 on the jitter plant were added by
-their runner lines, and the report step was run on the joined lines. Every
-interval of these crossings is open at 300 sectors a point, so only the
-crossings are given, and a crossing between two points is given as a range.
-The retry count crossed where the latest average did, within 0.1 dB. The
-target fails, because no aim is met.
+The AWGN rows of the table below were measured by ``make errate-avg
+ERRATE_AVG_SECTORS=700 ERRATE_AVG_PLANTS=awgn ERRATE_JOBS=3
+ERRATE_AVG_SNRS_0="0.5 1.0 1.5 2.0 2.5 3.0 3.5 4.0" ERRATE_AVG_SNRS_7="0.5
+1.0 1.5 2.0 2.5 3.0 3.5 4.0 4.5"`` at seed 1, 700 sectors a point. These
+runs take SM1 and SM2 only without error while timing is acquired, and place
+the runner's read gate as the interface asks. The jitter rows come from an
+earlier run of 300 sectors a point before the change to SM1 and SM2 (``make
+errate-avg ERRATE_AVG_SECTORS=300 ERRATE_JOBS=3``, with points at 7.0 and
+7.5 dB in zone 0 added by their runner lines) and were not run again. Each
+crossing is given with its 95% interval where the interval closes, and a
+crossing between a point with failures and one without is given as a range.
+The retry count crossed where the latest average did, within 0.06 dB on
+the AWGN plant and 0.1 dB on the jitter plant. The target fails, because no aim is met.
 
 .. list-table:: Sector failure rate of 1e-2 after 1, 2 and 4 reads
    :header-rows: 1
@@ -1740,33 +1746,33 @@ target fails, because no aim is met.
      - Bound
    * - AWGN, zone 0
      - 1
-     - 3.50 dB
-     - 3.50 dB
+     - 3.42 dB (open)
+     - 3.42 dB (open)
      -
    * - AWGN, zone 0
      - 2
-     - 3.16 dB
+     - 3.55 dB (open)
      - 2.50 to 3.00 dB
      - 3.01 dB
    * - AWGN, zone 0
      - 4
-     - 3.50 dB
-     - 1.32 dB
+     - 3.10 dB (2.80 to 3.69 dB)
+     - 1.03 dB (0.86 to 1.39 dB)
      - 6.02 dB
    * - AWGN, zone 7
      - 1
-     - 3.50 to 4.00 dB
-     - 3.94 dB
+     - 3.68 dB (3.58 to 3.94 dB)
+     - 3.74 dB (open)
      -
    * - AWGN, zone 7
      - 2
-     - 3.39 dB
-     - 3.29 dB
+     - 3.30 dB (3.15 to 3.75 dB)
+     - 3.00 to 3.50 dB
      - 3.01 dB
    * - AWGN, zone 7
      - 4
-     - 3.50 dB
-     - 1.37 dB
+     - 3.17 dB (2.93 to 3.75 dB)
+     - 1.00 dB (0.87 to 1.69 dB)
      - 6.02 dB
    * - Jitter, zone 0
      - 1
@@ -1799,79 +1805,121 @@ target fails, because no aim is met.
      - 5.85 dB
      - 2.04 dB
 
-On the AWGN plant the latest average gains 2.18 dB with 4 reads in zone 0
-and 2.56 dB in zone 7, and 0.50 to 1.00 dB and 0.65 dB with 2 reads, against
-bounds of 6.02 and 3.01 dB. The block's outcome gains at most 0.61 dB. Cycle
-slips set both. A read with ``cycle_slip`` is not merged and is decoded
-alone, and below the single read's 1e-2 point a single read fails, so the
-block's outcome after read N fails at least as often as read N slips. The
-latest average fails about as often as a sector has too few merged reads.
-At 1.0 dB in zone 0, where 17.9% of the reads slipped, it failed 95 of 300
-sectors after 2 reads, and a loss of either read at that rate accounts for
-98. The table below gives the
-share of reads not merged. Nearly all of them carried ``cycle_slip``. At
-most 3.3% of the reads of a point (zone 7 at 0.5 dB) had no sync mark or a
-truncated field, and no read had ``itr_error``.
+On the AWGN plant the latest average gains 2.38 dB with 4 reads in zone 0
+and 2.74 dB in zone 7, and 0.42 to 0.92 dB and 0.24 to 0.74 dB with 2 reads,
+against bounds of 6.02 and 3.01 dB. The block's outcome gains at most
+0.51 dB, and with 2 reads in zone 0 it crosses 0.13 dB above the single read.
+A single read fails every sector up to 2.5 dB in zone 0 and up to 3.0 dB in
+zone 7, and above that nearly every failure slipped (11 of 15, 6 of 6 and 4
+of 4 at 3.0, 3.5 and 4.0 dB in zone 0). The interval of the single read in
+zone 0 stays open because 4 slipped sectors of 700 at 4.0 dB keep its upper
+bound above 1e-2.
 
-.. list-table:: Share of reads not merged, 1,200 reads a point
+Cycle slips set both gains. A read with ``cycle_slip`` is not merged and is
+decoded alone, and below the single read's waterfall a read alone fails, so
+the block's outcome after read N fails at least as often as read N slips.
+The latest average fails about as often as a sector has too few merged
+reads. After 2 reads it fails when either read is lost (45 of 700 at 2.5 dB
+in zone 0, where the loss of either read at 3.43% a read accounts for 47),
+so its crossing stays at the single read's waterfall until no more than
+about 0.5% of the reads are lost, which takes 4.0 dB in zone 0 and 4.0 to
+4.5 dB in zone 7. After 4 reads it fails when at most one read is merged,
+which the 16.4% of reads lost at 1.0 dB in zone 7 make 1.5% likely against
+the 7 of 700 (1.0%) measured.
+
+The table below gives the share of reads not merged over the 4 reads of
+every AWGN sector, 2,800 reads a point, with its 95% interval. Nearly all of
+them carried ``cycle_slip``. No read had ``itr_error``, and none lacked its
+sync mark or had a truncated field at 4.0 dB or above.
+
+.. list-table:: Share of the AWGN plant's reads not merged, 2,800 reads a point
    :header-rows: 1
-   :widths: 20 16 16 16 16 16
+   :widths: 12 22 22 22 22
 
-   * - Plant and zone
-     - 0.5 or 3.5 dB
-     - 1.5 or 4.5 dB
-     - 2.5 or 5.5 dB
-     - 3.5 or 6.5 dB
-     - 1e-2 reached
-   * - AWGN, zone 0
-     - 28.2%
-     - 11.5%
-     - 4.2%
-     - 1.3%
-     - above 3.5 dB
-   * - AWGN, zone 7
-     - 26.0%
-     - 11.6%
-     - 4.3%
+   * - SNR
+     - Zone 0, slip
+     - Zone 0, no sync or truncated
+     - Zone 7, slip
+     - Zone 7, no sync or truncated
+   * - 0.5 dB
+     - 23.4% (21.9 to 25.0%)
      - 1.5%
-     - 3.84 dB
-   * - Jitter, zone 0
-     - 82.5%
-     - 25.3%
-     - 7.0%
-     - 2.1%
-     - 7.00 dB
-   * - Jitter, zone 7
+     - 22.6% (21.1 to 24.2%)
+     - 3.0%
+   * - 1.0 dB
+     - 16.3% (15.0 to 17.7%)
+     - 0.9%
+     - 14.5% (13.3 to 15.9%)
+     - 1.8%
+   * - 1.5 dB
+     - 10.5% (9.4 to 11.7%)
+     - 0.6%
+     - 9.5% (8.5 to 10.6%)
+     - 1.0%
+   * - 2.0 dB
+     - 5.9% (5.1 to 6.8%)
+     - 0.15%
+     - 6.1% (5.3 to 7.1%)
+     - 0.8%
+   * - 2.5 dB
+     - 3.4% (2.8 to 4.1%)
+     - 0.1%
+     - 3.4% (2.8 to 4.2%)
+     - 0.2%
+   * - 3.0 dB
+     - 1.86% (1.42 to 2.43%)
+     - 0
+     - 1.89% (1.45 to 2.47%)
+     - 0.1%
+   * - 3.5 dB
+     - 1.14% (0.81 to 1.61%)
+     - 0
+     - 1.07% (0.75 to 1.53%)
+     - 0.04%
+   * - 4.0 dB
+     - 0.50% (0.30 to 0.84%)
+     - 0
+     - 0.61% (0.38 to 0.97%)
+     - 0
+   * - 4.5 dB
      - not run
-     - 10.8%
-     - 2.1%
-     - 0.7%
-     - 6.21 dB
+     - not run
+     - 0.39% (0.22 to 0.70%)
+     - 0
+   * - 1e-2 reached
+     - 3.58 dB (3.31 to 3.86 dB)
+     - 0.90 dB (0.60 to 1.45 dB)
+     - 3.56 dB (3.28 to 3.97 dB)
+     - 1.55 dB (1.25 to 2.07 dB)
 
-The first four columns hold the AWGN plant at 0.5, 1.5, 2.5 and 3.5 dB and
-the jitter plant at 3.5, 4.5, 5.5 and 6.5 dB. The last gives the SNR at
-which the reads lost to sync, slips or truncation fall to 1e-2, which is at
-or above the single read's 1e-2 point in every case. Averaging therefore
-reaches below that point only for sectors with enough reads that acquire
-without a slip, and the slip rate of single reads, not the merge, limits the
-gain. In zone 0 on the jitter plant a single read fails 4 of 300 sectors at
-both 7.0 and 7.5 dB, every one of them slipped, so its 1e-2 point lies above
-7.5 dB and no gain is formed there.
+The last row gives the SNR at which each kind of lost read falls to 1e-2.
+Slips reach it about at the single read's 1e-2 point, and missing sync marks
+and truncated fields 2 to 3 dB lower. Averaging therefore reaches below the
+single read's point only for sectors with enough reads that acquire without
+a slip, and the slip rate of single reads, not the merge or the sync mark,
+limits the gain. The shares are close to those of the 300-sector run before
+SM1 and SM2 were taken only without error (28.2%, 11.5%, 4.2% and 1.3% of
+all reads not merged at 0.5, 1.5, 2.5 and 3.5 dB in zone 0, 26.0%, 11.6%,
+4.3% and 1.5% in zone 7), so that change removed few of the slips at these
+SNRs. On the jitter plant, in that earlier run, the reads lost to sync,
+slips or truncation fell to 1e-2 at 7.00 dB in zone 0 and 6.21 dB in zone 7.
+In zone 0 a single read failed 4 of 300 sectors at both 7.0 and 7.5 dB,
+every one of them slipped, so its 1e-2 point lies above 7.5 dB and no gain
+is formed there.
 
-The sign check rejected 0 to 97 rows a point on the AWGN plant, most at the
-lowest SNRs, and 143 rows of one read at 5.0 dB in zone 0 on the jitter
-plant, as a slip early in the data field without ``cycle_slip`` would give.
-That read was not examined further. The check compares with the sum, so a
-read that slipped without the flag, taken
-as the first merged read of a session would set the signs, and the later
-good reads would be rejected in those rows until ``CLEAR``. The runner
-counts a merged read as ``unflagged_slips`` when a window of 256 data bits
-holds more than 64 sample signs that disagree with the written bits, and
-``of_them_first`` when it was the first merged read of its sector. In zone 0
-on the AWGN plant, runner lines of 150 sectors outside the target found 6
-such first reads at 1.0 dB and 2 at 2.0 dB. The count also takes windows
-that noise alone spoils at these SNRs, so it bounds the slips without their
-flag from above.
+The sign check rejected 0 to 976 rows a point on the AWGN plant, most at the
+lowest SNRs and at 2.0 dB in zone 0, and in the earlier run 143 rows of one
+read at 5.0 dB in zone 0 on the jitter plant, as a slip early in the data
+field without ``cycle_slip`` would give. Those reads were not examined
+further. The check compares with the sum, so a read that slipped without
+the flag, taken as the first merged read of a session, would set the signs,
+and the later good reads would be rejected in those rows until ``CLEAR``.
+The runner counts a merged read as ``unflagged_slips`` when a window of 256
+data bits holds more than 64 sample signs that disagree with the written
+bits, and ``of_them_first`` when it was the first merged read of its sector.
+At 2.0 dB in zone 0, 9 of the 700 first reads were counted so, and 20 at
+0.5 dB. The count also takes windows that noise alone spoils at these SNRs,
+so it bounds the slips without their flag from above.
 
 A run with a pop in half of the reads (``--asperity 0.5``) in zone 7 at
 3.0 dB on 100 sectors failed 100, 8 and 4 sectors after 1, 2 and 4 reads by
