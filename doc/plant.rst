@@ -1726,14 +1726,17 @@ ERRATE_AVG_SECTORS=700 ERRATE_AVG_PLANTS=awgn ERRATE_JOBS=3
 ERRATE_AVG_SNRS_0="0.5 1.0 1.5 2.0 2.5 3.0 3.5 4.0" ERRATE_AVG_SNRS_7="0.5
 1.0 1.5 2.0 2.5 3.0 3.5 4.0 4.5"`` at seed 1, 700 sectors a point. These
 runs take SM1 and SM2 only without error while timing is acquired, and place
-the runner's read gate as the interface asks. The jitter rows come from an
-earlier run of 300 sectors a point before the change to SM1 and SM2 (``make
-errate-avg ERRATE_AVG_SECTORS=300 ERRATE_JOBS=3``, with points at 7.0 and
-7.5 dB in zone 0 added by their runner lines) and were not run again. Each
-crossing is given with its 95% interval where the interval closes, and a
-crossing between a point with failures and one without is given as a range.
-The retry count crossed where the latest average did, within 0.06 dB on
-the AWGN plant and 0.1 dB on the jitter plant. The target fails, because no aim is met.
+the runner's read gate as the interface asks. The jitter rows of zone 7 were
+measured on the same tree by ``make errate-avg ERRATE_AVG_SECTORS=500
+ERRATE_AVG_PLANTS=jitter ERRATE_AVG_ZONES=7 ERRATE_JOBS=3``, 500 sectors a
+point. Those of zone 0 come from an earlier run of 300 sectors a point
+before the change to SM1 and SM2 (``make errate-avg ERRATE_AVG_SECTORS=300
+ERRATE_JOBS=3``, with points at 7.0 and 7.5 dB added by their runner lines)
+and were not run again. Each crossing is given with its 95% interval where
+the interval closes, and a crossing between a point with failures and one
+without is given as a range. The retry count crossed where the latest
+average did, within 0.06 dB on the AWGN plant and 0.1 dB on the jitter
+plant. The target fails, because no aim is met.
 
 .. list-table:: Sector failure rate of 1e-2 after 1, 2 and 4 reads
    :header-rows: 1
@@ -1791,18 +1794,18 @@ the AWGN plant and 0.1 dB on the jitter plant. The target fails, because no aim 
      - 2.04 dB
    * - Jitter, zone 7
      - 1
-     - 6.40 dB
-     - 6.46 dB
+     - 6.58 dB (open)
+     - 6.70 dB (open)
      -
    * - Jitter, zone 7
      - 2
-     - 6.28 dB
-     - 6.00 to 6.50 dB
+     - 6.38 dB (open)
+     - 6.25 dB (6.13 to 6.65 dB)
      - 1.25 dB
    * - Jitter, zone 7
      - 4
-     - 6.19 dB
-     - 5.85 dB
+     - 6.05 dB (5.93 to 6.65 dB)
+     - 5.50 to 6.00 dB
      - 2.04 dB
 
 On the AWGN plant the latest average gains 2.38 dB with 4 reads in zone 0
@@ -1901,11 +1904,14 @@ limits the gain. The shares are close to those of the 300-sector run before
 SM1 and SM2 were taken only without error (28.2%, 11.5%, 4.2% and 1.3% of
 all reads not merged at 0.5, 1.5, 2.5 and 3.5 dB in zone 0, 26.0%, 11.6%,
 4.3% and 1.5% in zone 7), so that change removed few of the slips at these
-SNRs. On the jitter plant, in that earlier run, the reads lost to sync,
-slips or truncation fell to 1e-2 at 7.00 dB in zone 0 and 6.21 dB in zone 7.
-In zone 0 a single read failed 4 of 300 sectors at both 7.0 and 7.5 dB,
-every one of them slipped, so its 1e-2 point lies above 7.5 dB and no gain
-is formed there.
+SNRs. On the jitter plant in zone 7 (2,000 reads a point) slips fell from
+17.3% of the reads at 4.0 dB to 1.45% (1.01 to 2.07%) at 6.0 dB and 0.30% at
+7.0 dB and reached 1e-2 at 6.19 dB (6.00 to 6.49 dB), while missing sync
+marks and truncated fields stayed below 1e-2 at every point (0.95% at 4.0
+dB). In the earlier run the reads lost to sync, slips or truncation fell to
+1e-2 at 7.00 dB in zone 0. In zone 0 a single read failed 4 of 300 sectors
+at both 7.0 and 7.5 dB, every one of them slipped, so its 1e-2 point lies
+above 7.5 dB and no gain is formed there.
 
 The sign check rejected 0 to 976 rows a point on the AWGN plant, most at the
 lowest SNRs and at 2.0 dB in zone 0, and in the earlier run 143 rows of one
