@@ -1735,7 +1735,7 @@ ERRATE_JOBS=3``, with points at 7.0 and 7.5 dB added by their runner lines)
 and were not run again. Each crossing is given with its 95% interval where
 the interval closes, and a crossing between a point with failures and one
 without is given as a range. The retry count crossed where the latest
-average did, within 0.06 dB on the AWGN plant and 0.1 dB on the jitter
+average did, within 0.06 dB on the AWGN plant and 0.12 dB on the jitter
 plant. The target fails, because no aim is met.
 
 .. list-table:: Sector failure rate of 1e-2 after 1, 2 and 4 reads
