@@ -86,7 +86,7 @@ document gives every other figure, with the conditions of each.
 | SRAM under 1.5 Mbit | 1,430,528 bits | `make sram` |
 | Decoder iteration 432 cycles, detector pass about 2,420 | 421 and 2,420 cycles | `make test-ldpc_decode test-det_unit` |
 | Merge pass of multi-read averaging no longer than a detector pass | 2,311 cycles | `make test-buf_merge` |
-| Averaging gain on the AWGN plant: 2 dB with 2 reads, 3 dB with 4 | missed: 0.50 to 1.00 dB with 2 reads, 2.18 to 2.56 dB with 4 | `make errate-avg ERRATE_AVG_SECTORS=300` |
+| Averaging gain on the AWGN plant: 2 dB with 2 reads, 3 dB with 4 | missed: 0.24 to 0.92 dB with 2 reads, 2.38 to 2.74 dB with 4 | `make errate-avg ERRATE_AVG_SECTORS=700 ERRATE_AVG_PLANTS=awgn` |
 | C model bit-exact to the RTL | every written field, front-end row, trained set and merged row equal | `make test-model_det test-model_ldpc test-top_frontend_rows test-det_train test-buf_merge` |
 | 400 MHz at the slow ASAP7 corner with 125 ps for layout | met, 126 ps, 281,349 um2 | `make synth-flw_top` |
 | Merge engine under 5,000 um2 | 3,684 um2 | `make synth-flw_buf_merge` |
@@ -106,7 +106,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - Two of those slips are data starts one bit off after load errors near -0.3%.
 - A one-bit slip in the first fragment of a split sector is not flagged (`top_gate_resync_slip`), because the interface gives the resync mark no reference closer than 4 bits.
 - `cycle_slip` is also raised by noise on the postamble (4 of 2,000 zone 7 sectors at 4.6 dB).
-- Multi-read averaging misses its gain aims, because reads that slip are not merged.
+- Multi-read averaging misses its gain aims, because reads that slip are not merged and single reads slip up to their own 1e-2 point (about 3.6 dB).
 - Outcome LAST_PASS is reached only in the scheduler proof, whose times are free, and a read gate raised sooner than the interface allows after a `ZONE_FREQ` write sets `STATUS.ITR_ERROR` but not the sector's `itr_error`, so that read can still merge.
 - `flw_buf` routes only with its own placement density and hold margin, and its hold slack is 21.5 ps against the flow's 20 ps margin.
 - `make sweep-long` fails at 4.87 dB on one zone 7 sector that lost its data start; `make train-load-long` passes.
