@@ -1082,6 +1082,25 @@ distance of the five window phases from the refined line correlates with the
 refined error's magnitude by 0.02 only, so a bound on it would not remove the
 tail.
 
+The sector that ``make sweep-long`` loses at 4.87 dB (zone 7, +0.2%, sector
+39) was replayed in the model beside the testbench (``+rfe_compare``, by hand,
+with a print that is not kept). SM1 and SM2 framed its data field in place.
+Its load left a frequency error of +0.13%, and its refinement, with window 3
+lying 82/256 bit off the line of windows 1 and 2, left -0.087% and a phase
+0.11 bit off the lock point in the direction of the drift. The ten tracking
+writes after step R4 take their error from outputs placed before that step,
+which they do not take off, and they moved the phase a further 0.05 bit and
+the frequency a further -0.02% the same way. The phase error passed half a
+bit about 100 cycles after R4, the loop settled one bit off, and the postamble
+came one bit late. Two changes made by hand in the model alone kept that
+sector in place on the same ADC words: a wait of 12 edges after R4 before
+tracking resumes, and the true frequency written at R4. With the sync unit's
+exact match in timing acquisition, ``make model-rfe-slip RFE_SLIP_TRACKS=2000
+RFE_SLIP_SNR=4.87 RFE_SLIP_ZONES=7 RFE_SLIP_OFFSETS=0.002`` slipped 4 of 10,000
+sectors, all in their first 2,000 data bits and none before the data, and
+flagged 28 more without a slip. The same runner with the wait after R4 also
+slipped 4, so the wait was not kept.
+
 8.7 Sources of the refinement's error without noise
 ---------------------------------------------------
 
