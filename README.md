@@ -109,7 +109,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - Multi-read averaging misses its gain aims, because reads that slip are not merged and single reads slip up to their own 1e-2 point (about 3.6 dB).
 - Outcome LAST_PASS is reached only in the scheduler proof, whose times are free, and a read gate raised sooner than the interface allows after a `ZONE_FREQ` write sets `STATUS.ITR_ERROR` but not the sector's `itr_error`, so that read can still merge.
 - `flw_buf` routes only with its own placement density and hold margin, and its hold slack is 21.5 ps against the flow's 20 ps margin.
-- `make sweep-long` fails at 4.87 dB on one zone 7 sector that lost its data start; `make train-load-long` passes.
+- `make sweep-long` fails at 4.87 dB on one zone 7 sector that slipped one bit early in its data after a refined frequency error of -0.087%; `make train-load-long` passes.
 - The operating SNR's definition gives 4.89 dB, and the testbench still reads at 4.87 dB; the loss budget, the CTLE sweep and the other error-rate figures apart from the 1e-2 points were measured with the runner's read gate one word late.
 - Zone 0 of the error-rate target: both builds fail almost only on slips, and the intervals are open.
 - The testbench's operating SNR comes from the reset settings, while it reads at the swept CTLE codes; zones 1 to 6 keep CTLE code 6.
