@@ -299,7 +299,7 @@ def summarize(rows, verdicts):
         print(f"mutants: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
         return 1
 
-    killed = proved = waived_count = failed = 0
+    killed = proved = waived_count = 0
     missed = []
     for row, verdict in zip(rows, verdicts):
         waiver = row["waiver"] and not row["waiver"].startswith(EQUIVALENT)
@@ -313,15 +313,14 @@ def summarize(rows, verdicts):
         elif waiver:
             waived_count += 1
         else:
-            failed += 1
             missed.append(f"{row['id']} ({verdict})")
     print(f"mutants: {killed} killed, {proved} proved equivalent, {waived_count} waived,"
-          f" {failed} not killed")
+          f" {len(missed)} not killed")
 
     # Repeated last, because a long log is often read from its tail
     if missed:
         print("mutants not killed: " + ", ".join(missed))
-    return 1 if failed else 0
+    return 1 if missed else 0
 
 
 def main():
