@@ -49,6 +49,16 @@ function automatic avg_status_view_t avg_fields(logic [31:0] value);
   return view;
 endfunction
 
+// Outcome of an averaged read from the flags of its own status word, in the
+// order of the checks, with the accumulator held and no set change
+function automatic int avg_outcome_of(status_t word);
+  if (word.no_sync) return AVG_NO_SYNC;
+  if (word.truncated || word.overrun) return AVG_TRUNCATED;
+  if (word.cycle_slip) return AVG_SLIP;
+  if (word.itr_error) return AVG_ITR_ERROR;
+  return AVG_MERGED;
+endfunction
+
 task automatic avg_setup(int zone, real snr_db, logic [31:0] ctrl_extra = '0);
   case_setup(zone, snr_db, 0.0, ctrl_extra);
   flw_tb_avg_pkg::start(1'b1);
@@ -286,11 +296,7 @@ task automatic test_avg_session();
       // Near the decoder's limit noise alone can hide both marks or upset the
       // postamble check, so the outcome follows the read's own flags. The
       // planned merge of a read that must not merge is taken back.
-      if (word.no_sync) outcome = AVG_NO_SYNC;
-      else if (word.truncated || word.overrun) outcome = AVG_TRUNCATED;
-      else if (word.cycle_slip) outcome = AVG_SLIP;
-      else if (word.itr_error) outcome = AVG_ITR_ERROR;
-      else outcome = AVG_MERGED;
+      outcome = avg_outcome_of(word);
       if (outcome == AVG_MERGED) begin
         merged++;
         clear_due = 1'b0;

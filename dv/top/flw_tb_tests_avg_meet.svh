@@ -547,16 +547,6 @@ task automatic avg_stat_clear();
   avg_unmerged_posts = 0;
 endtask
 
-// Outcome of an averaged read from the flags of its own status word, in the
-// order of the checks, with the accumulator held and no set change
-function automatic int avg_outcome_of(status_t word);
-  if (word.no_sync) return AVG_NO_SYNC;
-  if (word.truncated || word.overrun) return AVG_TRUNCATED;
-  if (word.cycle_slip) return AVG_SLIP;
-  if (word.itr_error) return AVG_ITR_ERROR;
-  return AVG_MERGED;
-endfunction
-
 // Head speed past the loop's range: ZONE_FREQ of zone z is 56 / (28 + 3z)
 // samples a bit, and the range 2^16 of Q2.22 is (28 + 3z) / 3584 of it
 function automatic real avg_range_offset(int zone);
