@@ -1158,9 +1158,6 @@ unless the table gives registers, and each register delays by one cycle.
    * - flw_itr ``o_word``
      - flw_eq ``i_word``
      - direct
-   * - flw_eq ``o_feedback``
-     - flw_itr ``i_feedback``
-     - direct
    * - flw_eq ``o_err_valid``, ``o_base_err``, ``o_gain_err``
      - flw_fe ``i_err_valid``, ``i_base_err``, ``i_gain_err``
      - direct
