@@ -138,7 +138,10 @@ table says otherwise.
    * - ``o_wr_tready``
      - out
      - 1
-     - Write data ready
+     - Write data ready. It is combinational from ``i_rst_n``, and from
+       ``i_wr_tuser`` while a late tag is kept (write path unit, section 5).
+       The block's constraints leave 1,500 ps of the 2,500 ps cycle for
+       these paths, after 500 ps of input and 500 ps of output delay.
    * - ``i_wr_tdata``
      - in
      - 32
