@@ -399,13 +399,14 @@ If the sequence queue already holds eight sectors when a sector is announced,
 that sector is lost (see Output stream stalled).
 
 After a write that changes the frequency of the selected zone (``CTRL.ZONE``
-or that zone's ``ZONE_FREQ``), the read gate must stay low for 22 cycles from
-the access phase of the write, because timing recovery forms a new reciprocal
-of the frequency (timing recovery section, Tone kernel). A gate that rises
-sooner acquires at least in part with the reciprocal of the earlier frequency,
-and it sets ``STATUS.ITR_ERROR`` and ``IRQ.ITR``. After reset the reciprocal of
-the reset zone's frequency is ready, so this rule applies only after such a
-write.
+or that zone's ``ZONE_FREQ``), the read gate must first be seen high 20 edges
+or more after the edge that ends the access phase of the write, because timing
+recovery forms a new reciprocal of the frequency (timing recovery section, Tone
+kernel) and the front end delays the gate's mode by three register stages. A
+gate first seen high 19 edges or fewer after that edge acquires at least in
+part with the reciprocal of the earlier frequency, and it sets
+``STATUS.ITR_ERROR`` and ``IRQ.ITR``. After reset the reciprocal of the reset
+zone's frequency is ready, so this rule applies only after such a write.
 
 A fragment with ``len`` not zero ends after ``len`` data bits. The read path
 then holds its loops until the gate rises again with ``i_frag_cont`` high and
