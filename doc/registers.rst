@@ -6,11 +6,16 @@ Access
 
 The registers sit on a 32-bit APB4 slave with a 12-bit byte address. Every
 access completes with no wait state, so ``o_pready`` is high in the access
-phase of every transfer outside reset. Byte strobes apply to writes of
-read-write fields. A read of an address that the map does not list returns
-zero with ``o_pslverr`` high, and a write to it is ignored with ``o_pslverr``
-high. A write to a read-only register is ignored without an error. ``i_pprot``
-is ignored.
+phase of every transfer outside reset. A read returns the registers as they
+stand in the cycle of its setup phase. Byte strobes apply to every write, the
+one bits of RW1C and RW1S registers included. A read of an address that the
+map does not list returns zero with ``o_pslverr`` high, and a write to it is
+ignored with ``o_pslverr`` high. A write to a read-only register is ignored
+without an error. ``i_pprot`` is ignored.
+
+Bits outside the listed fields read as written and have no effect in
+``SYNC_CFG``, ``TA_CFG``, ``EQ_CFG``, ``DET_CFG``, ``LDPC_CFG`` and
+``SERVO_CFG``, and read as zero in every other register.
 
 Where a hardware event and an APB write meet on one register in the same
 cycle, the rules below decide.
