@@ -587,12 +587,15 @@ The map is given below. Reset values are hexadecimal.
      - ``SERVO_PES``
      - RO
      - 00000000
-     - normalized position error, signed
+     - 15:0 normalized position error, signed Q0.15, 31:16 zero
    * - 320
      - ``SERVO_STATUS``
      - RO
      - 00000000
-     - 0 valid, 1 address mark missed, 31:16 wedge count
+     - 0 valid, set by every result, missed marks included,
+       1 address mark missed in the last result (``SERVO_TRACK`` to
+       ``SERVO_PES`` then read zero), 31:16 results since reset, missed
+       marks included, wrapping at 16 bits
 
 ``LAST_MSE`` is the sum over the 36,864 samples of the data field of the
 last sector whose data field ended of ``min(|y - ideal|, 127)^2``. Here ``y``
