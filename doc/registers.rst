@@ -216,6 +216,9 @@ the cycles from the one after the access phase of the ``STAT_CLEAR`` write
 through the access phase of the ``STAT_CTRL`` write, and the three counters
 hold their values, so that they can be read one after the other as one
 consistent set. Setting ``COUNT`` again continues them from those values.
+While the window is open, a read of ``CYCLES`` set up in the s-th cycle after
+the access phase of the ``STAT_CLEAR`` write returns s - 2 (zero for s = 1),
+the window's cycles up to two cycles before its setup phase.
 
 Interrupts
 ----------
