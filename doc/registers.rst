@@ -329,8 +329,11 @@ The map is given below. Reset values are hexadecimal.
      - 00000000
      - 0 ``ITR_ERROR`` (sticky, cleared by writing ``STAT_CLEAR``),
        1 read busy (gate high, a sector in capture or waiting for its
-       continuation, or a sector queued),
-       2 write busy, 7:4 queue depth
+       continuation, or a sector queued), 2 write busy, 7:4 queue depth.
+       The capture side runs ``TRACK_DELAY`` cycles behind the ADC port, so
+       after a gate fall with no continuation pending and no sector queued
+       bit 1 clears within 35 cycles. A read set up in the 36th cycle after
+       the edge that first samples the gate low, or later, finds it clear.
    * - 020
      - ``SYNC_CFG``
      - RW
