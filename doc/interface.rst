@@ -1028,6 +1028,10 @@ The outcome of each error and special case is given below.
    * - Interpolator count differs from the phase advance
      - sticky ``STATUS.ITR_ERROR``, ``itr_error`` in the sector status,
        ``IRQ.ITR``
+   * - Read gate raised over a track without a preamble, for example an
+       erased sector
+     - the range check of timing recovery works on noise and can set
+       ``STATUS.ITR_ERROR`` and ``IRQ.ITR``
    * - Averaged read that fails a check of the merge
      - decoded as a single read, outcome in ``AVG_STATUS``, ``IRQ.AVG``
        (see Multi-read averaging)
