@@ -248,7 +248,8 @@ The offset accumulator and the VGA code carry over, because both follow the
 analog front end and not the data. The offset accumulator has only learned
 from the sample modes of earlier sectors (section 4.1). A VGA code that a
 failed sector moved through tracking is measured and taken up again by the
-gain acquisition, within the range of ``G`` (four octaves down, two up). The
+gain acquisition, within the range of ``G`` (four octaves down, two up), as
+long as the preamble does not clip the ADC. The
 TA state carries over as well, so that a pop that starts before the gate is
 still corrected. Timing recovery and the sync unit restart at the same gate
 rise as their sections describe.
