@@ -386,5 +386,6 @@ A read with adaptation must bring the squared error below that of the fixed
 reset taps when the plant differs from the design point. On the plant at
 PW50/T of 0.9 and of 1.15, starting from the reset taps and target with the
 reset steps, ``LAST_MSE`` of the fourth sector read with ``LMS_EN`` set and of
-every later sector must be below the mean ``LAST_MSE`` of the same read with
+every later sector must be below the mean ``LAST_MSE`` of six sectors read
+under the same plant, zone and SNR with
 ``LMS_EN`` low. With ``LMS_EN`` low the taps and the target must not change.
