@@ -629,6 +629,11 @@ Bits        Field           Reset   Description
 31:30       GEAR_LEN        2       first gear lasts 512 * 2^GEAR_LEN outputs
 =========== =============== ======= ==================================================
 
+The loop must hold lock with ``KP_SHIFT``, ``KI_SHIFT`` and ``GEAR_LEN`` at
+their reset values and a second gear whose ``GEAR_KI`` is at least
+2 ``GEAR_KP`` - 1, which the reset gear meets. Other settings of these five
+fields are not supported.
+
 The pre-filter taps of the short path are held for each zone in
 ``ITR_TAPS[z]``, listed below, and flw_top passes those of the active zone
 (``CTRL.ZONE``) to the unit. The reset value is ``0x06084004`` in every zone.
