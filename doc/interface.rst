@@ -138,7 +138,10 @@ table says otherwise.
    * - ``o_wr_tready``
      - out
      - 1
-     - Write data ready
+     - Write data ready. It is combinational from ``i_rst_n``, and from
+       ``i_wr_tuser`` while a late tag is kept (write path unit, section 5).
+       The block's constraints leave 1,500 ps of the 2,500 ps cycle for
+       these paths, after 500 ps of input and 500 ps of output delay.
    * - ``i_wr_tdata``
      - in
      - 32
@@ -396,13 +399,14 @@ If the sequence queue already holds eight sectors when a sector is announced,
 that sector is lost (see Output stream stalled).
 
 After a write that changes the frequency of the selected zone (``CTRL.ZONE``
-or that zone's ``ZONE_FREQ``), the read gate must stay low for 22 cycles from
-the access phase of the write, because timing recovery forms a new reciprocal
-of the frequency (timing recovery section, Tone kernel). A gate that rises
-sooner acquires at least in part with the reciprocal of the earlier frequency,
-and it sets ``STATUS.ITR_ERROR`` and ``IRQ.ITR``. After reset the reciprocal of
-the reset zone's frequency is ready, so this rule applies only after such a
-write.
+or that zone's ``ZONE_FREQ``), the read gate must first be seen high 20 edges
+or more after the edge that ends the access phase of the write, because timing
+recovery forms a new reciprocal of the frequency (timing recovery section, Tone
+kernel) and the front end delays the gate's mode by three register stages. A
+gate first seen high 19 edges or fewer after that edge acquires at least in
+part with the reciprocal of the earlier frequency, and it sets
+``STATUS.ITR_ERROR`` and ``IRQ.ITR``. After reset the reciprocal of the reset
+zone's frequency is ready, so this rule applies only after such a write.
 
 A fragment with ``len`` not zero ends after ``len`` data bits. The read path
 then holds its loops until the gate rises again with ``i_frag_cont`` high and
@@ -1024,6 +1028,10 @@ The outcome of each error and special case is given below.
    * - Interpolator count differs from the phase advance
      - sticky ``STATUS.ITR_ERROR``, ``itr_error`` in the sector status,
        ``IRQ.ITR``
+   * - Read gate raised over a track without a preamble, for example an
+       erased sector
+     - the range check of timing recovery works on noise and can set
+       ``STATUS.ITR_ERROR`` and ``IRQ.ITR``
    * - Averaged read that fails a check of the merge
      - decoded as a single read, outcome in ``AVG_STATUS``, ``IRQ.AVG``
        (see Multi-read averaging)
@@ -1157,9 +1165,6 @@ unless the table gives registers, and each register delays by one cycle.
      - direct
    * - flw_itr ``o_word``
      - flw_eq ``i_word``
-     - direct
-   * - flw_eq ``o_feedback``
-     - flw_itr ``i_feedback``
      - direct
    * - flw_eq ``o_err_valid``, ``o_base_err``, ``o_gain_err``
      - flw_fe ``i_err_valid``, ``i_base_err``, ``i_gain_err``
