@@ -176,11 +176,11 @@ Discard          beats dropped up to ``TLAST``                     always
 ================ ================================================= ==========
 
 A first beat whose tag equals the waiting sector's tag starts that sector's
-packet. A first beat with another tag is dropped with the rest of its packet,
-and a ``DISCARDED`` strobe carries its tag. Beat 1,054 with ``TLAST`` ends the
-packet. Beat k < 1,054 with ``TLAST`` ends it early, sets ``SHORT`` and words k
-to 1,053 are zeros. Beat 1,054 without ``TLAST`` sets ``LONG``, and the
-later beats are discarded.
+packet, unless it carries the late tag (section 4.3). A first beat with
+another tag is dropped with the rest of its packet, and a ``DISCARDED`` strobe
+carries its tag. Beat 1,054 with ``TLAST`` ends the packet. Beat k < 1,054
+with ``TLAST`` ends it early, sets ``SHORT`` and words k to 1,053 are zeros.
+Beat 1,054 without ``TLAST`` sets ``LONG``, and the later beats are discarded.
 
 4.3 Underrun
 ------------
@@ -204,11 +204,13 @@ gap in an underrun.
 
 If no beat of the packet had been accepted, the sector takes all zeros and its
 tag becomes the late tag. A first beat that carries the late tag is then
-accepted at once, whether or not a sector is waiting, and its packet is
-discarded up to ``TLAST`` without a strobe. The late tag is forgotten when
-that packet starts, when a waiting sector's packet starts, and at reset. Only
-for such a beat does ``o_wr_tready`` depend on ``i_wr_tuser`` in the same
-cycle. This keeps a late packet from holding back the packets behind it.
+accepted at once, whether or not a sector is waiting and whatever the waiting
+sector's tag, and its packet is discarded up to ``TLAST`` without a strobe.
+The late tag is forgotten when that packet starts, when a waiting sector's
+packet starts, and at reset. One late tag is kept, so a later sector that
+underruns in the same way replaces it. Only for such a beat does
+``o_wr_tready`` depend on ``i_wr_tuser`` in the same cycle. This keeps a late
+packet from holding back the packets behind it.
 
 Discarded beats are taken at the host's rate. A sector whose packet follows a
 stray packet, or the rest of a packet cut off by a gate drop, needs the stray

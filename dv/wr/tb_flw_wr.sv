@@ -567,6 +567,56 @@ module tb_flw_wr;
     normal_sectors(1, {name, " next"});
   endtask
 
+  // Sector A takes no beat and underruns, so its tag becomes the late tag.
+  // Sector B has the same tag and is waiting when A's packet arrives, which
+  // must still be drained without a strobe. With the writer held until B's
+  // first beats are in, B takes its own packet. With the writer running, B
+  // underruns too and its own packet is drained in turn.
+  task automatic late_same_tag(bit hold_writer, string name);
+    packet_c             late_packet;
+    packet_c             own_packet;
+    bit      [TAG_W-1:0] tag;
+    bit      [      7:0] payload    [PAYLOAD_BYTES];
+    int                  lengths    [            $];
+    $display("[%0d] %s", cycle, name);
+    tag = new_tag();
+    late_packet = make_packet(tag, SECTOR_BEATS);
+    late_packet.pause_before = 0;
+    host_release = 1'b0;
+    host_q.push_back(late_packet);
+    payload_of(late_packet, 0, payload);
+    write_sector(tag, random_lba(), payload, lengths, {name, ", first sector"});
+    expect_status(tag, WST_UNDERRUN);
+
+    own_packet = make_packet(tag, SECTOR_BEATS);
+    host_q.push_back(own_packet);
+    if (hold_writer) ready_percent = 0;
+    fork
+      begin
+        int waited;
+        while (!busy) @(posedge clk);
+        repeat ($urandom % 4) @(posedge clk);
+        host_release = 1'b1;
+        if (hold_writer) begin
+          waited = 0;
+          while (!((host_packet == own_packet) && (host_beat >= 8)) && (waited < 4 * SECTOR_BEATS))
+          begin
+            @(posedge clk);
+            waited++;
+          end
+          if (waited >= 4 * SECTOR_BEATS) fail({name, ": late packet not drained"});
+          ready_percent = 100;
+        end
+      end
+    join_none
+    payload_of(own_packet, hold_writer ? SECTOR_BEATS : 0, payload);
+    write_sector(tag, random_lba(), payload, lengths, {name, ", second sector"});
+    expect_status(tag, hold_writer ? WST_OK : WST_UNDERRUN);
+    wait_host_idle();
+    check_status();
+    normal_sectors(1, {name, ", next"});
+  endtask
+
   // The host stops with exactly the beats a check needs and resumes only
   // after that check, so the sector must not underrun
   task automatic just_in_time(int block, string name);
@@ -809,6 +859,8 @@ module tb_flw_wr;
     wrong_tag("wrong tag");
     underrun(8 + $urandom % 1000, "underrun");
     underrun(0, "underrun before the first beat");
+    late_same_tag(1'b1, "late packet with the waiting sector's tag, writer held");
+    late_same_tag(1'b0, "late packet with the waiting sector's tag");
     just_in_time(1 + $urandom % 100, "just in time");
     gate_drop(30 + $urandom % 3000, "gate drop");
     bad_continuation("continuation");

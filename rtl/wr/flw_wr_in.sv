@@ -79,10 +79,9 @@ module flw_wr_in
   // ===========================================================================
 
   // The packet of a sector that took no beat before its underrun is drained
-  // when it shows up, so it cannot hold back the packets behind it. Ready then
-  // follows the tag of the beat on offer.
-  assign late_match = late_r && (i_wr_tuser == late_tag_r) &&
-      !(waiting_r && (i_wr_tuser == waiting_tag_r));
+  // when it shows up, also while a sector with the same tag waits, so it
+  // cannot hold back the packets behind it. Ready follows the offered tag.
+  assign late_match = late_r && (i_wr_tuser == late_tag_r);
 
   always_comb begin
     o_wr_tready = 1'b0;
@@ -106,7 +105,8 @@ module flw_wr_in
     end
   end
 
-  assign tag_match = (state_r == PKT_FIRST) && waiting_r && (i_wr_tuser == waiting_tag_r);
+  assign tag_match = (state_r == PKT_FIRST) && waiting_r && (i_wr_tuser == waiting_tag_r) &&
+      !late_match;
   assign host_push = beat && ((state_r == PKT_DATA) || tag_match);
   assign pad_push = pad_r && (words_r < word_count_t'(PAYLOAD_WORDS)) && fifo_ready;
   assign fifo_push = host_push || pad_push;
