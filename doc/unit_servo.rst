@@ -75,9 +75,9 @@ wedge is lane ``n mod 8`` of word ``floor(n / 8)``, so samples 0 to 7 are word
 
 A gate rise is taken only while the unit is idle, which is from reset until the
 first rise and from the cycle in which ``o_valid`` is high until the next rise.
-A rise while a wedge is in process is ignored. A gate that is high in the last
-cycle of reset is ignored until it falls, and a gate that rises in the first
-cycle after reset starts a wedge.
+A rise while a wedge is in process is ignored. After reset the gate counts as
+high, so a gate that is high at the first edge after reset is ignored until it
+falls, whatever it was during reset.
 
 The format places the preamble at most 16 servo bits (32 samples) after sample
 0, so words 5 to 12 hold only preamble samples for every allowed position.
@@ -355,9 +355,10 @@ bursts                  the model's bursts within 1 % plus 200 LSB of 26.348 tim
                         model's window
 pes, against the DFT    the model's pes within 0.005 of ``(A - B) / (A + B)`` of
                         the testbench's DFT
-reset                   a reset in mid-wedge gives no result, a gate high at reset
-                        release gives none, and a rise in the first cycle after
-                        reset gives a normal result
+reset                   a reset in mid-wedge gives no result, a gate high at the
+                        first edge after reset gives none, also when it was low
+                        in reset and is held 150 to 400 cycles, and a rise after
+                        a first edge that saw the gate low gives a normal result
 pair phase              at least one wedge of the run needs a phase step
 ======================= ==========================================================
 

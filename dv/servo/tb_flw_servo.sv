@@ -45,6 +45,7 @@ module tb_flw_servo;
     EP_NO_WEDGE,
     EP_RESET_MID,
     EP_RESET_EDGE,
+    EP_RESET_HIGH,
     EP_MUTE,
     EP_DRIFT
   } episode_e;
@@ -548,8 +549,10 @@ module tb_flw_servo;
     int unsigned flips;
     int rise_word, drop_word, reset_word, reset_len;
     int valid_count;
+    bit no_wedge;
 
     exp.kind = kind;
+    no_wedge = (kind == EP_NO_WEDGE) || (kind == EP_RESET_HIGH);
     exp.am_tol = (kind == EP_MARK_TOL) ? 1 + random_below(3) : random_below(4);
     // The last mark bits are decided up to 0.74 samples off their centres at
     // the largest drift, so these wedges run at the reset threshold
@@ -618,9 +621,9 @@ module tb_flw_servo;
       wedge_bits.delete();
       origin = 8.0 * real'(gap_words) + ts - 2.0 * 64.0;
       for (int k = 0; k < 64; k++) begin
-        push_bit((kind == EP_NO_WEDGE) ? 1'b0 : 1'($urandom), 1.0);
+        push_bit(no_wedge ? 1'b0 : 1'($urandom), 1.0);
       end
-      if (kind == EP_NO_WEDGE) begin
+      if (no_wedge) begin
         for (int k = 0; k < WEDGE_BITS_TOTAL; k++) push_bit(1'b0, 1.0);
       end else begin
         logic [15:0] mark;
@@ -680,6 +683,13 @@ module tb_flw_servo;
         reset_word = 5 + int'(random_below(70));
         reset_len = 1 + int'(random_below(4));
       end
+      // Gate low at the last reset edge and high from the first edge after
+      // it: ignored until it falls, like the read and write gates
+      EP_RESET_HIGH: begin
+        exp.expect_result = 1'b0;
+        reset_len = 1 + int'(random_below(4));
+        gate_words = 150 + random_below(251);
+      end
       default: ;
     endcase
     total_words = gap_words + gate_words + tail_words;
@@ -702,8 +712,12 @@ module tb_flw_servo;
         if (valid_count > 1) fail($sformatf("%s: more than one result", kind.name()));
         else check_result(exp, w - rise_word);
       end
+      // Edge E samples the gate low, so the rise after it starts the wedge
       if (kind == EP_RESET_EDGE) begin
-        rst_n = !(w >= rise_word - 3 && w < rise_word);
+        rst_n = !(w >= rise_word - 4 && w < rise_word - 1);
+      end
+      if (kind == EP_RESET_HIGH) begin
+        rst_n = !(w >= rise_word - reset_len && w < rise_word);
       end
       if (reset_word >= 0) begin
         rst_n = !(w >= rise_word + reset_word && w < rise_word + reset_word + reset_len);
@@ -748,6 +762,7 @@ module tb_flw_servo;
     kinds = {
       EP_DRIFT,
       EP_RESET_EDGE,
+      EP_RESET_HIGH,
       EP_MUTE,
       EP_NO_WEDGE,
       EP_MARK_BAD,
@@ -772,6 +787,7 @@ module tb_flw_servo;
           5: kind = EP_RESET_EDGE;
           6: kind = EP_MUTE;
           7, 8, 9: kind = EP_DRIFT;
+          10: kind = EP_RESET_HIGH;
           default: kind = EP_NORMAL;
         endcase
       end

@@ -36,13 +36,13 @@ module flw_servo
   servo_state_e state_r;
   servo_state_e state_nxt;
 
-  // Not reset: it samples the gate during reset too, so that a gate high at
-  // reset release is not taken as a rise and one rising just after it is
+  // Set in reset, so that a gate already high at the first edge after reset
+  // is ignored until it falls
   logic gate_prev_r;
   logic start;
 
   always_ff @(posedge i_clk) begin
-    gate_prev_r <= i_servo_gate;
+    gate_prev_r <= !i_rst_n || i_servo_gate;
   end
 
   assign start = i_servo_gate && !gate_prev_r && (state_r == SERVO_IDLE);
