@@ -4,7 +4,8 @@
 
 module tb_flw_itr #(
     parameter bit LOOP_DELAY_TEST = 1'b0,
-    parameter bit RANGE_TEST = 1'b0
+    parameter bit RANGE_TEST = 1'b0,
+    parameter bit RESET_EDGE_TEST = 1'b0
 );
 
   import flw_pkg::*;
@@ -42,6 +43,11 @@ module tb_flw_itr #(
   localparam real PLACE_EARLY = -7.0;
   localparam real PLACE_LATE = 4.0;
   localparam real PLACE_LIMIT = 0.0003;
+
+  // Range of a position of the phase accumulator
+  localparam logic signed [PH_W-1:0] POSITION_LOWEST = -(PH_W'(2) <<< PH_FRAC);
+  localparam logic signed [PH_W-1:0] POSITION_CYCLE = PH_W'(LANES) <<< PH_FRAC;
+  localparam int RESET_CHECK_EDGES = 64;
 
   // The bench's channel is symmetric, so symmetric taps lock at the bit centre
   localparam itr_cfg_t CFG = '{
@@ -555,6 +561,33 @@ module tb_flw_itr #(
     mode = MODE_IDLE;
     hold = 1'b0;
     twin_hold = 1'b0;
+
+    // One reset edge from power-up, with the frequency input at an arbitrary
+    // value at that edge and the reset zone's from the next one, as the
+    // register file gives it. The phase state must be in range from edge E.
+    if (RESET_EDGE_TEST) begin
+      int bad_edges;
+      bad_edges = 0;
+      freq = FREQ_W'($urandom);
+      @(negedge clk);
+      rst_n = 1'b1;
+      freq  = FREQ_W'(1) << (FREQ_W - 1);
+      for (int k = 0; k < RESET_CHECK_EDGES; k++) begin
+        @(negedge clk);
+        if (dut.u_phase.o_range_error || itr_error
+            || (dut.u_phase.position_r < POSITION_LOWEST)
+            || (dut.u_phase.position_r >= POSITION_CYCLE)) begin
+          if (bad_edges < 4) begin
+            $display("ERROR: edge E + %0d after a one-edge reset: position %0d, range error %0d",
+                     k, dut.u_phase.position_r, dut.u_phase.o_range_error);
+          end
+          bad_edges++;
+        end
+      end
+      if (bad_edges != 0) $fatal(1, "%0d edges with the phase state out of range", bad_edges);
+      $display("PASS itr_reset_edge");
+      $finish;
+    end
 
     // Offsets beyond the 0.78% of the span must set the error at the load,
     // and those inside it must not, and the placements' ends must refine

@@ -41,3 +41,11 @@ itr_range_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
 itr_range_C     := -GRANGE_TEST=1
 itr_range_ARGS  :=
 itr_range_SEEDS := 1 2
+
+TESTS += itr_reset_edge
+
+itr_reset_edge_TOP   := tb_flw_itr
+itr_reset_edge_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
+itr_reset_edge_C     := -GRESET_EDGE_TEST=1
+itr_reset_edge_ARGS  :=
+itr_reset_edge_SEEDS := 1 2 3 4 5 6 7 8

@@ -27,11 +27,26 @@ module flw_itr_phase
   // negative and the wrapped accumulator needs no subtract in the loop
   // ---------------------------------------------------------------------------
 
+  // In reset the step input takes the register file's frequency, which after
+  // a single reset edge is still the one from before reset. The table is
+  // therefore formed with zone 0's reset frequency, two samples per bit, in
+  // reset and at the first edge after it.
+  localparam logic [STEP_W-1:0] STEP_RESET = STEP_W'(2) << PH_FRAC;
+
   logic signed [PH_W-1:0] table_r[TABLE_N];
+  logic step_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    step_valid_r <= i_rst_n;
+  end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TABLE_N; k++) begin
-      table_r[k] <= $signed(PH_W'(k) * PH_W'(i_step)) + i_delta - CYCLE;
+      if (!i_rst_n || !step_valid_r) begin
+        table_r[k] <= $signed(PH_W'(k) * PH_W'(STEP_RESET)) - CYCLE;
+      end else begin
+        table_r[k] <= $signed(PH_W'(k) * PH_W'(i_step)) + i_delta - CYCLE;
+      end
     end
   end
 
