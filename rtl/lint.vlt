@@ -32,12 +32,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/flw_det_train.sv" -match "*i_cfg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'[352:350]*"
 
 // Acquisition-done and forced strobes are observed by the unit benches only
-lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv" -match "*'o_acq_done'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv" -match "*'o_forced'*"
+// Timing recovery has a detector path of its own and never reads the
+// equalizer, so the equalizer's feedback samples go to the testbenches only
+lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv" -match "*'o_feedback'*"
+// The sync unit takes the sector's target from the capture target, and the
+// equalizer's target snapshot holds the same value
+lint_off -rule PINCONNECTEMPTY -file "*rtl/flw_top.sv" -match "*'o_target_snap'*"
 // The specification ignores APB protection
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*i_pprot*"
-// The zone number reaches the units only as its own frequency, CTLE code and
-// rows, which the register file resolves
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'cfg'[320:318]*"
 // The scheduler takes only the tag and LBA of an announced fragment
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flw_top.sv" -match "*'announce_frag'*"
 
