@@ -318,6 +318,11 @@ below decide what happens to a packet.
   the sector's payload is written as zeros, the CRC and parity are computed over
   the bytes actually written, and the packet's later beats are discarded up to
   its ``TLAST``. The code is ``UNDERRUN``.
+* A sector that underruns before any beat of its packet was taken keeps its
+  tag as the late tag. The next first beat with that tag is taken at once,
+  whatever the tag of a sector then waiting, and its packet is discarded up to
+  ``TLAST`` with no write status (write path unit, section 4.3). A waiting sector
+  with the same tag therefore takes the packet after it.
 * A packet whose ``TLAST`` comes before beat 1,054 is padded with zero bytes
   (``SHORT``). Beats after beat 1,054 up to ``TLAST`` are discarded (``LONG``).
 * When the write gate falls before the sector has been written completely, the

@@ -75,7 +75,9 @@ All phases are in ADC samples with 22 fraction bits. The accumulator holds the
 position ``p`` of the next output relative to sample 0 of the current input
 word. A register table ``T[k] = k * w + D`` for k = 0 to 8 is computed at each
 edge from the frequency register ``w`` and the phase step ``D`` and is used at
-the next edge. At each edge
+the next edge. In reset and at the first edge after it, the table is formed
+with w = 2.0 (the reset frequency of zone 0) and D = 0, because the frequency
+input may still hold the value from before a reset of one edge. At each edge
 
 .. math::
 
