@@ -95,13 +95,15 @@ The loops are frozen when ``i_mode`` is ``MODE_HOLD``, ``i_hold`` is high or
 section 4.3 keeps shifting when frozen, because the analog steps already
 issued still arrive.
 
-The offset loop also holds while ``i_mode`` is ``MODE_IDLE``, so that it
-learns only from written sectors. With the read gate low the head can be over
-erased track, a servo wedge or a write splice, none of which is DC-free. A
-DC-erased track in perpendicular recording reads as a constant level as large
-as the peak of an isolated transition. An offset loop that followed it through
-a gap of 30,000 bits entered the next preamble with a correction of about 20
-half LSBs, and the sector missed SM1 and slipped (``top_stall``).
+The offset loop learns only on the preambles of written sectors, as section
+4.2 gives. With the read gate low the head can be over erased track, a servo
+wedge or a write splice, none of which is DC-free. A DC-erased track in
+perpendicular recording reads as a constant level as large as the peak of an
+isolated transition. Inside a sector the decision-directed baseline loop
+cancels the low-frequency content of the data, an erased level behind a missed
+mark and the offset that wrong decisions leave. An offset loop that ran there
+as well would correct the same level from a different error, and the
+difference of the two accumulators would drift until one of them clamps.
 
 4.2 Offset and baseline
 -----------------------
@@ -109,14 +111,35 @@ half LSBs, and the sector missed SM1 and slipped (``top_stall``).
 Both accumulators are 20-bit signed (Q8.12 half LSBs) and clamp at their
 limits. A lane-sum register ``E`` takes the sum of the eight ``c`` values at
 every edge, and a second register takes the sum of their magnitudes, so both
-lag ``c`` by one edge. At every edge that is not frozen, at which ``i_mode``
-is not ``MODE_IDLE`` and ``o_valid`` is high, the offset accumulator adds
-``E`` as it is before that edge:
+lag ``c`` by one edge. Before an edge these registers hold the samples that
+are on ``o_sample`` before the same edge, so ``o_mode`` is their mode (the
+sample mode).
+
+The offset loop runs where the signal is the preamble tone, which is DC-free
+over the eight lanes of a cycle, and the baseline loop does not run. At every
+edge that is not frozen and at which the sample mode is ``MODE_GAIN_ACQ`` or
+``MODE_TIMING_ACQ``, the offset accumulator adds ``E`` as it is before that
+edge:
 
 .. math::
 
    \mathit{off} \leftarrow \mathrm{clamp}_{20}\left(\mathit{off} +
    \left\lfloor E \cdot 2^{12} / 2^{\mathtt{OFF\_SHIFT}} \right\rfloor\right)
+
+The ADC words before the preamble carry the mode of the gate-low cycles, so
+none of their sums is added.
+
+A second 20-bit register holds the carried offset, which is the value every
+later sector starts from. At every edge at which the sample mode is
+``MODE_DATA`` the carried offset takes the offset accumulator. Only a fragment
+whose mark was found reaches ``MODE_DATA``, and the accumulator does not move
+there, so the carried offset is the value learned over the preamble of that
+fragment. The offset accumulator is loaded with the carried offset at the
+entry edge of section 4.3 and at every edge at which ``i_mode`` is
+``MODE_IDLE``, whether or not the loops are frozen. The load takes precedence
+over the add. A preamble that no mark follows, such as erased track under the
+gate or a read whose mark is missed, therefore leaves the carried offset as it
+was, and so does the data field of every sector.
 
 The baseline accumulator adds the baseline error of flw_eq in the same way, with
 ``BASE_SHIFT``, at edges where ``i_err_valid`` is high, the loops are not
@@ -130,8 +153,9 @@ below one correction step per 30 cycles. At ``BASE_SHIFT`` 6 it oscillates by
 about one NRZ unit on a read-back signal, and the reset value is therefore 9.
 The loop cannot follow a thermal asperity, which section 4.5 corrects without
 it.
-The offset loop removes the low-frequency content of the data itself, so its
-reset ``OFF_SHIFT`` of 14 keeps it well below the baseline loop.
+At the reset ``OFF_SHIFT`` of 14 the offset loop removes 1/2,048 of the
+remaining offset at every preamble edge, so it follows the analog front end
+over some hundred sectors and the noise of one preamble moves it little.
 
 The reset ``AMP_TARGET`` of 21 is the mean magnitude of the 0011 preamble at
 PW50/T of 1.0 when an NRZ unit is 32 LSBs, which is the level the default
@@ -143,10 +167,17 @@ equalizer taps expect.
 The acquisition starts at the edge where ``i_mode`` is ``MODE_GAIN_ACQ`` and was
 not in the previous cycle (the entry edge). At the entry edge ``G`` is set to 0
 (unity digital gain), the amplitude sum, the pending count, the tracking
-accumulator and the VGA delay line are cleared. At each of the next
-``W = 4 * 2^GAIN_WIN`` edges the magnitude register is added to a 16-bit
-amplitude sum ``A``, or zero where ``o_valid`` is low. The logarithms are registered at the following edge, and
-the gain exponent is loaded at the edge after that:
+accumulator and the VGA delay line are cleared. The amplitude is measured over
+the samples that came with the entry mode, because the magnitude register
+lags the ADC port by three edges (section 3). At each of the
+``W = 4 * 2^GAIN_WIN`` edges from the third edge after the entry edge on, the
+magnitude register is added to a 16-bit amplitude sum ``A``, or zero where
+``o_valid`` is low. With the gate first seen high in cycle ``g``, the entry
+edge is ``g + 1`` and the window holds the ADC words of cycles ``g + 1`` to
+``g + W``, which are the first ``W`` words of the preamble. The window keeps
+its length if the gate falls inside it. The logarithms are registered at the
+edge after the last add, and the gain exponent is loaded at the edge after
+that:
 
 .. math::
 
@@ -239,19 +270,22 @@ that decays over 40 to 150 cycles.
 Every gate rise starts a sector, or the next fragment of a split sector, from
 the state below. The entry edge of section 4.3 sets ``G`` and ``P`` to 0 and
 clears the amplitude sum, the VGA delay line, the tracking accumulator and the
-baseline accumulator. The baseline loop is decision directed and does not run
+baseline accumulator, and it loads the offset accumulator with the carried
+offset. The baseline loop is decision directed and does not run
 during acquisition, so a baseline that a failed sector left behind (wrong
 decisions after a slip or a false mark) would otherwise offset the whole
 preamble of the next sector.
 
-The offset accumulator and the VGA code carry over, because both follow the
-analog front end and not the data. The offset accumulator has only learned
-from the sample modes of earlier sectors (section 4.1). A VGA code that a
-failed sector moved through tracking is measured and taken up again by the
-gain acquisition, within the range of ``G`` (four octaves down, two up). The
-TA state carries over as well, so that a pop that starts before the gate is
-still corrected. Timing recovery and the sync unit restart at the same gate
-rise as their sections describe.
+The offset accumulator starts every sector from the carried offset, and the
+VGA code carries over, because both follow the analog front end and not the
+data. The carried offset has learned only over the preambles of fragments
+whose mark was found (section 4.2), so an erased stretch, a read without a
+mark and the data field of a failed sector leave nothing that a later
+preamble inherits. A VGA code that a failed sector moved through tracking is
+measured and taken up again by the gain acquisition, within the range of ``G``
+(four octaves down, two up). The TA state carries over as well, so that a pop
+that starts before the gate is still corrected. Timing recovery and the sync
+unit restart at the same gate rise as their sections describe.
 
 5. Registers
 ============
@@ -285,7 +319,7 @@ Bits        Field         Reset   Description
 6. Reset
 ========
 
-Reset clears the accumulators, both corrections, the TA state, the delay line
+Reset clears the accumulators, the carried offset, both corrections, the TA state, the delay line
 and the pipeline valid, and sets ``G`` to 0.
 The sample registers (``a``, ``c``, ``o_sample``, ``E``, the magnitude sum and
 ``D``) are not reset, and ``o_sample`` is undefined while ``o_valid`` is low.
