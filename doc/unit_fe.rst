@@ -127,7 +127,9 @@ edge:
    \left\lfloor E \cdot 2^{12} / 2^{\mathtt{OFF\_SHIFT}} \right\rfloor\right)
 
 The ADC words before the preamble carry the mode of the gate-low cycles, so
-none of their sums is added.
+none of their sums is added. The sample mode is ``MODE_IDLE`` from reset until
+the samples taken after reset reach ``o_sample`` (section 3), so no sum from
+before reset is added either.
 
 A second 20-bit register holds the carried offset, which is the value every
 later sector starts from. At every edge at which the sample mode is
