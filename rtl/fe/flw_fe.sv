@@ -184,10 +184,15 @@ module flw_fe
   // ---------------------------------------------------------------------------
 
   logic signed [LOOP_W-1:0] offset_r;
+  logic signed [LOOP_W-1:0] offset_carry_r;
   logic signed [LOOP_W-1:0] baseline_r;
+  logic offset_learn;
   logic signed [LP_W-1:0] lowpass_level;
   logic signed [LOOP_SUM_W-1:0] loop_sum;
   logic signed [LP_W-1:0] ta_term;
+
+  // The lane sums belong to the samples on o_sample, so o_mode is their mode
+  assign offset_learn = !freeze && ((o_mode == MODE_GAIN_ACQ) || (o_mode == MODE_TIMING_ACQ));
 
   assign loop_sum = LOOP_SUM_W'(offset_r >>> LOOP_FRAC) + LOOP_SUM_W'(baseline_r >>> LOOP_FRAC);
 
@@ -202,24 +207,27 @@ module flw_fe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offset_r          <= '0;
+      offset_carry_r    <= '0;
       baseline_r        <= '0;
       correction_r      <= '0;
       loop_correction_r <= '0;
     end else begin
       loop_correction_r <= sat_corr(int'(loop_sum));
       correction_r      <= sat_corr(int'(loop_sum) + int'(ta_term));
-      if (!freeze) begin
-        // The sample registers are not reset, so their first sums are ignored.
-        // With the gate low the head can be over erased track, whose DC level
-        // the offset loop must not follow.
-        if (o_valid && (i_mode != MODE_IDLE)) begin
-          offset_r <=
-              loop_add(offset_r, ((LOOP_W + 9)'(lane_sum) <<< LOOP_FRAC) >>> i_cfg.off_shift);
-        end
-        if (i_err_valid && tracking_mode) begin
-          baseline_r <=
-              loop_add(baseline_r, ((LOOP_W + 9)'(i_base_err) <<< LOOP_FRAC) >>> i_cfg.base_shift);
-        end
+      // Offset learns on the preamble tone only, where the baseline loop does
+      // not run, and only a fragment whose mark was found commits it
+      if (entry || (i_mode == MODE_IDLE)) begin
+        offset_r <= offset_carry_r;
+      end else if (offset_learn) begin
+        offset_r <= loop_add(offset_r, ((LOOP_W + 9)'(lane_sum) <<< LOOP_FRAC) >>> i_cfg.off_shift);
+      end
+      if (o_mode == MODE_DATA) begin
+        offset_carry_r <= offset_r;
+      end
+
+      if (!freeze && i_err_valid && tracking_mode) begin
+        baseline_r <=
+            loop_add(baseline_r, ((LOOP_W + 9)'(i_base_err) <<< LOOP_FRAC) >>> i_cfg.base_shift);
       end
       // The baseline loop is decision directed and does not run during
       // acquisition, so a failed sector's baseline is not carried into the next
@@ -233,6 +241,7 @@ module flw_fe
   // Gain acquisition
   // ---------------------------------------------------------------------------
 
+  logic [1:0] entry_pipe_r;
   logic measuring_r;
   logic calculate_r;
   logic load_r;
@@ -291,6 +300,7 @@ module flw_fe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      entry_pipe_r   <= '0;
       measuring_r    <= 1'b0;
       calculate_r    <= 1'b0;
       load_r         <= 1'b0;
@@ -303,7 +313,8 @@ module flw_fe
         delay_r[i] <= '0;
       end
     end else if (entry) begin
-      measuring_r    <= 1'b1;
+      entry_pipe_r   <= 2'b01;
+      measuring_r    <= 1'b0;
       calculate_r    <= 1'b0;
       load_r         <= 1'b0;
       window_ta_r    <= ta_active;
@@ -315,9 +326,16 @@ module flw_fe
         delay_r[i] <= '0;
       end
     end else begin
+      // The magnitude register lags the ADC port by three edges, so the
+      // window opens two edges after the entry edge
+      entry_pipe_r <= {entry_pipe_r[0], 1'b0};
+      if (entry_pipe_r[1]) begin
+        measuring_r <= 1'b1;
+      end
+
       calculate_r <= 1'b0;
       load_r      <= calculate_r;
-      if (measuring_r || calculate_r) begin
+      if ((entry_pipe_r != '0) || measuring_r || calculate_r) begin
         window_ta_r <= window_ta_r || ta_active;
       end
       if (measuring_r) begin
@@ -485,13 +503,18 @@ module flw_fe
   a_valid_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_valid);
 
-  a_offset_holds_while_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mode == MODE_IDLE) |=> $stable(
-      offset_r
-  ));
+  a_offset_carried_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mode == MODE_IDLE) |=>
+      offset_r == $past(offset_carry_r));
 
-  a_offset_holds_under_ta :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_active |=> $stable(offset_r));
+  a_offset_only_on_preamble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !offset_learn && !entry && (i_mode != MODE_IDLE) |=> $stable(offset_r));
+
+  a_carry_only_in_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_mode != MODE_DATA) |=> $stable(
+      offset_carry_r
+  ));
 
   a_baseline_holds_under_ta :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_active && !entry |=> $stable(
