@@ -7,7 +7,7 @@ module tb_flw_fe;
   import flw_pkg::*;
   import flw_fe_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 40000;
+  localparam int WATCHDOG_CYCLES = 400000;
   localparam int DELAY = 4;
 
   logic clk = 1'b0;
@@ -302,6 +302,144 @@ module tb_flw_fe;
     ta_en = 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Sector plant with a decision-directed baseline error
+  // ---------------------------------------------------------------------------
+
+  // The equalizer's baseline error is the lane sum of the corrected samples
+  // less their decided levels, returned about 31 cycles after the correction
+  localparam int ERR_DELAY = 28;
+  localparam int ERASED_LEVEL = -16;
+  localparam int PREAMBLE_CYCLES = 8;
+  localparam int SEARCH_CYCLES = 4;
+  localparam int DATA_CYCLES = 4216;
+
+  bit emulate_eq = 1'b0;
+  int ideal_now[LANES];
+  int ideal_first[LANES];
+  int ideal_second[LANES];
+  int decision_bias = 0;
+  int err_line[ERR_DELAY];
+  int plant_dc = 0;
+  int plant_noise = 0;
+
+  function automatic int noise();
+    return (plant_noise == 0) ? 0 : $urandom_range(2 * plant_noise, 0) - plant_noise;
+  endfunction
+
+  always @(posedge clk) begin
+    int error;
+    error = 8 * decision_bias;
+    for (int k = 0; k < LANES; k++) begin
+      error += int'(dut.corrected_r[k]) - 2 * ideal_second[k];
+    end
+    ideal_second <= ideal_first;
+    ideal_first  <= ideal_now;
+    if (emulate_eq) begin
+      base_err  <= ERR_IN_W'(err_line[ERR_DELAY-1]);
+      err_valid <= 1'b1;
+    end
+    err_line[0] <= error;
+    for (int i = 1; i < ERR_DELAY; i++) err_line[i] <= err_line[i-1];
+  end
+
+  // One cycle of each kind of track, with the level the detector decides
+  task automatic drive_tone(input int amplitude);
+    for (int k = 0; k < LANES; k++) begin
+      ideal_now[k] = ((k % 4) < 2) ? amplitude : -amplitude;
+      adc[k] = ADC_W'(ideal_now[k] + plant_dc + noise());
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic drive_erased();
+    for (int k = 0; k < LANES; k++) begin
+      ideal_now[k] = ERASED_LEVEL;
+      adc[k] = ADC_W'(ERASED_LEVEL + plant_dc + noise());
+    end
+    @(negedge clk);
+  endtask
+
+  // Data whose ones outnumber its zeros by about one in ten
+  task automatic drive_data(input int amplitude);
+    for (int k = 0; k < LANES; k++) begin
+      ideal_now[k] = ($urandom_range(99, 0) < 55) ? amplitude : -amplitude;
+      adc[k] = ADC_W'(ideal_now[k] + plant_dc + noise());
+    end
+    @(negedge clk);
+  endtask
+
+  // Offset and baseline in half LSBs, as the entry edge leaves them
+  real entry_offset;
+  real entry_baseline;
+  real sector_offset;
+
+  task automatic sector_entry(input int amplitude);
+    mode = MODE_GAIN_ACQ;
+    drive_tone(amplitude);
+    entry_offset   = real'(dut.offset_r) / 4096.0;
+    entry_baseline = real'(dut.baseline_r) / 4096.0;
+  endtask
+
+  task automatic read_sector(input int amplitude, input int gap_cycles);
+    sector_entry(amplitude);
+    for (int n = 1; n < PREAMBLE_CYCLES; n++) drive_tone(amplitude);
+    mode = MODE_TIMING_ACQ;
+    for (int n = 0; n < PREAMBLE_CYCLES; n++) drive_tone(amplitude);
+    mode = MODE_SYNC_SEARCH;
+    for (int n = 0; n < SEARCH_CYCLES; n++) drive_tone(amplitude);
+    mode = MODE_DATA;
+    for (int n = 0; n < DATA_CYCLES; n++) drive_data(amplitude);
+    sector_offset = real'(dut.offset_r) / 4096.0;
+    mode = MODE_IDLE;
+    for (int n = 0; n < gap_cycles; n++) drive_erased();
+  endtask
+
+  // A gate over erased track whose mark search runs until the gate falls
+  task automatic read_erased(input int cycles, input int gap_cycles);
+    mode = MODE_GAIN_ACQ;
+    drive_erased();
+    for (int n = 1; n < PREAMBLE_CYCLES; n++) drive_erased();
+    mode = MODE_TIMING_ACQ;
+    for (int n = 0; n < PREAMBLE_CYCLES; n++) drive_erased();
+    mode = MODE_SYNC_SEARCH;
+    for (int n = 2 * PREAMBLE_CYCLES; n < cycles; n++) drive_erased();
+    mode = MODE_IDLE;
+    for (int n = 0; n < gap_cycles; n++) drive_erased();
+  endtask
+
+  task automatic plant_start();
+    cfg = '{
+        trk_sel: 2'd0,
+        vga_delay: 4'(DELAY),
+        base_shift: 4'd9,
+        off_shift: 4'd14,
+        gain_win: 2'd1,
+        amp_target: 8'd32,
+        vga_init: 8'h80
+    };
+    ta_en = 1'b0;
+    hold = 1'b0;
+    plant_dc = 0;
+    plant_noise = 2;
+    decision_bias = 0;
+    mode = MODE_IDLE;
+    reset_block();
+    emulate_eq = 1'b1;
+    for (int n = 0; n < 100; n++) drive_erased();
+  endtask
+
+  // The next preamble must start from the offset the front end has, which is
+  // zero in this plant, whatever the sector before it left
+  task automatic check_entry(input string what);
+    real residual;
+    residual = entry_offset + entry_baseline - 2.0 * real'(plant_dc);
+    $display("%s: offset %0.2f, baseline %0.2f, residual %0.2f half LSBs at the entry edge", what,
+             entry_offset, entry_baseline, residual);
+    check(residual <= 1.0 && residual >= -1.0, $sformatf(
+          "%s: residual offset %0.2f half LSBs at the entry edge", what, residual));
+  endtask
+
   initial begin
     int held[$];
     int expected_exponent;
@@ -358,7 +496,7 @@ module tb_flw_fe;
     expected_exponent = log_code(30) - log_code(16 * 8 * 8) + 32 * 6;
     gain = linear_gain(expected_exponent);
     vga_before = int'(vga);
-    repeat (8 + 5) @(negedge clk);
+    repeat (8 + 7) @(negedge clk);
     magnitude = (16 * gain + 32) >>> 6;
     check(lane(0) == magnitude, $sformatf(
           "acquired sample %0d, expected %0d (exponent %0d)", lane(0), magnitude, expected_exponent
@@ -464,7 +602,7 @@ module tb_flw_fe;
     for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? 8 : -8);
     vga_before = int'(vga);
     mode = MODE_GAIN_ACQ;
-    repeat (8 + 5) @(negedge clk);
+    repeat (8 + 7) @(negedge clk);
     check(ta, "TA guard over the preamble");
     check(dut.exponent_r == '0, $sformatf(
           "gain exponent %0d loaded under the TA flag", int'(dut.exponent_r)));
@@ -504,7 +642,7 @@ module tb_flw_fe;
       check((expected_exponent & 31) == f, $sformatf(
             "sweep case %0d has fraction %0d", f, expected_exponent & 31));
       gain = linear_gain(expected_exponent);
-      repeat (8 + 5) @(negedge clk);
+      repeat (8 + 7) @(negedge clk);
       magnitude = (2 * level * gain + 32) >>> 6;
       check(lane(0) == magnitude, $sformatf(
             "sweep %0d: acquired sample %0d, expected %0d (exponent %0d)",
@@ -517,29 +655,34 @@ module tb_flw_fe;
             ));
     end
 
-    // Loops driven into their limits by a full-scale baseline error
+    // Loops driven into their limits. The offset loop learns in timing
+    // acquisition, the baseline loop in the data field.
     reset_block();
     ta_en = 1'b0;
     err_valid = 1'b0;
     cfg.off_shift = 4'd8;
     cfg.base_shift = 4'd0;
-    mode = MODE_DATA;
+    mode = MODE_TIMING_ACQ;
     set_all(31);
     repeat (400) @(negedge clk);
     check(int'(dut.offset_r >>> LOOP_FRAC) >= 60, $sformatf(
           "offset %0d on a DC of 31", int'(dut.offset_r >>> LOOP_FRAC)));
+    mode = MODE_DATA;
     err_valid = 1'b1;
-    base_err  = 14'sd8191;
+    base_err = 14'sd8191;
     repeat (3) @(negedge clk);
     check(dut.baseline_r == dut.LOOP_MAX, "baseline held at its upper limit");
     check(dut.correction_r == 8'sd127, "correction held at its upper limit");
+    mode = MODE_TIMING_ACQ;
     set_all(-32);
     repeat (400) @(negedge clk);
     check(dut.offset_r == dut.LOOP_MIN, "offset held at its lower limit");
+    mode = MODE_DATA;
     base_err = -14'sd8192;
     repeat (3) @(negedge clk);
     check(dut.baseline_r == dut.LOOP_MIN, "baseline held at its lower limit");
     check(dut.correction_r == -8'sd128, "correction held at its lower limit");
+    mode = MODE_TIMING_ACQ;
     set_all(31);
     repeat (400) @(negedge clk);
     check(dut.offset_r == dut.LOOP_MAX, "offset held at its upper limit");
@@ -595,9 +738,110 @@ module tb_flw_fe;
     mode = MODE_IDLE;
     repeat (4) @(negedge clk);
     mode = MODE_GAIN_ACQ;
-    repeat (8 + 5 + 128 + DELAY) @(negedge clk);
+    repeat (8 + 7 + 128 + DELAY) @(negedge clk);
     check(vga == 8'h00, $sformatf("VGA code %0h left zero on a handback", vga));
     mode = MODE_IDLE;
+
+    // Offset after an unwritten sector read over erased track
+    plant_start();
+    read_sector(16, 30);
+    read_erased(37072 / 8, 50);
+    read_sector(16, 30);
+    check_entry("after an erased read");
+    sector_entry(16);
+    mode = MODE_IDLE;
+    for (int n = 0; n < 30; n++) drive_erased();
+    check_entry("second sector after an erased read");
+
+    // Offset over forty reads of one sector
+    plant_start();
+    for (int r = 0; r < 40; r++) begin
+      read_sector(16, 1514);
+      if (r % 8 == 7) check_entry($sformatf("read %0d of one sector", r + 2));
+    end
+
+    // Offset after a failed read on a weak head whose decisions are wrong
+    plant_start();
+    decision_bias = 8;
+    read_sector(5, 60);
+    decision_bias = 0;
+    read_sector(16, 60);
+    check_entry("after a failed read on a weak head");
+    read_sector(16, 60);
+    check_entry("second sector after a failed read on a weak head");
+
+    // The carried offset follows a front-end offset over the preambles of
+    // found sectors, and an erased read and a failed read leave it as it was
+    plant_start();
+    cfg.off_shift = 4'd8;
+    plant_dc = 2;
+    for (int r = 0; r < 12; r++) read_sector(14, 30);
+    begin
+      real carried;
+      read_sector(14, 30);
+      check_entry("offset learned over twelve found sectors");
+      carried = sector_offset;
+      read_erased(37072 / 8, 50);
+      sector_entry(16);
+      check(entry_offset == carried, $sformatf(
+            "entry offset %0.4f after an erased read, carried %0.4f", entry_offset, carried));
+      mode = MODE_IDLE;
+      for (int n = 0; n < 30; n++) drive_erased();
+
+      // A failed read whose mark was found commits its own preamble only
+      decision_bias = 8;
+      read_sector(5, 60);
+      decision_bias = 0;
+      sector_entry(16);
+      check(entry_offset - carried <= 0.5 && carried - entry_offset <= 0.5, $sformatf(
+            "entry offset %0.4f after a failed read, carried %0.4f", entry_offset, carried));
+      mode = MODE_IDLE;
+      for (int n = 0; n < 30; n++) drive_erased();
+    end
+
+    // Only the preamble's words enter the offset loop. A DC-free tone behind
+    // erased track leaves the offset where it was at the entry edge.
+    plant_start();
+    plant_noise = 0;
+    sector_entry(16);
+    for (int n = 1; n < PREAMBLE_CYCLES; n++) drive_tone(16);
+    mode = MODE_TIMING_ACQ;
+    for (int n = 0; n < PREAMBLE_CYCLES; n++) drive_tone(16);
+    mode = MODE_HOLD;
+    for (int n = 0; n < 4; n++) drive_tone(16);
+    check(real'(dut.offset_r) / 4096.0 == entry_offset, $sformatf(
+          "offset moved from %0.4f to %0.4f over a DC-free preamble behind erased track",
+          entry_offset, real'(dut.offset_r) / 4096.0));
+    emulate_eq = 1'b0;
+    err_valid  = 1'b0;
+    base_err   = '0;
+
+    // Gain window over erased track before the preamble
+    for (int win = 0; win < 4; win++) begin
+      int level;
+      int window;
+      real error_db;
+      level = 10;
+      window = 4 << win;
+      plant_start();
+      plant_noise = 0;
+      emulate_eq = 1'b0;
+      err_valid = 1'b0;
+      base_err = '0;
+      cfg.gain_win = 2'(win);
+      cfg.amp_target = 8'd21;
+      for (int n = 0; n < 8; n++) drive_erased();
+      mode = MODE_GAIN_ACQ;
+      for (int n = 0; n < window + 6; n++) drive_tone(level);
+      expected_exponent = log_code(21) - log_code(window * LANES * 2 * level) + 32 * (5 + win);
+      error_db = real'(int'(dut.exponent_r) - expected_exponent) / 32.0 * 6.0206;
+      $display("window %0d after erased track: sum %0d, exponent %0d, expected %0d, %0.2f dB",
+               window, int'(dut.amplitude_r), int'(dut.exponent_r), expected_exponent, error_db);
+      check(int'(dut.exponent_r) == expected_exponent, $sformatf(
+            "gain window of %0d: exponent %0d, expected %0d from the preamble alone",
+            window, int'(dut.exponent_r), expected_exponent));
+      mode = MODE_IDLE;
+    end
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS fe_directed");
