@@ -400,7 +400,8 @@ or that zone's ``ZONE_FREQ``), the read gate must stay low for 22 cycles from
 the access phase of the write, because timing recovery forms a new reciprocal
 of the frequency (timing recovery section, Tone kernel). A gate that rises
 sooner acquires at least in part with the reciprocal of the earlier frequency,
-and it sets ``STATUS.ITR_ERROR`` and ``IRQ.ITR``. After reset the reciprocal of
+and it sets ``STATUS.ITR_ERROR``, ``IRQ.ITR`` and ``itr_error`` in the status of
+its sector. After reset the reciprocal of
 the reset zone's frequency is ready, so this rule applies only after such a
 write.
 
@@ -1170,10 +1171,9 @@ unless the table gives registers, and each register delays by one cycle.
    * - flw_fe ``o_ta``
      - flw_sync ``i_ta``
      - direct
-   * - flw_itr ``o_error`` (sticky)
+   * - flw_itr ``o_error_event``
      - flw_sync ``i_itr_error``
-     - high in a cycle in which ``o_error`` is high and was low in the cycle
-       before (one register holds the previous value)
+     - direct
    * - ``ZONE_CTRL`` CTLE field of the zone
      - flw_fe ``i_ctle``
      - direct from the register

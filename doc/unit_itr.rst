@@ -59,6 +59,7 @@ Port              Dir   Type                         Description
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
 ``o_acq_done``    out   logic                        acquisition loaded
 ``o_error``       out   logic                        sticky timing error (sections 3, 5.1, 5.2, 6)
+``o_error_event`` out   logic                        error found in the cycle before
 ================= ===== ============================ =========================================
 
 3. Phase accumulator
@@ -425,6 +426,11 @@ its mean output is close to zero, so the loop does not walk ``w`` to the clamp.
 Window 4 ends 32 bits before window 2 and its CORDIC runs beside that of window
 2, so ``e_4`` is held by step 1. A continuation has no window 4 and is not
 checked.
+
+``o_error_event`` is high in the cycle after every cycle in which one of the
+errors of sections 3, 5.1, 5.2 and 6 is found, whether or not ``o_error`` is
+already set. It lets the sync unit flag every sector that meets an error, while
+``o_error`` stays set until ``i_error_clear``.
 
 6. Tracking
 ===========

@@ -317,8 +317,20 @@ is in the time of the ADC port while ``p`` lags by the pipeline delay.
 4.6 Other flags
 ---------------
 
-``itr_error`` is set when ``i_itr_error`` is high in any cycle while the sector
-is active. ``split`` is set when a continuation fragment is taken. The target
+``i_itr_error`` is high in every cycle in which flw_itr finds an error, so a
+sector is flagged even while the sticky ``STATUS.ITR_ERROR`` is already set.
+An event in cycle ``t`` belongs to the sector of the fragment that ``o_mode``
+shows in that cycle, which is the sector of the last rise taken before ``t``
+while ``o_mode`` is not ``MODE_IDLE`` (``MODE_HOLD`` between fragments
+included), and no sector while it is ``MODE_IDLE``. The event travels with the
+mode through the ``TRACK_DELAY`` line, and it sets the sector's ``itr_error``
+when the sector's last event on ``o_event`` comes in cycle
+``t + TRACK_DELAY + 2`` or later. An event of a sector's acquisition is
+therefore always reported. An event that flw_itr finds over the last words of
+a data field can come too late, and it is then reported only in
+``STATUS.ITR_ERROR``.
+
+``split`` is set when a continuation fragment is taken. The target
 snapshot is ``i_target`` in the cycle in which the last data word is captured.
 flw_eq drives ``i_target`` with the target of the word being processed, so
 the snapshot is the target that equalized the word completing data word
