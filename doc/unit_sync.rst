@@ -77,16 +77,27 @@ Mode                   Cycles
                        postamble (section 3.2)
 ``MODE_GAIN_ACQ``      ``g + 1`` to ``g + L``
 ``MODE_TIMING_ACQ``    ``g + L + 1`` to ``g + 2L``
-``MODE_SYNC_SEARCH``   from ``g + 2L + 1`` until the data field starts
+``MODE_SYNC_SEARCH``   from ``g + 2L + 1`` until the data field starts or the
+                       search ends without a mark
 ``MODE_DATA``          from the cycle after the capture side finds a fragment's mark
-``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero, or
-                       gate held past such a fragment (section 3.2)
+``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero, gate
+                       held past such a fragment, or gate high after a search
+                       that ended without a mark (section 3.2)
 ====================== ==========================================================
 
 At the gate fall the mode becomes ``MODE_HOLD`` if the descriptor of the
 fragment had ``len`` not zero, and ``MODE_IDLE`` otherwise. A gate fall
-overrides every other mode, and a gate rise restarts the sequence from
-``MODE_GAIN_ACQ`` in every mode.
+overrides every other mode, and a gate rise that is taken restarts the
+sequence from ``MODE_GAIN_ACQ`` in every mode.
+
+The sequencer keeps the tag and ``len`` of the last rise it has taken (none
+after reset). A rise with ``i_frag.cont`` low is always taken. A rise with
+``i_frag.cont`` high is taken only when that ``len`` is not zero and that tag
+equals ``i_frag.tag``, that is, when it continues the pending split sector.
+Any other continuation is ignored together with its gate. The mode, ``o_hold``,
+``o_announce``, ``o_announce_frag`` and the descriptor queue do not change at
+its rise, and its fall is not seen, so the loops keep holding for the pending
+sector (or stay idle) until the right continuation rises.
 
 The acquisition length ``L`` in cycles covers 64 channel bits of a new sector's
 preamble and 32 bits of the 64-bit resync field of a continuation:
@@ -105,8 +116,8 @@ treat ``MODE_SYNC_SEARCH`` and ``MODE_DATA`` alike, while flw_fe tracks the VGA
 gain only in ``MODE_DATA``, so the gain is tracked again in the data of a
 continuation.
 
-3.2 Gate held past the data
----------------------------
+3.2 Gate held past the data or the search
+-----------------------------------------
 
 A gate that stays high after a fragment's data ends the fragment as a fall
 would. When the capture side has compared the postamble of a sector, the mode
@@ -118,12 +129,28 @@ gate fall or rise in the same cycle takes precedence. The fall that follows
 gives the mode it would give anyway, and the capture side ignores the words
 after the end.
 
+A mark search that ends at its search window without a mark (section 4.2)
+gives ``MODE_HOLD``, seen on ``o_mode`` three cycles after the stream word that
+closes the window arrives on ``i_word``. Only ``MODE_SYNC_SEARCH`` is left this
+way, and a gate fall or rise in the same cycle takes precedence. The mode stays
+``MODE_HOLD`` until the gate falls, and the fall then gives ``MODE_HOLD`` or
+``MODE_IDLE`` as for any fragment. A search that ends at the delayed gate fall
+changes nothing, because the gate has already set the mode.
+
+The capture side also moves the mode from ``MODE_SYNC_SEARCH`` to
+``MODE_DATA`` when it finds a mark (section 3.1). None of these three changes
+is made in the cycles ``g + 2`` to ``g + TRACK_DELAY + 1`` of a rise taken in
+cycle ``g``, because the capture side is then still working on an earlier
+fragment, and its result must not change the mode of the new one.
+
 The mode must end there because the offset loop of flw_fe runs in every mode
-but ``MODE_IDLE`` and ``MODE_HOLD``. Over erased track after a sector it
-follows the track's DC level, and the next sector starts its acquisition with
-that offset, which can be large enough to miss both marks. Because the change
-is made on the equalized words, the loops still follow about ``TRACK_DELAY`` +
-3 cycles of the track beyond the fragment.
+but ``MODE_IDLE`` and ``MODE_HOLD``. Over erased track after a sector, or over
+an unwritten sector whose search found no mark, it follows the track's DC
+level, and the next sector starts its acquisition with that offset, which can
+be large enough to miss both marks. Because the change is made on the
+equalized words, the loops still follow about ``TRACK_DELAY`` + 3 cycles of
+the track beyond the fragment, and the 40 words of the search window beyond
+its delayed rise.
 
 3.3 Hold
 --------
@@ -373,8 +400,8 @@ Resync mark not found                ``DATA_START``, then ``NO_DATA`` with ``tru
 capture array. ``DATA_END`` and ``NO_DATA`` hand the array back, if one was
 taken, and are given only after the last row write has been issued. After an
 overrun the rest of the sector, continuations included, is ignored. A
-continuation whose tag differs from the pending sector's is ignored. With no
-sector pending a continuation is ignored.
+continuation that the sequencer takes (section 3.1) while the capture side has
+no split sector waiting with its tag is ignored.
 
 ``o_read_idle`` is high when the gate is low, the mode is ``MODE_IDLE``, no
 fragment waits for its delayed rise, and no sector is between its delayed rise
