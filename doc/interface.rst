@@ -407,9 +407,19 @@ write.
 
 A fragment with ``len`` not zero ends after ``len`` data bits. The read path
 then holds its loops until the gate rises again with ``i_frag_cont`` high and
-the same tag. The next fragment is found by its resync mark. A gate that falls
-inside a data field before the sector is complete, with no continuation
-announced, truncates the sector.
+the same tag. The next fragment is found by its resync mark. A gate that rises
+with ``i_frag_cont`` high and another tag, or with no split sector pending, has
+no effect, and the loops keep holding (or stay idle) until the right
+continuation. A gate that falls inside a data field before the sector is
+complete, with no continuation announced, truncates the sector.
+
+The gate may fall as soon as the last data bit of a fragment whose ``len`` is
+not zero, or the last postamble bit of a sector's last fragment, has passed the
+ADC port, that is, in the first cycle whose ADC word starts after that bit. The
+read path takes the samples that the data field and the postamble need
+whatever the gate does after that bit. A gate that falls after the last data
+bit of a last fragment and before its last postamble bit has passed the ADC
+port never truncates the sector, and it can set ``cycle_slip``.
 
 The gate may stay high past the postamble, or past the last data bit of a
 fragment whose ``len`` is not zero. The read path then ends the fragment at its
@@ -545,7 +555,10 @@ Read gate dropped inside a data field
 -------------------------------------
 
 A gate that falls after the first mark of a sector has been found and before
-its last data bit, in a fragment whose ``len`` is zero, truncates the sector.
+its last data bit has passed the ADC port, in a fragment whose ``len`` is zero,
+truncates the sector. A fall within the last few data bits can still leave the
+data field complete, because the read path takes three stream words after the
+fall (sync and sequencing section, Data field).
 The sample array is freed without a detector pass, and the sector is
 delivered in its place in the order as a status-only packet. Its status word
 has ``result`` no data, ``truncated`` set and ``crc_ok``, ``syndrome_zero``,
@@ -556,8 +569,8 @@ are reported as found, and ``cycle_slip`` is clear. The packet counts in
 
 The same outcome holds when a new sector is announced while a split sector
 waits for its continuation, and when the resync mark of a continuation is not
-found. A gate fall at the end of a fragment whose ``len`` is not zero is the
-normal end of that fragment.
+found. A gate fall after the last data bit of a fragment whose ``len`` is not
+zero has passed the ADC port is the normal end of that fragment.
 
 Output stream stalled
 ---------------------

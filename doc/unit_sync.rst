@@ -294,14 +294,30 @@ incomplete data field are written as far as they are complete. ``o_fill_rows``
 counts the rows written to the current array, and ``o_filling`` is high from
 the data start of a sector until its array is handed back.
 
+The last data word of a fragment needs samples that reach the ADC port after
+its last bit: those under the look-ahead taps of the interpolator and the
+equalizer, and the stream word that completes the data word (section 7).
+``TRACK_DELAY`` covers the pipeline latency but not this look-ahead, so the
+capture side does not act on a delayed gate fall that comes while a fragment
+is in its data field or postamble. It goes on taking the next three valid
+words of ``i_word`` as if the gate were still high, and acts on the fall only
+if the fragment's data, or the postamble of a last fragment, are not complete
+by then. The fall then gives the outcome it would have given at once (section
+5). The three words are enough at every zone for a gate that is first seen
+low in the cycle whose ADC word starts just after the last data bit, or just
+after the last postamble bit. A delayed gate rise that comes within the three
+words makes the capture side act on the fall at once, before it takes the new
+fragment.
+
 4.4 Postamble
 -------------
 
 The 16 decisions that follow data bit 36,863 are compared with the postamble
 (``9075``) in the same way as a mark. A distance above ``SYNC_THR`` sets
 ``cycle_slip``, which covers a postamble one bit early, one bit late or
-missing. When the delayed gate falls before the 16 bits have arrived,
-``cycle_slip`` is also set.
+missing. When the 16 bits have not arrived three valid words after the
+delayed gate fall (section 4.3), ``cycle_slip`` is also set, and the sector
+ends with ``DATA_END`` at that point.
 
 The flag therefore does not prove a slip. Noise can put more than
 ``SYNC_THR`` tentative decisions of a postamble in place in error, and the
@@ -380,7 +396,9 @@ the marks for its squared-error sum and its adaptation.
 
 Each sector that was not lost gives one of the outcomes below. Events are
 ``o_event.kind`` values, one cycle each, carrying the sector's tag in
-``o_event.frag.tag``.
+``o_event.frag.tag``. A delayed gate fall inside the data field or the
+postamble is acted on only when the three words of section 4.3 have not
+completed them.
 
 ==================================== ======================================================
 Case                                 Events and flags
@@ -391,6 +409,7 @@ No free array at the mark            ``NO_DATA`` with ``overrun`` at the mark
 No mark in the search window         ``NO_DATA`` with ``no_sync`` at the window end
 Delayed gate falls, no mark found    ``NO_DATA`` with ``no_sync``
 Delayed gate falls inside data       ``DATA_START``, then ``NO_DATA`` with ``truncated``
+Delayed gate falls inside postamble  ``DATA_START``, then ``DATA_END`` with ``cycle_slip``
 New sector before a continuation     ``DATA_START``, then ``NO_DATA`` with ``truncated``
 Resync mark not found                ``DATA_START``, then ``NO_DATA`` with ``truncated``
 ==================================== ======================================================
@@ -440,6 +459,12 @@ word completing a postamble     ``DATA_END`` two cycles later, and
                                 ``MODE_IDLE`` three cycles later with the
                                 gate high
 word completing a fragment      ``MODE_HOLD`` three cycles later, gate high
+word closing the search window  ``NO_DATA`` two cycles later, and
+                                ``MODE_HOLD`` three cycles later with the
+                                gate high
+third word after a delayed      ``NO_DATA`` or ``DATA_END`` of the fall two
+fall in a data field            cycles later, when the data field or the
+                                postamble is not complete
 =============================== ===========================================
 
 The postamble is taken as the two data words after word 4,607, so the word
