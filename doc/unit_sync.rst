@@ -462,7 +462,7 @@ word completing a fragment      ``MODE_HOLD`` three cycles later, gate high
 word closing the search window  ``NO_DATA`` two cycles later, and
                                 ``MODE_HOLD`` three cycles later with the
                                 gate high
-third word after a delayed      ``NO_DATA`` or ``DATA_END`` of the fall two
+third word after a delayed      ``NO_DATA`` or ``DATA_END`` of the fall three
 fall in a data field            cycles later, when the data field or the
                                 postamble is not complete
 =============================== ===========================================
