@@ -20,7 +20,8 @@ module flw_itr
     input  logic                              i_error_clear,
     output itr_word_t                         o_word,
     output logic                              o_acq_done,
-    output logic                              o_error
+    output logic                              o_error,
+    output logic                              o_error_event
 );
 
   typedef enum logic [2:0] {
@@ -700,6 +701,7 @@ module flw_itr
   logic [TOTAL_W-1:0] gear_total;
   logic count_mismatch;
   logic range_fault;
+  logic error_found;
   logic checking_r;
 
   always_ff @(posedge i_clk) begin
@@ -742,14 +744,20 @@ module flw_itr
   assign gear_total = word_count_r + (o_word.valid ? TOTAL_W'(LANES) : '0) + TOTAL_W'(gear_fill);
   assign count_mismatch = checking_r && (gear_total != phase_delay_r[PIPE_DELAY-1]);
   assign range_fault = phase_range_error && (&valid_history_r);
+  assign error_found = count_mismatch || range_fault || freq_fault || alias_fault || acq_early;
 
+  // The sticky flag rises once, so each error also gives its own event
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_error <= 1'b0;
-    end else if (count_mismatch || range_fault || freq_fault || alias_fault || acq_early) begin
-      o_error <= 1'b1;
-    end else if (i_error_clear) begin
-      o_error <= 1'b0;
+      o_error       <= 1'b0;
+      o_error_event <= 1'b0;
+    end else begin
+      o_error_event <= error_found;
+      if (error_found) begin
+        o_error <= 1'b1;
+      end else if (i_error_clear) begin
+        o_error <= 1'b0;
+      end
     end
   end
 
