@@ -43,8 +43,14 @@ module flw_sync
   logic open_r;
   logic rise;
   logic fall;
+  logic split_pending_r;
+  logic [TAG_W-1:0] split_tag_r;
+  logic continues;
 
-  assign rise = i_read_gate && !gate_r;
+  // A continuation is taken only for the split sector pending here. Any
+  // other one is ignored with its fall, so the loops keep holding.
+  assign continues = split_pending_r && (i_frag.tag == split_tag_r);
+  assign rise = i_read_gate && !gate_r && (!i_frag.cont || continues);
   assign fall = !i_read_gate && gate_r && open_r;
 
   always_ff @(posedge i_clk) begin
@@ -72,9 +78,11 @@ module flw_sync
   logic [ACQ_W-1:0] acq_len_r;
   logic [ACQ_W-1:0] acq_len_nxt;
   logic [ACQ_W-1:0] acq_len;
-  logic split_pending_r;
   logic capture_data_start;
   logic capture_data_end;
+  logic capture_search_end;
+  logic fifo_valid;
+  logic capture_current;
 
   // Half a preamble is 8 x ZONE_FREQ cycles, a quarter for the resync field
   always_comb begin
@@ -83,6 +91,10 @@ module flw_sync
       acq_len = ACQ_W'(1);
     end
   end
+
+  // A fragment still waiting for its delayed rise is newer than the one the
+  // capture side reports on, and must keep its own mode
+  assign capture_current = !fifo_valid;
 
   always_comb begin
     mode_nxt    = mode_r;
@@ -111,16 +123,20 @@ module flw_sync
             count_nxt = count_r - 1'b1;
           end
         end
+        // A search without a mark holds the loops, so that they do not follow
+        // the erased track of an unwritten sector until the gate falls
         MODE_SYNC_SEARCH: begin
-          if (capture_data_start) begin
+          if (capture_data_start && capture_current) begin
             mode_nxt = MODE_DATA;
+          end else if (capture_search_end && capture_current) begin
+            mode_nxt = MODE_HOLD;
           end
         end
 
         // A gate held past the fragment's data ends the mode as a fall would,
         // so that the loops do not follow the erased track behind it
         MODE_DATA: begin
-          if (capture_data_end) begin
+          if (capture_data_end && capture_current) begin
             mode_nxt = split_pending_r ? MODE_HOLD : MODE_IDLE;
           end
         end
@@ -143,6 +159,12 @@ module flw_sync
       if (rise) begin
         split_pending_r <= (i_frag.len != '0);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rise) begin
+      split_tag_r <= i_frag.tag;
     end
   end
 
@@ -177,9 +199,11 @@ module flw_sync
   // Delay toward the capture side
   // ===========================================================================
 
+  // Interpolator error events travel with the mode of their cycle
   typedef struct packed {
     read_mode_e mode;
     logic       start;
+    logic       itr_error;
   } track_t;
 
   track_t [TRACK_DELAY-1:0] track_r;
@@ -189,7 +213,7 @@ module flw_sync
     if (!i_rst_n) begin
       track_r <= '0;
     end else begin
-      track_r[0] <= '{mode: mode_r, start: rise_r};
+      track_r[0] <= '{mode: mode_r, start: rise_r, itr_error: i_itr_error};
       for (int i = 1; i < TRACK_DELAY; i++) begin
         track_r[i] <= track_r[i-1];
       end
@@ -202,7 +226,6 @@ module flw_sync
   fragment_t push_fragment;
   fragment_t pop_fragment;
   logic fifo_ready;
-  logic fifo_valid;
   logic capture_start;
 
   assign push_fragment.lost = !frag_r.cont && i_queue_full;
@@ -231,12 +254,14 @@ module flw_sync
   logic armed;
   logic timing;
   logic capture_idle;
+  logic tracked_itr_error;
 
   assign live = (tracked.mode == MODE_GAIN_ACQ) || (tracked.mode == MODE_TIMING_ACQ)
               || (tracked.mode == MODE_SYNC_SEARCH) || (tracked.mode == MODE_DATA);
   assign armed = (tracked.mode == MODE_TIMING_ACQ) || (tracked.mode == MODE_SYNC_SEARCH)
                || (tracked.mode == MODE_DATA);
   assign timing = (tracked.mode == MODE_TIMING_ACQ);
+  assign tracked_itr_error = tracked.itr_error && (tracked.mode != MODE_IDLE);
 
   flw_sync_capture u_capture (
       .i_clk       (i_clk),
@@ -249,11 +274,12 @@ module flw_sync
       .i_fragment  (pop_fragment),
       .i_cfg       (sync_cfg_t'(i_sync_cfg)),
       .i_ta        (i_ta),
-      .i_itr_error (i_itr_error),
+      .i_itr_error (tracked_itr_error),
       .i_target    (i_target),
       .i_array_free(i_array_free),
       .o_data_start(capture_data_start),
       .o_data_end  (capture_data_end),
+      .o_search_end(capture_search_end),
       .o_data_mark (o_data_mark),
       .o_event     (o_event),
       .o_sample_req(o_sample_req),

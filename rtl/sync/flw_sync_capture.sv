@@ -21,6 +21,7 @@ module flw_sync_capture
     input  logic                    i_array_free,
     output logic                    o_data_start,
     output logic                    o_data_end,
+    output logic                    o_search_end,
     output data_mark_t              o_data_mark,
     output sync_event_t             o_event,
     output sample_req_t             o_sample_req,
@@ -34,6 +35,11 @@ module flw_sync_capture
   // ===========================================================================
 
   localparam int unsigned STREAM_W = SM_BITS - 1 + LANES;
+
+  // The last data word needs samples ahead of the interpolator and equalizer
+  // taps and one more stream word, which arrive after the delayed gate fall
+  // at the slower zones. This many words are still taken after a fall.
+  localparam int unsigned DRAIN_WORDS = 3;
 
   typedef logic [LANES-1:0][EQ_W-1:0] samples_t;
   typedef logic [LANES-1:0] lane_mask_t;
@@ -102,6 +108,7 @@ module flw_sync_capture
   logic live_prev_r;
   logic armed_r;
   logic start_r;
+  logic itr_error_r;
   fragment_t fragment_r;
   samples_t word_samples_r;
   lane_mask_t word_decisions_r;
@@ -118,12 +125,14 @@ module flw_sync_capture
       live_prev_r  <= 1'b0;
       armed_r      <= 1'b0;
       start_r      <= 1'b0;
+      itr_error_r  <= 1'b0;
     end else begin
       word_valid_r <= i_word.valid;
       live_r       <= i_live;
       live_prev_r  <= live_r;
       armed_r      <= i_armed;
       start_r      <= i_start;
+      itr_error_r  <= i_itr_error;
     end
   end
 
@@ -205,8 +214,8 @@ module flw_sync_capture
   logic sm1_missed_nxt;
   logic split_r;
   logic split_nxt;
-  logic itr_error_r;
-  logic itr_error_nxt;
+  logic sector_itr_error_r;
+  logic sector_itr_error_nxt;
   logic ta_seen_r;
   logic ta_seen_nxt;
   word_idx_t ta_start_r;
@@ -234,22 +243,39 @@ module flw_sync_capture
   logic [ROW_W-1:0] row_index_nxt;
   logic data_start_nxt;
   logic data_end_nxt;
+  logic search_end_nxt;
   logic emit;
   sync_event_t event_nxt;
+  logic fall_pending_r;
+  logic fall_pending_nxt;
+  logic [1:0] drain_left_r;
+  logic [1:0] drain_left_nxt;
 
   logic live_word;
   logic fall;
   logic active;
+  logic in_data;
+  logic draining;
+  logic fall_now;
+  logic itr_error_charge;
   logic [5:0] data_offset;
   logic [SM_BITS-1:0] post_bits;
   logic post_ok;
   word_idx_t ta_lo;
   word_idx_t ta_hi;
 
-  assign live_word = word_valid_r && live_r;
   assign fall = live_prev_r && !live_r;
   assign active = (state_r == CAP_SEARCH) || (state_r == CAP_ALIGN) || (state_r == CAP_DATA)
                 || (state_r == CAP_POST);
+  assign in_data = (state_r == CAP_ALIGN) || (state_r == CAP_DATA) || (state_r == CAP_POST);
+
+  // Words after a delayed fall inside the data field or postamble
+  assign draining = (fall && in_data) || (fall_pending_r && (drain_left_r != '0));
+  assign fall_now = (fall && !in_data) || (fall_pending_r && (drain_left_r == '0));
+  assign live_word = word_valid_r && (live_r || draining);
+
+  // An event in the start cycle belongs to the fragment that starts
+  assign itr_error_charge = itr_error_r && !start_r && (active || (state_r == CAP_WAIT));
   assign post_bits = {aligned_decisions, post_first_r};
   assign post_ok = distance(post_bits, POST_REV) <= DIST_W'(i_cfg.sync_thr);
 
@@ -269,12 +295,39 @@ module flw_sync_capture
     value.kind                = kind;
     value.frag                = sector_r;
     value.sm1_missed          = sm1_missed_r;
-    value.itr_error           = itr_error_r || (active && i_itr_error);
+    value.itr_error           = sector_itr_error_r || itr_error_charge;
     value.split               = split_r;
     value.ta                  = ta_seen_r;
     value.erasure.erase_start = ta_seen_r ? (BIT_IDX_W + 1)'({ta_start_r, 3'b000}) : '0;
     value.erasure.erase_len   = ta_seen_r ? (BIT_IDX_W + 1)'({ta_end_r - ta_start_r, 3'b000}) : '0;
     value.target              = target_r;
+    return value;
+  endfunction
+
+  // Outcome of a delayed fall, by the state it meets
+  function automatic sync_event_t fall_event();
+    sync_event_t value;
+    value = '0;
+    unique case (state_r)
+      CAP_SEARCH: begin
+        value = sector_event(SYNC_EVT_NO_DATA);
+        if (resync_r) begin
+          value.truncated = 1'b1;
+        end else begin
+          value.no_sync = 1'b1;
+        end
+      end
+      CAP_ALIGN, CAP_DATA: begin
+        value           = sector_event(SYNC_EVT_NO_DATA);
+        value.truncated = 1'b1;
+      end
+      CAP_POST: begin
+        value            = sector_event(SYNC_EVT_DATA_END);
+        value.cycle_slip = 1'b1;
+      end
+      default: begin
+      end
+    endcase
     return value;
   endfunction
 
@@ -285,7 +338,7 @@ module flw_sync_capture
     has_array_nxt  = has_array_r;
     sm1_missed_nxt = sm1_missed_r;
     split_nxt      = split_r;
-    itr_error_nxt  = itr_error_r || (active && i_itr_error);
+    sector_itr_error_nxt = sector_itr_error_r || itr_error_charge;
     ta_seen_nxt    = ta_seen_r;
     ta_start_nxt   = ta_start_r;
     ta_end_nxt     = ta_end_r;
@@ -302,6 +355,9 @@ module flw_sync_capture
     row_index_nxt  = words_r[WORD_IDX_W-1:5];
     data_start_nxt = 1'b0;
     data_end_nxt   = 1'b0;
+    search_end_nxt = 1'b0;
+    fall_pending_nxt = fall_pending_r || (fall && in_data);
+    drain_left_nxt = (fall && in_data) ? 2'(DRAIN_WORDS) : drain_left_r;
     emit           = 1'b0;
     event_nxt      = '0;
     data_offset    = 6'(mark_lane) + 6'd1 + (mark_sm1 ? 6'(SM1_DATA_OFFSET) : 6'd0);
@@ -317,8 +373,16 @@ module flw_sync_capture
       end
     end
 
-    // Fragment start
+    if (live_word && !live_r) begin
+      drain_left_nxt = drain_left_nxt - 1'b1;
+    end
+
+    // Fragment start, after the fall of a fragment still draining
     if (start_r) begin
+      if (fall_pending_r) begin
+        event_nxt = fall_event();
+        state_nxt = CAP_IDLE;
+      end
       if (!fragment_r.frag.cont) begin
         if (state_r == CAP_WAIT) begin
           event_nxt           = sector_event(SYNC_EVT_NO_DATA);
@@ -331,7 +395,7 @@ module flw_sync_capture
         has_array_nxt  = 1'b0;
         sm1_missed_nxt = 1'b0;
         split_nxt      = 1'b0;
-        itr_error_nxt  = 1'b0;
+        sector_itr_error_nxt = itr_error_r;
         ta_seen_nxt    = 1'b0;
         ta_start_nxt   = '0;
         ta_end_nxt     = '0;
@@ -344,38 +408,17 @@ module flw_sync_capture
         search_nxt    = '0;
         resync_nxt    = 1'b1;
         split_nxt     = 1'b1;
+        sector_itr_error_nxt = sector_itr_error_r || itr_error_r;
         frag_left_nxt = WORD_IDX_W'(fragment_r.frag.len[FRAG_LEN_W-1:3]);
         limited_nxt   = (fragment_r.frag.len != '0);
       end
-    end else if (fall) begin
+    end else if (fall_now) begin
 
       // Delayed gate fall
-      unique case (state_r)
-        CAP_SEARCH: begin
-          event_nxt = sector_event(SYNC_EVT_NO_DATA);
-          if (resync_r) begin
-            event_nxt.truncated = 1'b1;
-          end else begin
-            event_nxt.no_sync = 1'b1;
-          end
-          state_nxt = CAP_IDLE;
-        end
-        CAP_ALIGN, CAP_DATA: begin
-          event_nxt           = sector_event(SYNC_EVT_NO_DATA);
-          event_nxt.truncated = 1'b1;
-          state_nxt           = CAP_IDLE;
-        end
-        CAP_POST: begin
-          event_nxt            = sector_event(SYNC_EVT_DATA_END);
-          event_nxt.cycle_slip = 1'b1;
-          state_nxt            = CAP_IDLE;
-        end
-        CAP_SKIP: begin
-          state_nxt = CAP_IDLE;
-        end
-        default: begin
-        end
-      endcase
+      event_nxt = fall_event();
+      if (state_r != CAP_WAIT) begin
+        state_nxt = CAP_IDLE;
+      end
     end else if (live_word) begin
 
       // Stream word of the live fragment
@@ -407,7 +450,8 @@ module flw_sync_capture
             end else begin
               event_nxt.no_sync = 1'b1;
             end
-            state_nxt = CAP_SKIP;
+            search_end_nxt = 1'b1;
+            state_nxt      = CAP_SKIP;
           end else begin
             search_nxt = search_r + 1'b1;
           end
@@ -452,6 +496,12 @@ module flw_sync_capture
         data_end_nxt = 1'b1;
       end
     end
+
+    // The drain ends with the data field
+    if (!((state_nxt == CAP_ALIGN) || (state_nxt == CAP_DATA) || (state_nxt == CAP_POST))) begin
+      fall_pending_nxt = 1'b0;
+      drain_left_nxt   = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -466,6 +516,8 @@ module flw_sync_capture
       resync_r    <= 1'b0;
       limited_r   <= 1'b0;
       frag_left_r <= '0;
+      fall_pending_r <= 1'b0;
+      drain_left_r   <= '0;
     end else begin
       state_r     <= state_nxt;
       has_array_r <= has_array_nxt;
@@ -477,6 +529,8 @@ module flw_sync_capture
       resync_r    <= resync_nxt;
       limited_r   <= limited_nxt;
       frag_left_r <= frag_left_nxt;
+      fall_pending_r <= fall_pending_nxt;
+      drain_left_r   <= drain_left_nxt;
     end
   end
 
@@ -485,7 +539,7 @@ module flw_sync_capture
     sector_r     <= sector_nxt;
     sm1_missed_r <= sm1_missed_nxt;
     split_r      <= split_nxt;
-    itr_error_r  <= itr_error_nxt;
+    sector_itr_error_r <= sector_itr_error_nxt;
     ta_seen_r    <= ta_seen_nxt;
     ta_start_r   <= ta_start_nxt;
     ta_end_r     <= ta_end_nxt;
@@ -519,6 +573,7 @@ module flw_sync_capture
   logic [ROW_W-1:0] row_index_r;
   logic data_start_r;
   logic data_end_r;
+  logic search_end_r;
   sync_event_t event_r;
 
   always_ff @(posedge i_clk) begin
@@ -533,11 +588,13 @@ module flw_sync_capture
       row_write_r  <= 1'b0;
       data_start_r <= 1'b0;
       data_end_r   <= 1'b0;
+      search_end_r <= 1'b0;
       event_r      <= '0;
     end else begin
       row_write_r  <= row_write_nxt;
       data_start_r <= data_start_nxt;
       data_end_r   <= data_end_nxt;
+      search_end_r <= search_end_nxt;
       event_r      <= event_nxt;
     end
   end
@@ -548,6 +605,7 @@ module flw_sync_capture
   assign o_sample_req.wdata = row_r;
   assign o_data_start       = data_start_r;
   assign o_data_end         = data_end_r;
+  assign o_search_end       = search_end_r;
   assign o_event            = event_r;
   assign o_filling          = has_array_r && (state_r != CAP_IDLE) && (state_r != CAP_SKIP);
   assign o_fill_rows        = words_r[WORD_IDX_W-1:5];
@@ -559,8 +617,9 @@ module flw_sync_capture
 
   a_no_start_while_capturing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_r |-> (state_r != CAP_SEARCH) && (state_r != CAP_ALIGN) && (state_r != CAP_DATA)
-                  && (state_r != CAP_POST));
+      start_r |-> (state_r != CAP_SEARCH)
+                  && (((state_r != CAP_ALIGN) && (state_r != CAP_DATA) && (state_r != CAP_POST))
+                      || fall_pending_r));
 
   a_words_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) words_r <= word_idx_t'(DATA_WORDS));
