@@ -96,6 +96,7 @@ module flw_top
   logic                       itr_error;
   logic                       itr_error_r;
   logic                       itr_error_event;
+  logic                       itr_error_found;
   logic                       ta;
   logic                       ta_r;
   logic                       det_busy;
@@ -274,7 +275,8 @@ module flw_top
       .i_error_clear(stat_clear),
       .o_word       (itr_word),
       .o_acq_done   (),
-      .o_error      (itr_error)
+      .o_error      (itr_error),
+      .o_error_event(itr_error_found)
   );
 
   // A bank switch reaches the equalizer with the first samples of the
@@ -377,7 +379,7 @@ module flw_top
       .i_sync_cfg     (cfg.sync_cfg),
       .i_word         (eq_word),
       .i_ta           (ta),
-      .i_itr_error    (itr_error_event),
+      .i_itr_error    (itr_error_found),
       .i_target       (capture_target),
       .i_array_free   (array_free),
       .i_queue_full   (queue_full),
