@@ -15,6 +15,7 @@ module tb_flw_sync;
   localparam int unsigned DATA_WORDS = N_BITS / 8;
 
   int front_latency = 20;
+  int lookahead = 0;  // bits after a word's last bit before it can leave the front end
   int rate_num = 7;  // bits per cycle = rate_num / rate_den
   int rate_den = 1;
   int ta_back = 8;
@@ -126,6 +127,10 @@ module tb_flw_sync;
     int held;         // bits the gate stays high past each fragment, 0 for the usual 4
     int lead;         // noise bits from the gate to the preamble, -1 for a random count
     int flips[$];     // decisions in error, counted from the first preamble bit
+    int cut;          // bits from the end of each fragment to its gate fall, -1 for the usual 4
+    int post_fall;    // bits from the last data bit to the last gate fall, -1 for none
+    int stray;        // stray continuation gates: 1 in each wedge, 2 also before the sector
+    int itr_at[$];    // cycles from the first rise to each interpolator error event
   } sector_t;
 
   typedef struct {
@@ -134,6 +139,7 @@ module tb_flw_sync;
     int data_end;  // first bit after the data, or after the postamble of the last fragment
     frag_t frag;
     int sector;
+    bit stray;     // continuation gate that must have no effect
   } fragment_t;
 
   bit track_bit[$];
@@ -166,6 +172,23 @@ module tb_flw_sync;
     return mark ^ 16'h8421 ^ 16'h0010;
   endfunction
 
+  // A continuation gate over erased track with a tag that no sector waits for
+  function automatic void push_stray(int number, sector_t sector);
+    fragment_t piece;
+    push_noise(8);
+    piece.start = track_bit.size();
+    piece.stop = piece.start + 600;
+    piece.data_end = piece.stop;
+    piece.sector = number;
+    piece.stray = 1'b1;
+    piece.frag.tag = TAG_W'(sector.tag ^ 8'h5A);
+    piece.frag.lba = '0;
+    piece.frag.cont = 1'b1;
+    piece.frag.len = '0;
+    fragments.push_back(piece);
+    push_noise(600 + $urandom_range(40, 120));
+  endfunction
+
   function automatic void build_sector(int number, sector_t sector);
     int data_index;
     int lengths[$];
@@ -173,7 +196,9 @@ module tb_flw_sync;
     fragment_t piece;
     data_index = 0;
     lengths = sector.split_at;
+    piece.stray = 1'b0;
     push_noise($urandom_range(40, 120));
+    if (sector.stray == 2) push_stray(number, sector);
     for (int f = 0; f <= lengths.size(); f++) begin
       int length;
       length = (f < lengths.size()) ? lengths[f] : N_BITS - data_index;
@@ -219,8 +244,13 @@ module tb_flw_sync;
       end
       piece.data_end = track_bit.size();
       piece.stop = track_bit.size() + ((sector.held != 0) ? sector.held : 4);
+      if (sector.cut >= 0) piece.stop = track_bit.size() + sector.cut;
+      if ((sector.post_fall >= 0) && (f == lengths.size())) begin
+        piece.stop = track_bit.size() - POSTAMBLE_BITS - int'(sector.slip) + sector.post_fall;
+      end
       fragments.push_back(piece);
       push_noise($urandom_range(60, 200) + sector.held);
+      if ((sector.stray != 0) && (f < lengths.size())) push_stray(number, sector);
     end
   endfunction
 
@@ -243,6 +273,10 @@ module tb_flw_sync;
   longint rate_acc = 0;
   int ta_left = 0;
   int current_sector = -1;
+  longint itr_due[$];
+  bit stray_high = 1'b0;
+  read_mode_e stray_mode;
+  longint stray_fall = -1;
 
   // Data bit at the front-end input, for the erasure checks
   int data_at_input = 0;
@@ -272,12 +306,25 @@ module tb_flw_sync;
         if (!read_gate && (bits_in > piece.start)) begin
           read_gate <= 1'b1;
           frag <= piece.frag;
-          current_sector = piece.sector;
-          if (!piece.frag.cont) data_at_input = 0;
-          expect_rise(piece);
+          if (piece.stray) begin
+            stray_high = 1'b1;
+            stray_mode = mode;
+          end else begin
+            current_sector = piece.sector;
+            if (!piece.frag.cont) begin
+              data_at_input = 0;
+              foreach (sectors[piece.sector].itr_at[i]) itr_due.push_back(cycle + sectors[piece.sector].itr_at[i]);
+            end
+            expect_rise(piece);
+          end
         end else if (read_gate && (bits_in >= piece.stop)) begin
           read_gate <= 1'b0;
-          expect_fall(piece);
+          if (piece.stray) begin
+            stray_high = 1'b0;
+            stray_fall = cycle;
+          end else begin
+            expect_fall(piece);
+          end
           fragment_index++;
         end
       end else if (read_gate == 1'b0) begin
@@ -297,8 +344,14 @@ module tb_flw_sync;
         if (ta_left == 0) ta_end_data = data_at_input;
       end
 
+      // Interpolator error events
+      while ((itr_due.size() > 0) && (itr_due[0] <= cycle)) begin
+        itr_error <= 1'b1;
+        void'(itr_due.pop_front());
+      end
+
       // Complete words enter the latency queue
-      while (8 * (next_word + 1) <= bits_in) begin
+      while (8 * (next_word + 1) + lookahead <= bits_in) begin
         pending_word_t item;
         item.due = cycle + front_latency;
         item.word.valid = 1'b1;
@@ -342,12 +395,21 @@ module tb_flw_sync;
     if (!piece.frag.cont) expected_announces++;
   endfunction
 
-  // A gate held past the data must have ended the mode before it falls
+  // Both marks corrupted, so the search ends at its window
+  function automatic bit blank(sector_t sector);
+    return sector.corrupt_sm1 && sector.corrupt_sm2 && !sector.overrun && !sector.lost;
+  endfunction
+
+  // A gate held past the data, or past a search without a mark, must have
+  // ended the mode before it falls
   function automatic void expect_fall(fragment_t piece);
     read_mode_e want;
     fall_cycle  = cycle;
     expect_hold = (piece.frag.len != 0);
     want = expect_hold ? MODE_HOLD : MODE_IDLE;
+    if (blank(sectors[piece.sector]) && !piece.frag.cont && (mode != MODE_HOLD)) begin
+      fail($sformatf("mode %s at the fall of a gate after a search without a mark", mode.name()));
+    end
     if ((sectors[piece.sector].held != 0) && (mode != want)) begin
       fail($sformatf("mode %s at the fall of a gate held past the data, expected %s", mode.name(),
                      want.name()));
@@ -370,7 +432,9 @@ module tb_flw_sync;
       // The mode ends under a held gate only once the data have passed
       if ((age > 2 * acq_len) && (mode != MODE_SYNC_SEARCH) && (mode != MODE_DATA)
           && read_gate) begin
-        if ((mode != (live_piece.frag.len != 0 ? MODE_HOLD : MODE_IDLE))
+        if ((mode == MODE_HOLD) && blank(sectors[live_piece.sector])) begin
+          if (!hold) fail("hold low after a search without a mark");
+        end else if ((mode != (live_piece.frag.len != 0 ? MODE_HOLD : MODE_IDLE))
             || (bits_in < live_piece.data_end)) begin
           fail($sformatf("mode %s in the search", mode.name()));
         end else if ((mode == MODE_HOLD) && !hold) begin
@@ -392,6 +456,16 @@ module tb_flw_sync;
       rise_cycle = -1;
     end
     if (rst_n && announce) announced++;
+
+    // A stray continuation leaves the mode as it was, with the hold
+    if (rst_n && (stray_high || ((stray_fall >= 0) && (cycle <= stray_fall + 3)))) begin
+      if (mode != stray_mode) begin
+        fail($sformatf("mode %s under a stray continuation gate, expected %s", mode.name(),
+                       stray_mode.name()));
+      end
+      if ((stray_mode == MODE_HOLD) && !hold) fail("hold low under a stray continuation gate");
+      if (announce) fail("announcement at a stray continuation gate");
+    end
   end
 
   // ===========================================================================
@@ -480,9 +554,12 @@ module tb_flw_sync;
       fail({who, " no_sync flag"});
     if (sync_event.truncated != ((sector.truncate_at >= 0) && !sector.overrun))
       fail({who, " truncated flag"});
+    if (sync_event.itr_error != (sector.itr_at.size() != 0)) fail({who, " itr_error flag"});
     if (want_data) begin
       if (rows_written != COLUMNS) fail($sformatf("%s: %0d rows written", who, rows_written));
-      if (sync_event.cycle_slip != sector.slip) fail({who, " cycle_slip flag"});
+      // A gate cut inside the postamble may leave it unchecked
+      if ((sync_event.cycle_slip != sector.slip) && (sector.post_fall < 0))
+        fail({who, " cycle_slip flag"});
       if (sync_event.sm1_missed != sector.corrupt_sm1) fail({who, " sm1_missed flag"});
       if (sync_event.split != (sector.split_at.size() != 0)) fail({who, " split flag"});
       if (sync_event.target != target) fail({who, " target snapshot"});
@@ -528,6 +605,10 @@ module tb_flw_sync;
     sector.held = 0;
     sector.lead = -1;
     sector.flips = {};
+    sector.cut = -1;
+    sector.post_fall = -1;
+    sector.stray = 0;
+    sector.itr_at = {};
     return sector;
   endfunction
 
@@ -535,6 +616,7 @@ module tb_flw_sync;
     sector_t sector;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("LATENCY=%d", front_latency));
+    void'($value$plusargs("LOOKAHEAD=%d", lookahead));
     void'($value$plusargs("RATE_NUM=%d", rate_num));
     void'($value$plusargs("RATE_DEN=%d", rate_den));
     void'($value$plusargs("RESET_SECTOR=%d", reset_sector));
@@ -622,6 +704,66 @@ module tb_flw_sync;
         sector.flips = {0, 7, 29, 37, 39, 41, 49, 50, 57, 61, 63, 69, 73};
         sectors.push_back(sector);
         sectors.push_back(plain(28));
+      end
+      "sync_blank": begin
+
+        // An unwritten sector read with the gate over its whole length
+        sectors.push_back(plain(30));
+        sector = plain(31);
+        sector.corrupt_sm1 = 1'b1;
+        sector.corrupt_sm2 = 1'b1;
+        sectors.push_back(sector);
+        sector = plain(32);
+        sector.split_at = {8 * $urandom_range(10, 2000)};
+        sector.corrupt_sm1 = 1'b1;
+        sector.corrupt_sm2 = 1'b1;
+        sectors.push_back(sector);
+        sectors.push_back(plain(33));
+      end
+      "sync_cut": begin
+
+        // Gates first seen low just after the last data bit or postamble bit
+        sector = plain(34);
+        sector.split_at = {8 * $urandom_range(10, 2000), 8 * $urandom_range(10, 2000)};
+        sector.cut = 0;
+        sectors.push_back(sector);
+        sector = plain(35);
+        sector.cut = 0;
+        sectors.push_back(sector);
+        sector = plain(36);
+        sector.split_at = {8 * $urandom_range(10, 4000)};
+        sector.cut = 0;
+        sector.post_fall = $urandom_range(0, POSTAMBLE_BITS - 1);
+        sectors.push_back(sector);
+        sectors.push_back(plain(37));
+      end
+      "sync_stray": begin
+
+        // Continuation gates with another tag in the wedges, and one with no
+        // sector pending
+        sector = plain(38);
+        sector.split_at = {8 * $urandom_range(10, 2000), 8 * $urandom_range(10, 2000)};
+        sector.stray = 1;
+        sectors.push_back(sector);
+        sector = plain(39);
+        sector.stray = 2;
+        sectors.push_back(sector);
+        sector = plain(40);
+        sector.split_at = {8 * $urandom_range(10, 4000)};
+        sector.stray = 2;
+        sectors.push_back(sector);
+      end
+      "sync_itr": begin
+
+        // Error events in a sector's acquisition, ahead of its delayed rise
+        sector = plain(41);
+        sector.itr_at = {$urandom_range(2, TRACK_DELAY - 4)};
+        sectors.push_back(sector);
+        sectors.push_back(plain(42));
+        sector = plain(43);
+        sector.itr_at = {$urandom_range(2, 8), $urandom_range(9, TRACK_DELAY - 4)};
+        sectors.push_back(sector);
+        sectors.push_back(plain(44));
       end
       "sync_ta": begin
         sector = plain(15);

@@ -81,6 +81,40 @@ sync_early_C     :=
 sync_early_ARGS  := +TEST=sync_early +LATENCY=22
 sync_early_SEEDS := 1 2
 
+# Unwritten sectors read over their whole length, the search ending without a mark
+TESTS += sync_blank
+sync_blank_TOP   := tb_flw_sync
+sync_blank_F     := $(SYNC_BENCH_F)
+sync_blank_C     :=
+sync_blank_ARGS  := +TEST=sync_blank
+sync_blank_SEEDS := 1 2
+
+# Gates first seen low just after a fragment's data and after the postamble,
+# and inside the postamble, at the bottom zone rate with the words leaving the
+# equalizer six bits after their last bit
+TESTS += sync_cut
+sync_cut_TOP   := tb_flw_sync
+sync_cut_F     := $(SYNC_BENCH_F)
+sync_cut_C     :=
+sync_cut_ARGS  := +TEST=sync_cut +RATE_NUM=4 +LATENCY=22 +LOOKAHEAD=6
+sync_cut_SEEDS := 1 2 3
+
+# Continuation gates with another tag in the wedges, and with no sector pending
+TESTS += sync_stray
+sync_stray_TOP   := tb_flw_sync
+sync_stray_F     := $(SYNC_BENCH_F)
+sync_stray_C     :=
+sync_stray_ARGS  := +TEST=sync_stray
+sync_stray_SEEDS := 1 2
+
+# Interpolator error events ahead of the sector's delayed rise
+TESTS += sync_itr
+sync_itr_TOP   := tb_flw_sync
+sync_itr_F     := $(SYNC_BENCH_F)
+sync_itr_C     :=
+sync_itr_ARGS  := +TEST=sync_itr
+sync_itr_SEEDS := 1 2
+
 # One build serves every test of this bench
 $(foreach t,sync_marks sync_slip sync_trunc sync_split sync_overrun sync_ta sync_rates sync_reset sync_held \
-  sync_early,$(eval $(t)_BIN := sync_marks))
+  sync_early sync_blank sync_cut sync_stray sync_itr,$(eval $(t)_BIN := sync_marks))
