@@ -436,9 +436,10 @@ at its new level, and it is never high together with ``o_announce``.
 6. Reset
 ========
 
-Reset returns the mode to ``MODE_IDLE``, drops any sector in capture without an
-event, clears the delay line and the descriptor queue, and gives no request or
-event in the cycle after reset is released.
+Reset returns the mode to ``MODE_IDLE``, forgets the last rise taken (so no
+split sector is pending), drops any sector in capture without an event, ends a
+drain after a gate fall, clears the delay line and the descriptor queue, and
+gives no request or event in the cycle after reset is released.
 
 7. Latency
 ==========
