@@ -413,13 +413,16 @@ no effect, and the loops keep holding (or stay idle) until the right
 continuation. A gate that falls inside a data field before the sector is
 complete, with no continuation announced, truncates the sector.
 
-The gate may fall as soon as the last data bit of a fragment whose ``len`` is
-not zero, or the last postamble bit of a sector's last fragment, has passed the
-ADC port, that is, in the first cycle whose ADC word starts after that bit. The
-read path takes the samples that the data field and the postamble need
-whatever the gate does after that bit. A gate that falls after the last data
-bit of a last fragment and before its last postamble bit has passed the ADC
-port never truncates the sector, and it can set ``cycle_slip``.
+The gate may fall as soon as the last data bit of a fragment has passed the
+ADC port, that is, in the first cycle whose ADC word starts after that bit.
+The read path takes the samples that the data field needs whatever the gate
+does after that bit. A fragment whose ``len`` is not zero then ends normally.
+For the last fragment the postamble is checked only when the gate is first
+seen low in a cycle whose ADC word starts 4 bits or more after the last
+postamble bit. A gate that falls after the last data bit and before that
+point never truncates the sector. It sets ``cycle_slip`` whenever the
+postamble has not been checked, which at the faster zones can still have
+happened for a fall in the last bits of the postamble.
 
 The gate may stay high past the postamble, or past the last data bit of a
 fragment whose ``len`` is not zero. The read path then ends the fragment at its

@@ -298,16 +298,17 @@ The last data word of a fragment needs samples that reach the ADC port after
 its last bit: those under the look-ahead taps of the interpolator and the
 equalizer, and the stream word that completes the data word (section 7).
 ``TRACK_DELAY`` covers the pipeline latency but not this look-ahead, so the
-capture side does not act on a delayed gate fall that comes while a fragment
-is in its data field or postamble. It goes on taking the next three valid
-words of ``i_word`` as if the gate were still high, and acts on the fall only
-if the fragment's data, or the postamble of a last fragment, are not complete
-by then. The fall then gives the outcome it would have given at once (section
-5). The three words are enough at every zone for a gate that is first seen
-low in the cycle whose ADC word starts just after the last data bit, or just
-after the last postamble bit. A delayed gate rise that comes within the three
-words makes the capture side act on the fall at once, before it takes the new
-fragment.
+capture side does not act at once on a delayed gate fall that comes while a
+fragment is in its data field. It goes on taking the next three valid words of
+``i_word`` as if the gate were still high. When they complete the fragment's
+data, a fragment whose ``len`` is not zero ends normally, and a last fragment
+ends in the cycle after its last data word with ``DATA_END`` and
+``cycle_slip`` (section 4.4). Otherwise the fall is acted on in the cycle
+after the third word, with the outcome of section 5. The three words are
+enough at every zone for a gate that is first seen low in the cycle whose ADC
+word starts just after the last data bit. A delayed gate rise that comes
+within the three words makes the capture side act on the fall at once, before
+it takes the new fragment.
 
 4.4 Postamble
 -------------
@@ -315,9 +316,11 @@ fragment.
 The 16 decisions that follow data bit 36,863 are compared with the postamble
 (``9075``) in the same way as a mark. A distance above ``SYNC_THR`` sets
 ``cycle_slip``, which covers a postamble one bit early, one bit late or
-missing. When the 16 bits have not arrived three valid words after the
-delayed gate fall (section 4.3), ``cycle_slip`` is also set, and the sector
-ends with ``DATA_END`` at that point.
+missing. When the delayed gate falls before the 16 bits have arrived, or
+falls in the data field and the words taken after it (section 4.3) complete
+the data, ``cycle_slip`` is also set. The postamble is not drained, so that a
+gate that falls inside it is always flagged. The gate must therefore stay high
+a little past the last postamble bit (the interface gives the margin).
 
 The flag therefore does not prove a slip. Noise can put more than
 ``SYNC_THR`` tentative decisions of a postamble in place in error, and the
@@ -396,9 +399,8 @@ the marks for its squared-error sum and its adaptation.
 
 Each sector that was not lost gives one of the outcomes below. Events are
 ``o_event.kind`` values, one cycle each, carrying the sector's tag in
-``o_event.frag.tag``. A delayed gate fall inside the data field or the
-postamble is acted on only when the three words of section 4.3 have not
-completed them.
+``o_event.frag.tag``. A delayed gate fall inside the data field is acted on
+only when the three words of section 4.3 have not completed it.
 
 ==================================== ======================================================
 Case                                 Events and flags
@@ -409,7 +411,7 @@ No free array at the mark            ``NO_DATA`` with ``overrun`` at the mark
 No mark in the search window         ``NO_DATA`` with ``no_sync`` at the window end
 Delayed gate falls, no mark found    ``NO_DATA`` with ``no_sync``
 Delayed gate falls inside data       ``DATA_START``, then ``NO_DATA`` with ``truncated``
-Delayed gate falls inside postamble  ``DATA_START``, then ``DATA_END`` with ``cycle_slip``
+Delayed gate falls in the postamble  ``DATA_START``, then ``DATA_END`` with ``cycle_slip``
 New sector before a continuation     ``DATA_START``, then ``NO_DATA`` with ``truncated``
 Resync mark not found                ``DATA_START``, then ``NO_DATA`` with ``truncated``
 ==================================== ======================================================
@@ -463,9 +465,10 @@ word completing a fragment      ``MODE_HOLD`` three cycles later, gate high
 word closing the search window  ``NO_DATA`` two cycles later, and
                                 ``MODE_HOLD`` three cycles later with the
                                 gate high
-third word after a delayed      ``NO_DATA`` or ``DATA_END`` of the fall three
-fall in a data field            cycles later, when the data field or the
-                                postamble is not complete
+third word after a delayed      ``NO_DATA`` with ``truncated`` three cycles
+fall in a data field            later, when the data field is not complete
+word completing the data after  ``DATA_END`` with ``cycle_slip`` three
+a delayed fall                  cycles later
 =============================== ===========================================
 
 The postamble is taken as the two data words after word 4,607, so the word
