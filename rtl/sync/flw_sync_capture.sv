@@ -38,7 +38,9 @@ module flw_sync_capture
 
   // The last data word needs samples ahead of the interpolator and equalizer
   // taps and one more stream word, which arrive after the delayed gate fall
-  // at the slower zones. This many words are still taken after a fall.
+  // at the slower zones. This many words are still taken after a fall inside
+  // the data field. The postamble is not drained, so that a gate falling
+  // inside it is still flagged.
   localparam int unsigned DRAIN_WORDS = 3;
 
   typedef logic [LANES-1:0][EQ_W-1:0] samples_t;
@@ -255,6 +257,7 @@ module flw_sync_capture
   logic fall;
   logic active;
   logic in_data;
+  logic drain_open;
   logic draining;
   logic fall_now;
   logic itr_error_charge;
@@ -267,11 +270,13 @@ module flw_sync_capture
   assign fall = live_prev_r && !live_r;
   assign active = (state_r == CAP_SEARCH) || (state_r == CAP_ALIGN) || (state_r == CAP_DATA)
                 || (state_r == CAP_POST);
-  assign in_data = (state_r == CAP_ALIGN) || (state_r == CAP_DATA) || (state_r == CAP_POST);
+  assign in_data = (state_r == CAP_ALIGN) || (state_r == CAP_DATA);
 
-  // Words after a delayed fall inside the data field or postamble
-  assign draining = (fall && in_data) || (fall_pending_r && (drain_left_r != '0));
-  assign fall_now = (fall && !in_data) || (fall_pending_r && (drain_left_r == '0));
+  // Words after a delayed fall inside the data field. The fall is acted on
+  // once they run out or the data field is complete.
+  assign drain_open = fall_pending_r && in_data && (drain_left_r != 2'd0);
+  assign draining = (fall && in_data) || drain_open;
+  assign fall_now = (fall && !in_data) || (fall_pending_r && !drain_open);
   assign live_word = word_valid_r && (live_r || draining);
 
   // An event in the start cycle belongs to the fragment that starts
@@ -497,7 +502,8 @@ module flw_sync_capture
       end
     end
 
-    // The drain ends with the data field
+    // The drain ends with the data field, and a postamble reached by it
+    // gives the fall's outcome in the next cycle
     if (!((state_nxt == CAP_ALIGN) || (state_nxt == CAP_DATA) || (state_nxt == CAP_POST))) begin
       fall_pending_nxt = 1'b0;
       drain_left_nxt   = '0;
