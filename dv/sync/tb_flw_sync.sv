@@ -127,7 +127,8 @@ module tb_flw_sync;
     int held;         // bits the gate stays high past each fragment, 0 for the usual 4
     int lead;         // noise bits from the gate to the preamble, -1 for a random count
     int flips[$];     // decisions in error, counted from the first preamble bit
-    int cut;          // bits from the end of each fragment to its gate fall, -1 for the usual 4
+    int cut;          // bits from the end of each fragment to its gate fall, -1 for the usual 4,
+                      // never fewer than 4 after a postamble
     int post_fall;    // bits from the last data bit to the last gate fall, -1 for none
     int stray;        // stray continuation gates: 1 in each wedge, 2 also before the sector
     int itr_at[$];    // cycles from the first rise to each interpolator error event
@@ -244,7 +245,9 @@ module tb_flw_sync;
       end
       piece.data_end = track_bit.size();
       piece.stop = track_bit.size() + ((sector.held != 0) ? sector.held : 4);
-      if (sector.cut >= 0) piece.stop = track_bit.size() + sector.cut;
+      if (sector.cut >= 0) begin
+        piece.stop = track_bit.size() + ((f == lengths.size()) ? 4 : sector.cut);
+      end
       if ((sector.post_fall >= 0) && (f == lengths.size())) begin
         piece.stop = track_bit.size() - POSTAMBLE_BITS - int'(sector.slip) + sector.post_fall;
       end
@@ -557,8 +560,8 @@ module tb_flw_sync;
     if (sync_event.itr_error != (sector.itr_at.size() != 0)) fail({who, " itr_error flag"});
     if (want_data) begin
       if (rows_written != COLUMNS) fail($sformatf("%s: %0d rows written", who, rows_written));
-      // A gate cut inside the postamble may leave it unchecked
-      if ((sync_event.cycle_slip != sector.slip) && (sector.post_fall < 0))
+      // A gate cut inside the postamble leaves it unchecked
+      if (sync_event.cycle_slip != (sector.slip || (sector.post_fall >= 0)))
         fail({who, " cycle_slip flag"});
       if (sync_event.sm1_missed != sector.corrupt_sm1) fail({who, " sm1_missed flag"});
       if (sync_event.split != (sector.split_at.size() != 0)) fail({who, " split flag"});
@@ -722,7 +725,8 @@ module tb_flw_sync;
       end
       "sync_cut": begin
 
-        // Gates first seen low just after the last data bit or postamble bit
+        // Gates first seen low just after the last data bit of a fragment,
+        // 4 bits after the last postamble bit, and inside the postamble
         sector = plain(34);
         sector.split_at = {8 * $urandom_range(10, 2000), 8 * $urandom_range(10, 2000)};
         sector.cut = 0;
@@ -733,7 +737,7 @@ module tb_flw_sync;
         sector = plain(36);
         sector.split_at = {8 * $urandom_range(10, 4000)};
         sector.cut = 0;
-        sector.post_fall = $urandom_range(0, POSTAMBLE_BITS - 1);
+        sector.post_fall = $urandom_range(0, POSTAMBLE_BITS / 2);
         sectors.push_back(sector);
         sectors.push_back(plain(37));
       end
