@@ -107,7 +107,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - A one-bit slip in the first fragment of a split sector is not flagged (`top_gate_resync_slip`), because the interface gives the resync mark no reference closer than 4 bits.
 - `cycle_slip` is also raised by noise on the postamble (4 of 2,000 zone 7 sectors at 4.6 dB).
 - Multi-read averaging misses its gain aims, because reads that slip are not merged and single reads slip up to their own 1e-2 point (about 3.6 dB).
-- Outcome LAST_PASS is reached only in the scheduler proof, whose times are free, and a read gate raised sooner than the interface allows after a `ZONE_FREQ` write sets `STATUS.ITR_ERROR` but not the sector's `itr_error`, so that read can still merge.
+- Outcome LAST_PASS is reached only in the scheduler proof, whose times are free.
 - `flw_buf` routes only with its own placement density and hold margin, and its hold slack is 21.5 ps against the flow's 20 ps margin.
 - `make sweep-long` fails at 4.87 dB on one zone 7 sector that slipped one bit early in its data after a refined frequency error of -0.087%; `make train-load-long` passes.
 - The operating SNR's definition gives 4.89 dB, and the testbench still reads at 4.87 dB; the loss budget, the CTLE sweep and the other error-rate figures apart from the 1e-2 points were measured with the runner's read gate one word late.
