@@ -361,9 +361,9 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 356,035
      - 313 ps
    * - ``flw_itr``
-     - 7,147
-     - 49,676
-     - 147 ps
+     - 7,151
+     - 49,765
+     - 126 ps
    * - ``flw_wr``
      - 4,132
      - 29,315
@@ -381,9 +381,9 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 12,991
      - 764 ps
    * - ``flw_sync``
-     - 1,297
-     - 8,780
-     - 691 ps
+     - 1,317
+     - 8,929
+     - 570 ps
    * - ``flw_fmt``
      - 685
      - 5,270
