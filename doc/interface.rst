@@ -418,7 +418,7 @@ ADC port, that is, in the first cycle whose ADC word starts after that bit.
 The read path takes the samples that the data field needs whatever the gate
 does after that bit. A fragment whose ``len`` is not zero then ends normally.
 For the last fragment the postamble is checked only when the gate is first
-seen low in a cycle whose ADC word starts 4 bits or more after the last
+seen low in a cycle whose ADC word starts 8 bits or more after the last
 postamble bit. A gate that falls after the last data bit and before that
 point never truncates the sector. It sets ``cycle_slip`` whenever the
 postamble has not been checked, which at the faster zones can still have
