@@ -128,7 +128,7 @@ module tb_flw_sync;
     int lead;         // noise bits from the gate to the preamble, -1 for a random count
     int flips[$];     // decisions in error, counted from the first preamble bit
     int cut;          // bits from the end of each fragment to its gate fall, -1 for the usual 4,
-                      // never fewer than 4 after a postamble
+                      // never fewer than 8 after a postamble
     int post_fall;    // bits from the last data bit to the last gate fall, -1 for none
     int stray;        // stray continuation gates: 1 in each wedge, 2 also before the sector
     int itr_at[$];    // cycles from the first rise to each interpolator error event
@@ -246,7 +246,7 @@ module tb_flw_sync;
       piece.data_end = track_bit.size();
       piece.stop = track_bit.size() + ((sector.held != 0) ? sector.held : 4);
       if (sector.cut >= 0) begin
-        piece.stop = track_bit.size() + ((f == lengths.size()) ? 4 : sector.cut);
+        piece.stop = track_bit.size() + ((f == lengths.size()) ? 8 : sector.cut);
       end
       if ((sector.post_fall >= 0) && (f == lengths.size())) begin
         piece.stop = track_bit.size() - POSTAMBLE_BITS - int'(sector.slip) + sector.post_fall;
@@ -726,9 +726,15 @@ module tb_flw_sync;
       "sync_cut": begin
 
         // Gates first seen low just after the last data bit of a fragment,
-        // 4 bits after the last postamble bit, and inside the postamble
+        // 8 bits after the last postamble bit, and inside the postamble
         sector = plain(34);
-        sector.split_at = {8 * $urandom_range(10, 2000), 8 * $urandom_range(10, 2000)};
+        sector.split_at = {8 * $urandom_range(10, 1000), 8 * $urandom_range(10, 1000),
+                           8 * $urandom_range(10, 1000), 8 * $urandom_range(10, 1000)};
+        sector.cut = 0;
+        sectors.push_back(sector);
+        sector = plain(45);
+        sector.split_at = {8 * $urandom_range(10, 1000), 8 * $urandom_range(10, 1000),
+                           8 * $urandom_range(10, 1000)};
         sector.cut = 0;
         sectors.push_back(sector);
         sector = plain(35);
@@ -739,7 +745,9 @@ module tb_flw_sync;
         sector.cut = 0;
         sector.post_fall = $urandom_range(0, POSTAMBLE_BITS / 2);
         sectors.push_back(sector);
-        sectors.push_back(plain(37));
+        sector = plain(37);
+        sector.cut = 0;
+        sectors.push_back(sector);
       end
       "sync_stray": begin
 

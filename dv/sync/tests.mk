@@ -89,7 +89,7 @@ sync_blank_C     :=
 sync_blank_ARGS  := +TEST=sync_blank
 sync_blank_SEEDS := 1 2
 
-# Gates first seen low just after a fragment's data, 4 bits after the postamble,
+# Gates first seen low just after a fragment's data, 8 bits after the postamble,
 # and inside the postamble, at the bottom zone rate with the words leaving the
 # equalizer six bits after their last bit
 TESTS += sync_cut
