@@ -410,14 +410,28 @@ recovery forms a new reciprocal of the frequency (timing recovery section, Tone
 kernel) and the front end delays the gate's mode by three register stages. A
 gate first seen high 19 edges or fewer after that edge acquires at least in
 part with the reciprocal of the earlier frequency, and it sets
-``STATUS.ITR_ERROR`` and ``IRQ.ITR``. After reset the reciprocal of the reset
+``STATUS.ITR_ERROR``, ``IRQ.ITR`` and ``itr_error`` in the status of its
+sector. After reset the reciprocal of the reset
 zone's frequency is ready, so this rule applies only after such a write.
 
 A fragment with ``len`` not zero ends after ``len`` data bits. The read path
 then holds its loops until the gate rises again with ``i_frag_cont`` high and
-the same tag. The next fragment is found by its resync mark. A gate that falls
-inside a data field before the sector is complete, with no continuation
-announced, truncates the sector.
+the same tag. The next fragment is found by its resync mark. A gate that rises
+with ``i_frag_cont`` high and another tag, or with no split sector pending, has
+no effect, and the loops keep holding (or stay idle) until the right
+continuation. A gate that falls inside a data field before the sector is
+complete, with no continuation announced, truncates the sector.
+
+The gate may fall as soon as the last data bit of a fragment has passed the
+ADC port, that is, in the first cycle whose ADC word starts after that bit.
+The read path takes the samples that the data field needs whatever the gate
+does after that bit. A fragment whose ``len`` is not zero then ends normally.
+For the last fragment the postamble is checked only when the gate is first
+seen low in a cycle whose ADC word starts 8 bits or more after the last
+postamble bit. A gate that falls after the last data bit and before that
+point never truncates the sector. It sets ``cycle_slip`` whenever the
+postamble has not been checked, which at the faster zones can still have
+happened for a fall in the last bits of the postamble.
 
 The gate may stay high past the postamble, or past the last data bit of a
 fragment whose ``len`` is not zero. The read path then ends the fragment at its
@@ -553,7 +567,10 @@ Read gate dropped inside a data field
 -------------------------------------
 
 A gate that falls after the first mark of a sector has been found and before
-its last data bit, in a fragment whose ``len`` is zero, truncates the sector.
+its last data bit has passed the ADC port, in a fragment whose ``len`` is zero,
+truncates the sector. A fall within the last few data bits can still leave the
+data field complete, because the read path takes three stream words after the
+fall (sync and sequencing section, Data field).
 The sample array is freed without a detector pass, and the sector is
 delivered in its place in the order as a status-only packet. Its status word
 has ``result`` no data, ``truncated`` set and ``crc_ok``, ``syndrome_zero``,
@@ -564,8 +581,8 @@ are reported as found, and ``cycle_slip`` is clear. The packet counts in
 
 The same outcome holds when a new sector is announced while a split sector
 waits for its continuation, and when the resync mark of a continuation is not
-found. A gate fall at the end of a fragment whose ``len`` is not zero is the
-normal end of that fragment.
+found. A gate fall after the last data bit of a fragment whose ``len`` is not
+zero has passed the ADC port is the normal end of that fragment.
 
 Output stream stalled
 ---------------------
@@ -1180,10 +1197,9 @@ unless the table gives registers, and each register delays by one cycle.
    * - flw_fe ``o_ta``
      - flw_sync ``i_ta``
      - direct
-   * - flw_itr ``o_error`` (sticky)
+   * - flw_itr ``o_error_event``
      - flw_sync ``i_itr_error``
-     - high in a cycle in which ``o_error`` is high and was low in the cycle
-       before (one register holds the previous value)
+     - direct
    * - ``ZONE_CTRL`` CTLE field of the zone
      - flw_fe ``i_ctle``
      - direct from the register
