@@ -143,14 +143,15 @@ is made in the cycles ``g + 2`` to ``g + TRACK_DELAY + 1`` of a rise taken in
 cycle ``g``, because the capture side is then still working on an earlier
 fragment, and its result must not change the mode of the new one.
 
-The mode must end there because the offset loop of flw_fe runs in every mode
-but ``MODE_IDLE`` and ``MODE_HOLD``. Over erased track after a sector, or over
-an unwritten sector whose search found no mark, it follows the track's DC
-level, and the next sector starts its acquisition with that offset, which can
-be large enough to miss both marks. Because the change is made on the
-equalized words, the loops still follow about ``TRACK_DELAY`` + 3 cycles of
-the track beyond the fragment, and the 40 words of the search window beyond
-its delayed rise.
+The mode must end there because the baseline loop of flw_fe and the
+tracking loops of flw_itr and flw_eq run in ``MODE_SYNC_SEARCH`` and
+``MODE_DATA``. Over erased track after a sector, or over an unwritten sector
+whose search found no mark, these decision-directed loops would follow the
+track, and the next sector would start from their drift.
+Because the change is made on the equalized words, the loops still follow
+about ``TRACK_DELAY`` + 3 cycles of the track beyond the fragment, and the 40
+words of the search window beyond its delayed rise. The offset loop of flw_fe
+learns only in the acquisition modes and is not affected.
 
 3.3 Hold
 --------
