@@ -1085,8 +1085,7 @@ judge it afterwards.
    * - ``top_avg_itr``
      - Five reads. A merged read, then a read with ``ZONE_FREQ`` of the zone
        written 2 to 12 cycles before its gate rises, which must set
-       ``STATUS.ITR_ERROR`` and post ``ITR_ERROR`` if it has ``itr_error`` and
-       ``MERGED`` otherwise. Then a read in which the head speeds up from data
+       ``STATUS.ITR_ERROR`` and ``itr_error`` and post ``ITR_ERROR``. Then a read in which the head speeds up from data
        bit 4,000 over 3,000 cycles to about 0.02% past the loop's range, and a
        read with ``ZONE_FREQ`` moved by 2^16 + 1,024 in its data field, so that
        the tracking range leaves the loop's frequency just outside it. The
@@ -1262,7 +1261,7 @@ cover task of the proofs.
      - ``top_sweep``
      - ``good_zone_0_plus``, ``good_zone_0_minus``, ``good_zone_7_plus``,
        ``good_zone_7_minus``
-   * - Zone change less than 22 cycles ahead of a read gate, raising
+   * - Zone change less than 20 edges ahead of a read gate, raising
        ``IRQ.ITR``
      - ``top_case_zone``
      - ``zone_change_before_gate_itr``
@@ -1630,9 +1629,7 @@ sector's data field. ``top_avg_release_edge`` brings the end to 156 cycles
 before the release row with seed 1 and 160 with seed 2. ``top_avg_itr`` reaches
 ``ITR_ERROR`` by moving ``ZONE_FREQ`` in the data field and by speeding the
 head up past the loop's range, and the interface section neither allows nor
-forbids either in the data field. A ``ZONE_FREQ`` write just before the gate
-sets ``STATUS.ITR_ERROR`` but, with seeds 1 and 2, not the sector's
-``itr_error``, so that read merged. The packet of a merged read that fails is
+forbids either in the data field. The packet of a merged read that fails is
 checked for its status fields and span only, because the bench has no decode of
 the model's average. The session test reads two sectors rather than eight to
 keep its time in CI short.

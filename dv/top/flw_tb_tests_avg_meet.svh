@@ -590,14 +590,12 @@ task automatic test_avg_itr();
   if (!good) fail("first read not decoded");
   apb.read(REG_ZONE_FREQ + 12'(8 * zone), frequency);
 
-  // ZONE_FREQ rewritten a few cycles before the gate rises. The error rises in
-  // the acquisition, and the read is an ITR_ERROR only when that falls after
-  // the sector's delayed rise, which the timing-recovery section leaves open.
+  // ZONE_FREQ rewritten a few cycles before the gate rises, so the error is
+  // the sector's own and the read must not merge
   avg_stat_clear();
   apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ITR);
   tag = avg_tag();
   sector.tag = tag;
-  flw_tb_avg_pkg::merge_optional = 1'b1;
   start_track_read(sector, 0.0);
   wait_head(real'(sector.track_start) - real'(lead + 3) * zone_bits_per_cycle(zone));
   apb.write(REG_ZONE_FREQ + 12'(8 * zone), frequency + 32'h1);
@@ -605,21 +603,15 @@ task automatic test_avg_itr();
   media.reading = 1'b0;
   sector.tag = sectors[0].tag;
   avg_wait_packet(tag, "read with ZONE_FREQ written before its gate", packet);
-  flw_tb_avg_pkg::merge_optional = 1'b0;
   word = (packet == null) ? '0 : status_t'(packet.status);
   apb.read(REG_STATUS, value);
   if (!value[0]) fail("STATUS.ITR_ERROR clear after ZONE_FREQ was written before the gate");
   apb.read(REG_AVG_STATUS, avg_value);
   $display("ZONE_FREQ written %0d cycles before the gate: itr_error %0d, outcome %0d", lead,
            word.itr_error, avg_value[27:24]);
-  if (word.itr_error) begin
-    void'(avg_check_packet(packet, sector, 1'b0, "read with ZONE_FREQ written before its gate"));
-    avg_check_posted(AVG_ITR_ERROR, reads, "read with ZONE_FREQ written before its gate");
-  end else begin
-    reads++;
-    void'(avg_check_packet(packet, sector, 1'b1, "read with ZONE_FREQ written before its gate"));
-    avg_check_posted(AVG_MERGED, reads, "read with ZONE_FREQ written before its gate");
-  end
+  if (!word.itr_error) fail("itr_error clear after ZONE_FREQ was written before the gate");
+  void'(avg_check_packet(packet, sector, 1'b0, "read with ZONE_FREQ written before its gate"));
+  avg_check_posted(AVG_ITR_ERROR, reads, "read with ZONE_FREQ written before its gate");
   apb.write(REG_ZONE_FREQ + 12'(8 * zone), frequency);
   wait_cycles(100);
 

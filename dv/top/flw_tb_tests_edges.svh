@@ -818,8 +818,8 @@ task automatic read_one(flw_tb_sector sector, bit placed, output logic [31:0] st
 endtask
 
 // The zone, and with it the timing frequency, is changed 2 to 12 cycles
-// before a read gate rises, which the interface section requires to stay low
-// for 22 cycles, and long before the next one
+// before a read gate rises, which the interface section requires to be first
+// seen high 20 edges or more after the write, and long before the next one
 task automatic test_case_zone();
   flw_tb_sector sectors[$];
   int           zone_a = $urandom_range(7);
