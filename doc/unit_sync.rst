@@ -203,9 +203,10 @@ acquired. A continuation looks for the resync mark (``7E51``)
 with ``RESYNC_THR`` in every armed word. A mark is found at the smallest ``e``
 whose distance is at most the threshold, and SM1 wins over SM2 at the same
 ``e``. The search stops at the
-first mark found. It also stops when 40 words of the fragment have passed its
-delayed rise without a mark, because random data would soon match a mark
-within the threshold. The first data bit of the fragment is listed in the
+first mark found. It also stops when 40 words of the fragment have arrived
+after its delayed rise without a mark, because random data would soon match a
+mark within the threshold. A word that arrives at the edge of the delayed rise
+is not one of the 40. The first data bit of the fragment is listed in the
 table below.
 
 =========== ===================== ==================
