@@ -1121,6 +1121,89 @@ judge it afterwards.
        where a single read decoded about half of the sectors in a short
        sweep of the test.
 
+Port edge tests
+===============
+
+The tests below drive cases at the ports whose outcome turns on one cycle or
+one bit: a late write packet that carries the tag of the sector now waiting,
+read gates that fall within a word of a fragment's end, a continuation gate
+of another sector, the range error of a sector's own acquisition, and gates
+and registers around resets of one to four edges. They are registered in
+``dv/top/tests_ports.mk`` and run on seed 1 in CI.
+
+.. list-table:: Port edge tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_port_late_tag``
+     - Zone 7. A sector runs dry at its first SM1 transfer with no beat
+       taken (``UNDERRUN``, zeros written), and the next sector reuses its
+       tag with another LBA. The first sector's packet of 1,054 beats, with
+       no idle cycle, is then offered 0 to 8 cycles after the second gate's
+       rise, and in a second case 1 to 6 cycles before it, with the second
+       sector's own packet behind it. The late packet must be taken from its
+       first beat to its ``TLAST`` with ``o_wr_tready`` high in every cycle
+       and without a strobe. The second sector must run dry before any beat
+       (``UNDERRUN``), its written bits must equal the model's codeword of
+       zeros seeded with its own LBA, and its own packet must then drain in
+       the same way without a strobe. In a third case the late packet drains
+       with no gate, and the next sector of the same tag takes its own packet
+       and is ``OK``.
+   * - ``top_port_fall_margin``
+     - Six sectors at 30 dB, each split once after 800 to 32,000 data bits,
+       two read in each of zones 0 to 2. Before each fragment the head is
+       moved forward by less than one ADC word over erased track, so that
+       the word sampled at the edge that first sees the gate low starts a
+       chosen distance after the fragment's last data bit: 0.3 to 3.3 bits
+       for the first fragment and 0 to 7 bits (inside the postamble) for the
+       last, each range spread over the six sectors. Every sector must
+       decode with its payload and ``split``, and no flag other than
+       ``cycle_slip``.
+   * - ``top_port_wrong_cont``
+     - 30 dB, a random zone: two split sectors and a plain one. Between the
+       wedge and each continuation a read gate with ``i_frag_cont`` high,
+       ``len`` 0 and another tag (the sector's tag XOR 5A for the first) is
+       held over 600 bits of erased track. The gates must have no effect:
+       both split sectors decode with their payload and ``split`` as their
+       only flag, the plain one with no flag, and no other packet is seen.
+   * - ``top_port_itr_flag``
+     - 30 dB, a random zone, three sectors read alone at 0.9% to 1.5%, the
+       third with the opposite sign, beyond the 0.78% that step 1 of a
+       preamble acquisition checks. ``STAT_CLEAR`` and ``IRQ.ITR`` are
+       cleared before the first and the third, and the second is read with
+       ``STATUS.ITR_ERROR`` still set by the first. After each,
+       ``STATUS.ITR_ERROR`` must be set, ``IRQ.ITR`` too for the first and
+       third, and every sector's status must carry ``itr_error``. No sector
+       may be good with a payload other than the written one.
+   * - ``top_port_servo_reset``
+     - Resets of one, two, three and four edges in random order, with the
+       servo gate high at every reset edge but the last, low at the last and
+       high from edge E for 150 to 400 cycles over no wedge. In the first two
+       the read and write gates do the same. No servo result may be given
+       (``SERVO_STATUS`` zero, ``IRQ.SERVO`` clear) while the gate is high or
+       after it falls, no sector may be announced and nothing written. The
+       servo gate then rises again over no wedge and must give a result with
+       ``am_missed`` (``SERVO_STATUS`` 00010003). A sector written at the end
+       must be ``OK``.
+   * - ``top_port_short_reset``
+     - 30 dB. Five sectors are written in zone 0. With ``CTRL.ZONE`` set to a
+       zone of 1 to 7, that zone's ``ZONE_FREQ`` moved off its reset value
+       and zone 0's set near zone 7's value, reset is sampled low at exactly
+       one edge, and the read gate rises at the edge after edge E over the
+       next sector's preamble. The same is repeated with the active zone's
+       ``ZONE_FREQ`` written to 0.75 samples a bit (``300000``) in the
+       access phase that ends at the edge before the reset edge, so that
+       the reset edge alone sees that word. A third reset of one edge falls at
+       data bit 2,000 to 30,000 of a read in the other zone at the same
+       registers, and the next sector is read at the reset values with its
+       gate placed as usual. A fourth follows from the same registers, with
+       the gate at the edge after edge E. No assertion may fire, the four
+       sectors read at the reset values must decode with their payload and
+       no flag, ``STATUS`` must be zero after each, and the sector cut by the
+       reset gives no packet.
+
 Code coverage
 =============
 

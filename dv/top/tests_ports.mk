@@ -1,0 +1,18 @@
+# =============================================================================
+# dv/top/tests_ports.mk : late tags, gate edges and short resets
+# =============================================================================
+
+PORTS_TESTS := top_port_late_tag top_port_fall_margin top_port_wrong_cont top_port_itr_flag \
+               top_port_servo_reset top_port_short_reset
+
+TESTS += $(PORTS_TESTS)
+
+$(foreach t,$(PORTS_TESTS),$(eval $(t)_BIN := top_bench))
+$(foreach t,$(PORTS_TESTS),$(eval $(t)_ARGS := +test=$(t)))
+
+top_port_late_tag_SEEDS    := 1
+top_port_fall_margin_SEEDS := 1
+top_port_wrong_cont_SEEDS  := 1
+top_port_itr_flag_SEEDS    := 1
+top_port_servo_reset_SEEDS := 1
+top_port_short_reset_SEEDS := 1
