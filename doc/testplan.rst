@@ -1193,7 +1193,8 @@ and registers around resets of one to four edges. They are registered in
        and zone 0's set near zone 7's value, reset is sampled low at exactly
        one edge, and the read gate rises at the edge after edge E over the
        next sector's preamble. The same is repeated with the active zone's
-       ``ZONE_FREQ`` written to 0.75 samples a bit (``300000``) in the
+       ``ZONE_FREQ`` written to 0.5 samples a bit (``200000``), below the
+       supported range, in the
        access phase that ends at the edge before the reset edge, so that
        the reset edge alone sees that word. A third reset of one edge falls at
        data bit 2,000 to 30,000 of a read in the other zone at the same

@@ -43,6 +43,24 @@ task automatic watch_drain(flw_tb_packet packet, int slot);
   end
 endtask
 
+// Write status of a tag among the strobes from index `from` on, because the
+// sectors here share their tag with an earlier one
+task automatic wait_status_from(logic [TAG_W-1:0] tag, int from, output flw_tb_status seen);
+  int waited = 0;
+  seen = null;
+  while (seen == null) begin
+    for (int i = from; i < status.seen.size() && seen == null; i++) begin
+      if (status.seen[i].tag == tag) seen = status.seen[i];
+    end
+    if (seen != null) break;
+    @(posedge clk);
+    if (++waited > STATUS_TIMEOUT) begin
+      fail($sformatf("no write status for tag %0d", tag));
+      return;
+    end
+  end
+endtask
+
 // Waits for a packet that must drain. A packet still held at the port after
 // the limit is left there, because taking TVALID back would break the stream
 // protocol, and the cases after it are skipped.
@@ -70,6 +88,7 @@ task automatic late_case(int lead, string name);
   flw_tb_capture capture;
   flw_tb_status  seen;
   bit            waits = lead <= 0;
+  int            from;
 
   if (late_stuck) return;
   write_sector(first, WST_UNDERRUN, 0);
@@ -90,6 +109,7 @@ task automatic late_case(int lead, string name);
   // sector, which runs dry unless its own packet can arrive in time
   second.encode(0);
   expect_status(second.tag, WST_UNDERRUN);
+  from = status.seen.size();
   if (lead > 0) begin
     source.send(late);
     fork
@@ -113,7 +133,7 @@ task automatic late_case(int lead, string name);
     @(posedge clk);
   lower_write_gate();
   check_capture(second, 0, capture, 1'b0);
-  wait_status(second.tag, seen);
+  wait_status_from(second.tag, from, seen);
   check_code(seen, WST_UNDERRUN, capture);
   fork
     watch_drain(own, 1);
@@ -136,9 +156,12 @@ endtask
 // The late packet drains with no sector waiting, and the next sector of the
 // same tag takes its own packet
 task automatic late_case_drained();
-  flw_tb_sector first = new_sector();
-  flw_tb_sector second;
-  flw_tb_packet late;
+  flw_tb_sector  first = new_sector();
+  flw_tb_sector  second;
+  flw_tb_packet  late;
+  flw_tb_capture capture;
+  flw_tb_status  seen;
+  int            from;
 
   if (late_stuck) return;
   write_sector(first, WST_UNDERRUN, 0);
@@ -154,7 +177,13 @@ task automatic late_case_drained();
     fail($sformatf("drained before the gate: o_wr_tready low in %0d cycles", drain_stalls[0]));
   end
   void'(queue_packet(second));
-  write_sector(second);
+  second.encode();
+  expect_status(second.tag, WST_OK);
+  from = status.seen.size();
+  write_window(second, 0, 1'b0, second.tag, -1, capture);
+  check_capture(second, 0, capture, 1'b0);
+  wait_status_from(second.tag, from, seen);
+  check_code(seen, WST_OK, capture);
 endtask
 
 task automatic test_port_late_tag();
@@ -486,7 +515,7 @@ endtask
 typedef enum int {
   RESET_NONE,    // gate placed as for any sector
   RESET_EDGE,    // one reset edge, gate rising at the edge after edge E
-  RESET_SLOW     // the same, with 0.75 samples a bit in the active zone at the reset edge
+  RESET_SLOW     // the same, with 0.5 samples a bit in the active zone at the reset edge
 } short_reset_e;
 
 // A sector read at the reset values, after a reset of one edge as `mode` gives
@@ -512,10 +541,11 @@ task automatic read_after_reset(flw_tb_sector sector, short_reset_e mode, int zo
       // The write completes at the edge before the reset edge, so the
       // frequency word is seen at the reset edge alone
       wait_head(start - 4.0 * word);
-      apb.write(REG_ZONE_FREQ + 12'(8 * zone), 32'h0030_0000);
+      apb.write(REG_ZONE_FREQ + 12'(8 * zone), 32'h0020_0000);
       tb.rst_n <= 1'b0;
       @(posedge clk);
       tb.rst_n <= 1'b1;
+      @(negedge clk);
       @(negedge clk);
     end
     default: wait_head(start);
@@ -536,6 +566,9 @@ task automatic read_after_reset(flw_tb_sector sector, short_reset_e mode, int zo
   media.reading = 1'b0;
   wait_delivered(announced.size());
   check_plain(sector, name);
+
+  // The queue depth and busy bit follow the last beat by a few cycles
+  wait_cycles(40);
   check_register(REG_STATUS, 32'h0, {name, ": STATUS"});
 endtask
 
@@ -559,7 +592,7 @@ task automatic test_port_short_reset();
   read_after_reset(sectors[0], RESET_EDGE, zone, "sector read from the edge after a reset from idle");
   load_other_registers(zone);
   read_after_reset(sectors[1], RESET_SLOW, zone,
-                   "sector read from the edge after a reset with 0.75 samples a bit");
+                   "sector read from the edge after a reset with 0.5 samples a bit");
 
   // The cut sector is dropped by the reset without a packet
   load_other_registers(zone);
