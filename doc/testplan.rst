@@ -1188,7 +1188,7 @@ and registers around resets of one to four edges. They are registered in
        ``am_missed`` (``SERVO_STATUS`` 00010003). A sector written at the end
        must be ``OK``.
    * - ``top_port_short_reset``
-     - 30 dB. Five sectors are written in zone 0. With ``CTRL.ZONE`` set to a
+     - 30 dB. Seven sectors are written in zone 0. With ``CTRL.ZONE`` set to a
        zone of 1 to 7, that zone's ``ZONE_FREQ`` moved off its reset value
        and zone 0's set near zone 7's value, reset is sampled low at exactly
        one edge, and the read gate rises at the edge after edge E over the
@@ -1200,10 +1200,11 @@ and registers around resets of one to four edges. They are registered in
        data bit 2,000 to 30,000 of a read in the other zone at the same
        registers, and the next sector is read at the reset values with its
        gate placed as usual. A fourth follows from the same registers, with
-       the gate at the edge after edge E. No assertion may fire, the four
-       sectors read at the reset values must decode with their payload and
-       no flag, ``STATUS`` must be zero after each, and the sector cut by the
-       reset gives no packet.
+       the gate at the edge after edge E, and a fifth falls in a data field
+       again, with 0.5 samples a bit written so that the reset edge alone sees
+       it. No assertion may fire, the five sectors read at the reset values
+       must decode with their payload and no flag, ``STATUS`` must be zero
+       after each, and the sectors cut by the resets give no packet.
 
 Code coverage
 =============

@@ -582,7 +582,7 @@ task automatic test_port_short_reset();
   int           cut = $urandom_range(30_000, 2000);
 
   case_setup(0, PORTS_SNR_DB, 0.0);
-  for (int i = 0; i < 5; i++) sectors.push_back(new_sector());
+  for (int i = 0; i < 7; i++) sectors.push_back(new_sector());
   foreach (sectors[i]) begin
     void'(queue_packet(sectors[i]));
     write_sector(sectors[i]);
@@ -610,6 +610,26 @@ task automatic test_port_short_reset();
   read_after_reset(sectors[3], RESET_NONE, zone, "sector read after a reset in a data field");
   load_other_registers(zone);
   read_after_reset(sectors[4], RESET_EDGE, zone, "sector read from the edge after a reset after a read");
+
+  // In a data field again, with 0.5 samples a bit written so that the reset
+  // edge alone sees it, while words are still on their way to timing recovery
+  load_other_registers(zone);
+  media.read_offset = 0.002;
+  media.start_read(real'(sectors[5].track_start) - 500.0, zone_bits_per_cycle(zone));
+  wait_field(real'(sectors[5].track_start));
+  tb.frag_tag  <= sectors[5].tag;
+  tb.frag_lba  <= sectors[5].lba;
+  tb.frag_cont <= 1'b0;
+  tb.frag_len  <= '0;
+  tb.read_gate <= 1'b1;
+  wait_head(real'(sectors[5].track_start) + real'(HEADER_BITS + cut));
+  apb.write(REG_ZONE_FREQ + 12'(8 * zone), 32'h0020_0000);
+  tb.rst_n     <= 1'b0;
+  tb.read_gate <= 1'b0;
+  @(posedge clk);
+  tb.rst_n <= 1'b1;
+  read_after_reset(sectors[6], RESET_NONE, zone,
+                   "sector read after a reset in a data field with 0.5 samples a bit");
   check_delivery_order();
 endtask
 
