@@ -1141,7 +1141,7 @@ and registers around resets of one to four edges. They are registered in
      - Zone 7. A sector runs dry at its first SM1 transfer with no beat
        taken (``UNDERRUN``, zeros written), and the next sector reuses its
        tag with another LBA. The first sector's packet of 1,054 beats, with
-       no idle cycle, is then offered 0 to 8 cycles after the second gate's
+       no idle cycle, is then sent 2 to 10 cycles after the second gate's
        rise, and in a second case 1 to 6 cycles before it, with the second
        sector's own packet behind it. The late packet must be taken from its
        first beat to its ``TLAST`` with ``o_wr_tready`` high in every cycle
@@ -1150,7 +1150,8 @@ and registers around resets of one to four edges. They are registered in
        zeros seeded with its own LBA, and its own packet must then drain in
        the same way without a strobe. In a third case the late packet drains
        with no gate, and the next sector of the same tag takes its own packet
-       and is ``OK``.
+       and is ``OK``. A packet that is not drained is left at the port, so
+       that no beat is taken back, and the later cases are skipped.
    * - ``top_port_fall_margin``
      - Six sectors at 30 dB, each split once after 800 to 32,000 data bits,
        two read in each of zones 0 to 2. Before each fragment the head is
@@ -1683,6 +1684,15 @@ stimulus at the ports makes the interpolator count differ from the phase
 advance in a correct design. ``top_forced_finish``
 checks from the status words that no detector pass is running when a sector
 is finished by force.
+
+A reset of exactly one edge from the power-up state is not reached at the top
+level, because the bench's first reset lasts three to eight edges.
+``top_port_short_reset`` starts its resets of one edge from states that the
+bench has set, also with a frequency word below the supported range at the
+reset edge, and none of them takes the phase of timing recovery out of its
+range, so that test does not show the phase table formed from the state
+before reset. ``top_port_fall_margin`` accepts ``cycle_slip`` on every
+sector, because its last gates fall inside the postamble.
 
 A discarded packet long enough that the announced sector runs dry before its
 own packet arrives is not tested, because the interface section leaves open
