@@ -644,6 +644,54 @@ or failed when forced, and a packet with result no data must have
 ``crc_ok``, ``syndrome_zero``, ``iterations``, ``passes`` and ``changed``
 zero.
 
+Carry-over tests
+================
+
+The tests below are registered in ``dv/top/tests_drift.mk``. They place their
+sectors on an erased track without the write path, read them at 30 dB with
+the gates placed as the interface specification asks, and check what one read
+leaves to the next through the loops that carry over (front-end section,
+Sector start). Each runs one seed.
+
+.. list-table:: Carry-over tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_drift_blank``
+     - A random zone. The read gate is held over 8,000 to 37,072 bits of
+       DC-erased track, as for a sector that was never written, and falls at
+       its end. Three written sectors follow, the first 64 to 400 bits after
+       the fall and the others 1,000 bits apart. The unwritten sector must be
+       a status-only packet with ``no_sync`` as its only flag, and every
+       later sector must decode with its payload and no flag.
+   * - ``top_drift_reread``
+     - One sector in zone 7 at +0.112%, read 40 times (``+reads=``) under a
+       new tag each time, with the head put back 500 to 3,000 bits before the
+       preamble at a new phase. Every read must decode with its payload and
+       no flag, so none may slip.
+   * - ``top_drift_weak``
+     - A random zone and three sectors. The first is read with the head's
+       amplitude at x0.26 to x0.37 (a lower gain ahead of the VGA) after
+       ``VGA_INIT`` 0x00 to 0x1F has been written, and it must be a failed
+       read with its data field. The amplitude is then set back to x1.0 and
+       ``FE_CFG`` is written with its reset value, which loads ``VGA_INIT``
+       0x80. The other two sectors must decode with their payload and no
+       flag.
+   * - ``top_drift_gain_window``
+     - The first read after reset, of one sector in zone 0 over erased track,
+       with no noise, jitter or transition shift and the reset ``FE_CFG``.
+       From the ADC words that the bench drove in the eight cycles after the
+       gate was first seen high, the test forms the amplitude sum and the gain
+       exponent of the front-end section's rule (Gain acquisition and
+       hand-back), once with no correction and once each with a correction
+       of one half LSB either way, which the offset loop can reach over the
+       window. The VGA code 40 edges after the gate must have moved from 0x80
+       by that exponent within one code and must not move in the four edges
+       before, and the sector must decode. The log also gives the exponent
+       of the window two words earlier.
+
 Adaptation tests
 ================
 
