@@ -149,6 +149,7 @@ typedef struct {
   flw_value_t lane_sum;
   flw_value_t mag_sum;
   flw_wide_t off;
+  flw_wide_t carried;  /* offset learned over the last preamble with a mark */
   flw_wide_t base;
   flw_value_t expo;  /* G */
   int pending;
@@ -157,7 +158,7 @@ typedef struct {
   int prev_mode;
   int mode_pipe[3];  /* i_mode and i_hold with the samples, index 2 is o_mode */
   int hold_pipe[3];
-  int phase;  /* 0 idle, 1..W measurement, W + 1 logs, W + 2 load */
+  int phase;  /* 0 idle, 1..2 wait, 3..W + 2 measurement, W + 3 logs, W + 4 load */
   int phase_ta;  /* o_ta seen since the entry */
   flw_value_t amp;
   flw_value_t log_amp;
@@ -724,6 +725,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   int trk_sel = field(cfg->fe_cfg, 30, 2);
   int window = 4 << gain_win;
   int inside = entry || fe->phase != 0;
+  int sample_mode = fe->mode_pipe[2];
   flw_value_t lane_sum = 0;
   flw_value_t mag_sum = 0;
 
@@ -753,11 +755,16 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   next->lane_sum = lane_sum;
   next->mag_sum = mag_sum;
 
-  /* Offset and baseline */
-  if (!frozen && mode != FLW_MODE_IDLE && (fe->valid_pipe & 4)) {
+  /* Offset, learned on the preamble only and carried from a found mark */
+  if (entry || mode == FLW_MODE_IDLE) {
+    next->off = fe->carried;
+  } else if (!frozen && (sample_mode == FLW_MODE_GAIN_ACQ || sample_mode == FLW_MODE_TIMING_ACQ)) {
     next->off = bound(fe->off + scale_down((flw_wide_t)fe->lane_sum * 4096, 1LL << off_shift),
                       -(1 << 19), (1 << 19) - 1);
   }
+  if (sample_mode == FLW_MODE_DATA) next->carried = fe->off;
+
+  /* Baseline */
   if (!frozen && eq->err_valid && (mode == FLW_MODE_SYNC_SEARCH || mode == FLW_MODE_DATA)) {
     next->base = bound(fe->base + scale_down((flw_wide_t)eq->base * 4096, 1LL << base_shift),
                        -(1 << 19), (1 << 19) - 1);
@@ -773,16 +780,20 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     memset(next->ring, 0, sizeof(next->ring));
     next->phase = 1;
     next->phase_ta = ta;
-  } else if (fe->phase >= 1 && fe->phase <= window) {
+  } else if (fe->phase >= 1 && fe->phase <= 2) {
+    /* The magnitude register reaches the entry's samples three edges on */
+    next->phase = fe->phase + 1;
+    next->phase_ta = fe->phase_ta || ta;
+  } else if (fe->phase >= 3 && fe->phase <= window + 2) {
     next->amp = wrap16(fe->amp + ((fe->valid_pipe & 4) ? fe->mag_sum : 0));
     next->phase = fe->phase + 1;
     next->phase_ta = fe->phase_ta || ta;
-  } else if (fe->phase == window + 1) {
+  } else if (fe->phase == window + 3) {
     next->log_amp = log_of(fe->amp);
     next->log_target = log_of(amp_target);
     next->phase = fe->phase + 1;
     next->phase_ta = fe->phase_ta || ta;
-  } else if (fe->phase == window + 2) {
+  } else if (fe->phase == window + 4) {
     flw_value_t expo = bound(fe->log_target - fe->log_amp + 32 * (5 + gain_win), -128, 63);
     if (!fe->phase_ta && !ta) {
       next->expo = expo;
@@ -794,7 +805,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   /* Hand-back steps arrive at the digital gain after the analog delay */
   if (!entry) {
     int due = fe->ring[(t - vga_delay - 1) & 31];
-    if (fe->phase != window + 2) next->expo = bound(fe->expo - due, -128, 63);
+    if (fe->phase != window + 4) next->expo = bound(fe->expo - due, -128, 63);
     next->ring[t & 31] = 0;
   }
 
