@@ -289,6 +289,11 @@ typedef struct {
   frag_in_t frag;
   int64_t data_mode_edge;  /* -1 when not armed */
   int64_t end_mode_edge;   /* end of a fragment's data under a held gate */
+  int64_t hold_mode_edge;  /* end of a search without a mark under the gate */
+  int64_t rise_edge;       /* last rise taken, -1 for none */
+  int taken_valid;         /* tag and len of the last rise taken */
+  int taken_tag;
+  int taken_len;
   int mode_hist[HIST];  /* o_mode and o_hold as sampled at each edge */
   int hold_hist[HIST];
   frag_in_t queue[FRAG_QUEUE];
@@ -299,6 +304,9 @@ typedef struct {
   frag_in_t sector;
   int words;
   int64_t first_bit;
+  int drain;         /* words still taken after a delayed fall, 0 for none */
+  int drain_mode;    /* delayed mode of that fall */
+  int drain_due;     /* act on the fall at the next edge */
   int data_words;    /* data words of the sector captured so far */
   int frag_base;     /* data words of the sector before this fragment */
   int frag_words;    /* data words of this fragment, 0 for the rest */
@@ -543,6 +551,9 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
 
   rfe->fe.vga = VGA_RESET;
   rfe->fe.g = gain_of(0);
+
+  rfe->sync.rise_edge = -1;
+  rfe->sync.data_mode_edge = -1;
 
   rfe->itr.w = cfg->zone_freq;
   rfe->itr.w_held = FREQ_RESET;
@@ -1320,6 +1331,22 @@ static void sector_end(flw_rfe_t *rfe, sync_t *next, int64_t t, int kind, int fl
 
 static void sync_capture_data(flw_rfe_t *rfe, sync_t *next, int64_t t);
 
+/* Outcome of a delayed gate fall in a data field or a postamble */
+static void capture_fall(flw_rfe_t *rfe, sync_t *next, int64_t t, int mode)
+{
+  next->drain = 0;
+  next->drain_due = 0;
+  if (next->state == CAP_DATA) {
+    if (next->frag_words != 0 && mode == FLW_MODE_HOLD) {
+      next->state = CAP_WAIT;
+    } else {
+      sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
+    }
+  } else if (next->state == CAP_POST) {
+    sector_end(rfe, next, t, FLW_EVT_DATA_END, FLW_EVF_CYCLE_SLIP);
+  }
+}
+
 static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *frag)
 {
   const sync_t *sync = &rfe->sync;
@@ -1330,15 +1357,23 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
   int resync_thr = field(cfg->sync_cfg, 8, 4);
   int ta_back = field(cfg->sync_cfg, 16, 8);
   int ta_fwd = field(cfg->sync_cfg, 24, 8);
-  int rise = gate && !sync->gate_prev && !sync->ignore;
+  int edge_of_gate = gate && !sync->gate_prev && !sync->ignore;
+  int pending = sync->taken_valid && sync->taken_len != 0 && sync->taken_tag == frag->tag;
+  int rise = edge_of_gate && (!frag->cont || pending);
   int fall = !gate && sync->gate_prev && !sync->ignore;
+  int64_t since = sync->rise_edge >= 0 ? t + 1 - sync->rise_edge : 0;
   int dmode, dprev;
   int64_t delay = cfg->track_delay;
 
-  /* Mode sequencer */
+  /* The capture side still works on the earlier fragment for a while after
+   * a rise, and its results must not change the new fragment's mode */
+  int quiet = sync->rise_edge >= 0 && since >= 2 && since <= delay + 1;
+
+  /* Mode sequencer; a continuation of no pending sector is ignored with its gate */
   next->gate_prev = gate;
   if (t == 0) next->ignore = gate;
   if (!gate) next->ignore = 0;
+  if (edge_of_gate && !rise) next->ignore = 1;
   next->mode_hist[t & (HIST - 1)] = sync->mode;
   next->hold_hist[t & (HIST - 1)] = sync->hold;
   if (rise) {
@@ -1347,6 +1382,10 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
     next->frag = *frag;
     next->length = (int)(cfg->zone_freq >> (frag->cont ? 20 : 19));
     next->data_mode_edge = -1;
+    next->rise_edge = t;
+    next->taken_valid = 1;
+    next->taken_tag = frag->tag;
+    next->taken_len = frag->len;
     if (sync->queue_count < FRAG_QUEUE) {
       next->queue[(sync->queue_head + sync->queue_count) % FRAG_QUEUE] = *frag;
       next->queue_count = sync->queue_count + 1;
@@ -1363,10 +1402,13 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
                  : (count <= 2 * sync->length ? FLW_MODE_TIMING_ACQ : FLW_MODE_SYNC_SEARCH);
     if (next->mode == FLW_MODE_SYNC_SEARCH && sync->data_mode_edge >= 0
         && t + 1 >= sync->data_mode_edge) {
-      next->mode = FLW_MODE_DATA;
+      if (!quiet) next->mode = FLW_MODE_DATA;
       next->data_mode_edge = -1;
+    } else if (sync->mode == FLW_MODE_SYNC_SEARCH && t + 1 == sync->hold_mode_edge && !quiet) {
+      /* Search ended without a mark under the gate */
+      next->mode = FLW_MODE_HOLD;
     }
-  } else if (sync->mode == FLW_MODE_DATA && t + 1 == sync->end_mode_edge) {
+  } else if (sync->mode == FLW_MODE_DATA && t + 1 == sync->end_mode_edge && !quiet) {
     /* Gate held past the fragment's data */
     next->mode = sync->frag.len != 0 ? FLW_MODE_HOLD : FLW_MODE_IDLE;
   }
@@ -1375,6 +1417,10 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
   /* Capture side, in the time of the equalized words */
   dmode = t >= delay ? sync->mode_hist[(t - delay) & (HIST - 1)] : FLW_MODE_IDLE;
   dprev = t >= delay + 1 ? sync->mode_hist[(t - delay - 1) & (HIST - 1)] : FLW_MODE_IDLE;
+  if (next->drain_due
+      || (next->drain != 0 && dmode == FLW_MODE_GAIN_ACQ && dprev != FLW_MODE_GAIN_ACQ)) {
+    capture_fall(rfe, next, t, next->drain_mode);
+  }
   if (dmode == FLW_MODE_GAIN_ACQ && dprev != FLW_MODE_GAIN_ACQ && sync->queue_count > 0) {
     frag_in_t taken = sync->queue[sync->queue_head];
     next->queue_head = (sync->queue_head + 1) % FRAG_QUEUE;
@@ -1401,14 +1447,10 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
         sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
       else
         sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
-    } else if (next->state == CAP_DATA) {
-      if (next->frag_words != 0 && dmode == FLW_MODE_HOLD) {
-        next->state = CAP_WAIT;
-      } else {
-        sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
-      }
-    } else if (next->state == CAP_POST) {
-      sector_end(rfe, next, t, FLW_EVT_DATA_END, FLW_EVF_CYCLE_SLIP);
+    } else if (next->state == CAP_DATA || next->state == CAP_POST) {
+      /* The last data word needs samples from after its last bit */
+      next->drain = 3;
+      next->drain_mode = dmode;
     }
   }
 
@@ -1475,10 +1517,20 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
           sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
         else
           sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
+        next->hold_mode_edge = t + cfg->data_lag;
       }
     }
   }
   sync_capture_data(rfe, next, t);
+
+  /* Words taken after a delayed fall */
+  if (next->drain != 0) {
+    if (next->state != CAP_DATA && next->state != CAP_POST) {
+      next->drain = 0;
+    } else if (--next->drain == 0) {
+      next->drain_due = 1;
+    }
+  }
 }
 
 /* Data words of the current fragment that are complete with the stream so far */
