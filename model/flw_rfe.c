@@ -1439,7 +1439,8 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
       next->flags |= FLW_EVF_SPLIT;
       next->frag_words = taken.len / 8;
     }
-    next->words = 0;
+    /* The search window counts the words after the delayed rise */
+    next->words = eq->word_valid ? -1 : 0;
   } else if ((dmode == FLW_MODE_IDLE || dmode == FLW_MODE_HOLD)
              && !(dprev == FLW_MODE_IDLE || dprev == FLW_MODE_HOLD)) {
     if (next->state == CAP_SEARCH) {
