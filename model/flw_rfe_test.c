@@ -545,6 +545,61 @@ static void test_clean_refine(void)
   }
 }
 
+/* ============================================================================
+ * What one read leaves to the next
+ * ========================================================================== */
+
+/* Edges of one word repeated in every lane */
+static void feed(flw_rfe_t *rfe, int level, int gate, int count)
+{
+  int adc[FLW_LANES];
+  for (int i = 0; i < FLW_LANES; i++) adc[i] = level;
+  for (int k = 0; k < count; k++) flw_rfe_edge(rfe, adc, gate, 9, 0, 0, 0);
+}
+
+static void test_carry(void)
+{
+  /* |a| = 6 gives A = 8 words of 8 lanes of 12 = 768 at the reset GAIN_WIN, so
+   * G = L(21) - L(768) + 192 = (128 + LOG[10]) - (288 + LOG[16]) + 192 = 26 */
+  static const int TONE[FLW_LANES] = {6, 6, -6, -6, 6, 6, -6, -6};
+  const int expected_steps = 26;
+  flw_rfe_t *rfe = flw_rfe_new();
+  flw_rfe_cfg_t cfg;
+  int held;
+  int corr;
+  int vga;
+
+  if (rfe == NULL) {
+    check("model allocated for the carry-over checks", 0);
+    return;
+  }
+  flw_rfe_default_cfg(&cfg);
+
+  /* Gate over erased track */
+  flw_rfe_reset(rfe, &cfg);
+  feed(rfe, -16, 0, 50);
+  feed(rfe, -16, 1, 2000);
+  held = flw_rfe_mode(rfe) == FLW_MODE_HOLD;
+  feed(rfe, -16, 0, 100);
+
+  /* The baseline is cleared at the next entry edge, so the correction is read there */
+  feed(rfe, 0, 1, 4);
+  corr = flw_rfe_probe(rfe, FLW_PROBE_FE_CORR, 0);
+  printf("  erased track under the gate: correction %d at the next sector\n", corr);
+  check("search without a mark ends in the hold mode", held);
+  check("erased track under the gate leaves no offset", corr == 0);
+
+  /* Erased track up to the cycle in which the gate is first seen high */
+  flw_rfe_reset(rfe, &cfg);
+  feed(rfe, -16, 0, 50);
+  feed(rfe, -16, 1, 1);
+  for (int k = 0; k < 80; k++) flw_rfe_edge(rfe, TONE, 1, 9, 0, 0, 0);
+  vga = flw_rfe_vga(rfe);
+  printf("  gain window after erased track: VGA %d, expected %d\n", vga, 128 + expected_steps);
+  check("gain window holds the preamble's words only", vga == 128 + expected_steps);
+  flw_rfe_free(rfe);
+}
+
 /* Step 1 comes two edges before o_acq_done rises, and the error must be
  * raised there and nowhere earlier */
 static void check_range(double samples_per_bit, double offset, unsigned seed, int expect_error)
@@ -573,6 +628,7 @@ int main(void)
   test_drift_range();
   test_lms();
   test_clean_refine();
+  test_carry();
   check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1, NULL));
   check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2, NULL));
 
