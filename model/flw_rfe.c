@@ -1331,7 +1331,7 @@ static void sector_end(flw_rfe_t *rfe, sync_t *next, int64_t t, int kind, int fl
 
 static void sync_capture_data(flw_rfe_t *rfe, sync_t *next, int64_t t);
 
-/* Outcome of a delayed gate fall in a data field or a postamble */
+/* Outcome of a delayed gate fall in a data field, once its words are taken */
 static void capture_fall(flw_rfe_t *rfe, sync_t *next, int64_t t, int mode)
 {
   next->drain = 0;
@@ -1448,10 +1448,12 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
         sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
       else
         sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
-    } else if (next->state == CAP_DATA || next->state == CAP_POST) {
+    } else if (next->state == CAP_DATA) {
       /* The last data word needs samples from after its last bit */
       next->drain = 3;
       next->drain_mode = dmode;
+    } else if (next->state == CAP_POST) {
+      sector_end(rfe, next, t, FLW_EVT_DATA_END, FLW_EVF_CYCLE_SLIP);
     }
   }
 
@@ -1524,9 +1526,11 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
   }
   sync_capture_data(rfe, next, t);
 
-  /* Words taken after a delayed fall */
+  /* Words taken after a delayed fall; the postamble is not among them */
   if (next->drain != 0) {
-    if (next->state != CAP_DATA && next->state != CAP_POST) {
+    if (next->state == CAP_POST) {
+      next->drain_due = 1;
+    } else if (next->state != CAP_DATA) {
       next->drain = 0;
     } else if (--next->drain == 0) {
       next->drain_due = 1;
