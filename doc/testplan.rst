@@ -651,7 +651,7 @@ The tests below are registered in ``dv/top/tests_drift.mk``. They place their
 sectors on an erased track without the write path, read them at 30 dB with
 the gates placed as the interface specification asks, and check what one read
 leaves to the next through the loops that carry over (front-end section,
-Sector start). Each runs one seed.
+Sector start). Each runs one seed in CI.
 
 .. list-table:: Carry-over tests
    :header-rows: 1
@@ -691,6 +691,14 @@ Sector start). Each runs one seed.
        by that exponent within one code and must not move in the four edges
        before, and the sector must decode. The log also gives the exponent
        of the window two words earlier.
+   * - ``top_frontend_blank``, ``top_frontend_weak``
+     - ``top_drift_blank`` and ``top_drift_weak`` with the edge-by-edge
+       comparison of ``top_frontend_rows`` (``+rfe_compare``), which covers a
+       mark search that ends without a mark under the gate and the offset
+       carried past it, and the loops after a failed read. Once every packet
+       is in, the rows the model would still write and the sync flags and
+       erasure of each delivered status are compared with the model as in
+       ``top_frontend_rows``.
 
 Adaptation tests
 ================

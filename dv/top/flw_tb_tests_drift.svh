@@ -56,6 +56,14 @@ function automatic void check_plain_as(flw_tb_sector sector, logic [TAG_W-1:0] t
   sector.tag = placed;
 endfunction
 
+// Under +rfe_compare the sector outcomes and the rows are also checked
+// against the reference model once every packet is in
+function automatic void drift_compare_model();
+  if (!rfe_on) return;
+  rfe_check_rows_done();
+  rfe_check_outcomes();
+endfunction
+
 // =============================================================================
 // Read gate over an unwritten sector
 // =============================================================================
@@ -92,6 +100,7 @@ task automatic test_drift_blank();
   check_delivery_order();
   word = check_word(blank_tag, "unwritten sector", FLAG_NO_SYNC);
   foreach (sectors[i]) check_plain(sectors[i], $sformatf("blank, sector %0d after it", i));
+  drift_compare_model();
 endtask
 
 // =============================================================================
@@ -126,6 +135,7 @@ task automatic test_drift_reread();
   wait_delivered(reads);
   check_delivery_order();
   foreach (tags[i]) check_plain_as(sector, tags[i], $sformatf("reread %0d", i + 1));
+  drift_compare_model();
 endtask
 
 // =============================================================================
@@ -171,6 +181,7 @@ task automatic test_drift_weak();
                    word.result));
   end
   for (int i = 1; i < 3; i++) check_plain(sectors[i], $sformatf("weak, sector %0d after it", i));
+  drift_compare_model();
 endtask
 
 // =============================================================================
@@ -285,6 +296,7 @@ task automatic test_drift_gain_window();
   wait_delivered(1);
   check_delivery_order();
   check_plain(sector, "gain window");
+  drift_compare_model();
 endtask
 
 // =============================================================================
