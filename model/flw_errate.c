@@ -110,6 +110,7 @@ typedef struct {
   double asperity;
   double asperity_amplitude;
   double asperity_decay;
+  const char *rows_in;
 } options_t;
 
 /* Drive settings of the read, CTLE code and equalizer */
@@ -144,7 +145,7 @@ static void usage(const char *name)
           "          [--ctle C] [--taps FILE] [--taps-out FILE]\n"
           "          [--train N] [--train-fine M] [--fine-step S] [--train-snr DB] [--adapt 0|1]\n"
           "          [--reads N] [--sign-limit L] [--asperity P] [--asperity-amplitude A]\n"
-          "          [--asperity-decay BITS]\n",
+          "          [--asperity-decay BITS] [--rows FILE]\n",
           name);
   exit(2);
 }
@@ -192,6 +193,7 @@ static void parse(int argc, char **argv, options_t *opt)
   opt->asperity = 0.0;
   opt->asperity_amplitude = 1.5;
   opt->asperity_decay = 400.0;
+  opt->rows_in = NULL;
 
   for (int i = 1; i < argc; i++) {
     const char *value;
@@ -286,6 +288,8 @@ static void parse(int argc, char **argv, options_t *opt)
       opt->asperity_amplitude = atof(value);
     } else if (!strcmp(argv[i - 1], "--asperity-decay")) {
       opt->asperity_decay = atof(value);
+    } else if (!strcmp(argv[i - 1], "--rows")) {
+      opt->rows_in = value;
     } else if (!strcmp(argv[i - 1], "--pw50")) {
       opt->pw50 = atof(value);
     } else if (!strcmp(argv[i - 1], "--path")) {
@@ -321,7 +325,10 @@ static void parse(int argc, char **argv, options_t *opt)
       || ((opt->reads > 1 || opt->asperity > 0.0) && (opt->path != PATH_FRONTEND || opt->load))
       || (opt->reads > 1 && opt->adapt)
       || ((opt->ctle >= 0 || opt->taps_in || opt->train || opt->adapt)
-          && opt->path != PATH_FRONTEND)) {
+          && opt->path != PATH_FRONTEND)
+      || (opt->rows_in != NULL
+          && (opt->path != PATH_FRONTEND || opt->reads > 1 || opt->train || opt->adapt
+              || opt->train_sectors > 0 || opt->first_sector > 0))) {
     usage(argv[0]);
   }
 #ifdef FLW_FLOAT
@@ -898,6 +905,65 @@ static void frontend_sector(const options_t *opt, flw_rng_t *rng, const uint8_t 
   }
 }
 
+static int hex_digit(int c)
+{
+  return c >= '0' && c <= '9' ? c - '0' : (c >= 'a' && c <= 'f' ? c - 'a' + 10 : -1);
+}
+
+/* Sectors of a file in the order asked for, one line each as the top-level
+ * testbench writes them: the sector number, whether it has a data field, the
+ * codeword as hex digits of four bits and the samples as hex bytes. The
+ * detector takes the reset settings. */
+static void rows_sector(const options_t *opt, int index, sector_t *sector)
+{
+  static FILE *file;
+  static char line[FLW_N_BITS / 4 + 2 * FLW_N_BITS + 64];
+  int number;
+  int data;
+  int used;
+  const char *text;
+
+  if (file == NULL && (file = fopen(opt->rows_in, "r")) == NULL) {
+    fprintf(stderr, "cannot open %s\n", opt->rows_in);
+    exit(2);
+  }
+  if (fgets(line, sizeof(line), file) == NULL
+      || sscanf(line, "sector %d data %d code %n", &number, &data, &used) != 2 || number != index) {
+    fprintf(stderr, "%s: no line for sector %d\n", opt->rows_in, index);
+    exit(2);
+  }
+  text = line + used;
+  for (int k = 0; k < FLW_N_BITS; k += 4) {
+    int nibble = hex_digit(text[k / 4]);
+    if (nibble < 0) {
+      fprintf(stderr, "%s: sector %d: bad codeword\n", opt->rows_in, index);
+      exit(2);
+    }
+    for (int b = 0; b < 4; b++) sector->codeword[k + b] = (nibble >> (3 - b)) & 1;
+  }
+  text += FLW_N_BITS / 4;
+  if (strncmp(text, " samples ", 9) != 0) {
+    fprintf(stderr, "%s: sector %d: no samples\n", opt->rows_in, index);
+    exit(2);
+  }
+  text += 9;
+  for (int k = 0; k < FLW_N_BITS; k++) {
+    int high = hex_digit(text[2 * k]);
+    int low = hex_digit(text[2 * k + 1]);
+    if (high < 0 || low < 0) {
+      fprintf(stderr, "%s: sector %d: bad sample %d\n", opt->rows_in, index, k);
+      exit(2);
+    }
+    sector->samples[k] = (flw_sample_t)(int8_t)(high << 4 | low);
+  }
+  det_cfg_reset(opt, &sector->cfg);
+  sector->has_data = data;
+  sector->slip = 0;
+  sector->flags = 0;
+  sector->wrong_window = -1;
+  sector->draw[0] = '\0';
+}
+
 /* Codeword and samples of sector index, with the detector settings. Read 0
  * writes the track and later reads read it again with draws of their own. */
 static void draw_sector(const options_t *opt, int index, int read, sector_t *sector)
@@ -907,6 +973,10 @@ static void draw_sector(const options_t *opt, int index, int read, sector_t *sec
   double sigma = flw_plant_sigma(opt->snr_db);
   flw_rng_t rng;
 
+  if (opt->rows_in != NULL) {
+    rows_sector(opt, index, sector);
+    return;
+  }
   index += opt->first_sector;
   sector->draw[0] = '\0';
   if (read > 0) {
