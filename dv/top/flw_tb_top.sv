@@ -457,6 +457,7 @@ module flw_tb_top;
   `include "flw_tb_tests_train_model.svh"
   `include "flw_tb_tests_gates.svh"
   `include "flw_tb_tests_avg.svh"
+  `include "flw_tb_tests_errpoint.svh"
 
   // ===========================================================================
   // Cover points
@@ -515,6 +516,7 @@ module flw_tb_top;
       if (!found) run_train_model_test(test_name, found);
       if (!found) run_gates_test(test_name, found);
       if (!found) run_avg_test(test_name, found);
+      if (!found) run_errpoint_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
     end
 

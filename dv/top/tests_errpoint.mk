@@ -1,0 +1,87 @@
+# =============================================================================
+# dv/top/tests_errpoint.mk : 1e-2 point and LMS convergence at the ports
+# =============================================================================
+
+# The zone 7 point at the reset settings, read at the ports with the
+# scheduler's own timing, outside CI. Each SNR is one test of
+# ERRPOINT_SECTORS sectors a seed.
+ERRPOINT_SNRS    ?= 4.39 4.6 4.8 5.0
+ERRPOINT_SEEDS   ?= 1 2 3 4 5
+ERRPOINT_SECTORS ?= 100
+ERRPOINT_DIR      = $(BUILD)/errpoint
+
+# Cycles of the testbench's watchdog, about four times those of a run
+ERRPOINT_WATCHDOG = $(shell expr 20000 \* $(ERRPOINT_SECTORS) + 200000)
+
+errpoint_name = top_errpoint_$(subst .,p,$(1))
+ERRPOINT_TESTS := $(foreach snr,$(ERRPOINT_SNRS),$(call errpoint_name,$(snr)))
+
+$(foreach snr,$(ERRPOINT_SNRS),$(eval $(call errpoint_name,$(snr))_ARGS := \
+  +test=top_errpoint +snr=$(snr) +sectors=$(ERRPOINT_SECTORS) +watchdog=$(ERRPOINT_WATCHDOG)))
+$(foreach t,$(ERRPOINT_TESTS),$(eval $(t)_SEEDS := $(ERRPOINT_SEEDS)))
+
+# The same sectors again: the samples of every capture are written out and
+# decoded by the error-rate runner, under its scheduler and alone
+ERRPOINT_REPLAY_SNR     ?= 4.39
+ERRPOINT_REPLAY_SEEDS   ?= 1 2 3 4
+ERRPOINT_REPLAY_SECTORS ?= 40
+
+REPLAY_DIR = $(TEST_BUILD)/top_errpoint_replay
+
+top_errpoint_replay_ARGS  = +test=top_errpoint +snr=$(ERRPOINT_REPLAY_SNR) +sectors=$(ERRPOINT_REPLAY_SECTORS) \
+                            +rows=$(REPLAY_DIR)/rows_seed$$seed.txt
+top_errpoint_replay_SEEDS = $(ERRPOINT_REPLAY_SEEDS)
+
+$(foreach t,$(ERRPOINT_TESTS) top_errpoint_replay,$(eval $(t)_BIN := top_bench))
+
+.PHONY: errpoint errpoint-replay
+
+errpoint: $(addprefix test-,$(ERRPOINT_TESTS)) | $(PYTHON_ENV)
+	@mkdir -p $(ERRPOINT_DIR)
+	@cat $(foreach t,$(ERRPOINT_TESTS),$(foreach s,$($(t)_SEEDS),$(TEST_BUILD)/$(t)/seed$(s).log)) \
+	  | grep '^model rtl-' | awk ' \
+	    { key = $$4; n[key] += $$6; f[key] += $$8; b[key] += $$10; it[key] += $$12 * $$6; \
+	      pa[key] += $$14 * $$6; fo[key] += $$16; sl[key] += $$18; nd[key] += $$20 } \
+	    END { for (k in n) printf "model rtl-zone7 snr_db %s sectors %d failures %d bit_errors %d mean_iterations %.2f mean_passes %.2f forced %d slips %d no_data %d\n", \
+	      k, n[k], f[k], b[k], it[k] / n[k], pa[k] / n[k], fo[k], sl[k], nd[k] }' \
+	  | sort -k4,4n > $(ERRPOINT_DIR)/errpoint.txt
+	$(PYTHON) -P model/py/errate_gap.py --zones 7 --row "block, back to back" rtl-zone{zone} \
+	  $(ERRPOINT_DIR)/errpoint.txt
+
+errpoint-replay: test-top_errpoint_replay | $(PYTHON_ENV)
+	@$(MAKE) --no-print-directory $(MODEL_BUILD)/errate_fixed
+	@for seed in $(ERRPOINT_REPLAY_SEEDS); do \
+	  rows=$(REPLAY_DIR)/rows_seed$$seed.txt; log=$(REPLAY_DIR)/seed$$seed.log; \
+	  for load in 1 0; do \
+	    $(MODEL_BUILD)/errate_fixed --path frontend --zone 7 --snr $(ERRPOINT_REPLAY_SNR) \
+	      --sectors $(ERRPOINT_REPLAY_SECTORS) --load $$load --trace 1 --rows $$rows \
+	      > $(REPLAY_DIR)/replay_seed$${seed}_load$$load.txt \
+	      2> $(REPLAY_DIR)/replay_seed$${seed}_load$$load.trace || exit 1; \
+	  done; \
+	  $(PYTHON) -P model/py/errpoint_replay.py $$log $(REPLAY_DIR)/replay_seed$${seed}_load1.trace \
+	    $(REPLAY_DIR)/replay_seed$${seed}_load0.trace || exit 1; \
+	done
+
+# LMS convergence at 24 dB from the reset settings, each case of PW50/T and
+# zone on CONVERGE_SEEDS, six sectors with LMS_EN low and ten with it set
+CONVERGE_PW50S ?= 0.9 1.15
+CONVERGE_ZONES ?= 0 7
+CONVERGE_SEEDS ?= 1 2 3 4
+
+converge_name   = top_eq_converge_$(subst .,p,$(1))_zone$(2)
+CONVERGE_TESTS := $(foreach p,$(CONVERGE_PW50S),$(foreach z,$(CONVERGE_ZONES),$(call converge_name,$(p),$(z))))
+
+$(foreach p,$(CONVERGE_PW50S),$(foreach z,$(CONVERGE_ZONES),$(eval $(call converge_name,$(p),$(z))_ARGS := \
+  +test=top_eq_converge +pw50=$(p) +zone=$(z) +fixed=6 +adapted=10)))
+$(foreach t,$(CONVERGE_TESTS),$(eval $(t)_SEEDS := $(CONVERGE_SEEDS)))
+$(foreach t,$(CONVERGE_TESTS),$(eval $(t)_BIN := top_bench))
+
+.PHONY: eq-converge
+
+# A run fails when a settled sector is at or above its fixed mean. The table
+# is printed from every run's log, and the target fails after it if any run
+# failed.
+eq-converge: $(foreach t,$(CONVERGE_TESTS),$(foreach s,$($(t)_SEEDS),$(BUILD)/test/$(t)/seed$(s).result))
+	@cat $(foreach t,$(CONVERGE_TESTS),$(foreach s,$($(t)_SEEDS),$(TEST_BUILD)/$(t)/seed$(s).log)) \
+	  | grep '^converge: zone'
+	$(call summarize,$^)
