@@ -36,10 +36,14 @@ $(foreach t,$(ERRPOINT_TESTS) top_errpoint_replay,$(eval $(t)_BIN := top_bench))
 
 .PHONY: errpoint errpoint-replay
 
-errpoint: $(addprefix test-,$(ERRPOINT_TESTS)) | $(PYTHON_ENV)
+# The table is made from the runs that passed, and the target fails after it
+# if any run failed
+errpoint: $(foreach t,$(ERRPOINT_TESTS),$(foreach s,$($(t)_SEEDS),$(BUILD)/test/$(t)/seed$(s).result)) \
+          | $(PYTHON_ENV)
 	@mkdir -p $(ERRPOINT_DIR)
-	@cat $(foreach t,$(ERRPOINT_TESTS),$(foreach s,$($(t)_SEEDS),$(TEST_BUILD)/$(t)/seed$(s).log)) \
-	  | grep '^model rtl-' | awk ' \
+	@for result in $^; do \
+	  [ "$$(cut -d' ' -f3 $$result)" = pass ] && grep '^model rtl-' $${result%.result}.log; \
+	done | awk ' \
 	    { key = $$4; n[key] += $$6; f[key] += $$8; b[key] += $$10; it[key] += $$12 * $$6; \
 	      pa[key] += $$14 * $$6; fo[key] += $$16; sl[key] += $$18; nd[key] += $$20 } \
 	    END { for (k in n) printf "model rtl-zone7 snr_db %s sectors %d failures %d bit_errors %d mean_iterations %.2f mean_passes %.2f forced %d slips %d no_data %d\n", \
@@ -47,6 +51,7 @@ errpoint: $(addprefix test-,$(ERRPOINT_TESTS)) | $(PYTHON_ENV)
 	  | sort -k4,4n > $(ERRPOINT_DIR)/errpoint.txt
 	$(PYTHON) -P model/py/errate_gap.py --zones 7 --row "block, back to back" rtl-zone{zone} \
 	  $(ERRPOINT_DIR)/errpoint.txt
+	$(call summarize,$^)
 
 errpoint-replay: test-top_errpoint_replay | $(PYTHON_ENV)
 	@$(MAKE) --no-print-directory $(MODEL_BUILD)/errate_fixed
@@ -62,17 +67,21 @@ errpoint-replay: test-top_errpoint_replay | $(PYTHON_ENV)
 	    $(REPLAY_DIR)/replay_seed$${seed}_load0.trace || exit 1; \
 	done
 
-# LMS convergence at 24 dB from the reset settings, each case of PW50/T and
-# zone on CONVERGE_SEEDS, six sectors with LMS_EN low and ten with it set
+# LMS convergence at 24 dB from the reset taps, target and steps, each case
+# of PW50/T, zone and CTLE code (reset, or the testbench's swept code) on
+# CONVERGE_SEEDS, six sectors with LMS_EN low and ten with it set
 CONVERGE_PW50S ?= 0.9 1.15
 CONVERGE_ZONES ?= 0 7
+CONVERGE_CTLES ?= reset swept
 CONVERGE_SEEDS ?= 1 2 3 4
 
-converge_name   = top_eq_converge_$(subst .,p,$(1))_zone$(2)
-CONVERGE_TESTS := $(foreach p,$(CONVERGE_PW50S),$(foreach z,$(CONVERGE_ZONES),$(call converge_name,$(p),$(z))))
+converge_name   = top_eq_converge_$(subst .,p,$(1))_zone$(2)_$(3)
+CONVERGE_TESTS := $(foreach p,$(CONVERGE_PW50S),$(foreach z,$(CONVERGE_ZONES),$(foreach c,$(CONVERGE_CTLES),\
+                    $(call converge_name,$(p),$(z),$(c)))))
 
-$(foreach p,$(CONVERGE_PW50S),$(foreach z,$(CONVERGE_ZONES),$(eval $(call converge_name,$(p),$(z))_ARGS := \
-  +test=top_eq_converge +pw50=$(p) +zone=$(z) +fixed=6 +adapted=10)))
+$(foreach p,$(CONVERGE_PW50S),$(foreach z,$(CONVERGE_ZONES),$(foreach c,$(CONVERGE_CTLES),\
+  $(eval $(call converge_name,$(p),$(z),$(c))_ARGS := +test=top_eq_converge +pw50=$(p) +zone=$(z) \
+    +fixed=6 +adapted=10 +swept_ctle=$(if $(filter swept,$(c)),1,0)))))
 $(foreach t,$(CONVERGE_TESTS),$(eval $(t)_SEEDS := $(CONVERGE_SEEDS)))
 $(foreach t,$(CONVERGE_TESTS),$(eval $(t)_BIN := top_bench))
 
