@@ -6,11 +6,16 @@ Access
 
 The registers sit on a 32-bit APB4 slave with a 12-bit byte address. Every
 access completes with no wait state, so ``o_pready`` is high in the access
-phase of every transfer outside reset. Byte strobes apply to writes of
-read-write fields. A read of an address that the map does not list returns
-zero with ``o_pslverr`` high, and a write to it is ignored with ``o_pslverr``
-high. A write to a read-only register is ignored without an error. ``i_pprot``
-is ignored.
+phase of every transfer outside reset. A read returns the registers as they
+stand in the cycle of its setup phase. Byte strobes apply to every write, the
+one bits of RW1C and RW1S registers included. A read of an address that the
+map does not list returns zero with ``o_pslverr`` high, and a write to it is
+ignored with ``o_pslverr`` high. A write to a read-only register is ignored
+without an error. ``i_pprot`` is ignored.
+
+Bits outside the listed fields read as written and have no effect in
+``SYNC_CFG``, ``TA_CFG``, ``EQ_CFG``, ``DET_CFG``, ``LDPC_CFG`` and
+``SERVO_CFG``, and read as zero in every other register.
 
 Where a hardware event and an APB write meet on one register in the same
 cycle, the rules below decide.
@@ -211,6 +216,9 @@ the cycles from the one after the access phase of the ``STAT_CLEAR`` write
 through the access phase of the ``STAT_CTRL`` write, and the three counters
 hold their values, so that they can be read one after the other as one
 consistent set. Setting ``COUNT`` again continues them from those values.
+While the window is open, a read of ``CYCLES`` set up in the s-th cycle after
+the access phase of the ``STAT_CLEAR`` write returns s - 2 (zero for s = 1),
+the window's cycles up to two cycles before its setup phase.
 
 Interrupts
 ----------
@@ -321,8 +329,11 @@ The map is given below. Reset values are hexadecimal.
      - 00000000
      - 0 ``ITR_ERROR`` (sticky, cleared by writing ``STAT_CLEAR``),
        1 read busy (gate high, a sector in capture or waiting for its
-       continuation, or a sector queued),
-       2 write busy, 7:4 queue depth
+       continuation, or a sector queued), 2 write busy, 7:4 queue depth.
+       The capture side runs ``TRACK_DELAY`` cycles behind the ADC port, so
+       after a gate fall with no continuation pending and no sector queued
+       bit 1 clears within 35 cycles. A read set up in the 36th cycle after
+       the edge that first samples the gate low, or later, finds it clear.
    * - 020
      - ``SYNC_CFG``
      - RW
@@ -582,12 +593,15 @@ The map is given below. Reset values are hexadecimal.
      - ``SERVO_PES``
      - RO
      - 00000000
-     - normalized position error, signed
+     - 15:0 normalized position error, signed Q0.15, 31:16 zero
    * - 320
      - ``SERVO_STATUS``
      - RO
      - 00000000
-     - 0 valid, 1 address mark missed, 31:16 wedge count
+     - 0 valid, set by every result, missed marks included,
+       1 address mark missed in the last result (``SERVO_TRACK`` to
+       ``SERVO_PES`` then read zero), 31:16 results since reset, missed
+       marks included, wrapping at 16 bits
 
 ``LAST_MSE`` is the sum over the 36,864 samples of the data field of the
 last sector whose data field ended of ``min(|y - ideal|, 127)^2``. Here ``y``

@@ -59,6 +59,7 @@ Port              Dir   Type                         Description
 ``o_word``        out   ``itr_word_t``               baud-rate word toward flw_eq
 ``o_acq_done``    out   logic                        acquisition loaded
 ``o_error``       out   logic                        sticky timing error (sections 3, 5.1, 5.2, 6)
+``o_error_event`` out   logic                        error found in the cycle before
 ================= ===== ============================ =========================================
 
 3. Phase accumulator
@@ -75,7 +76,9 @@ All phases are in ADC samples with 22 fraction bits. The accumulator holds the
 position ``p`` of the next output relative to sample 0 of the current input
 word. A register table ``T[k] = k * w + D`` for k = 0 to 8 is computed at each
 edge from the frequency register ``w`` and the phase step ``D`` and is used at
-the next edge. At each edge
+the next edge. In reset and at the first edge after it, the table is formed
+with w = 2.0 (the reset frequency of zone 0) and D = 0, because the frequency
+input may still hold the value from before a reset of one edge. At each edge
 
 .. math::
 
@@ -426,6 +429,11 @@ Window 4 ends 32 bits before window 2 and its CORDIC runs beside that of window
 2, so ``e_4`` is held by step 1. A continuation has no window 4 and is not
 checked.
 
+``o_error_event`` is high in the cycle after every cycle in which one of the
+errors of sections 3, 5.1, 5.2 and 6 is found, whether or not ``o_error`` is
+already set. It lets the sync unit flag every sector that meets an error, while
+``o_error`` stays set until ``i_error_clear``.
+
 6. Tracking
 ===========
 
@@ -628,6 +636,11 @@ Bits        Field           Reset   Description
 29:28       GEAR_KI         3       added to KI_SHIFT in the second gear
 31:30       GEAR_LEN        2       first gear lasts 512 * 2^GEAR_LEN outputs
 =========== =============== ======= ==================================================
+
+The loop must hold lock with ``KP_SHIFT``, ``KI_SHIFT`` and ``GEAR_LEN`` at
+their reset values and a second gear whose ``GEAR_KI`` is at least
+2 ``GEAR_KP`` - 1, which the reset gear meets. Other settings of these five
+fields are not supported.
 
 The pre-filter taps of the short path are held for each zone in
 ``ITR_TAPS[z]``, listed below, and flw_top passes those of the active zone
