@@ -351,24 +351,13 @@ shifting the response by a fraction of a bit. It does not hold the outer taps
 or the target, so a slow wander of the equalized response along the delay
 line remains.
 
-The table below was measured on the tracking loop of release 1.0, whose
-detector read the equalizer, and was not run again on the short path. It gives
-``LAST_MSE`` of the front-end model read through the
-adaptation model at 24 dB, from the reset taps and target with the reset
-steps, with fixed taps and with adaptation. The fixed value is the mean over
-six sectors and the adapted one is the worst of the fourth to sixth sectors.
-Each row is the worse of the offsets +0.1% and -0.1% (seed 1). It was measured
-by ``make model-eq-loops``, and ``EQ_LOOPS_KEEP=1`` keeps the detector offset
-in the loop while adapting.
-
-======= ==== ========== ========= ===================== =========================
-PW50/T  Zone Fixed taps Adapted   Adapted, offset kept  Sectors lost, offset kept
-======= ==== ========== ========= ===================== =========================
-0.9     0    1,493,247  207,169   969,566               1 of 6 at each offset
-0.9     7    2,203,235  666,147   1,725,954             1 of 6 at +0.1%
-1.15    0    463,714    238,198   824,817               none
-1.15    7    1,003,157  495,375   1,436,810             1 of 6 at +0.1%
-======= ==== ========== ========= ===================== =========================
+On the tracking loop of release 1.0, whose detector read the equalizer, the
+front-end model was read through the adaptation model at 24 dB from the reset
+taps and target with the reset steps, at offsets of +0.1% and -0.1% (``make
+model-eq-loops``, seed 1), and with ``EQ_LOOPS_KEEP=1`` the detector offset was
+kept in the loop while adapting. With the offset kept, one sector of six was
+lost at each offset at PW50/T 0.9 in zone 0, and at +0.1% in zone 7 at both
+PW50/T values. These runs were not repeated on the short path.
 
 With the offset kept the phase walked 0.28 to 0.35 bit away from its
 fixed-tap value over the six sectors of every run and the VGA code rose by up
@@ -389,3 +378,29 @@ reset steps, ``LAST_MSE`` of the fourth sector read with ``LMS_EN`` set and of
 every later sector must be below the mean ``LAST_MSE`` of six sectors read
 under the same plant, zone and SNR with
 ``LMS_EN`` low. With ``LMS_EN`` low the taps and the target must not change.
+
+The table below gives ``LAST_MSE`` at the block's ports at 24 dB, from the
+reset taps, target and steps, in four runs a row with offsets drawn within
+0.1% either way (seeds 1 to 4). Each run reads six sectors with ``LMS_EN``
+low and then ten sectors of the same track with it set. The fixed value is
+the range of the four runs' means, and the adapted value is the range of
+each run's worst sector from the fourth to the tenth, with its ratio to that
+run's mean. The CTLE code is either the reset code or the code that the
+testbench uses for the zone. The table was measured by ``make eq-converge``.
+
+======= ==== ==== ===================== ================= ============= ==================
+PW50/T  Zone CTLE Fixed taps, mean      Worst adapted     Ratio         At or above mean
+======= ==== ==== ===================== ================= ============= ==================
+0.9     0    6    1,290,950-1,296,704   195,027-214,452   0.151-0.166   none of 28
+0.9     0    10   1,929,662-1,937,194   222,467-227,974   0.115-0.118   none of 28
+0.9     7    6    2,154,340-2,170,311   579,456-604,834   0.268-0.280   none of 28
+0.9     7    3    1,151,091-1,159,240   555,290-611,466   0.482-0.529   none of 28
+1.15    0    6    291,244-302,526       220,853-234,166   0.747-0.804   none of 28
+1.15    0    10   549,977-559,995       236,162-246,022   0.423-0.447   none of 28
+1.15    7    6    913,813-932,463       464,122-481,542   0.505-0.516   none of 28
+1.15    7    3    590,398-594,658       436,530-464,689   0.738-0.787   none of 28
+======= ==== ==== ===================== ================= ============= ==================
+
+Every row meets the requirement. The smallest margin is at PW50/T 1.15 in
+zone 0 with the reset CTLE code, where the worst adapted sector reached 0.80
+of its run's mean.
