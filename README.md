@@ -112,7 +112,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - Outcome LAST_PASS is reached only in the scheduler proof, whose times are free.
 - `flw_buf` routes only with its own placement density and hold margin, and its hold slack is 21.5 ps against the flow's 20 ps margin.
 - `make sweep-long` fails at 4.87 dB on one zone 7 sector that slipped one bit early in its data after a refined frequency error of -0.087%; `make train-load-long` passes.
-- At the block's ports the zone 7 back-to-back point at the reset settings is 4.51 dB, not the runner's 4.39 dB, so the operating SNR that follows is 5.01 dB (`make errpoint`). The block's scheduler matches the runner's sector by sector on the block's own samples (`make errpoint-replay`), and those samples need more decoder iterations, partly from the testbench plant's jitter, NLTS and precompensation, which the runner leaves out. At 5.01 dB `make load-long` passes.
+- At the block's ports the zone 7 back-to-back point at the reset settings is 4.51 dB, not the runner's 4.39 dB, so the operating SNR that follows is 5.01 dB (`make errpoint`). The block's scheduler matches the runner's sector by sector on the block's own samples (`make errpoint-replay`), and those samples need more decoder iterations, mostly from the testbench plant's jitter, NLTS and precompensation, which the runner leaves out. At 5.01 dB `make load-long` passes.
 - The operating SNR's definition gives 4.89 dB, and the testbench still reads at 4.87 dB; the loss budget, the CTLE sweep and the other error-rate figures apart from the 1e-2 points were measured with the runner's read gate one word late.
 - Zone 0 of the error-rate target: both builds fail almost only on slips, and the intervals are open.
 - The testbench's operating SNR comes from the reset settings, while it reads at the swept CTLE codes; zones 1 to 6 keep CTLE code 6.
