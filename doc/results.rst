@@ -675,6 +675,7 @@ weakness, with its reason. The failing tests are listed in
 - The 0.3 dB target is measured against the floating-point build of the same read chain on the short timing-error path, with the runner's read gate placed as the interface asks. Zone 7 meets it: 0.19 dB (0.15 to 0.22 dB) at the calibrated settings and 0.13 dB (interval open, the chain on 1,000 sectors a point) at the reset settings, where the fixed point's failures near its crossing are sectors released by force under the back-to-back load. In zone 0 the two builds cross 0.02 dB apart (fixed 3.25 dB, floating point 3.27 dB), both on slips, and every zone 0 interval is open. The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, and it shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. The floating-point chain at the reset settings was run on 1,000 sectors a point in zone 7 only. ``make errate-budget`` was run on the short path with the late gate, in two parts and with added runner lines, with 600 sectors for the loop stages, so its intervals from stage 7 on are mostly open, and it was not run again (plant description, Loss budget).
 
 - The runner's zone 7 point at the reset settings, 4.39 dB, does not hold at the block's ports. Read back to back on the testbench's plant the block fails 551, 161, 13 and 1 of 1,000 sectors at 4.3, 4.4, 4.5 and 4.6 dB, every one released by force, so its point is 4.51 dB (4.49 to 4.56 dB) and the operating SNR that follows is 5.01 dB, while the testbench reads at 4.87 dB (``make errpoint``). The scheduler is not the cause. The runner's scheduler, given the samples that the block's front end wrote, repeats the block's passes, iterations, releases and outcome sector by sector, and every failed sector decodes alone in a second pass (``make errpoint-replay``, 4.39 dB, seeds 1 to 3, 14 of 120 failed). The block's samples need more decoding than the runner's own: 8.7 to 10.1 iterations a sector alone, against 7.5 for 300 of the runner's own sectors at 4.39 dB and 10.1 at 4.25 dB, each sector alone (runner run by hand). In three runs by hand of ``top_errpoint`` with ``+jitter=0 +nlts=0 +precomp=0``, which take out the jitter, NLTS and precompensation that the runner leaves out, that demand fell to 7.5 to 8.3 iterations and the failures to 3 of 120, against 14 of 120 with the testbench's plant (before the front-end and sync changes, 7.9 to 8.5 iterations and 4 of 120 against 18 of 120). What is left, which may come from the front end's state carried between sectors or from the run's single offset, was not separated. At 2.8 Gb/s a sector arrives every 5,305 cycles and a round of 10 iterations with its output pass takes about 4,370, so once the sectors around it need about 9 iterations a sector that needs a second pass is released at the release row, and the failure rate climbs from 0.1% to 55% over 0.3 dB.
+- The runner's scheduler releases the oldest sector for a waiting sector's LLR array at any fill row below the last-pass row, and also while the decoder runs a younger sector's round, where the scheduler section allows that release only at rows that leave the array's 47 return rows below the last-pass and release rows, and, for an oldest sector in ``WAIT_LDPC``, only with the decoder idle. It was found by reading the runner against that section and was not changed. In the replayed runs of ``make errpoint-replay`` the runner and the block agreed on every sector, so no release of that kind was seen to differ there.
 - Until the error-rate runner was corrected, its read gate rose one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. The short-path lines at the reset and calibrated settings were run again with the gate in place (the rows above), and the zone 7 crossings moved: the reset point up from 4.37 to 4.39 dB, the calibrated fixed point down from 3.87 to 3.78 dB and the calibrated floating-point chain down from 3.67 to 3.59 dB. The trained equalizer sets changed with the gate too, and these runs do not separate the two effects. The known timing, trained predictor, live adaptation, CTLE sweep, loss budget, chain predictor and ``ERRATE_SETTINGS=ctle`` figures were measured with the late gate and were not run again. The operating SNR from the new point is 4.89 dB, while the testbench still reads at 4.87 dB. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. At 4.87 dB with the swept codes ``make train-load-long`` passes, and ``make sweep-long`` fails on one zone 7 sector at +0.2% and is a known failure. Both sync marks framed that sector's data field in place, and it slipped by one bit early in the data after a refined frequency error of -0.09% (flagged ``cycle_slip``, released by force). The marks, the refined error and the postamble's position were read from the reference model run beside the testbench by hand (``+rfe_compare``), with a print that is not kept.
 
 - Slips remain at the operating SNR although none of 1,000 sectors slipped in any of the four cases of the no-slip figure (``make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87``). In 10,000 sectors a case 1 to 7 slipped, 15 in all, each flagged, and 2 of them lost their data start one bit off after load errors of -0.27% and -0.31%. Before SM1 and SM2 were taken only without error during timing acquisition, 23 slipped and 10 were lost data starts, 8 of them 76 to 135 bits early, where the preamble tone read with the errors of the unlocked timing came within ``SYNC_THR`` of SM2 (sync unit section). A window ending over the start of SM1 after the load came within 3 of SM2 in 3 of 1,000 zone 7 sectors, without a slip in 40,000, and the resync search of a continuation keeps ``RESYNC_THR`` during its timing acquisition, which the slip runner, having no wedges, does not measure. Later sectors of a track are not worse than first ones: the contrast of 0 of 4,000 first sectors against 28 of 16,000 later ones counted each first sector twice, and first sectors read again with the same noise slipped as often at every placement on the word grid (3 and 5 of 8,000, timing recovery section 8.5). The refined frequency error is 0.049% RMS at 4.87 dB with a worst of 0.19% in 20,000 sectors a zone, set by noise, while the first gear holds only about 0.12 to 0.15%; a stronger integral or proportional path and a longer gear did not widen the hold, and the spread of the windows does not mark the refinements that err, after two attempts. Without noise the refinement still leaves 0.025 to 0.032% against 0.01%, from the windows' placement at the interface's extremes, the gain steps of acquisition between windows, the tone's image (zone 7) and the floors of the line fit; a model probe that removes the image brings zone 7 to 0.014% only, and no RTL change was made (timing recovery section 8.7). The S-curve's late side is 10% (zone 0) and 32% (zone 7) stronger than its early side.
