@@ -48,7 +48,7 @@ $(VENV)/installed: requirements.txt
 	@touch $@
 
 code-gen code-check farrow-gen farrow-check model-tables model-tables-check model-float-check \
-  errate errate-bitrate errate-budget sram mutants: | $(PYTHON_ENV)
+  errate errate-bitrate errate-budget errate-ctle model-test sram mutants: | $(PYTHON_ENV)
 
 # =============================================================================
 # Tests
