@@ -140,6 +140,17 @@ module flw_itr
     end
   end
 
+  // The zone frequency is taken at the restart and kept for the fragment,
+  // because a zone write after the gate fall reaches i_freq while the last
+  // data words are still in the sample delay line
+  logic [FREQ_W-1:0] track_freq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || late_entry) begin
+      track_freq_r <= i_freq;
+    end
+  end
+
   assign late_entry = (late.mode == MODE_GAIN_ACQ) && (late_mode_r != MODE_GAIN_ACQ);
   assign late_idle = (late.mode == MODE_IDLE);
   assign holding = late.hold || (late.mode == MODE_HOLD);
@@ -523,7 +534,7 @@ module flw_itr
   logic [SHIFT_W-1:0] ki_total;
   logic z_valid;
 
-  assign bit_gain = i_freq[FREQ_W-1-:BIT_GAIN_W];
+  assign bit_gain = track_freq_r[FREQ_W-1-:BIT_GAIN_W];
 
   always_ff @(posedge i_clk) begin
     low_part_r  <= z[BIT_GAIN_W-1:0] * bit_gain;
@@ -601,8 +612,8 @@ module flw_itr
   end
 
   assign delta_limit = $signed(WIDE_W'(DELTA_MAX));
-  assign freq_low    = WIDE_W'(i_freq) - WIDE_W'(FREQ_RANGE);
-  assign freq_high   = WIDE_W'(i_freq) + WIDE_W'(FREQ_RANGE);
+  assign freq_low    = WIDE_W'(track_freq_r) - WIDE_W'(FREQ_RANGE);
+  assign freq_high   = WIDE_W'(track_freq_r) + WIDE_W'(FREQ_RANGE);
   assign step_wide   = WIDE_W'(step_r);
   assign load_phase  = PH_W'(phase_product) <<< 8;
 
