@@ -413,6 +413,10 @@ part with the reciprocal of the earlier frequency, and it sets
 ``STATUS.ITR_ERROR``, ``IRQ.ITR`` and ``itr_error`` in the status of its
 sector. After reset the reciprocal of the reset
 zone's frequency is ready, so this rule applies only after such a write.
+Such a write may come as soon as the gate is first seen low. Timing recovery
+keeps the frequency that it took at the start of each fragment, so the samples
+of the ended fragment still in the read path are finished at their own zone's
+frequency.
 
 A fragment with ``len`` not zero ends after ``len`` data bits. The read path
 then holds its loops until the gate rises again with ``i_frag_cont`` high and

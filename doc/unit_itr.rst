@@ -487,7 +487,8 @@ every output, with a reset value of 0. ``Z`` is positive when the outputs are
 early and negative when they are late.
 
 ``Z`` is a timing error in bits, while the accumulator works in samples, so it
-is scaled by ``b = i_freq[23:16]``, the zone's samples per bit in Q2.6. Because
+is scaled by ``b = freq[23:16]``, the zone's samples per bit in Q2.6
+(``freq`` as in section 6.3). Because
 a cycle holds about ``8 / b`` outputs, the product ``Z b`` and the gains below
 correct the same share of the phase error per bit in every zone.
 
@@ -522,7 +523,11 @@ At W the loop writes
 
 if the tracking conditions of section 6.1 hold in the cycle before W (sampled
 at W), n of the positions at t was nonzero, and no load or refinement step is
-written at W (step 3 and step R4 of section 5.2). ``freq`` is ``i_freq``.
+written at W (step 3 and step R4 of section 5.2). ``freq`` is the value of
+``i_freq`` sampled at the last delayed entry edge (or in reset), and it is
+kept until the next delayed entry edge. The loop therefore keeps the zone of
+the fragment for the samples still in the delay line when ``CTRL.ZONE`` or
+``ZONE_FREQ`` is written after the gate fall.
 ``Z b 2^7`` is the phase error in samples (22 fraction bits) for a detector
 slope of 64 per bit and output. ``S`` is the sum of the tracking steps ``D``
 written at the ``PREDICT_LAG`` = 10 edges W - 11 to W - 2, and ``L`` is the
