@@ -5,7 +5,8 @@
 module tb_flw_itr #(
     parameter bit LOOP_DELAY_TEST = 1'b0,
     parameter bit RANGE_TEST = 1'b0,
-    parameter bit RESET_EDGE_TEST = 1'b0
+    parameter bit RESET_EDGE_TEST = 1'b0,
+    parameter bit ZONE_WRITE_TEST = 1'b0
 );
 
   import flw_pkg::*;
@@ -165,6 +166,8 @@ module tb_flw_itr #(
   // the step that the bench's unit writes at edge d. Its positions must move
   // at d + 2, its outputs at d + 6 and its Z at d + 9, and up to the write at
   // d + 11 the two errors must differ by exactly the steps written since d.
+  localparam int ZONE_FALL_WORDS = 600;
+
   longint edge_count = 0;
   longint hold_edge = -100;
   bit delay_passed;
@@ -174,6 +177,30 @@ module tb_flw_itr #(
   endfunction
 
   always @(posedge clk) edge_count <= edge_count + 1;
+
+  // ===========================================================================
+  // Zone write after the gate fall
+  // ===========================================================================
+
+  // From the port's idle mode until the interpolator sees it, the step must
+  // stay in the loop range of the fragment's own zone
+  logic [FREQ_W-1:0] fragment_freq;
+  bit zone_watch = 1'b0;
+  int zone_bad_edges = 0;
+
+  always @(posedge clk) begin
+    if (zone_watch && !dut.late_idle) begin
+      if ((longint'(dut.step_r) < longint'(fragment_freq) - longint'(FREQ_RANGE))
+          || (longint'(dut.step_r) > longint'(fragment_freq) + longint'(FREQ_RANGE))) begin
+        if (zone_bad_edges < 4) begin
+          $display("ERROR: step %0d outside the range of frequency %0d before the delayed idle",
+                   dut.step_r, fragment_freq);
+        end
+        zone_bad_edges++;
+      end
+    end
+    if (dut.late_idle) zone_watch <= 1'b0;
+  end
 
   if (LOOP_DELAY_TEST) begin : g_twin
     itr_word_t twin_word;
@@ -504,6 +531,14 @@ module tb_flw_itr #(
       if (word_index == timing_word) mode = MODE_TIMING_ACQ;
       if (word_index == search_word) mode = MODE_SYNC_SEARCH;
       if (word_index == data_word) mode = MODE_DATA;
+      if (ZONE_WRITE_TEST && (word_index == data_word + ZONE_FALL_WORDS)) begin
+        mode = MODE_IDLE;
+        fragment_freq = freq;
+        zone_watch = 1'b1;
+      end
+      if (ZONE_WRITE_TEST && (word_index == data_word + ZONE_FALL_WORDS + 5)) begin
+        freq = FREQ_W'(longint'(8.0 / 7.0 * real'(1 << PH_FRAC) + 0.5));
+      end
       twin_hold = 1'b0;
       if (LOOP_DELAY_TEST && (word_index == word_of(
               jump_start
@@ -607,6 +642,18 @@ module tb_flw_itr #(
       if (!passed)
         $fatal(1, "refined frequency error beyond the limit at an end of the placements");
       $display("PASS itr_range");
+      $finish;
+    end
+
+    // Gate falls in the data field of a zone-0 fragment, and the next zone
+    // is written five cycles later
+    if (ZONE_WRITE_TEST) begin
+      run_case(0, 2.0, +0.002, 1'b0, passed);
+      if (zone_bad_edges != 0) begin
+        $fatal(1, "%0d edges with the step moved by a zone write after the gate fall",
+               zone_bad_edges);
+      end
+      $display("PASS itr_zone_write");
       $finish;
     end
 

@@ -49,3 +49,11 @@ itr_reset_edge_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
 itr_reset_edge_C     := -GRESET_EDGE_TEST=1
 itr_reset_edge_ARGS  :=
 itr_reset_edge_SEEDS := 1 2 3 4 5 6 7 8
+
+TESTS += itr_zone_write
+
+itr_zone_write_TOP   := tb_flw_itr
+itr_zone_write_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
+itr_zone_write_C     := -GZONE_WRITE_TEST=1
+itr_zone_write_ARGS  :=
+itr_zone_write_SEEDS := 1 2
