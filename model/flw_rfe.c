@@ -188,6 +188,7 @@ typedef struct {
   int64_t p;
   int64_t w;
   int64_t w_held;  /* w at the delayed entry of a continuation */
+  int64_t track_freq;  /* zone frequency taken at the delayed entry */
   int64_t delta;
   int64_t table[FLW_LANES + 1];
   itr_out_t pipe[PIPE];
@@ -557,6 +558,7 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
 
   rfe->itr.w = cfg->zone_freq;
   rfe->itr.w_held = FREQ_RESET;
+  rfe->itr.track_freq = FREQ_RESET;
   for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * cfg->zone_freq;
   rfe->itr.step1_edge = -1;
   rfe->itr.refine_edge = -1;
@@ -987,7 +989,8 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   int n = 0;
   int dentry, dmode, dhold;
   int mode = fe->mode_pipe[2];
-  int64_t bit_gain = (freq >> 16) & 255;
+  int64_t track = itr->track_freq;
+  int64_t bit_gain = (track >> 16) & 255;
   int64_t w_next;
   int64_t step_in = 0;
   int tracking_write = 0;
@@ -1227,19 +1230,20 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   /* Loop writes */
   next->delta = 0;
   if (dentry && before->mode == FLW_MODE_HOLD) next->w_held = itr->w;
+  if (dentry) next->track_freq = freq;
   if (dmode == FLW_MODE_IDLE || dentry) {
     next->w = freq;
   } else if (itr->step1_edge >= 0 && t == itr->step1_edge + 2) {
     int64_t w8 = (itr->w >> 16) & 255;
     if (itr->acq_span == RESYNC_SPAN)
-      next->w = clamp64(itr->w_held, freq - 65536, freq + 65536);
+      next->w = clamp64(itr->w_held, track - 65536, track + 65536);
     else
-      next->w = clamp64(itr->w - (256 / itr->acq_span) * itr->drift * w8, freq - 65536, freq + 65536);
+      next->w = clamp64(itr->w - (256 / itr->acq_span) * itr->drift * w8, track - 65536, track + 65536);
     next->delta = -256 * itr->phase_f * w8;
     next->step1_edge = -1;
   } else if (itr->refine_edge >= 0 && t == itr->refine_edge + 3) {
     int64_t w8 = (itr->w >> 16) & 255;
-    next->w = clamp64(itr->w - itr->refine_freq, freq - 65536, freq + 65536);
+    next->w = clamp64(itr->w - itr->refine_freq, track - 65536, track + 65536);
     next->delta = -256 * itr->phase_r * w8;
     next->refine_edge = -1;
   } else if (tracking_write) {
@@ -1249,8 +1253,8 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     step_in = step;
     if (itr->tracked < gear_length) next->tracked = itr->tracked + itr->r_count;
     w_next = itr->w + whole(scale_down(itr->r, 1LL << ki_shift));
-    if (w_next < freq - 65536 || w_next > freq + 65536) next->error = 1;
-    next->w = clamp64(w_next, freq - 65536, freq + 65536);
+    if (w_next < track - 65536 || w_next > track + 65536) next->error = 1;
+    next->w = clamp64(w_next, track - 65536, track + 65536);
   }
 
   /* Steps still on their way to the detector output */

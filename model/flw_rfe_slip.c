@@ -173,7 +173,7 @@ static const state_field_t STATE_FIELDS[] = {
     STATE_FIELD(fe.flag), STATE_FIELD(fe.guard),
 
     STATE_FIELD(itr.hist), STATE_FIELD(itr.cum), STATE_FIELD(itr.p), STATE_FIELD(itr.w),
-    STATE_FIELD(itr.w_held), STATE_FIELD(itr.delta), STATE_FIELD(itr.table), STATE_FIELD(itr.pipe),
+    STATE_FIELD(itr.w_held), STATE_FIELD(itr.track_freq), STATE_FIELD(itr.delta), STATE_FIELD(itr.table), STATE_FIELD(itr.pipe),
     STATE_FIELD(itr.gear), STATE_FIELD(itr.gear_fill), STATE_FIELD(itr.word_valid),
     STATE_FIELD(itr.word), STATE_FIELD(itr.acq_done), STATE_FIELD(itr.error),
     STATE_FIELD(itr.settle), STATE_FIELD(itr.divisor), STATE_FIELD(itr.recip_steps),
