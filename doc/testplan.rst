@@ -1213,10 +1213,13 @@ and registers around resets of one to four edges. They are registered in
        moved forward by less than one ADC word over erased track, so that
        the word sampled at the edge that first sees the gate low starts a
        chosen distance after the fragment's last data bit: 0.3 to 3.3 bits
-       for the first fragment and 0 to 7 bits (inside the postamble) for the
-       last, each range spread over the six sectors. Every sector must
-       decode with its payload and ``split``, and no flag other than
-       ``cycle_slip``.
+       for the first fragment, spread over the six sectors, and for the last
+       0 to 7 bits (inside the postamble) in three sectors and 24 to 40 bits
+       (8 to 24 bits past the postamble) in the other three. Each read sets
+       the next sector's zone right after its gate falls. Every sector must
+       decode with its payload and ``split``. A last fragment that falls
+       inside the postamble may add ``cycle_slip``, and one past the 8-bit
+       margin no other flag.
    * - ``top_port_wrong_cont``
      - 30 dB, a random zone: two split sectors and a plain one. Between the
        wedge and each continuation a read gate with ``i_frag_cont`` high,

@@ -262,9 +262,13 @@ task automatic read_split_margins(flw_tb_sector sector, int zone, real first_aft
 endtask
 
 // Two split sectors in each of zones 0 to 2. The first fragments' falls are
-// spread over 0.3 to 3.3 bits and the last fragments' over 0 to 7 bits.
+// spread over 0.3 to 3.3 bits. Three last fragments fall inside the
+// postamble, 0 to 7 bits after the data, and three 8 to 24 bits past it,
+// where the postamble must have been checked. Each read sets the next
+// sector's zone right after its gate falls.
 task automatic test_port_fall_margin();
-  localparam int COUNT = 6;
+  localparam int  COUNT = 6;
+  localparam real CHECKED_AFTER = real'(POSTAMBLE_BITS + 8);
   flw_tb_sector sectors[$];
   real          first_after[COUNT];
   real          last_after[COUNT];
@@ -273,7 +277,8 @@ task automatic test_port_fall_margin();
   for (int i = 0; i < COUNT; i++) begin
     sectors.push_back(new_split_sector('{8 * $urandom_range(4000, 100)}));
     first_after[i] = 0.3 + 3.0 * (real'(i) + uniform()) / real'(COUNT);
-    last_after[i]  = 7.0 * (real'((i + 3) % COUNT) + uniform()) / real'(COUNT);
+    last_after[i]  = (i % 2 == 0) ? 7.0 * (real'(i / 2) + uniform()) / 3.0
+                   : CHECKED_AFTER + 16.0 * (real'(i / 2) + uniform()) / 3.0;
   end
   // +fall_first= and +fall_last= give every sector the same distances
   foreach (sectors[i]) begin
@@ -290,7 +295,10 @@ task automatic test_port_fall_margin();
     status_t word = check_word(sectors[i].tag,
                                $sformatf("falls %0.2f and %0.2f bits after the data",
                                          first_after[i], last_after[i]),
-                               FLAG_SPLIT, FLAG_ALL & ~FLAG_CYCLE_SLIP, sectors[i]);
+                               FLAG_SPLIT,
+                               (last_after[i] >= CHECKED_AFTER) ? FLAG_ALL
+                                                                : FLAG_ALL & ~FLAG_CYCLE_SLIP,
+                               sectors[i]);
     if (word.result != RESULT_CLEAN && word.result != RESULT_CORRECTED) begin
       fail($sformatf("tag %0d: not decoded", sectors[i].tag));
     end
