@@ -361,41 +361,41 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 356,035
      - 313 ps
    * - ``flw_itr``
-     - 7,164
-     - 49,923
-     - 147 ps
+     - 7,151
+     - 49,765
+     - 126 ps
    * - ``flw_wr``
-     - 4,131
-     - 29,417
-     - 601 ps
+     - 4,132
+     - 29,315
+     - 461 ps
    * - ``flw_eq``
      - 3,410
      - 23,972
      - 126 ps
    * - ``flw_sched``
-     - 3,573
-     - 24,900
-     - 133 ps
+     - 3,580
+     - 24,966
+     - 138 ps
    * - ``flw_regs``
      - 1,863
      - 12,991
      - 764 ps
    * - ``flw_sync``
-     - 1,297
-     - 8,787
-     - 715 ps
+     - 1,317
+     - 8,929
+     - 570 ps
    * - ``flw_fmt``
      - 685
      - 5,270
      - 862 ps
    * - ``flw_servo``
-     - 582
-     - 4,140
-     - 499 ps
+     - 567
+     - 3,942
+     - 427 ps
    * - ``flw_fe``
-     - 479
-     - 3,504
-     - 285 ps
+     - 460
+     - 3,405
+     - 273 ps
    * - ``flw_buf_merge`` (in ``flw_buf``)
      - 3,684
      - 24,224
@@ -413,13 +413,12 @@ design's first register, so that once the clock tree is built both ends of a
 port path see its insertion delay. Units under 40,000 cells in synthesis are laid
 out whole. The decoder and the detector are laid out module by module, and the
 whole block has not been laid out. Every row below has every net routed and
-no router DRC violation. Slacks are in ps, the commit is that whose RTL was
-laid out, and each routed netlist is proved against its RTL with
-``make equiv-UNIT EQUIV_ROUTED=1``.
+no router DRC violation. Slacks are in ps, and each routed netlist is proved
+against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
 
 .. list-table:: Layout per unit or module, slacks in ps
    :header-rows: 1
-   :widths: 24 8 7 8 7 8 7 9 22
+   :widths: 26 8 7 9 8 9 8 25
 
    * - Unit or module
      - Cells
@@ -428,26 +427,23 @@ laid out, and each routed netlist is proved against its RTL with
      - WC hold
      - BC setup
      - BC hold
-     - Commit
      - Routed netlist against RTL
    * - ``flw_fe``
-     - 3,795
+     - 3,701
      - 0
-     - 378.0
-     - 41.7
-     - 1,204.4
-     - 33.0
-     - e18f435
-     - equivalent (18 s)
+     - 386.2
+     - 40.7
+     - 1,209.6
+     - 33.1
+     - equivalent
    * - ``flw_servo``
-     - 4,365
+     - 4,352
      - 0
-     - 858.5
-     - 34.9
-     - 1,706.1
-     - 24.9
-     - c2f2b61
-     - equivalent, in one step (2 s) and module by module
+     - 855.4
+     - 34.6
+     - 1,708.3
+     - 21.9
+     - equivalent, in one step (26 s) and module by module
    * - ``flw_fmt``
      - 5,960
      - 0
@@ -455,62 +451,55 @@ laid out, and each routed netlist is proved against its RTL with
      - 56.9
      - 1,814.0
      - 33.5
-     - e80068b
      - equivalent
    * - ``flw_sync``
-     - 11,089
+     - 11,101
      - 0
-     - 937.9
-     - 54.4
-     - 1,295.1
-     - 22.4
-     - e18f435
-     - equivalent (9 s)
+     - 926.9
+     - 56.0
+     - 1,303.1
+     - 24.0
+     - equivalent (22 s)
    * - ``flw_regs``
-     - 15,589
+     - 14,804
      - 0
-     - 919.8
-     - 33.7
-     - 1,327.7
-     - 24.7
-     - 74ca3e0
-     - equivalent (7 s)
+     - 867.4
+     - 26.4
+     - 1,250.7
+     - 27.2
+     - equivalent (12 s)
    * - ``flw_eq``
-     - 26,296
+     - 26,343
      - 0
-     - 587.5
-     - 52.8
-     - 1,305.2
-     - 24.5
-     - 74ca3e0
-     - equivalent (87 s)
+     - 555.9
+     - 53.9
+     - 1,297.9
+     - 24.4
+     - equivalent
    * - ``flw_sched``
-     - 27,654
+     - 27,643
      - 0
-     - 814.0
-     - 51.6
-     - 1,447.6
-     - 25.9
-     - 74ca3e0
-     - equivalent (17 s)
+     - 852.9
+     - 54.8
+     - 1,457.3
+     - 28.4
+     - equivalent (36 s)
    * - ``flw_wr``
-     - 30,802
+     - 30,793
      - 0
-     - 1,006.3
-     - 46.7
-     - 1,346.2
-     - 28.9
-     - c2f2b61
-     - equivalent (7 s)
+     - 972.4
+     - 46.8
+     - 1,332.2
+     - 28.8
+     - equivalent
    * - ``flw_itr``
-     - 52,804
+     - 52,398
      - 0
-     - 276.8
-     - 26.9
-     - 1,165.2
-     - 19.2
-     - c2f2b61
-     - equivalent with x as don't-care (92 s); its CORDIC alone equivalent with x fully checked
+     - 303.0
+     - 32.4
+     - 1,182.5
+     - 19.1
+     - equivalent with x as don't-care (500 s); its CORDIC alone equivalent with x fully checked
    * - ``flw_buf``
      - 139,082
      - 138
@@ -518,7 +507,6 @@ laid out, and each routed netlist is proved against its RTL with
      - 21.5
      - 1,511.5
      - 23.8
-     - daa68bb
      - equivalent with x free (49 s)
    * - ``flw_buf_merge``
      - 33,892
@@ -527,7 +515,6 @@ laid out, and each routed netlist is proved against its RTL with
      - 50.5
      - 1,318.0
      - 33.7
-     - daa68bb
      - equivalent with x free (41 s)
    * - ``flw_det_bm``
      - 29,311
@@ -536,7 +523,6 @@ laid out, and each routed netlist is proved against its RTL with
      - 33.5
      - 1,244.5
      - 30.3
-     - 64205b8
      - equivalent
    * - ``flw_det_bm``, acquisition form (``PREDICT=0``)
      - 5,968
@@ -545,34 +531,6 @@ laid out, and each routed netlist is proved against its RTL with
      - 40.0
      - 1,463.3
      - 30.9
-     - 64205b8
-     - equivalent
-   * - ``flw_det_acs``
-     - 6,548
-     - 0
-     - 311.3
-     - 63.8
-     - 928.3
-     - 43.5
-     - 9309586
-     - equivalent
-   * - ``flw_det_llr``
-     - 3,198
-     - 0
-     - 903.5
-     - 39.0
-     - 1,470.9
-     - 24.0
-     - 9309586
-     - equivalent
-   * - ``flw_det_store``
-     - 10,797
-     - 0
-     - 1,013.6
-     - 55.0
-     - 1,261.8
-     - 24.5
-     - 38a8a30
      - equivalent
    * - ``flw_det_const``
      - 4,350
@@ -581,35 +539,31 @@ laid out, and each routed netlist is proved against its RTL with
      - 69.4
      - 1,401.1
      - 41.5
-     - 64205b8
      - equivalent
-   * - ``flw_det_pass``
-     - 17,521
+   * - ``flw_det_acs``
+     - 6,548
      - 0
-     - 1,018.9
-     - 57.4
-     - 1,327.1
-     - 30.5
-     - 74ca3e0
-     - equivalent (5 s)
-   * - ``flw_det_window`` (engine 0)
-     - 4,563
-     - 5
-     - 1,408.3
-     - 33.1
-     - 1,458.0
-     - 26.5
-     - 3ba5f5a
+     - 311.3
+     - 63.8
+     - 928.3
+     - 43.5
      - equivalent
-   * - ``flw_det_train``
-     - 8,924
+   * - ``flw_det_llr``
+     - 3,198
      - 0
-     - 381.8
-     - 54.9
-     - 1,449.3
-     - 24.9
-     - 2e553d0
-     - equivalent (60 s)
+     - 903.5
+     - 39.0
+     - 1,470.9
+     - 24.0
+     - equivalent
+   * - ``flw_det_store``
+     - 10,797
+     - 0
+     - 1,013.6
+     - 55.0
+     - 1,261.8
+     - 24.5
+     - equivalent
    * - ``flw_ldpc_shifter``
      - 18,866
      - 0
@@ -617,16 +571,6 @@ laid out, and each routed netlist is proved against its RTL with
      - 139.0
      - 1,662.9
      - 93.9
-     - 8a42921
-     - equivalent
-   * - ``flw_ldpc_rebuild``
-     - 21,925
-     - 0
-     - 739.6
-     - 178.0
-     - 1,122.0
-     - 139.2
-     - 8a81449
      - equivalent
    * - ``flw_ldpc_sum``
      - 34,069
@@ -635,7 +579,6 @@ laid out, and each routed netlist is proved against its RTL with
      - 87.2
      - 1,547.8
      - 63.5
-     - c76acb2
      - equivalent
    * - ``flw_ldpc_cnu``
      - 28,414
@@ -644,7 +587,6 @@ laid out, and each routed netlist is proved against its RTL with
      - 58.1
      - 1,697.2
      - 37.9
-     - c76acb2
      - equivalent
    * - ``flw_ldpc_syndrome``
      - 25,553
@@ -653,16 +595,30 @@ laid out, and each routed netlist is proved against its RTL with
      - 35.8
      - 1,665.2
      - 32.8
-     - 8a42921
      - equivalent
-   * - ``flw_ldpc_ctrl``
-     - 1,472
+   * - ``flw_det_pass``
+     - 17,521
      - 0
-     - 1,411.8
-     - 60.6
-     - 1,458.1
-     - 35.1
-     - 8a42921
+     - 1,018.9
+     - 57.4
+     - 1,327.1
+     - 30.5
+     - equivalent (35 s)
+   * - ``flw_det_train``
+     - 8,924
+     - 0
+     - 381.8
+     - 54.9
+     - 1,449.3
+     - 24.9
+     - equivalent (60 s)
+   * - ``flw_det_window`` (engine 0)
+     - 4,563
+     - 5
+     - 1,408.3
+     - 33.1
+     - 1,458.0
+     - 26.5
      - equivalent
    * - ``flw_ldpc_pipe``
      - 22,294
@@ -671,17 +627,18 @@ laid out, and each routed netlist is proved against its RTL with
      - 28.1
      - 1,353.1
      - 20.1
-     - 721a697
      - equivalent
-   * - ``flw_ldpc_bank`` at 128 of its 256 rows (``ROWS=128``)
-     - 47,967
-     - 4
-     - 722.5
-     - 42.9
-     - 1,113.6
-     - 25.1
-     - 8a81449
+   * - ``flw_ldpc_ctrl``
+     - 1,472
+     - 0
+     - 1,411.8
+     - 60.6
+     - 1,458.1
+     - 35.1
      - equivalent
+
+| ``flw_ldpc_rebuild`` | 21,925 | 0 | 739.6 | 178.0 | 1,122.0 | 139.2 | equivalent |
+| ``flw_ldpc_bank`` at 128 of its 256 rows (``ROWS=128``) | 47,967 | 4 | 722.5 | 42.9 | 1,113.6 | 25.1 | equivalent |
 
 The decoder's group bank
 (check-state and edge-sign banks, message rebuild and shifter input register)
@@ -724,7 +681,7 @@ weakness, with its reason. The failing tests are listed in
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
 - In reset the VGA code takes the constant 0x80, which is the reset value of ``VGA_INIT``, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
-- Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (92 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
+- Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (500 s); with x fully checked the earlier layout gave no answer within 3,250 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
 - Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` is equivalent and proved so by its proof in ``dv/mutants/``. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one test and seed, and only tests that read no unit port or register by hierarchical name can run on the netlist, so the front-end, training and gate tests and the averaging probe's checks are not run there.
 - The front-end comparison with the C model (``+rfe_compare``) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with ``STAT_CLEAR`` (``top_frontend_*``), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's ``TRACK_DELAY``: ``top_frontend_rows`` and ``top_case_split +rfe_compare`` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.
@@ -737,7 +694,7 @@ weakness, with its reason. The failing tests are listed in
 - LMS adaptation updates one coefficient per valid word (the pair next to the cursor as one), which is one per cycle only at the highest word rate; at the top level a round takes 21 to 36 cycles. The cursor tap is held at tap 8, so a tap set loaded through a bank must keep its largest tap there, and that place is not a register field. The outer taps and the target still adapt, so the phase can drift slowly: in 40-sector runs of the front-end model over seeds 1 to 4, one sector of 1,280 slipped after the phase had sat about 0.2 bit off for 17 sectors (``make model-eq-loops EQ_LOOPS_SECTORS=40``). ``flw_eq`` keeps 126 ps of slack, 1 ps above the synthesis margin.
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
 - Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. A gate held past the postamble kept the sequencer in its data mode, so the offset loop followed the erased track for about 1,200 cycles a held gate and the third pair of ``top_train_boundary`` lost its sync mark; the sequencer now leaves the data mode at the postamble, and the loops still follow about ``TRACK_DELAY`` + 3 cycles of track after each sector.
-- Multi-read averaging misses its gain aims on the AWGN plant (``make errate-avg``, 700 sectors a point): the latest average gains 0.24 to 0.92 dB with 2 reads and 2.38 to 2.74 dB with 4, against 2 and 3 dB, and a read is decoded from the average only when that read itself was merged, so the block's outcome gains at most 0.51 dB. Nearly every read not merged carried the slip flag, and the reads lost to slips fall to 1e-2 only at 3.56 to 3.58 dB, about the single read's point, so the gain stops where single reads slip. Taking SM1 and SM2 only without error left the share of reads not merged about where it was at these SNRs. The jitter plant's zone 0 was not run again after that change. The runner decodes each read alone and has no scheduler, so the outcomes that depend on it are not counted there. The front-end model gave no erasure span for a pop at the reset TA settings, so the pop probe's reads were healed by the sign check rather than by the span. The sign check trusts the first merged read: a first read that slipped without a flag would keep later good reads out of its rows until ``CLEAR``. The detector's scales are not matched to the lower noise of an average. At the top level the averaging tests take the design's own ``cycle_slip`` and ``no_sync`` flags as the reference for whether a read merges, a failed average is not compared with what the model would decode, and the top-level probe feeds the model the rows the design's front end wrote and the span of the design's merge command. A read gate raised 6 or 11 cycles after a ``ZONE_FREQ`` write, sooner than the 22 cycles the interface section asks, sets ``STATUS.ITR_ERROR`` as specified but not the sector's ``itr_error`` (``top_avg_itr`` probes, seeds 1 and 2), so such an averaged read is merged although its acquisition partly used the old reciprocal. With ``CTRL.LMS_EN`` set, any single read between two averaged reads ends the session's merges with ``EQ_SET`` until ``CLEAR``. Outcome 7 covers both a merge that could not start before the last-pass row and a read released before its decision. The 8-entry scheduler proof, whose environment leaves times and fill rows free, reaches it with the accumulator held, after three averaged reads without a data field queue behind a merge (scheduler section), and no simulation has posted it; at the interface's rates the sequence needs a data field inside one merge pass, which cannot occur, but no proof bounds it that way. The merge engine's row buffer, its partial sign counts and the registers between its two lane stages have no reset, and each is written before anything observable reads it. The engine's assertions run in simulation only. The sector's end flags are declared three times, in the sync event, the scheduler's entry and the sector status, and a shared type in the block package, which would change the sync unit, the scheduler and their benches, was not made. The buffer routes only with its own layout settings (a hold margin of 30 ps and a placement density of 0.62): with the two-stage lanes its macros as arranged at the default density left global routing with about 1,700 overflows, and two other trial settings gave arrangements that were expected to route worse. The routed buffer's hold slack of 21.5 ps (WC) and 23.8 ps (BC) is only just over the flow's 20 ps margin.
+- Multi-read averaging misses its gain aims on the AWGN plant (``make errate-avg``, 700 sectors a point): the latest average gains 0.24 to 0.92 dB with 2 reads and 2.38 to 2.74 dB with 4, against 2 and 3 dB, and a read is decoded from the average only when that read itself was merged, so the block's outcome gains at most 0.51 dB. Nearly every read not merged carried the slip flag, and the reads lost to slips fall to 1e-2 only at 3.56 to 3.58 dB, about the single read's point, so the gain stops where single reads slip. Taking SM1 and SM2 only without error left the share of reads not merged about where it was at these SNRs. The jitter plant's zone 0 was not run again after that change. The runner decodes each read alone and has no scheduler, so the outcomes that depend on it are not counted there. The front-end model gave no erasure span for a pop at the reset TA settings, so the pop probe's reads were healed by the sign check rather than by the span. The sign check trusts the first merged read: a first read that slipped without a flag would keep later good reads out of its rows until ``CLEAR``. The detector's scales are not matched to the lower noise of an average. At the top level the averaging tests take the design's own ``cycle_slip`` and ``no_sync`` flags as the reference for whether a read merges, a failed average is not compared with what the model would decode, and the top-level probe feeds the model the rows the design's front end wrote and the span of the design's merge command. With ``CTRL.LMS_EN`` set, any single read between two averaged reads ends the session's merges with ``EQ_SET`` until ``CLEAR``. Outcome 7 covers both a merge that could not start before the last-pass row and a read released before its decision. The 8-entry scheduler proof, whose environment leaves times and fill rows free, reaches it with the accumulator held, after three averaged reads without a data field queue behind a merge (scheduler section), and no simulation has posted it; at the interface's rates the sequence needs a data field inside one merge pass, which cannot occur, but no proof bounds it that way. The merge engine's row buffer, its partial sign counts and the registers between its two lane stages have no reset, and each is written before anything observable reads it. The engine's assertions run in simulation only. The sector's end flags are declared three times, in the sync event, the scheduler's entry and the sector status, and a shared type in the block package, which would change the sync unit, the scheduler and their benches, was not made. The buffer routes only with its own layout settings (a hold margin of 30 ps and a placement density of 0.62): with the two-stage lanes its macros as arranged at the default density left global routing with about 1,700 overflows, and two other trial settings gave arrangements that were expected to route worse. The routed buffer's hold slack of 21.5 ps (WC) and 23.8 ps (BC) is only just over the flow's 20 ps margin.
 - CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree before its last documentation changes, on a clean clone with an empty HOME and an empty compiler cache, took 26.0 minutes (1,559 s) on the 8-core machine, at the edge of the aim. Lint and elaboration were clean, 251 test runs passed and ``top_gate_resync_slip`` failed as listed, coverage was met (98.6% of lines, 98.7% of branches) with one cover point excluded, all 8 proofs passed (the 8-entry scheduler proof 529 s), and of the 64 mutant rows 59 were killed, 3 proved equivalent and 2 waived. An earlier tree with 231 test runs took 13.8 minutes and 98 CPU-minutes; the CPU time of this run was not measured, so the time on a 2-core machine, which has not been timed, can only be estimated from that run at about an hour, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.
 - The gain of trained predictors is small and depends on settings a drive must write. A trained set has scales of about 100 to 156 against the reset 64, so its LLRs are 2.3 (AWGN) to 3.6 (jitter) times larger, and it must be read with ``K_EXT`` 3 and ``K_AP`` 21 rather than the reset values (with ``K_EXT`` 2 it lost, 195 failed sectors of 400 against 37 at 3.0 dB in zone 0). ``VAR_STEP`` now resets to 10, the step that the error-rate runs trained at. Where slips set the failure rate (zone 0, and the jitter plant in zone 0) training gives nothing, and training cannot start below the reset set's own waterfall because no sector decodes there. The settings were chosen on seed-1 sectors that were also measured, some points were run by hand with the target's command lines, and the errate-train per-sector diagnostics came from an uncommitted copy of the runner. The trained set's write-back checks at the top level take their samples from the detector's own reads, which are not compared with what the sync unit wrote, and the erasure test's check of the four bits after the span depends on the data (1 to 3 patterns changed on the second pop sector, none on the first).
 

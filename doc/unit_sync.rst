@@ -77,16 +77,27 @@ Mode                   Cycles
                        postamble (section 3.2)
 ``MODE_GAIN_ACQ``      ``g + 1`` to ``g + L``
 ``MODE_TIMING_ACQ``    ``g + L + 1`` to ``g + 2L``
-``MODE_SYNC_SEARCH``   from ``g + 2L + 1`` until the data field starts
+``MODE_SYNC_SEARCH``   from ``g + 2L + 1`` until the data field starts or the
+                       search ends without a mark
 ``MODE_DATA``          from the cycle after the capture side finds a fragment's mark
-``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero, or
-                       gate held past such a fragment (section 3.2)
+``MODE_HOLD``          from ``f + 1`` when the fragment has ``len`` not zero, gate
+                       held past such a fragment, or gate high after a search
+                       that ended without a mark (section 3.2)
 ====================== ==========================================================
 
 At the gate fall the mode becomes ``MODE_HOLD`` if the descriptor of the
 fragment had ``len`` not zero, and ``MODE_IDLE`` otherwise. A gate fall
-overrides every other mode, and a gate rise restarts the sequence from
-``MODE_GAIN_ACQ`` in every mode.
+overrides every other mode, and a gate rise that is taken restarts the
+sequence from ``MODE_GAIN_ACQ`` in every mode.
+
+The sequencer keeps the tag and ``len`` of the last rise it has taken (none
+after reset). A rise with ``i_frag.cont`` low is always taken. A rise with
+``i_frag.cont`` high is taken only when that ``len`` is not zero and that tag
+equals ``i_frag.tag``, that is, when it continues the pending split sector.
+Any other continuation is ignored together with its gate. The mode, ``o_hold``,
+``o_announce``, ``o_announce_frag`` and the descriptor queue do not change at
+its rise, and its fall is not seen, so the loops keep holding for the pending
+sector (or stay idle) until the right continuation rises.
 
 The acquisition length ``L`` in cycles covers 64 channel bits of a new sector's
 preamble and 32 bits of the 64-bit resync field of a continuation:
@@ -105,8 +116,8 @@ treat ``MODE_SYNC_SEARCH`` and ``MODE_DATA`` alike, while flw_fe tracks the VGA
 gain only in ``MODE_DATA``, so the gain is tracked again in the data of a
 continuation.
 
-3.2 Gate held past the data
----------------------------
+3.2 Gate held past the data or the search
+-----------------------------------------
 
 A gate that stays high after a fragment's data ends the fragment as a fall
 would. When the capture side has compared the postamble of a sector, the mode
@@ -118,12 +129,29 @@ gate fall or rise in the same cycle takes precedence. The fall that follows
 gives the mode it would give anyway, and the capture side ignores the words
 after the end.
 
-The mode must end there because the offset loop of flw_fe runs in every mode
-but ``MODE_IDLE`` and ``MODE_HOLD``. Over erased track after a sector it
-follows the track's DC level, and the next sector starts its acquisition with
-that offset, which can be large enough to miss both marks. Because the change
-is made on the equalized words, the loops still follow about ``TRACK_DELAY`` +
-3 cycles of the track beyond the fragment.
+A mark search that ends at its search window without a mark (section 4.2)
+gives ``MODE_HOLD``, seen on ``o_mode`` three cycles after the stream word that
+closes the window arrives on ``i_word``. Only ``MODE_SYNC_SEARCH`` is left this
+way, and a gate fall or rise in the same cycle takes precedence. The mode stays
+``MODE_HOLD`` until the gate falls, and the fall then gives ``MODE_HOLD`` or
+``MODE_IDLE`` as for any fragment. A search that ends at the delayed gate fall
+changes nothing, because the gate has already set the mode.
+
+The capture side also moves the mode from ``MODE_SYNC_SEARCH`` to
+``MODE_DATA`` when it finds a mark (section 3.1). None of these three changes
+is made in the cycles ``g + 2`` to ``g + TRACK_DELAY + 1`` of a rise taken in
+cycle ``g``, because the capture side is then still working on an earlier
+fragment, and its result must not change the mode of the new one.
+
+The mode must end there because the baseline loop of flw_fe and the
+tracking loops of flw_itr and flw_eq run in ``MODE_SYNC_SEARCH`` and
+``MODE_DATA``. Over erased track after a sector, or over an unwritten sector
+whose search found no mark, these decision-directed loops would follow the
+track, and the next sector would start from their drift.
+Because the change is made on the equalized words, the loops still follow
+about ``TRACK_DELAY`` + 3 cycles of the track beyond the fragment, and the 40
+words of the search window beyond its delayed rise. The offset loop of flw_fe
+learns only in the acquisition modes and is not affected.
 
 3.3 Hold
 --------
@@ -267,14 +295,33 @@ incomplete data field are written as far as they are complete. ``o_fill_rows``
 counts the rows written to the current array, and ``o_filling`` is high from
 the data start of a sector until its array is handed back.
 
+The last data word of a fragment needs samples that reach the ADC port after
+its last bit: those under the look-ahead taps of the interpolator and the
+equalizer, and the stream word that completes the data word (section 7).
+``TRACK_DELAY`` covers the pipeline latency but not this look-ahead, so the
+capture side does not act at once on a delayed gate fall that comes while a
+fragment is in its data field. It goes on taking the next three valid words of
+``i_word`` as if the gate were still high. When they complete the fragment's
+data, a fragment whose ``len`` is not zero ends normally, and a last fragment
+ends in the cycle after its last data word with ``DATA_END`` and
+``cycle_slip`` (section 4.4). Otherwise the fall is acted on in the cycle
+after the third word, with the outcome of section 5. The three words are
+enough at every zone for a gate that is first seen low in the cycle whose ADC
+word starts just after the last data bit. A delayed gate rise that comes
+within the three words makes the capture side act on the fall at once, before
+it takes the new fragment.
+
 4.4 Postamble
 -------------
 
 The 16 decisions that follow data bit 36,863 are compared with the postamble
 (``9075``) in the same way as a mark. A distance above ``SYNC_THR`` sets
 ``cycle_slip``, which covers a postamble one bit early, one bit late or
-missing. When the delayed gate falls before the 16 bits have arrived,
-``cycle_slip`` is also set.
+missing. When the delayed gate falls before the 16 bits have arrived, or
+falls in the data field and the words taken after it (section 4.3) complete
+the data, ``cycle_slip`` is also set. The postamble is not drained, so that a
+gate that falls inside it is always flagged. The gate must therefore stay high
+a little past the last postamble bit (the interface gives the margin).
 
 The flag therefore does not prove a slip. Noise can put more than
 ``SYNC_THR`` tentative decisions of a postamble in place in error, and the
@@ -317,8 +364,20 @@ is in the time of the ADC port while ``p`` lags by the pipeline delay.
 4.6 Other flags
 ---------------
 
-``itr_error`` is set when ``i_itr_error`` is high in any cycle while the sector
-is active. ``split`` is set when a continuation fragment is taken. The target
+``i_itr_error`` is high in every cycle in which flw_itr finds an error, so a
+sector is flagged even while the sticky ``STATUS.ITR_ERROR`` is already set.
+An event in cycle ``t`` belongs to the sector of the fragment that ``o_mode``
+shows in that cycle, which is the sector of the last rise taken before ``t``
+while ``o_mode`` is not ``MODE_IDLE`` (``MODE_HOLD`` between fragments
+included), and no sector while it is ``MODE_IDLE``. The event travels with the
+mode through the ``TRACK_DELAY`` line, and it sets the sector's ``itr_error``
+when the sector's last event on ``o_event`` comes in cycle
+``t + TRACK_DELAY + 2`` or later. An event of a sector's acquisition is
+therefore always reported. An event that flw_itr finds over the last words of
+a data field can come too late, and it is then reported only in
+``STATUS.ITR_ERROR``.
+
+``split`` is set when a continuation fragment is taken. The target
 snapshot is ``i_target`` in the cycle in which the last data word is captured.
 flw_eq drives ``i_target`` with the target of the word being processed, so
 the snapshot is the target that equalized the word completing data word
@@ -341,7 +400,8 @@ the marks for its squared-error sum and its adaptation.
 
 Each sector that was not lost gives one of the outcomes below. Events are
 ``o_event.kind`` values, one cycle each, carrying the sector's tag in
-``o_event.frag.tag``.
+``o_event.frag.tag``. A delayed gate fall inside the data field is acted on
+only when the three words of section 4.3 have not completed it.
 
 ==================================== ======================================================
 Case                                 Events and flags
@@ -352,6 +412,7 @@ No free array at the mark            ``NO_DATA`` with ``overrun`` at the mark
 No mark in the search window         ``NO_DATA`` with ``no_sync`` at the window end
 Delayed gate falls, no mark found    ``NO_DATA`` with ``no_sync``
 Delayed gate falls inside data       ``DATA_START``, then ``NO_DATA`` with ``truncated``
+Delayed gate falls in the postamble  ``DATA_START``, then ``DATA_END`` with ``cycle_slip``
 New sector before a continuation     ``DATA_START``, then ``NO_DATA`` with ``truncated``
 Resync mark not found                ``DATA_START``, then ``NO_DATA`` with ``truncated``
 ==================================== ======================================================
@@ -361,8 +422,8 @@ Resync mark not found                ``DATA_START``, then ``NO_DATA`` with ``tru
 capture array. ``DATA_END`` and ``NO_DATA`` hand the array back, if one was
 taken, and are given only after the last row write has been issued. After an
 overrun the rest of the sector, continuations included, is ignored. A
-continuation whose tag differs from the pending sector's is ignored. With no
-sector pending a continuation is ignored.
+continuation that the sequencer takes (section 3.1) while the capture side has
+no split sector waiting with its tag is ignored.
 
 ``o_read_idle`` is high when the gate is low, the mode is ``MODE_IDLE``, no
 fragment waits for its delayed rise, and no sector is between its delayed rise
@@ -378,9 +439,10 @@ at its new level, and it is never high together with ``o_announce``.
 6. Reset
 ========
 
-Reset returns the mode to ``MODE_IDLE``, drops any sector in capture without an
-event, clears the delay line and the descriptor queue, and gives no request or
-event in the cycle after reset is released.
+Reset returns the mode to ``MODE_IDLE``, forgets the last rise taken (so no
+split sector is pending), drops any sector in capture without an event, ends a
+drain after a gate fall, clears the delay line and the descriptor queue, and
+gives no request or event in the cycle after reset is released.
 
 7. Latency
 ==========
@@ -401,6 +463,13 @@ word completing a postamble     ``DATA_END`` two cycles later, and
                                 ``MODE_IDLE`` three cycles later with the
                                 gate high
 word completing a fragment      ``MODE_HOLD`` three cycles later, gate high
+word closing the search window  ``NO_DATA`` two cycles later, and
+                                ``MODE_HOLD`` three cycles later with the
+                                gate high
+third word after a delayed      ``NO_DATA`` with ``truncated`` three cycles
+fall in a data field            later, when the data field is not complete
+word completing the data after  ``DATA_END`` with ``cycle_slip`` three
+a delayed fall                  cycles later
 =============================== ===========================================
 
 The postamble is taken as the two data words after word 4,607, so the word
