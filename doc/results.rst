@@ -323,11 +323,11 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - on the 1,256,970-cell netlist of the RTL at commit 392246b, after the merge engine's resets and two-stage lanes: ``top_readback`` seed 1 passed in 551 s at a load average of about 9 to 24, and its printed lines (zone, offset, and the result and status of each of its five sectors) were identical to those of the same test and seed on the RTL in the same simulator, run by hand; from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; both runs passed in the same way on the 1,264,982-cell netlist of commit fd8fbf5 (``top_readback`` in 578 s); no other test or seed was run on the netlist
+     - on the 1,257,761-cell netlist of the RTL at commit 4416480: ``top_readback`` seed 1 passed in 437 s at a load average of about 5 to 13, and its printed lines (zone, offset, and the result and status of each of its five sectors) were identical to those of the same test and seed on the RTL in the same simulator (``make xsim XSIM_TESTS=top_readback top_readback_SEEDS=1``); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; no other test or seed was run on the netlist
      - ``make gls``, ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met: 126 ps, 281,349 um2, 1,256,970 cells (204,269 registers) at commit 392246b, after the merge engine's resets and two-stage lanes, in 222 s on two threads; its four worst paths, from ``ITR_CFG`` to the timing loop's step, in the merge lanes, and two into the detector's branch metrics, lie within 3 ps of the synthesis aim (207 ps, 282,093 um2 and 1,264,982 cells at commit fd8fbf5 before those changes, and 133 ps, 273,155 um2 and 1,215,699 cells before multi-read averaging); the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
+     - met: 135 ps, 281,457 um2, 1,257,761 cells (204,335 registers) at commit 4416480, in 330 s on two threads; its four worst paths, two in the merge lanes, one in the interpolator's sample interpolation and one into the detector's branch metrics, lie within 14 ps of the synthesis aim; the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
      - ``make synth-flw_top SYNTH_THREADS=2``
 
 Synthesis per unit
@@ -361,21 +361,21 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 356,035
      - 313 ps
    * - ``flw_itr``
-     - 7,151
-     - 49,765
-     - 126 ps
+     - 7,162
+     - 49,904
+     - 152 ps
    * - ``flw_wr``
-     - 4,132
-     - 29,315
-     - 461 ps
+     - 4,131
+     - 29,417
+     - 601 ps
    * - ``flw_eq``
      - 3,410
      - 23,972
      - 126 ps
    * - ``flw_sched``
-     - 3,580
-     - 24,966
-     - 138 ps
+     - 3,573
+     - 24,900
+     - 133 ps
    * - ``flw_regs``
      - 1,863
      - 12,991
@@ -389,13 +389,13 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 5,270
      - 862 ps
    * - ``flw_servo``
-     - 567
-     - 3,942
-     - 427 ps
+     - 582
+     - 4,140
+     - 499 ps
    * - ``flw_fe``
-     - 460
-     - 3,405
-     - 273 ps
+     - 479
+     - 3,504
+     - 285 ps
    * - ``flw_buf_merge`` (in ``flw_buf``)
      - 3,684
      - 24,224
@@ -413,12 +413,13 @@ design's first register, so that once the clock tree is built both ends of a
 port path see its insertion delay. Units under 40,000 cells in synthesis are laid
 out whole. The decoder and the detector are laid out module by module, and the
 whole block has not been laid out. Every row below has every net routed and
-no router DRC violation. Slacks are in ps, and each routed netlist is proved
-against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
+no router DRC violation. Slacks are in ps, the commit is that whose RTL was
+laid out, and each routed netlist is proved against its RTL with
+``make equiv-UNIT EQUIV_ROUTED=1``.
 
 .. list-table:: Layout per unit or module, slacks in ps
    :header-rows: 1
-   :widths: 26 8 7 9 8 9 8 25
+   :widths: 24 8 7 8 7 8 7 9 22
 
    * - Unit or module
      - Cells
@@ -427,23 +428,26 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - WC hold
      - BC setup
      - BC hold
+     - Commit
      - Routed netlist against RTL
    * - ``flw_fe``
-     - 3,701
+     - 3,795
      - 0
-     - 386.2
-     - 40.7
-     - 1,209.6
-     - 33.1
-     - equivalent
+     - 378.0
+     - 41.7
+     - 1,204.4
+     - 33.0
+     - e18f435
+     - equivalent (18 s)
    * - ``flw_servo``
-     - 4,352
+     - 4,365
      - 0
-     - 855.4
-     - 34.6
-     - 1,708.3
-     - 21.9
-     - equivalent, in one step (26 s) and module by module
+     - 858.5
+     - 34.9
+     - 1,706.1
+     - 24.9
+     - c2f2b61
+     - equivalent, in one step (2 s) and module by module
    * - ``flw_fmt``
      - 5,960
      - 0
@@ -451,55 +455,62 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 56.9
      - 1,814.0
      - 33.5
+     - e80068b
      - equivalent
    * - ``flw_sync``
-     - 11,101
+     - 11,242
      - 0
-     - 926.9
-     - 56.0
-     - 1,303.1
-     - 24.0
-     - equivalent (22 s)
-   * - ``flw_regs``
-     - 14,804
-     - 0
-     - 867.4
-     - 26.4
-     - 1,250.7
-     - 27.2
+     - 871.8
+     - 51.1
+     - 1,272.1
+     - 23.0
+     - 4416480
      - equivalent (12 s)
+   * - ``flw_regs``
+     - 15,589
+     - 0
+     - 919.8
+     - 33.7
+     - 1,327.7
+     - 24.7
+     - 74ca3e0
+     - equivalent (7 s)
    * - ``flw_eq``
-     - 26,343
+     - 26,296
      - 0
-     - 555.9
-     - 53.9
-     - 1,297.9
-     - 24.4
-     - equivalent
+     - 587.5
+     - 52.8
+     - 1,305.2
+     - 24.5
+     - 74ca3e0
+     - equivalent (87 s)
    * - ``flw_sched``
-     - 27,643
+     - 27,654
      - 0
-     - 852.9
-     - 54.8
-     - 1,457.3
-     - 28.4
-     - equivalent (36 s)
+     - 814.0
+     - 51.6
+     - 1,447.6
+     - 25.9
+     - 74ca3e0
+     - equivalent (17 s)
    * - ``flw_wr``
-     - 30,793
+     - 30,802
      - 0
-     - 972.4
-     - 46.8
-     - 1,332.2
-     - 28.8
-     - equivalent
+     - 1,006.3
+     - 46.7
+     - 1,346.2
+     - 28.9
+     - c2f2b61
+     - equivalent (7 s)
    * - ``flw_itr``
-     - 52,398
+     - 52,791
      - 0
-     - 303.0
-     - 32.4
-     - 1,182.5
-     - 19.1
-     - equivalent with x as don't-care (500 s); its CORDIC alone equivalent with x fully checked
+     - 279.3
+     - 29.5
+     - 1,162.4
+     - 23.3
+     - 4416480
+     - equivalent with x as don't-care (152 s); its CORDIC alone equivalent with x fully checked
    * - ``flw_buf``
      - 139,082
      - 138
@@ -507,6 +518,7 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 21.5
      - 1,511.5
      - 23.8
+     - daa68bb
      - equivalent with x free (49 s)
    * - ``flw_buf_merge``
      - 33,892
@@ -515,6 +527,7 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 50.5
      - 1,318.0
      - 33.7
+     - daa68bb
      - equivalent with x free (41 s)
    * - ``flw_det_bm``
      - 29,311
@@ -523,6 +536,7 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 33.5
      - 1,244.5
      - 30.3
+     - 64205b8
      - equivalent
    * - ``flw_det_bm``, acquisition form (``PREDICT=0``)
      - 5,968
@@ -531,14 +545,7 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 40.0
      - 1,463.3
      - 30.9
-     - equivalent
-   * - ``flw_det_const``
-     - 4,350
-     - 0
-     - 762.9
-     - 69.4
-     - 1,401.1
-     - 41.5
+     - 64205b8
      - equivalent
    * - ``flw_det_acs``
      - 6,548
@@ -547,6 +554,7 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 63.8
      - 928.3
      - 43.5
+     - 9309586
      - equivalent
    * - ``flw_det_llr``
      - 3,198
@@ -555,6 +563,7 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 39.0
      - 1,470.9
      - 24.0
+     - 9309586
      - equivalent
    * - ``flw_det_store``
      - 10,797
@@ -563,38 +572,16 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 55.0
      - 1,261.8
      - 24.5
+     - 38a8a30
      - equivalent
-   * - ``flw_ldpc_shifter``
-     - 18,866
+   * - ``flw_det_const``
+     - 4,350
      - 0
-     - 1,327.5
-     - 139.0
-     - 1,662.9
-     - 93.9
-     - equivalent
-   * - ``flw_ldpc_sum``
-     - 34,069
-     - 0
-     - 1,064.3
-     - 87.2
-     - 1,547.8
-     - 63.5
-     - equivalent
-   * - ``flw_ldpc_cnu``
-     - 28,414
-     - 0
-     - 1,386.5
-     - 58.1
-     - 1,697.2
-     - 37.9
-     - equivalent
-   * - ``flw_ldpc_syndrome``
-     - 25,553
-     - 0
-     - 1,306.2
-     - 35.8
-     - 1,665.2
-     - 32.8
+     - 762.9
+     - 69.4
+     - 1,401.1
+     - 41.5
+     - 64205b8
      - equivalent
    * - ``flw_det_pass``
      - 17,521
@@ -603,15 +590,8 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 57.4
      - 1,327.1
      - 30.5
-     - equivalent (35 s)
-   * - ``flw_det_train``
-     - 8,924
-     - 0
-     - 381.8
-     - 54.9
-     - 1,449.3
-     - 24.9
-     - equivalent (60 s)
+     - 74ca3e0
+     - equivalent (5 s)
    * - ``flw_det_window`` (engine 0)
      - 4,563
      - 5
@@ -619,14 +599,61 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 33.1
      - 1,458.0
      - 26.5
+     - 3ba5f5a
      - equivalent
-   * - ``flw_ldpc_pipe``
-     - 22,294
+   * - ``flw_det_train``
+     - 8,924
      - 0
-     - 950.9
-     - 28.1
-     - 1,353.1
-     - 20.1
+     - 381.8
+     - 54.9
+     - 1,449.3
+     - 24.9
+     - 2e553d0
+     - equivalent (60 s)
+   * - ``flw_ldpc_shifter``
+     - 18,866
+     - 0
+     - 1,327.5
+     - 139.0
+     - 1,662.9
+     - 93.9
+     - 8a42921
+     - equivalent
+   * - ``flw_ldpc_rebuild``
+     - 21,925
+     - 0
+     - 739.6
+     - 178.0
+     - 1,122.0
+     - 139.2
+     - 8a81449
+     - equivalent
+   * - ``flw_ldpc_sum``
+     - 34,069
+     - 0
+     - 1,064.3
+     - 87.2
+     - 1,547.8
+     - 63.5
+     - c76acb2
+     - equivalent
+   * - ``flw_ldpc_cnu``
+     - 28,414
+     - 0
+     - 1,386.5
+     - 58.1
+     - 1,697.2
+     - 37.9
+     - c76acb2
+     - equivalent
+   * - ``flw_ldpc_syndrome``
+     - 25,553
+     - 0
+     - 1,306.2
+     - 35.8
+     - 1,665.2
+     - 32.8
+     - 8a42921
      - equivalent
    * - ``flw_ldpc_ctrl``
      - 1,472
@@ -635,10 +662,26 @@ against its RTL with ``make equiv-UNIT EQUIV_ROUTED=1``.
      - 60.6
      - 1,458.1
      - 35.1
+     - 8a42921
      - equivalent
-
-| ``flw_ldpc_rebuild`` | 21,925 | 0 | 739.6 | 178.0 | 1,122.0 | 139.2 | equivalent |
-| ``flw_ldpc_bank`` at 128 of its 256 rows (``ROWS=128``) | 47,967 | 4 | 722.5 | 42.9 | 1,113.6 | 25.1 | equivalent |
+   * - ``flw_ldpc_pipe``
+     - 22,294
+     - 0
+     - 950.9
+     - 28.1
+     - 1,353.1
+     - 20.1
+     - 721a697
+     - equivalent
+   * - ``flw_ldpc_bank`` at 128 of its 256 rows (``ROWS=128``)
+     - 47,967
+     - 4
+     - 722.5
+     - 42.9
+     - 1,113.6
+     - 25.1
+     - 8a81449
+     - equivalent
 
 The decoder's group bank
 (check-state and edge-sign banks, message rebuild and shifter input register)
@@ -681,7 +724,7 @@ weakness, with its reason. The failing tests are listed in
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
 - In reset the VGA code takes the constant 0x80, which is the reset value of ``VGA_INIT``, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
-- Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (500 s); with x fully checked the earlier layout gave no answer within 3,250 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
+- Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (152 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
 - Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` is equivalent and proved so by its proof in ``dv/mutants/``. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one test and seed, and only tests that read no unit port or register by hierarchical name can run on the netlist, so the front-end, training and gate tests and the averaging probe's checks are not run there.
 - The front-end comparison with the C model (``+rfe_compare``) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with ``STAT_CLEAR`` (``top_frontend_*``), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's ``TRACK_DELAY``: ``top_frontend_rows`` and ``top_case_split +rfe_compare`` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.
