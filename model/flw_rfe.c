@@ -149,6 +149,7 @@ typedef struct {
   flw_value_t lane_sum;
   flw_value_t mag_sum;
   flw_wide_t off;
+  flw_wide_t carried;  /* offset learned over the last preamble with a mark */
   flw_wide_t base;
   flw_value_t expo;  /* G */
   int pending;
@@ -157,7 +158,7 @@ typedef struct {
   int prev_mode;
   int mode_pipe[3];  /* i_mode and i_hold with the samples, index 2 is o_mode */
   int hold_pipe[3];
-  int phase;  /* 0 idle, 1..W measurement, W + 1 logs, W + 2 load */
+  int phase;  /* 0 idle, 1..2 wait, 3..W + 2 measurement, W + 3 logs, W + 4 load */
   int phase_ta;  /* o_ta seen since the entry */
   flw_value_t amp;
   flw_value_t log_amp;
@@ -288,6 +289,11 @@ typedef struct {
   frag_in_t frag;
   int64_t data_mode_edge;  /* -1 when not armed */
   int64_t end_mode_edge;   /* end of a fragment's data under a held gate */
+  int64_t hold_mode_edge;  /* end of a search without a mark under the gate */
+  int64_t rise_edge;       /* last rise taken, -1 for none */
+  int taken_valid;         /* tag and len of the last rise taken */
+  int taken_tag;
+  int taken_len;
   int mode_hist[HIST];  /* o_mode and o_hold as sampled at each edge */
   int hold_hist[HIST];
   frag_in_t queue[FRAG_QUEUE];
@@ -298,6 +304,9 @@ typedef struct {
   frag_in_t sector;
   int words;
   int64_t first_bit;
+  int drain;         /* words still taken after a delayed fall, 0 for none */
+  int drain_mode;    /* delayed mode of that fall */
+  int drain_due;     /* act on the fall at the next edge */
   int data_words;    /* data words of the sector captured so far */
   int frag_base;     /* data words of the sector before this fragment */
   int frag_words;    /* data words of this fragment, 0 for the rest */
@@ -543,6 +552,9 @@ void flw_rfe_reset(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg)
   rfe->fe.vga = VGA_RESET;
   rfe->fe.g = gain_of(0);
 
+  rfe->sync.rise_edge = -1;
+  rfe->sync.data_mode_edge = -1;
+
   rfe->itr.w = cfg->zone_freq;
   rfe->itr.w_held = FREQ_RESET;
   for (int k = 0; k <= FLW_LANES; k++) rfe->itr.table[k] = (int64_t)k * cfg->zone_freq;
@@ -724,6 +736,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   int trk_sel = field(cfg->fe_cfg, 30, 2);
   int window = 4 << gain_win;
   int inside = entry || fe->phase != 0;
+  int sample_mode = fe->mode_pipe[2];
   flw_value_t lane_sum = 0;
   flw_value_t mag_sum = 0;
 
@@ -753,11 +766,16 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   next->lane_sum = lane_sum;
   next->mag_sum = mag_sum;
 
-  /* Offset and baseline */
-  if (!frozen && mode != FLW_MODE_IDLE && (fe->valid_pipe & 4)) {
+  /* Offset, learned on the preamble only and carried from a found mark */
+  if (entry || mode == FLW_MODE_IDLE) {
+    next->off = fe->carried;
+  } else if (!frozen && (sample_mode == FLW_MODE_GAIN_ACQ || sample_mode == FLW_MODE_TIMING_ACQ)) {
     next->off = bound(fe->off + scale_down((flw_wide_t)fe->lane_sum * 4096, 1LL << off_shift),
                       -(1 << 19), (1 << 19) - 1);
   }
+  if (sample_mode == FLW_MODE_DATA) next->carried = fe->off;
+
+  /* Baseline */
   if (!frozen && eq->err_valid && (mode == FLW_MODE_SYNC_SEARCH || mode == FLW_MODE_DATA)) {
     next->base = bound(fe->base + scale_down((flw_wide_t)eq->base * 4096, 1LL << base_shift),
                        -(1 << 19), (1 << 19) - 1);
@@ -773,16 +791,20 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     memset(next->ring, 0, sizeof(next->ring));
     next->phase = 1;
     next->phase_ta = ta;
-  } else if (fe->phase >= 1 && fe->phase <= window) {
+  } else if (fe->phase >= 1 && fe->phase <= 2) {
+    /* The magnitude register reaches the entry's samples three edges on */
+    next->phase = fe->phase + 1;
+    next->phase_ta = fe->phase_ta || ta;
+  } else if (fe->phase >= 3 && fe->phase <= window + 2) {
     next->amp = wrap16(fe->amp + ((fe->valid_pipe & 4) ? fe->mag_sum : 0));
     next->phase = fe->phase + 1;
     next->phase_ta = fe->phase_ta || ta;
-  } else if (fe->phase == window + 1) {
+  } else if (fe->phase == window + 3) {
     next->log_amp = log_of(fe->amp);
     next->log_target = log_of(amp_target);
     next->phase = fe->phase + 1;
     next->phase_ta = fe->phase_ta || ta;
-  } else if (fe->phase == window + 2) {
+  } else if (fe->phase == window + 4) {
     flw_value_t expo = bound(fe->log_target - fe->log_amp + 32 * (5 + gain_win), -128, 63);
     if (!fe->phase_ta && !ta) {
       next->expo = expo;
@@ -794,7 +816,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   /* Hand-back steps arrive at the digital gain after the analog delay */
   if (!entry) {
     int due = fe->ring[(t - vga_delay - 1) & 31];
-    if (fe->phase != window + 2) next->expo = bound(fe->expo - due, -128, 63);
+    if (fe->phase != window + 4) next->expo = bound(fe->expo - due, -128, 63);
     next->ring[t & 31] = 0;
   }
 
@@ -1309,6 +1331,22 @@ static void sector_end(flw_rfe_t *rfe, sync_t *next, int64_t t, int kind, int fl
 
 static void sync_capture_data(flw_rfe_t *rfe, sync_t *next, int64_t t);
 
+/* Outcome of a delayed gate fall in a data field, once its words are taken */
+static void capture_fall(flw_rfe_t *rfe, sync_t *next, int64_t t, int mode)
+{
+  next->drain = 0;
+  next->drain_due = 0;
+  if (next->state == CAP_DATA) {
+    if (next->frag_words != 0 && mode == FLW_MODE_HOLD) {
+      next->state = CAP_WAIT;
+    } else {
+      sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
+    }
+  } else if (next->state == CAP_POST) {
+    sector_end(rfe, next, t, FLW_EVT_DATA_END, FLW_EVF_CYCLE_SLIP);
+  }
+}
+
 static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *frag)
 {
   const sync_t *sync = &rfe->sync;
@@ -1319,15 +1357,23 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
   int resync_thr = field(cfg->sync_cfg, 8, 4);
   int ta_back = field(cfg->sync_cfg, 16, 8);
   int ta_fwd = field(cfg->sync_cfg, 24, 8);
-  int rise = gate && !sync->gate_prev && !sync->ignore;
+  int edge_of_gate = gate && !sync->gate_prev && !sync->ignore;
+  int pending = sync->taken_valid && sync->taken_len != 0 && sync->taken_tag == frag->tag;
+  int rise = edge_of_gate && (!frag->cont || pending);
   int fall = !gate && sync->gate_prev && !sync->ignore;
+  int64_t since = sync->rise_edge >= 0 ? t + 1 - sync->rise_edge : 0;
   int dmode, dprev;
   int64_t delay = cfg->track_delay;
 
-  /* Mode sequencer */
+  /* The capture side still works on the earlier fragment for a while after
+   * a rise, and its results must not change the new fragment's mode */
+  int quiet = sync->rise_edge >= 0 && since >= 2 && since <= delay + 1;
+
+  /* Mode sequencer; a continuation of no pending sector is ignored with its gate */
   next->gate_prev = gate;
   if (t == 0) next->ignore = gate;
   if (!gate) next->ignore = 0;
+  if (edge_of_gate && !rise) next->ignore = 1;
   next->mode_hist[t & (HIST - 1)] = sync->mode;
   next->hold_hist[t & (HIST - 1)] = sync->hold;
   if (rise) {
@@ -1336,6 +1382,10 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
     next->frag = *frag;
     next->length = (int)(cfg->zone_freq >> (frag->cont ? 20 : 19));
     next->data_mode_edge = -1;
+    next->rise_edge = t;
+    next->taken_valid = 1;
+    next->taken_tag = frag->tag;
+    next->taken_len = frag->len;
     if (sync->queue_count < FRAG_QUEUE) {
       next->queue[(sync->queue_head + sync->queue_count) % FRAG_QUEUE] = *frag;
       next->queue_count = sync->queue_count + 1;
@@ -1352,10 +1402,13 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
                  : (count <= 2 * sync->length ? FLW_MODE_TIMING_ACQ : FLW_MODE_SYNC_SEARCH);
     if (next->mode == FLW_MODE_SYNC_SEARCH && sync->data_mode_edge >= 0
         && t + 1 >= sync->data_mode_edge) {
-      next->mode = FLW_MODE_DATA;
+      if (!quiet) next->mode = FLW_MODE_DATA;
       next->data_mode_edge = -1;
+    } else if (sync->mode == FLW_MODE_SYNC_SEARCH && t + 1 == sync->hold_mode_edge && !quiet) {
+      /* Search ended without a mark under the gate */
+      next->mode = FLW_MODE_HOLD;
     }
-  } else if (sync->mode == FLW_MODE_DATA && t + 1 == sync->end_mode_edge) {
+  } else if (sync->mode == FLW_MODE_DATA && t + 1 == sync->end_mode_edge && !quiet) {
     /* Gate held past the fragment's data */
     next->mode = sync->frag.len != 0 ? FLW_MODE_HOLD : FLW_MODE_IDLE;
   }
@@ -1364,6 +1417,10 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
   /* Capture side, in the time of the equalized words */
   dmode = t >= delay ? sync->mode_hist[(t - delay) & (HIST - 1)] : FLW_MODE_IDLE;
   dprev = t >= delay + 1 ? sync->mode_hist[(t - delay - 1) & (HIST - 1)] : FLW_MODE_IDLE;
+  if (next->drain_due
+      || (next->drain != 0 && dmode == FLW_MODE_GAIN_ACQ && dprev != FLW_MODE_GAIN_ACQ)) {
+    capture_fall(rfe, next, t, next->drain_mode);
+  }
   if (dmode == FLW_MODE_GAIN_ACQ && dprev != FLW_MODE_GAIN_ACQ && sync->queue_count > 0) {
     frag_in_t taken = sync->queue[sync->queue_head];
     next->queue_head = (sync->queue_head + 1) % FRAG_QUEUE;
@@ -1382,7 +1439,8 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
       next->flags |= FLW_EVF_SPLIT;
       next->frag_words = taken.len / 8;
     }
-    next->words = 0;
+    /* The search window counts the words after the delayed rise */
+    next->words = eq->word_valid ? -1 : 0;
   } else if ((dmode == FLW_MODE_IDLE || dmode == FLW_MODE_HOLD)
              && !(dprev == FLW_MODE_IDLE || dprev == FLW_MODE_HOLD)) {
     if (next->state == CAP_SEARCH) {
@@ -1391,11 +1449,9 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
       else
         sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
     } else if (next->state == CAP_DATA) {
-      if (next->frag_words != 0 && dmode == FLW_MODE_HOLD) {
-        next->state = CAP_WAIT;
-      } else {
-        sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
-      }
+      /* The last data word needs samples from after its last bit */
+      next->drain = 3;
+      next->drain_mode = dmode;
     } else if (next->state == CAP_POST) {
       sector_end(rfe, next, t, FLW_EVT_DATA_END, FLW_EVF_CYCLE_SLIP);
     }
@@ -1464,10 +1520,22 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
           sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_TRUNCATED);
         else
           sector_end(rfe, next, t, FLW_EVT_NO_DATA, FLW_EVF_NO_SYNC);
+        next->hold_mode_edge = t + cfg->data_lag;
       }
     }
   }
   sync_capture_data(rfe, next, t);
+
+  /* Words taken after a delayed fall; the postamble is not among them */
+  if (next->drain != 0) {
+    if (next->state == CAP_POST) {
+      next->drain_due = 1;
+    } else if (next->state != CAP_DATA) {
+      next->drain = 0;
+    } else if (--next->drain == 0) {
+      next->drain_due = 1;
+    }
+  }
 }
 
 /* Data words of the current fragment that are complete with the stream so far */

@@ -458,6 +458,8 @@ module flw_tb_top;
   `include "flw_tb_tests_gates.svh"
   `include "flw_tb_tests_avg.svh"
   `include "flw_tb_tests_ports.svh"
+  `include "flw_tb_tests_drift.svh"
+  `include "flw_tb_tests_errpoint.svh"
 
   // ===========================================================================
   // Cover points
@@ -517,6 +519,8 @@ module flw_tb_top;
       if (!found) run_gates_test(test_name, found);
       if (!found) run_avg_test(test_name, found);
       if (!found) run_ports_test(test_name, found);
+      if (!found) run_drift_test(test_name, found);
+      if (!found) run_errpoint_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
     end
 
