@@ -139,5 +139,6 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - An acquisition that starts at the edge at which a new zone frequency is written runs partly on the old reciprocal and sets no error (a gate first seen high 3 edges before the end of the write's access phase); the interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown only by the unit test `itr_reset_edge`; the top-level `top_port_short_reset` passes on the old design too, because the testbench's first reset lasts 3 to 8 edges.
 - The equalizer's `o_target_snap` has no reader at the top.
+- A read gate that falls in the last bits of a postamble can still leave it checked at the faster zones, so such a fall does not always set `cycle_slip`; the interface asks for the gate to stay high 8 bits past the postamble for the check.
 - Coverage leaves out functions in packages, expressions and toggles.
 - The proofs leave out the read data paths and FIFOs of other sizes, and the netlist runs are functional on one seed.
