@@ -212,7 +212,9 @@ task automatic test_case_ta_preamble();
       fail($sformatf("tag %0d: VGA code moved %0d times under the TA flag", sectors[i].tag,
                      flw_tb_probe_pkg::fe_vga_steps_in_ta));
     end
-    if (flw_tb_probe_pkg::itr_hold_cycles > flw_tb_probe_pkg::fe_ta_cycles
+    // A search that ends without a mark holds the loops until the gate falls
+    if ((flw_tb_probe_pkg::itr_hold_cycles > flw_tb_probe_pkg::fe_ta_cycles
+         && flw_tb_probe_pkg::fe_hold_mode_cycles == 0)
         || flw_tb_probe_pkg::itr_hold_cycles + 4 < flw_tb_probe_pkg::fe_ta_cycles) begin
       fail($sformatf("tag %0d: timing hold cycles differ from the TA flag cycles", sectors[i].tag));
     end
