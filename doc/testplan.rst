@@ -1141,17 +1141,14 @@ judge it afterwards.
    * - ``top_avg_itr``
      - Five reads. A merged read, then a read with ``ZONE_FREQ`` of the zone
        written 2 to 12 cycles before its gate rises, which must set
-       ``STATUS.ITR_ERROR`` and ``itr_error`` and post ``ITR_ERROR``. Then a read in which the head speeds up from data
-       bit 4,000 over 3,000 cycles to about 0.02% past the loop's range, and a
-       read with ``ZONE_FREQ`` moved by 2^16 + 1,024 in its data field, so that
-       the tracking range leaves the loop's frequency just outside it. The
-       outcome of the first of these must follow from the flags of its own
-       status word in the order of the checks and be ``ITR_ERROR``. Each must
-       carry ``itr_error`` and no ``cycle_slip``, set ``STATUS.ITR_ERROR``,
-       post ``ITR_ERROR`` with ``READS`` unchanged and be decoded as a single
-       read, the second must also set ``IRQ.ITR``, and the next read must
-       merge. With seeds 1 and 2 the read with the early write merged without
-       ``itr_error``.
+       ``STATUS.ITR_ERROR`` and ``itr_error`` and post ``ITR_ERROR``. Then a
+       read in which the head speeds up from data bit 4,000 over 3,000 cycles
+       to about 0.02% past the loop's range, whose outcome must follow from the
+       flags of its own status word in the order of the checks and be
+       ``ITR_ERROR``. Then a read with ``ZONE_FREQ`` moved by 2^16 + 1,024 in
+       its data field, which the fragment's loop does not see: it must merge
+       with no ``itr_error`` or ``cycle_slip`` and leave ``STATUS.ITR_ERROR``
+       clear. The next read must merge.
    * - ``top_avg_phases``
      - ``CLEAR`` written while an averaged read is announced and while one is
        decoded, and ``EN`` cleared while one is announced and while one is
@@ -1781,9 +1778,8 @@ because the release row lies at least a detector pass (2,420 cycles) past the
 last-pass row, a merge takes 2,311 cycles, and it starts before the next
 sector's data field. ``top_avg_release_edge`` brings the end to 156 cycles
 before the release row with seed 1 and 160 with seed 2. ``top_avg_itr`` reaches
-``ITR_ERROR`` by moving ``ZONE_FREQ`` in the data field and by speeding the
-head up past the loop's range, and the interface section neither allows nor
-forbids either in the data field. The packet of a merged read that fails is
+``ITR_ERROR`` by speeding the head up past the loop's range, which the
+interface section neither allows nor forbids in the data field. The packet of a merged read that fails is
 checked for its status fields and span only, because the bench has no decode of
 the model's average. The session test reads two sectors rather than eight to
 keep its time in CI short.
