@@ -333,11 +333,11 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - on the 1,257,761-cell netlist of the RTL at commit 4416480: ``top_readback`` seed 1 passed in 437 s at a load average of about 5 to 13, and its printed lines (zone, offset, and the result and status of each of its five sectors) were identical to those of the same test and seed on the RTL in the same simulator (``make xsim XSIM_TESTS=top_readback top_readback_SEEDS=1``); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; no other test or seed was run on the netlist
+     - on the 1,258,392-cell netlist of the RTL at commit 3d0df8f: ``top_readback`` seed 1 passed in 600 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; no other test or seed was run on the netlist
      - ``make gls``, ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met: 135 ps, 281,457 um2, 1,257,761 cells (204,335 registers) at commit 4416480, in 330 s on two threads; its four worst paths, two in the merge lanes, one in the interpolator's sample interpolation and one into the detector's branch metrics, lie within 14 ps of the synthesis aim; the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
+     - met: 127 ps, 281,488 um2, 1,258,392 cells at commit 3d0df8f, on two threads; its four worst paths at commit 4416480, two in the merge lanes, one in the interpolator's sample interpolation and one into the detector's branch metrics, lie within 14 ps of the synthesis aim; the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
      - ``make synth-flw_top SYNTH_THREADS=2``
 
 Synthesis per unit
