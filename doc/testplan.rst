@@ -220,7 +220,7 @@ section gives. The scheduling tests (``top_forced``, ``top_forced_finish``
 and ``top_stall``) run at 24 dB apart from their hard sectors. ``+snr=`` sets
 another SNR. Before every read the testbench writes each zone's CTLE code of
 the drive settings (plant description, Drive settings) into ``ZONE_CTRL``. ``top_load`` may fail one sector in a hundred, rounded up, so
-one of 10 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
+one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
 
 .. list-table:: Load and servo tests
    :header-rows: 1
@@ -254,7 +254,7 @@ one of 10 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        give ``IRQ.SERVO``, ``SERVO_STATUS`` with ``am_missed`` and the wedge
        count, and zero track, wedge, bursts and position error.
    * - ``top_load``
-     - 10 back-to-back sectors at zone 7 and the operating SNR, a random
+     - 20 back-to-back sectors at zone 7 and the operating SNR, a random
        offset within +-0.2% and a sink with 20% stall cycles. Every sector
        must be delivered once and in order with its status, and none may be
        lost, overrun or truncated. A sector reported clean or corrected

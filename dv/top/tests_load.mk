@@ -15,7 +15,7 @@ $(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_F = $$(top_bench_F)))
 $(foreach t,$(LOAD_TESTS) $(LOAD_LONG),$(eval $(t)_C = $$(top_bench_C)))
 
 top_servo_ARGS  := +test=top_servo
-top_load_ARGS   := +test=top_load +sectors=10
+top_load_ARGS   := +test=top_load +sectors=20
 # The burst must keep the decoder busy. At zone 7's swept CTLE code sectors at
 # 4 dB decode in one pass, so the burst is read at 3.2 dB
 top_forced_ARGS := +test=top_forced +hard_snr=3.2
