@@ -1165,11 +1165,11 @@ unless the table gives registers, and each register delays by one cycle.
    * - From
      - To
      - Connection
-   * - flw_sync ``o_mode``, ``o_hold``
-     - flw_fe ``i_mode``, ``i_hold``
+   * - flw_sync ``o_mode``, ``o_hold``, ``o_cont``
+     - flw_fe ``i_mode``, ``i_hold``, ``i_cont``
      - direct
-   * - flw_fe ``o_mode``, ``o_hold``
-     - flw_itr ``i_mode``, ``i_hold``
+   * - flw_fe ``o_mode``, ``o_hold``, ``o_cont``
+     - flw_itr ``i_mode``, ``i_hold``, ``i_cont``
      - direct (flw_fe carries them with its samples)
    * - flw_sync ``o_hold``
      - flw_eq ``i_hold``

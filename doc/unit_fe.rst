@@ -34,6 +34,7 @@ Port              Dir   Type                         Description
 ``i_adc``         in    [LANES][ADC_W]               ADC samples, two's complement
 ``i_mode``        in    ``read_mode_e``              read-path mode from flw_sync
 ``i_hold``        in    logic                        hold from flw_sync (wedge or TA)
+``i_cont``        in    logic                        continuation flag from flw_sync
 ``i_ctle``        in    [CTLE_W]                     CTLE code of the active zone
 ``i_cfg``         in    ``fe_cfg_t``                 ``FE_CFG`` register
 ``i_vga_load``    in    logic                        load ``VGA_INIT`` into the VGA code
@@ -48,6 +49,7 @@ Port              Dir   Type                         Description
 ``o_valid``       out   logic                        samples valid
 ``o_mode``        out   ``read_mode_e``              ``i_mode`` of the samples on ``o_sample``
 ``o_hold``        out   logic                        ``i_hold`` of the samples on ``o_sample``
+``o_cont``        out   logic                        ``i_cont`` of the samples on ``o_sample``
 ``o_ta``          out   logic                        TA flag or guard active
 ================= ===== ============================ =========================================
 
@@ -59,10 +61,11 @@ The corrected sample ``c`` is then formed in half ADC LSBs and registered, and
 the output ``s`` is formed from ``c`` and the linear gain ``g`` (unsigned Q2.6)
 and registered on ``o_sample``. A sample on ``i_adc`` at edge t is on
 ``o_sample`` after edge t+2, and ``FE_LATENCY`` = 2 in ``flw_fe_pkg`` gives
-that latency to the top level. ``i_mode`` and ``i_hold`` pass through the same
-three register stages to ``o_mode`` and ``o_hold``, so the next unit sees
-each sample with the mode that flw_sync gave it at the ADC port. Both reset to
-``MODE_IDLE`` and low.
+that latency to the top level. ``i_mode``, ``i_hold`` and ``i_cont`` pass
+through the same three register stages to ``o_mode``, ``o_hold`` and
+``o_cont``, so the next unit sees each sample with the mode and continuation
+flag that flw_sync gave it at the ADC port. They reset to ``MODE_IDLE``, low
+and low.
 
 .. math::
 

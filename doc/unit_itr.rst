@@ -53,6 +53,7 @@ Port              Dir   Type                         Description
 ``i_freq``        in    [23:0]                       ``ZONE_FREQ`` of the active zone, Q2.22
 ``i_mode``        in    ``read_mode_e``              read-path mode from flw_sync
 ``i_hold``        in    logic                        hold from flw_sync (wedge or TA)
+``i_cont``        in    logic                        continuation flag from flw_sync, with ``i_mode``
 ``i_cfg``         in    ``itr_cfg_t``                ``ITR_CFG`` register
 ``i_taps``        in    ``itr_taps_t``               ``ITR_TAPS`` of the active zone
 ``i_error_clear`` in    logic                        clears the sticky error
@@ -91,8 +92,11 @@ not write it. ``p`` resets to zero and ``w`` to ``i_freq``. The positions
 registered at edge t belong to the input word sampled at edge t-1, with the words
 sampled at t-2 and t as its neighbours. Outputs count only when those three
 words were valid. At the edge where the delayed mode enters ``MODE_GAIN_ACQ``
-(the delayed entry edge), ``p`` is set to zero, so the first output of the
-following edge lies on sample 0 of the word sampled at the delayed entry edge.
+(the delayed entry edge), ``p`` is set to zero and the table is formed with
+``w = i_freq`` and D = 0, so the first output of the following edge lies on
+sample 0 of the word sampled at the delayed entry edge and the fragment's
+outputs are placed at the zone frequency from the first, whatever ``w`` was
+held before it.
 
 The count invariant is checked in two ways. The accumulator flags an error when
 ``q_8 < 8`` (an output would be lost) or ``q_0 < -2`` (an output below the
@@ -256,8 +260,11 @@ those with ``S + 96 <= floor(kappa) < S + 116``, which end before the last
 preamble bit for the same placement of the preamble. Samples are counted only between the entry edge and the
 next ``MODE_IDLE``, and a sample of a word with ``i_valid`` low counts as zero.
 
-When ``i_mode`` was ``MODE_HOLD`` in the cycle before the entry edge, the
-fragment is a continuation. Its resync field holds only 64 bits and starts
+When ``i_cont`` is high at the entry edge, the fragment is a continuation.
+The mode before the entry edge does not decide it: a new sector that rises
+while the read path holds for a split sector that the controller has left
+comes after ``MODE_HOLD``, and it is acquired in full like any new sector. A
+continuation's resync field holds only 64 bits and starts
 within a few bits of ``kappa = 0``, so ``N`` is 16 bits and ``P`` is 32 bits
 for that acquisition, and window 2 ends at bit 52 with ``S`` = 4, well before
 the resync mark. A resync field has no gap tone, so windows 3, 4 and 5 are not

@@ -46,6 +46,7 @@ Port                Dir   Type                         Description
 ``i_queue_full``    in    logic                        sequence queue full
 ``o_mode``          out   ``read_mode_e``              mode of the samples at the ADC port
 ``o_hold``          out   logic                        hold of the loops (wedge or TA)
+``o_cont``          out   logic                        the mode's fragment continues a split sector
 ``o_announce``      out   logic                        a new sector is announced, one cycle
 ``o_announce_frag`` out   ``frag_t``                   descriptor of the announced sector
 ``o_event``         out   ``sync_event_t``             capture event toward flw_sched
@@ -98,6 +99,15 @@ Any other continuation is ignored together with its gate. The mode, ``o_hold``,
 ``o_announce``, ``o_announce_frag`` and the descriptor queue do not change at
 its rise, and its fall is not seen, so the loops keep holding for the pending
 sector (or stay idle) until the right continuation rises.
+
+``o_cont`` is set to ``i_frag.cont`` at every rise that is taken and keeps
+that value until the next one, so it is high exactly while the mode belongs to
+a continuation of the pending split sector. It changes in the same cycle as
+the mode, and the units carry it along their pipelines with the mode. A unit
+tells a continuation from a new sector by ``o_cont`` alone, never by the mode
+that came before the entry into ``MODE_GAIN_ACQ``: a new sector that rises
+while the sequencer holds for a split sector follows ``MODE_HOLD`` and is
+still a new sector.
 
 The acquisition length ``L`` in cycles covers 64 channel bits of a new sector's
 preamble and 32 bits of the 64-bit resync field of a continuation:
