@@ -430,12 +430,12 @@ The gate may fall as soon as the last data bit of a fragment has passed the
 ADC port, that is, in the first cycle whose ADC word starts after that bit.
 The read path takes the samples that the data field needs whatever the gate
 does after that bit. A fragment whose ``len`` is not zero then ends normally.
-For the last fragment the postamble is checked only when the gate is first
-seen low in a cycle whose ADC word starts 8 bits or more after the last
-postamble bit. A gate that falls after the last data bit and before that
-point never truncates the sector. It sets ``cycle_slip`` whenever the
-postamble has not been checked, which at the faster zones can still have
-happened for a fall in the last bits of the postamble.
+For the last fragment, a gate first seen low in a cycle whose ADC word starts
+8 bits or more after the last postamble bit always has the postamble checked.
+A gate that falls after the last data bit and before that point never
+truncates the sector. It sets ``cycle_slip`` unless the decisions of the
+postamble were already complete, in which case the postamble is checked as
+usual. That can happen at the faster zones for a fall in its last bits.
 
 The gate may stay high past the postamble, or past the last data bit of a
 fragment whose ``len`` is not zero. The read path then ends the fragment at its
@@ -503,14 +503,21 @@ The status word is 64 bits, given below from bit 0.
        newer sector (see Forced release)
    * - 19
      - ``cycle_slip``
-     - postamble found one bit early or late, or not found, which noise
-       alone can also cause
+     - postamble found one bit early or late, not found, or left unchecked
+       by a gate fall (see Read gate and descriptor). Noise alone can also
+       set it.
    * - 20
      - ``ta``
      - thermal asperity inside the data field
    * - 21
      - ``itr_error``
-     - interpolator count differed from the phase advance
+     - an error of timing recovery whose event came 34 cycles
+       (``TRACK_DELAY`` + 2) or more before the sync unit ended the sector
+       (sync and sequencing section, Other flags). A later error, which can
+       come over the last data words, sets only ``STATUS.ITR_ERROR`` (with
+       ``IRQ.ITR`` when that bit rises), or this bit of the next sector when
+       that sector's gate is first seen high within about 20 cycles after
+       those words passed the ADC port.
    * - 22
      - ``split``
      - the sector was split by a servo wedge
@@ -573,8 +580,8 @@ Read gate dropped inside a data field
 A gate that falls after the first mark of a sector has been found and before
 its last data bit has passed the ADC port, in a fragment whose ``len`` is zero,
 truncates the sector. A fall within the last few data bits can still leave the
-data field complete, because the read path takes three stream words after the
-fall (sync and sequencing section, Data field).
+data field complete, with ``cycle_slip``, because the read path takes three
+stream words after the fall (sync and sequencing section, Data field).
 The sample array is freed without a detector pass, and the sector is
 delivered in its place in the order as a status-only packet. Its status word
 has ``result`` no data, ``truncated`` set and ``crc_ok``, ``syndrome_zero``,
@@ -1052,8 +1059,8 @@ The outcome of each error and special case is given below.
    * - Postamble one bit early or late, or missing, or corrupted by noise
      - ``cycle_slip``
    * - Interpolator count differs from the phase advance
-     - sticky ``STATUS.ITR_ERROR``, ``itr_error`` in the sector status,
-       ``IRQ.ITR``
+     - sticky ``STATUS.ITR_ERROR``, ``IRQ.ITR``, and ``itr_error`` in the
+       sector status except for an error found too late (see Status word)
    * - Read gate raised over a track without a preamble, for example an
        erased sector
      - the range check of timing recovery works on noise and can set

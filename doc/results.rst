@@ -750,12 +750,12 @@ weakness, with its reason. The failing tests are listed in
 - A stray write packet is drained while the next sector's preamble is written, so that sector can underrun (as specified).
 - The offset loop learns only over the preambles of sectors whose mark was found, about 16 edges a sector, so at the reset ``OFF_SHIFT`` of 14 it follows a change of the ADC offset over about 128 sectors. The testbench plant has no ADC offset, so this was measured only on the front end's unit bench (``make test-fe_directed``), where an erased read, 40 reads of one sector and a failed read on a weak head each left the carried offset unchanged.
 - The amplitude window of gain acquisition holds ADC words g + 1 to g + W, so the gain is loaded two edges later than before it was moved onto the preamble, and timing acquisition sees about four words at unity gain at the reset settings. Its effect on the error rate is only what ``make errpoint`` gives.
-- An interpolator error found over a sector's last data words can arrive after the sector's final event and then shows only in ``STATUS.ITR_ERROR``, and it can be charged to the next sector when that gate rises within about 20 cycles.
+- An interpolator error found over the last data words of a sector can come too late for that sector's ``itr_error``, and it then shows only in ``STATUS.ITR_ERROR`` or in the next sector's status (interface section, Status word). The sync unit bench places its error events only in acquisitions (``sync_itr``), so this case is not tested.
 - A new sector whose gate rises while the read path holds for a split sector's continuation (including a first fragment whose mark search failed) is acquired by timing recovery as a continuation.
 - Timing recovery sets no error for an acquisition that starts at the very edge at which a new zone frequency is written (a gate first seen high 3 edges before the end of the write's access phase), although it runs partly on the old reciprocal. The interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown by the unit test ``itr_reset_edge`` (7 of 8 seeds failed before the mend). The top-level ``top_port_short_reset`` passes on the old design as well, because the testbench's first reset lasts 3 to 8 edges and later one-edge resets start from reset values.
 - The equalizer's ``o_target_snap`` has no reader at the top, and its registers count in the equalizer's own synthesis.
-- A read gate that falls inside the postamble sets ``cycle_slip`` whenever the postamble has not been checked, but at the faster zones a fall in its last bits can still leave it checked, with no flag. The interface asks for the gate to stay high until 8 bits past the postamble. The read path drains three words after a delayed gate fall, which covers the data field's look-ahead; a fall 0.3 to 3.3 bits after a first fragment's data and 8 to 24 bits past a postamble gives ``split`` alone in ``top_port_fall_margin``, and only the sync unit bench (``sync_cut``) spreads the fall over other distances.
+- The distance of a gate fall after a fragment's data (interface section, Read gate and descriptor) is swept at the ports only in zones 0 to 2. There a fall 0.3 to 3.3 bits after a first fragment's data and 8 to 24 bits past a postamble gives ``split`` alone (``top_port_fall_margin``). In a random zone ``top_case_slip`` drops one gate 8 to 10 bits into a postamble, and only the sync unit bench (``sync_cut``) spreads the fall over other distances.
 - Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. Under a gate held past the postamble, the baseline, timing and equalizer loops follow about ``TRACK_DELAY`` + 3 cycles of track after each sector before the sequencer leaves the data mode.
 - Multi-read averaging misses its gain aims on the AWGN plant (``make errate-avg``, 700 sectors a point): the latest average gains 0.24 to 0.92 dB with 2 reads and 2.38 to 2.74 dB with 4, against 2 and 3 dB, and a read is decoded from the average only when that read itself was merged, so the block's outcome gains at most 0.51 dB. Nearly every read not merged carried the slip flag, and the reads lost to slips fall to 1e-2 only at 3.56 to 3.58 dB, about the single read's point, so the gain stops where single reads slip. Taking SM1 and SM2 only without error left the share of reads not merged about where it was at these SNRs. The jitter plant's zone 0 was not run again after that change. The runner decodes each read alone and has no scheduler, so the outcomes that depend on it are not counted there. The front-end model gave no erasure span for a pop at the reset TA settings, so the pop probe's reads were healed by the sign check rather than by the span. The sign check trusts the first merged read: a first read that slipped without a flag would keep later good reads out of its rows until ``CLEAR``. The detector's scales are not matched to the lower noise of an average. At the top level the averaging tests take the design's own ``cycle_slip`` and ``no_sync`` flags as the reference for whether a read merges, a failed average is not compared with what the model would decode, and the top-level probe feeds the model the rows the design's front end wrote and the span of the design's merge command. With ``CTRL.LMS_EN`` set, any single read between two averaged reads ends the session's merges with ``EQ_SET`` until ``CLEAR``. Outcome 7 covers both a merge that could not start before the last-pass row and a read released before its decision. The 8-entry scheduler proof, whose environment leaves times and fill rows free, reaches it with the accumulator held, after three averaged reads without a data field queue behind a merge (scheduler section), and no simulation has posted it; at the interface's rates the sequence needs a data field inside one merge pass, which cannot occur, but no proof bounds it that way. The merge engine's row buffer, its partial sign counts and the registers between its two lane stages have no reset, and each is written before anything observable reads it. The engine's assertions run in simulation only. The sector's end flags are declared three times, in the sync event, the scheduler's entry and the sector status, and a shared type in the block package, which would change the sync unit, the scheduler and their benches, was not made. The buffer routes only with its own layout settings (a hold margin of 30 ps and a placement density of 0.62): with the two-stage lanes its macros as arranged at the default density left global routing with about 1,700 overflows, and two other trial settings gave arrangements that were expected to route worse. The routed buffer's hold slack of 21.5 ps (WC) and 23.8 ps (BC) is only just over the flow's 20 ps margin.
 - CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree before its last two test corrections (``top_avg_itr``, ``top_case_ta_preamble``) and documentation changes, on a clean clone with an empty HOME and an empty compiler cache, took 24.5 minutes on the 8-core machine while a block synthesis and netlist simulation ran beside it, at the edge of the aim. The new top-level tests add about 220 s of CPU time, and no slow test was shortened to pay for them, because ``top_load``, the one tried, needs its 20 sectors for a cover point. Lint and elaboration were clean, 251 test runs passed and ``top_gate_resync_slip`` failed as listed, coverage was met (98.6% of lines, 98.7% of branches) with one cover point excluded, all 8 proofs passed (the 8-entry scheduler proof 529 s), and of the 64 mutant rows 59 were killed, 3 proved equivalent and 2 waived. An earlier tree with 231 test runs took 13.8 minutes and 98 CPU-minutes; the CPU time of this run was not measured, so the time on a 2-core machine, which has not been timed, can only be estimated from that run at about an hour, inside the 120-minute limit. Every bench is built with coverage counters, which about double the run time of the RTL.

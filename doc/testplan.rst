@@ -1746,8 +1746,10 @@ level, because the bench's first reset lasts three to eight edges.
 bench has set, also with a frequency word below the supported range at the
 reset edge, and none of them takes the phase of timing recovery out of its
 range, so that test does not show the phase table formed from the state
-before reset. ``top_port_fall_margin`` accepts ``cycle_slip`` on every
-sector, because its last gates fall inside the postamble.
+before reset. ``top_port_fall_margin`` neither asks for nor rules out
+``cycle_slip`` on its three sectors whose last gate falls inside the
+postamble, because the postamble can then be checked or not (interface
+section, Read gate and descriptor).
 
 A discarded packet long enough that the announced sector runs dry before its
 own packet arrives is not tested, because the interface section leaves open

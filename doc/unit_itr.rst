@@ -438,8 +438,9 @@ checked.
 
 ``o_error_event`` is high in the cycle after every cycle in which one of the
 errors of sections 3, 5.1, 5.2 and 6 is found, whether or not ``o_error`` is
-already set. It lets the sync unit flag every sector that meets an error, while
-``o_error`` stays set until ``i_error_clear``.
+already set. It lets the sync unit flag the sector that an error belongs to
+(sync and sequencing section, Other flags), while ``o_error`` stays set until
+``i_error_clear``.
 
 6. Tracking
 ===========

@@ -331,8 +331,11 @@ The 16 decisions that follow data bit 36,863 are compared with the postamble
 missing. When the delayed gate falls before the 16 bits have arrived, or
 falls in the data field and the words taken after it (section 4.3) complete
 the data, ``cycle_slip`` is also set. The postamble is not drained, so that a
-gate that falls inside it is always flagged. The gate must therefore stay high
-a little past the last postamble bit (the interface gives the margin).
+delayed fall that comes before the word completing it is always flagged. A
+gate that falls in the last bits of the postamble can still leave its
+decisions complete at the faster zones, and the postamble is then checked.
+The interface gives the margin past the postamble after which the check is
+always made (interface section, Read gate and descriptor).
 
 The flag therefore does not prove a slip. Noise can put more than
 ``SYNC_THR`` tentative decisions of a postamble in place in error, and the
@@ -385,8 +388,10 @@ mode through the ``TRACK_DELAY`` line, and it sets the sector's ``itr_error``
 when the sector's last event on ``o_event`` comes in cycle
 ``t + TRACK_DELAY + 2`` or later. An event of a sector's acquisition is
 therefore always reported. An event that flw_itr finds over the last words of
-a data field can come too late, and it is then reported only in
-``STATUS.ITR_ERROR``.
+a last fragment can come too late, after the gate has fallen or after the
+sector's last event. It then sets no sector's ``itr_error``, or that of the
+next sector when ``o_mode`` already shows the next sector's fragment (interface
+section, Status word).
 
 ``split`` is set when a continuation fragment is taken. The target
 snapshot is ``i_target`` in the cycle in which the last data word is captured.
