@@ -227,10 +227,12 @@ module flw_top
 
   read_mode_e                                        mode;
   logic                                              hold;
+  logic                                              cont;
   logic        [                LANES-1:0][FE_W-1:0] fe_sample;
   logic                                              fe_valid;
   read_mode_e                                        fe_mode;
   logic                                              fe_hold;
+  logic                                              fe_cont;
   logic                                              err_valid;
   logic signed [flw_eq_pkg::ERR_SUM_W-1:0]           base_err;
   logic signed [flw_eq_pkg::ERR_SUM_W-1:0]           gain_err;
@@ -243,6 +245,7 @@ module flw_top
       .i_adc      (i_adc_data),
       .i_mode     (mode),
       .i_hold     (hold),
+      .i_cont     (cont),
       .i_ctle     (cfg.ctle),
       .i_cfg      (flw_fe_pkg::fe_cfg_t'(cfg.fe_cfg)),
       .i_vga_load (vga_load),
@@ -257,6 +260,7 @@ module flw_top
       .o_valid    (fe_valid),
       .o_mode     (fe_mode),
       .o_hold     (fe_hold),
+      .o_cont     (fe_cont),
       .o_ta       (ta)
   );
 
@@ -270,6 +274,7 @@ module flw_top
       .i_freq       (cfg.freq),
       .i_mode       (fe_mode),
       .i_hold       (fe_hold),
+      .i_cont       (fe_cont),
       .i_cfg        (flw_itr_pkg::itr_cfg_t'(cfg.itr_cfg)),
       .i_taps       (flw_itr_pkg::itr_taps_t'(cfg.itr_taps)),
       .i_error_clear(stat_clear),
@@ -385,6 +390,7 @@ module flw_top
       .i_queue_full   (queue_full),
       .o_mode         (mode),
       .o_hold         (hold),
+      .o_cont         (cont),
       .o_announce     (announce),
       .o_announce_frag(announce_frag),
       .o_event        (sync_event),

@@ -13,6 +13,7 @@ module flw_fe
     input  logic        [   LANES-1:0][ADC_W-1:0] i_adc,
     input  read_mode_e                            i_mode,
     input  logic                                  i_hold,
+    input  logic                                  i_cont,
     input  logic        [  CTLE_W-1:0]            i_ctle,
     input  fe_cfg_t                               i_cfg,
     input  logic                                  i_vga_load,
@@ -27,6 +28,7 @@ module flw_fe
     output logic                                  o_valid,
     output read_mode_e                            o_mode,
     output logic                                  o_hold,
+    output logic                                  o_cont,
     output logic                                  o_ta
 );
 
@@ -143,21 +145,26 @@ module flw_fe
     end
   end
 
-  // Mode and hold travel with the samples they belong to
+  // Mode, hold and continuation flag travel with the samples they belong to
   read_mode_e [FE_LATENCY-1:0] mode_pipe_r;
   logic [FE_LATENCY-1:0] hold_pipe_r;
+  logic [FE_LATENCY-1:0] cont_pipe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_pipe_r <= {FE_LATENCY{MODE_IDLE}};
       hold_pipe_r <= '0;
+      cont_pipe_r <= '0;
       o_mode      <= MODE_IDLE;
       o_hold      <= 1'b0;
+      o_cont      <= 1'b0;
     end else begin
       mode_pipe_r <= {mode_pipe_r[FE_LATENCY-2:0], i_mode};
       hold_pipe_r <= {hold_pipe_r[FE_LATENCY-2:0], i_hold};
+      cont_pipe_r <= {cont_pipe_r[FE_LATENCY-2:0], i_cont};
       o_mode      <= mode_pipe_r[FE_LATENCY-1];
       o_hold      <= hold_pipe_r[FE_LATENCY-1];
+      o_cont      <= cont_pipe_r[FE_LATENCY-1];
     end
   end
 
@@ -499,6 +506,9 @@ module flw_fe
 
   a_hold_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_hold == $past(i_hold, 3));
+
+  a_cont_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_cont == $past(i_cont, 3));
 
   a_valid_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_valid);

@@ -15,6 +15,7 @@ module flw_itr
     input  logic       [FREQ_W-1:0]           i_freq,
     input  read_mode_e                        i_mode,
     input  logic                              i_hold,
+    input  logic                              i_cont,
     input  itr_cfg_t                          i_cfg,
     input  itr_taps_t                         i_taps,
     input  logic                              i_error_clear,
@@ -49,7 +50,6 @@ module flw_itr
   read_mode_e mode_r;
   logic acq_entry;
   logic acq_stop;
-  logic resync;
   logic resync_r;
 
   always_ff @(posedge i_clk) begin
@@ -59,13 +59,12 @@ module flw_itr
     end else begin
       mode_r <= i_mode;
       if (acq_entry) begin
-        resync_r <= resync;
+        resync_r <= i_cont;
       end
     end
   end
 
   assign acq_entry = (i_mode == MODE_GAIN_ACQ) && (mode_r != MODE_GAIN_ACQ);
-  assign resync    = (mode_r == MODE_HOLD);
   assign acq_stop  = (i_mode == MODE_IDLE);
 
   // ---------------------------------------------------------------------------
@@ -113,7 +112,7 @@ module flw_itr
   // Mode decode at the interpolator
   // ---------------------------------------------------------------------------
 
-  read_mode_e late_mode_r;
+  logic late_entry_r;
   logic late_entry;
   logic late_idle;
   logic holding;
@@ -124,13 +123,16 @@ module flw_itr
   logic grid_clear_r;
   logic grid_armed_r;
 
+  // The entry is decoded one stage early, so that the restart selects the
+  // phase table's step from a register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_mode_r  <= MODE_IDLE;
+      late_entry_r <= 1'b0;
       grid_clear_r <= 1'b0;
       grid_armed_r <= 1'b0;
     end else begin
-      late_mode_r  <= late.mode;
+      late_entry_r <= (control_delay_r[SAMPLE_DELAY-2].mode == MODE_GAIN_ACQ)
+                   && (late.mode != MODE_GAIN_ACQ);
       grid_clear_r <= late_entry;
       if (late_idle) begin
         grid_armed_r <= 1'b0;
@@ -151,7 +153,7 @@ module flw_itr
     end
   end
 
-  assign late_entry = (late.mode == MODE_GAIN_ACQ) && (late_mode_r != MODE_GAIN_ACQ);
+  assign late_entry = late_entry_r;
   assign late_idle = (late.mode == MODE_IDLE);
   assign holding = late.hold || (late.mode == MODE_HOLD);
   assign tracking = acq_done_r && settled && !holding
@@ -173,15 +175,16 @@ module flw_itr
   logic [COUNT_W-1:0] gear_fill;
 
   flw_itr_phase u_phase (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_restart    (late_entry),
-      .i_step       (step_r),
-      .i_delta      (delta_r),
-      .o_count      (phase_count),
-      .o_select     (phase_select),
-      .o_mu         (phase_mu),
-      .o_range_error(phase_range_error)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (late_entry),
+      .i_restart_step(STEP_W'(i_freq)),
+      .i_step        (step_r),
+      .i_delta       (delta_r),
+      .o_count       (phase_count),
+      .o_select      (phase_select),
+      .o_mu          (phase_mu),
+      .o_range_error (phase_range_error)
   );
 
   flw_itr_interp u_interp (
@@ -240,7 +243,7 @@ module flw_itr
       .i_stop   (acq_stop),
       .i_freq   (i_freq),
       .i_skip   (i_cfg.acq_skip),
-      .i_short  (resync),
+      .i_short  (i_cont),
       .i_sample (i_sample),
       .i_valid  (i_valid),
       .o_done   (acq_done),
@@ -606,7 +609,7 @@ module flw_itr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_step_r <= STEP_W'(FREQ_RESET);
-    end else if (late_entry && (late_mode_r == MODE_HOLD)) begin
+    end else if (late_entry && resync_r) begin
       held_step_r <= step_r;
     end
   end
@@ -804,5 +807,9 @@ module flw_itr
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_word.valid));
+
+  a_entry_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_entry == ((late.mode == MODE_GAIN_ACQ) && ($past(late.mode) != MODE_GAIN_ACQ)));
 
 endmodule

@@ -9,6 +9,7 @@ module flw_itr_phase
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_restart,
+    input  logic        [ STEP_W-1:0]            i_restart_step,
     input  logic        [ STEP_W-1:0]            i_step,
     input  logic signed [   PH_W-1:0]            i_delta,
     output logic        [COUNT_W-1:0]            o_count,
@@ -34,7 +35,12 @@ module flw_itr_phase
   localparam logic [STEP_W-1:0] STEP_RESET = STEP_W'(2) << PH_FRAC;
 
   logic signed [PH_W-1:0] table_r[TABLE_N];
+  logic [STEP_W-1:0] step;
   logic step_valid_r;
+
+  // A restart forms the table at its own step, because the loop's step may
+  // still be the one held across a wedge or from another zone
+  assign step = i_restart ? i_restart_step : i_step;
 
   always_ff @(posedge i_clk) begin
     step_valid_r <= i_rst_n;
@@ -45,7 +51,7 @@ module flw_itr_phase
       if (!i_rst_n || !step_valid_r) begin
         table_r[k] <= $signed(PH_W'(k) * PH_W'(STEP_RESET)) - CYCLE;
       end else begin
-        table_r[k] <= $signed(PH_W'(k) * PH_W'(i_step)) + i_delta - CYCLE;
+        table_r[k] <= $signed(PH_W'(k) * PH_W'(step)) + i_delta - CYCLE;
       end
     end
   end
@@ -109,5 +115,12 @@ module flw_itr_phase
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= COUNT_W'(LANES));
+
+  a_restart_without_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> (i_delta == '0));
+
+  a_restart_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart && step_valid_r |=> (table_r[1] == $signed(PH_W'($past(i_restart_step))) - CYCLE));
 
 endmodule

@@ -22,6 +22,7 @@ module flw_sync
     input  logic                    i_queue_full,
     output read_mode_e              o_mode,
     output logic                    o_hold,
+    output logic                    o_cont,
     output logic                    o_announce,
     output frag_t                   o_announce_frag,
     output sync_event_t             o_event,
@@ -73,6 +74,7 @@ module flw_sync
 
   read_mode_e mode_r;
   read_mode_e mode_nxt;
+  logic cont_r;
   logic [ACQ_W-1:0] count_r;
   logic [ACQ_W-1:0] count_nxt;
   logic [ACQ_W-1:0] acq_len_r;
@@ -149,6 +151,7 @@ module flw_sync
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r          <= MODE_IDLE;
+      cont_r          <= 1'b0;
       count_r         <= '0;
       acq_len_r       <= ACQ_W'(1);
       split_pending_r <= 1'b0;
@@ -157,6 +160,7 @@ module flw_sync
       count_r   <= count_nxt;
       acq_len_r <= acq_len_nxt;
       if (rise) begin
+        cont_r          <= i_frag.cont;
         split_pending_r <= (i_frag.len != '0);
       end
     end
@@ -313,6 +317,7 @@ module flw_sync
 
   assign o_mode          = mode_r;
   assign o_hold          = hold_r;
+  assign o_cont          = cont_r;
   assign o_announce      = announce_r;
   assign o_announce_frag = frag_r;
   assign o_read_idle     = read_idle_r;
@@ -329,6 +334,13 @@ module flw_sync
 
   a_gate_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_read_gate));
+
+  a_cont_at_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rise |=> (o_cont == $past(i_frag.cont)) && (o_mode == MODE_GAIN_ACQ));
+
+  a_cont_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rise |=> $stable(o_cont));
 
   a_announce_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) announce_r |=> !announce_r);
