@@ -15,6 +15,7 @@ module tb_flw_fe;
   logic [LANES-1:0][ADC_W-1:0] adc;
   read_mode_e mode;
   logic hold;
+  logic cont;
   fe_cfg_t cfg;
   logic vga_load;
   ta_cfg_t ta_cfg;
@@ -29,6 +30,7 @@ module tb_flw_fe;
   logic ta;
   read_mode_e out_mode;
   logic out_hold;
+  logic out_cont;
 
   always #1 clk = !clk;
 
@@ -38,6 +40,7 @@ module tb_flw_fe;
       .i_adc      (adc),
       .i_mode     (mode),
       .i_hold     (hold),
+      .i_cont     (cont),
       .i_ctle     (4'd6),
       .i_cfg      (cfg),
       .i_vga_load (vga_load),
@@ -52,6 +55,7 @@ module tb_flw_fe;
       .o_valid    (valid),
       .o_mode     (out_mode),
       .o_hold     (out_hold),
+      .o_cont     (out_cont),
       .o_ta       (ta)
   );
 
@@ -70,10 +74,13 @@ module tb_flw_fe;
     end
   endtask
 
-  // The mode and hold leave with the samples of the cycle they came with
+  // The mode, hold and continuation flag leave with the samples of the cycle
+  // they came with, and the flag leaves reset low
   read_mode_e mode_history[3];
   logic hold_history[3];
+  logic cont_history[3];
   int reset_age = 0;
+  int cont_changes = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -83,10 +90,22 @@ module tb_flw_fe;
       if (reset_age >= 3) begin
         check(out_mode == mode_history[2] && out_hold == hold_history[2], $sformatf(
               "mode %s hold %0d leave out of step with the samples", out_mode.name(), out_hold));
+        check(out_cont == cont_history[2], $sformatf(
+              "continuation flag %0d leaves out of step with the samples", out_cont));
+      end else begin
+        check(!out_cont, $sformatf("continuation flag high at edge %0d after reset", reset_age));
       end
+      if (cont_history[0] != cont_history[1]) cont_changes++;
     end
     mode_history <= '{mode, mode_history[0], mode_history[1]};
     hold_history <= '{hold, hold_history[0], hold_history[1]};
+    cont_history <= '{cont, cont_history[0], cont_history[1]};
+  end
+
+  // The flag changes with the mode at each sector entry in use, and the unit
+  // only carries it, so it is toggled at random edges here
+  always @(negedge clk) begin
+    if ($urandom_range(15, 0) == 0) cont <= !cont;
   end
 
   // Preamble targets and levels whose exponents cover fractions 0 to 31 in the
@@ -461,6 +480,7 @@ module tb_flw_fe;
     ta_en = 1'b0;
     vga_load = 1'b0;
     hold = 1'b0;
+    cont = 1'b1;
     err_valid = 1'b0;
     base_err = '0;
     gain_err = '0;
@@ -843,6 +863,7 @@ module tb_flw_fe;
       mode = MODE_IDLE;
     end
 
+    check(cont_changes > 100, $sformatf("continuation flag changed only %0d times", cont_changes));
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS fe_directed");
     $finish;

@@ -74,6 +74,7 @@ module tb_flw_itr #(
   logic [FREQ_W-1:0] freq;
   read_mode_e mode;
   logic hold;
+  logic cont;
   logic twin_hold;
   itr_word_t word;
   logic acq_done;
@@ -89,6 +90,7 @@ module tb_flw_itr #(
       .i_freq       (freq),
       .i_mode       (mode),
       .i_hold       (hold),
+      .i_cont       (cont),
       .i_cfg        (CFG),
       .i_taps       (TAPS),
       .i_error_clear(1'b0),
@@ -215,6 +217,7 @@ module tb_flw_itr #(
         .i_freq       (freq),
         .i_mode       (mode),
         .i_hold       (hold || twin_hold),
+        .i_cont       (cont),
         .i_cfg        (CFG),
         .i_taps       (TAPS),
         .i_error_clear(1'b0),
@@ -508,6 +511,7 @@ module tb_flw_itr #(
     rst_n = 1'b0;
     mode = MODE_IDLE;
     hold = 1'b0;
+    cont = 1'b0;
     word_index = 0;
     measuring = 1'b0;
     repeat (4) @(negedge clk);
@@ -527,7 +531,10 @@ module tb_flw_itr #(
 
       // The first load's flag has fallen once the entry has passed the delay
       if (word_index == entry_word + SAMPLE_DELAY + 2) load_seen = 1'b0;
-      if (word_index == entry_word) mode = MODE_GAIN_ACQ;
+      if (word_index == entry_word) begin
+        mode = MODE_GAIN_ACQ;
+        cont = resync;
+      end
       if (word_index == timing_word) mode = MODE_TIMING_ACQ;
       if (word_index == search_word) mode = MODE_SYNC_SEARCH;
       if (word_index == data_word) mode = MODE_DATA;
@@ -595,6 +602,7 @@ module tb_flw_itr #(
     rst_n = 1'b0;
     mode = MODE_IDLE;
     hold = 1'b0;
+    cont = 1'b0;
     twin_hold = 1'b0;
 
     // One reset edge from power-up, with the frequency input at an arbitrary

@@ -54,6 +54,7 @@ module tb_flw_sync;
   logic queue_full;
   read_mode_e mode;
   logic hold;
+  logic cont;
   logic announce;
   frag_t announce_frag;
   sync_event_t sync_event;
@@ -81,6 +82,7 @@ module tb_flw_sync;
       .i_queue_full   (queue_full),
       .o_mode         (mode),
       .o_hold         (hold),
+      .o_cont         (cont),
       .o_announce     (announce),
       .o_announce_frag(announce_frag),
       .o_event        (sync_event),
@@ -390,7 +392,16 @@ module tb_flw_sync;
   fragment_t live_piece;
   longint flight_from = -1;
 
+  // The continuation flag of the last taken rise, from the cycle of its mode
+  bit cont_before = 1'b0;
+  bit cont_after = 1'b0;
+  longint cont_from = 0;
+  int cont_checked = 0;
+
   function automatic void expect_rise(fragment_t piece);
+    cont_before = cont_after;
+    cont_after  = piece.frag.cont;
+    cont_from   = cycle + 1;
     rise_cycle  = cycle;
     live_piece  = piece;
     flight_from = cycle + 2;
@@ -459,6 +470,16 @@ module tb_flw_sync;
       rise_cycle = -1;
     end
     if (rst_n && announce) announced++;
+
+    // Set at every taken rise with the mode, and kept until the next one
+    if (rst_n) begin
+      bit want_cont;
+      want_cont = (cycle >= cont_from) ? cont_after : cont_before;
+      if (cont !== want_cont) begin
+        fail($sformatf("o_cont %0d in mode %s, expected %0d", cont, mode.name(), want_cont));
+      end
+      if (cont_after && (cycle >= cont_from)) cont_checked++;
+    end
 
     // A stray continuation leaves the mode as it was, with the hold
     if (rst_n && (stray_high || ((stray_fall >= 0) && (cycle <= stray_fall + 3)))) begin
@@ -815,6 +836,8 @@ module tb_flw_sync;
       rows_written = 0;
       rise_cycle = -1;
       fall_cycle = -1;
+      cont_before = 1'b0;
+      cont_after = 1'b0;
       rst_n = 1'b1;
     end
 
@@ -828,6 +851,10 @@ module tb_flw_sync;
     if (announced != expected_announces)
       fail($sformatf("%0d announcements, expected %0d", announced, expected_announces));
     if (!read_idle || !boundary) fail("not idle at the end");
+    foreach (fragments[i]) begin
+      if (fragments[i].frag.cont && !fragments[i].stray && (cont_checked == 0))
+        fail("o_cont never seen high for a continuation");
+    end
     $display("%s: %0d sectors, %0d events (%0d starts, %0d ends)", test_name, sectors.size(),
              events, start_events, end_events);
     if (errors != 0) $fatal(1, "%0d errors", errors);
