@@ -6,7 +6,8 @@ module tb_flw_itr #(
     parameter bit LOOP_DELAY_TEST = 1'b0,
     parameter bit RANGE_TEST = 1'b0,
     parameter bit RESET_EDGE_TEST = 1'b0,
-    parameter bit ZONE_WRITE_TEST = 1'b0
+    parameter bit ZONE_WRITE_TEST = 1'b0,
+    parameter bit NEW_AFTER_HOLD_TEST = 1'b0
 );
 
   import flw_pkg::*;
@@ -44,6 +45,11 @@ module tb_flw_itr #(
   localparam real PLACE_EARLY = -7.0;
   localparam real PLACE_LATE = 4.0;
   localparam real PLACE_LIMIT = 0.0003;
+
+  // Words from the hold to the zone write of a new sector after a hold, and
+  // the fewest from the write to the entry that the divider needs
+  localparam int ZONE_HOLD_WORDS = 16;
+  localparam int ZONE_ENTRY_WORDS = 23;
 
   // Range of a position of the phase accumulator
   localparam logic signed [PH_W-1:0] POSITION_LOWEST = -(PH_W'(2) <<< PH_FRAC);
@@ -112,6 +118,20 @@ module tb_flw_itr #(
   int jump_start;  // first bit written after the wedge
   real jump_bits;  // where those bits lie late by
 
+  // A new sector after a hold lies in the zone written during the hold and
+  // passes at that zone's rate from the sample of the write on
+  bit zone_change;
+  real zone_spb;
+  real zone_offset;
+  real zone_samples_per_bit;
+  real zone_sample;
+  real zone_bits;
+
+  function automatic real bit_time(input real index);
+    if (index < zone_sample) return phase_bits + index / samples_per_bit;
+    return zone_bits + (index - zone_sample) / zone_samples_per_bit;
+  endfunction
+
   function automatic real erf(input real x);
     real t;
     real y;
@@ -152,8 +172,7 @@ module tb_flw_itr #(
 
   function automatic logic [FE_W-1:0] adc(input longint index);
     real value;
-    value = AMPLITUDE * readback(phase_bits + real'(index) / samples_per_bit) +
-        NOISE_RMS * gaussian();
+    value = AMPLITUDE * readback(bit_time(real'(index))) + NOISE_RMS * gaussian();
     value = $floor(value + 0.5);
     if (value > 127.0) value = 127.0;
     if (value < -128.0) value = -128.0;
@@ -359,12 +378,26 @@ module tb_flw_itr #(
   // tracking starts after it
   bit error_at_load_flag;
 
+  real measured_spb;
+  int refines;
+
   always @(negedge clk) begin
     real error;
-    error = real'(dut.step_r) / (samples_per_bit * real'(1 << PH_FRAC)) - 1.0;
+    error = real'(dut.step_r) / (measured_spb * real'(1 << PH_FRAC)) - 1.0;
     if (measuring && load_r) load_freq_error = error;
     if (measuring && refine_r) refined_freq_error = error;
+    if (measuring && refine_r) refines++;
     if (measuring && load_r) error_at_load_flag = itr_error;
+  end
+
+  // The step held before each delayed entry edge, and the step written by
+  // the load that follows it
+  logic [STEP_W-1:0] held_before;
+  logic [STEP_W-1:0] load_step;
+
+  always @(negedge clk) begin
+    if (measuring && dut.late_entry) held_before = dut.step_r;
+    if (measuring && load_r) load_step = dut.step_r;
   end
 
   always @(posedge clk) begin
@@ -375,17 +408,47 @@ module tb_flw_itr #(
     return t - $floor(t) - 0.5;
   endfunction
 
+  // From each restart of the grid to the load, the outputs follow one
+  // another at the zone frequency, whatever step was held before
+  bit restart_watch;
+  int restart_outputs;
+  int restart_bad;
+  real restart_first;
+  real restart_last;
+  longint entry_sample;  // sample 0 of the last entry word
+
   always @(negedge clk) begin
     if (rst_n && measuring) begin
       int count;
       count = int'(dut.u_phase.count);
+      if (dut.grid_clear_r) begin
+        restart_watch   = 1'b1;
+        restart_outputs = 0;
+      end
       for (int k = 0; k < count; k++) begin
         real position;
         real t;
         real error;
         position = real'(8 * (word_index - longint'(SAMPLE_DELAY)))
             + real'(dut.u_phase.place[k]) / real'(1 << PH_FRAC);
-        t = phase_bits + position / samples_per_bit;
+        if (restart_watch) begin
+          real spacing;
+          real step;
+          spacing = position - restart_last;
+          step = real'(freq) / real'(1 << PH_FRAC);
+          if (restart_outputs == 0) begin
+            restart_first = position;
+          end else if ((spacing > step + 1.0e-9) || (spacing < step - 1.0e-9)) begin
+            if (restart_bad < 4) begin
+              $display("ERROR: output %0d after the restart %.6f samples after the one before, step %.6f",
+                       restart_outputs, spacing, step);
+            end
+            restart_bad++;
+          end
+          restart_last = position;
+          restart_outputs++;
+        end
+        t = bit_time(position);
         if (t >= real'(jump_start)) t -= jump_bits;
         error = wrap_bits(t);
         if ((t >= real'(preamble_start_bit + PREAMBLE_BITS)) && (error_at_preamble_end > 1.0)) begin
@@ -408,6 +471,7 @@ module tb_flw_itr #(
           measured++;
         end
       end
+      if (load_r) restart_watch = 1'b0;
     end
   end
 
@@ -417,9 +481,26 @@ module tb_flw_itr #(
 
   // A continuation enters from a hold after a fragment that was acquired and
   // tracked, and acquires on its 64-bit resync field. The fragment after the
-  // wedge was written with its own phase.
-  function automatic longint word_of(input int bit_index);
-    return longint'((real'(bit_index) - phase_bits) * samples_per_bit / 8.0);
+  // wedge was written with its own phase. With zone_change set, a new sector
+  // in the zone written during the hold follows instead.
+  function automatic longint word_of(input real bit_index);
+    if (bit_index < zone_bits) return longint'((bit_index - phase_bits) * samples_per_bit / 8.0);
+    return longint'((zone_sample + (bit_index - zone_bits) * zone_samples_per_bit) / 8.0);
+  endfunction
+
+  // Preamble, SM1, gap tone and SM2 of a sector
+  function automatic int field_level(input int field_bit);
+    logic level;
+    if (field_bit < PREAMBLE_BITS) begin
+      level = PREAMBLE_PATTERN[3-(field_bit%4)];
+    end else if (field_bit < PREAMBLE_BITS + SM_BITS) begin
+      level = SM1_PATTERN[PREAMBLE_BITS+SM_BITS-1-field_bit];
+    end else if (field_bit < PREAMBLE_BITS + SM_BITS + GAP_BITS) begin
+      level = PREAMBLE_PATTERN[3-(field_bit%4)];
+    end else begin
+      level = SM2_PATTERN[FIELD_BITS-1-field_bit];
+    end
+    return level ? 1 : -1;
   endfunction
 
   task automatic run_case(input int number, input real spb, input real offset, input bit resync,
@@ -432,12 +513,19 @@ module tb_flw_itr #(
     longint search_word;
     longint data_word;
     longint last_word;
+    longint zone_word;
     int tone_bits;
     real rms;
     real mark_rms;
     bit early;
+    bit after_hold;
 
+    after_hold = resync || zone_change;
     samples_per_bit = spb * (1.0 + offset);
+    zone_samples_per_bit = zone_spb * (1.0 + zone_offset);
+    measured_spb = zone_change ? zone_samples_per_bit : samples_per_bit;
+    zone_sample = 1.0e30;
+    zone_bits = 1.0e30;
     phase_bits = real'($urandom_range(999, 0)) / 1000.0;
     if (placed) begin
       real word_bits;
@@ -447,32 +535,28 @@ module tb_flw_itr #(
       phase_bits = start_bits - word_bits * $floor(start_bits / word_bits) +
           phase_bits / samples_per_bit;
     end
-    preamble_start_bit = resync ? FIRST_BITS : LEAD_BITS;
+    preamble_start_bit = after_hold ? FIRST_BITS : LEAD_BITS;
     tone_bits = resync ? RESYNC_BITS : PREAMBLE_BITS;
     data_start_bit = preamble_start_bit + (resync ? RESYNC_FIELD_BITS : FIELD_BITS);
-    jump_start = resync ? FIRST_BITS : TOTAL_BITS;
-    jump_bits = resync ? real'($urandom_range(999, 0)) / 1000.0 : 0.0;
+    jump_start = after_hold ? FIRST_BITS : TOTAL_BITS;
+    jump_bits = after_hold ? real'($urandom_range(999, 0)) / 1000.0 : 0.0;
     if (LOOP_DELAY_TEST) begin
       jump_start = data_start_bit + STEP_BIT;
       jump_bits  = STEP_BITS;
     end
     // Preamble, SM1, gap tone, SM2 and random data, as in the sector format,
-    // then for a continuation the resync field and mark after the wedge
+    // then for a continuation the resync field and mark after the wedge, or
+    // the field of the new sector
     for (int k = 0; k < TOTAL_BITS; k++) begin
       int field_bit;
       int resync_bit;
       field_bit = k - LEAD_BITS;
       resync_bit = k - FIRST_BITS;
       nrz[k] = $urandom_range(1, 0) ? 1 : -1;
-      if ((field_bit >= 0) && (field_bit < PREAMBLE_BITS)) begin
-        nrz[k] = PREAMBLE_PATTERN[3-(field_bit%4)] ? 1 : -1;
-      end else if ((field_bit >= PREAMBLE_BITS) && (field_bit < PREAMBLE_BITS + SM_BITS)) begin
-        nrz[k] = SM1_PATTERN[PREAMBLE_BITS+SM_BITS-1-field_bit] ? 1 : -1;
-      end else if ((field_bit >= PREAMBLE_BITS + SM_BITS)
-                   && (field_bit < PREAMBLE_BITS + SM_BITS + GAP_BITS)) begin
-        nrz[k] = PREAMBLE_PATTERN[3-(field_bit%4)] ? 1 : -1;
-      end else if ((field_bit >= PREAMBLE_BITS + SM_BITS + GAP_BITS) && (field_bit < FIELD_BITS)) begin
-        nrz[k] = SM2_PATTERN[FIELD_BITS-1-field_bit] ? 1 : -1;
+      if ((field_bit >= 0) && (field_bit < FIELD_BITS)) begin
+        nrz[k] = field_level(field_bit);
+      end else if (zone_change && !resync && (resync_bit >= 0) && (resync_bit < FIELD_BITS)) begin
+        nrz[k] = field_level(resync_bit);
       end else if (resync && (resync_bit >= 0) && (resync_bit < RESYNC_BITS)) begin
         nrz[k] = PREAMBLE_PATTERN[3-(resync_bit%4)] ? 1 : -1;
       end else if (resync && (resync_bit >= RESYNC_BITS) && (resync_bit < RESYNC_FIELD_BITS)) begin
@@ -483,8 +567,16 @@ module tb_flw_itr #(
     freq = FREQ_W'(longint'(spb * real'(1 << PH_FRAC) + 0.5));
     first_word = word_of(LEAD_BITS + ENTRY_BITS) + 1;
     hold_word = word_of(LEAD_BITS + FIELD_BITS + FIRST_DATA_BITS);
-    entry_word = longint'((real'(preamble_start_bit + ENTRY_BITS) - phase_bits - jump_bits)
-                          * samples_per_bit / 8.0) + 1;
+    zone_word = hold_word + ZONE_HOLD_WORDS;
+    if (zone_change) begin
+      zone_sample = real'(8 * zone_word);
+      zone_bits   = phase_bits + zone_sample / samples_per_bit;
+    end
+    entry_word = word_of(real'(preamble_start_bit + ENTRY_BITS) - jump_bits) + 1;
+    entry_sample = 8 * entry_word;
+    if (zone_change && (entry_word < zone_word + ZONE_ENTRY_WORDS)) begin
+      $fatal(1, "zone write %0d words before the entry", entry_word - zone_word);
+    end
     if (placed) begin
       real words;
       words = $floor((real'(LEAD_BITS) - place_bits - phase_bits) * samples_per_bit / 8.0 + 0.5);
@@ -506,7 +598,13 @@ module tb_flw_itr #(
     load_seen = 1'b0;
     load_freq_error = 1.0;
     refined_freq_error = 1.0;
+    refines = 0;
     error_at_load_flag = 1'b0;
+    restart_watch = 1'b0;
+    restart_outputs = 0;
+    restart_bad = 0;
+    restart_first = 0.0;
+    restart_last = 0.0;
 
     rst_n = 1'b0;
     mode = MODE_IDLE;
@@ -521,16 +619,24 @@ module tb_flw_itr #(
       for (int lane = 0; lane < LANES; lane++) begin
         sample[lane] = adc(8 * word_index + lane);
       end
-      if (resync) begin
+      if (after_hold) begin
         if (word_index == first_word) mode = MODE_GAIN_ACQ;
         if (word_index == first_word + 9) mode = MODE_TIMING_ACQ;
         if (word_index == word_of(LEAD_BITS + PREAMBLE_BITS)) mode = MODE_SYNC_SEARCH;
         if (word_index == word_of(LEAD_BITS + FIELD_BITS)) mode = MODE_DATA;
         if (word_index == hold_word) mode = MODE_HOLD;
       end
+      if (zone_change && (word_index == zone_word)) begin
+        freq = FREQ_W'(longint'(zone_spb * real'(1 << PH_FRAC) + 0.5));
+      end
 
       // The first load's flag has fallen once the entry has passed the delay
-      if (word_index == entry_word + SAMPLE_DELAY + 2) load_seen = 1'b0;
+      if (word_index == entry_word + SAMPLE_DELAY + 2) begin
+        load_seen = 1'b0;
+        refines = 0;
+        load_freq_error = 1.0;
+        refined_freq_error = 1.0;
+      end
       if (word_index == entry_word) begin
         mode = MODE_GAIN_ACQ;
         cont = resync;
@@ -561,7 +667,15 @@ module tb_flw_itr #(
     rms = $sqrt(sum_square / real'(measured));
     mark_rms = (mark_measured > 0) ? $sqrt(mark_square / real'(mark_measured)) : 1.0;
     early = load_seen && (load_bit < real'(resync ? RESYNC_LOCK_BIT : LOCK_BIT));
-    passed = (rms < TARGET_RMS) && !itr_error && early && (measured > DATA_BITS - 16);
+    passed = (rms < TARGET_RMS) && !itr_error && early && (measured > DATA_BITS - 16)
+           && (restart_bad == 0);
+    if (restart_bad != 0) begin
+      $display("case %0d: %0d outputs after a restart off the zone frequency", number, restart_bad);
+    end
+    if (zone_change) begin
+      $display("case %0d: zone written during the hold, %.3f samples/bit, offset %.2f%%", number,
+               zone_spb, zone_offset * 100.0);
+    end
     $display(
         "case %0d: %.3f samples/bit, offset %.2f%%, phase %.3f bit: load effective at preamble bit %.0f (%s), error after load %.3f, at preamble end %.3f, rms over bits %0d to %0d %.4f, data field rms %.4f max %.3f bit over %0d outputs, frequency error %.4f%% after the load, %.4f%% refined, itr_error %0d: %s",
         number, spb, offset * 100.0, phase_bits, load_bit, early ? "before SM1" : "LATE",
@@ -604,6 +718,7 @@ module tb_flw_itr #(
     hold = 1'b0;
     cont = 1'b0;
     twin_hold = 1'b0;
+    zone_change = 1'b0;
 
     // One reset edge from power-up, with the frequency input at an arbitrary
     // value at that edge and the reset zone's from the next one, as the
@@ -662,6 +777,54 @@ module tb_flw_itr #(
                zone_bad_edges);
       end
       $display("PASS itr_zone_write");
+      $finish;
+    end
+
+    // A new sector whose gate rises while the read path holds for a split
+    // sector that was left, in a zone written during the hold, must be
+    // acquired in full at that zone's frequency. A continuation after the
+    // same hold keeps the short acquisition and the held frequency.
+    if (NEW_AFTER_HOLD_TEST) begin
+      real spb[4] = '{2.0, 8.0 / 7.0, 8.0 / 7.0, 2.0};
+      real offset[4] = '{+0.002, -0.002, +0.002, -0.002};
+      real next_spb[2] = '{8.0 / 7.0, 2.0};
+      real next_offset[2] = '{-0.002, +0.002};
+      for (int k = 0; k < 4; k++) begin
+        bit resync;
+        bit acquired;
+        logic [STEP_W-1:0] held_clamped;
+        resync = (k >= 2);
+        zone_change = !resync;
+        if (!resync) begin
+          zone_spb = next_spb[k];
+          zone_offset = next_offset[k];
+        end
+        run_case(k, spb[k], offset[k], resync, passed);
+        if (resync) begin
+          held_clamped = held_before;
+          if (longint'(held_clamped) > longint'(freq) + longint'(FREQ_RANGE)) begin
+            held_clamped = STEP_W'(freq) + STEP_W'(FREQ_RANGE);
+          end else if (longint'(held_clamped) < longint'(freq) - longint'(FREQ_RANGE)) begin
+            held_clamped = STEP_W'(freq) - STEP_W'(FREQ_RANGE);
+          end
+          acquired = (load_step == held_clamped) && (refines == 0) && dut.resync_r;
+          $display("case %0d: continuation loaded step %0d, held %0d, %0d refinements: %s", k,
+                   load_step, held_before, refines,
+                   acquired ? "short acquisition at the held step"
+                            : "NOT A CONTINUATION'S ACQUISITION");
+        end else begin
+          acquired = (refines == 1) && !dut.resync_r && (refined_freq_error < PLACE_LIMIT)
+                   && (refined_freq_error > -PLACE_LIMIT) && (restart_first == real'(entry_sample));
+          $display(
+              "case %0d: new sector loaded step %0d after the step %0d held, first output at sample %.3f (entry word at %0d), %0d refinements, refined frequency error %.4f%%: %s",
+              k, load_step, held_before, restart_first, entry_sample, refines,
+              100.0 * refined_freq_error, acquired ? "acquired in full" : "NOT ACQUIRED IN FULL");
+        end
+        all_passed &= passed && acquired;
+      end
+      zone_change = 1'b0;
+      if (!all_passed) $fatal(1, "a sector after a hold was not acquired as its fragment asks");
+      $display("PASS itr_new_after_hold");
       $finish;
     end
 

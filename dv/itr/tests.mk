@@ -57,3 +57,11 @@ itr_zone_write_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
 itr_zone_write_C     := -GZONE_WRITE_TEST=1
 itr_zone_write_ARGS  :=
 itr_zone_write_SEEDS := 1 2
+
+TESTS += itr_new_after_hold
+
+itr_new_after_hold_TOP   := tb_flw_itr
+itr_new_after_hold_F     := rtl/itr/flw_itr.f dv/itr/tb_flw_itr.f
+itr_new_after_hold_C     := -GNEW_AFTER_HOLD_TEST=1
+itr_new_after_hold_ARGS  :=
+itr_new_after_hold_SEEDS := 1 2 3
