@@ -704,8 +704,9 @@ or resync field bit at which the load takes effect, the RMS error over bits
 112 to 143 of the same field (the end of the preamble and SM1, or early data),
 the RMS error over the data field, and the largest frequency error of the loop
 after the load and after the refinement. The test fails if the load lands at
-bit 112 or later (bit 80 for a continuation) or if the data field RMS reaches
-the target of 0.05 bit.
+bit 112 or later (bit 80 for a continuation), if the data field RMS reaches
+the target of 0.05 bit, or if an output placed from the delayed entry edge up
+to the load does not follow the one before it by exactly ``i_freq``.
 
 =========== ======= ============ ============== ============== ========== ==========
 Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Frequency
@@ -717,11 +718,21 @@ Samples/bit Offset  Load at bit  Bits 112 to    Data field     Frequency  Freque
 1.143       +0.2 %  102 to 104   0.004 to 0.036 0.005 to 0.006 0.035 %    0.014 %
 1.143       -0.2 %  104 to 105   0.005 to 0.015 0.005 to 0.006 0.007 %    0.009 %
 1.500       +0.1 %  101 to 103   0.004 to 0.009 0.004          0.004 %    0.007 %
-1.143 cont. -0.2 %  61           0.017 to 0.029 0.005          0.001 %    n/a
-2.000 cont. +0.2 %  54           0.001 to 0.011 0.004          0.002 %    n/a
+1.143 cont. -0.2 %  61 to 62     0.001 to 0.007 0.005          0.001 %    n/a
+2.000 cont. +0.2 %  53 to 54     0.003 to 0.012 0.004          0.002 %    n/a
 =========== ======= ============ ============== ============== ========== ==========
 
 The 1.5 LSB of noise puts this bench far above 5.9 dB.
+
+``make test-itr_new_after_hold`` runs the same bench through a hold that no
+continuation follows. A first fragment is acquired and tracked at 2.0 or 1.143
+samples per bit, and 16 words into the wedge the zone is written to the other
+rate, whose samples follow from then on. A new sector then enters with
+``i_cont`` low. Like any new sector it must load before SM1 and refine once,
+with a refined frequency error within 0.03 %, its first output on sample 0 of
+the entry word and a data field RMS below the target. A continuation after a
+hold in its own zone enters with ``i_cont`` high and must load the step held at
+the delayed entry edge, without refinement.
 
 8.2 Slips at 5.9 dB
 -------------------

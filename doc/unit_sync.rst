@@ -102,12 +102,12 @@ sector (or stay idle) until the right continuation rises.
 
 ``o_cont`` is set to ``i_frag.cont`` at every rise that is taken and keeps
 that value until the next one, so it is high exactly while the mode belongs to
-a continuation of the pending split sector. It changes in the same cycle as
-the mode, and the units carry it along their pipelines with the mode. A unit
-tells a continuation from a new sector by ``o_cont`` alone, never by the mode
-that came before the entry into ``MODE_GAIN_ACQ``: a new sector that rises
-while the sequencer holds for a split sector follows ``MODE_HOLD`` and is
-still a new sector.
+a continuation of the pending split sector. It is low after reset. It changes
+in the same cycle as the mode, and the units carry it along their pipelines
+with the mode. A unit tells a continuation from a new sector by ``o_cont``
+alone, never by the mode that came before the entry into ``MODE_GAIN_ACQ``: a
+new sector that rises while the sequencer holds for a split sector follows
+``MODE_HOLD`` and is still a new sector.
 
 The acquisition length ``L`` in cycles covers 64 channel bits of a new sector's
 preamble and 32 bits of the 64-bit resync field of a continuation:
