@@ -39,8 +39,8 @@ module flw_sync_capture
   // The last data word needs samples ahead of the interpolator and equalizer
   // taps and one more stream word, which arrive after the delayed gate fall
   // at the slower zones. This many words are still taken after a fall inside
-  // the data field. The postamble is not drained, so that a gate falling
-  // inside it is still flagged.
+  // the data field. The postamble is not drained, so that a delayed fall
+  // before the word that completes it is still flagged.
   localparam int unsigned DRAIN_WORDS = 3;
 
   typedef logic [LANES-1:0][EQ_W-1:0] samples_t;
