@@ -751,7 +751,6 @@ weakness, with its reason. The failing tests are listed in
 - The offset loop learns only over the preambles of sectors whose mark was found, about 16 edges a sector, so at the reset ``OFF_SHIFT`` of 14 it follows a change of the ADC offset over about 128 sectors. The testbench plant has no ADC offset, so this was measured only on the front end's unit bench (``make test-fe_directed``), where an erased read, 40 reads of one sector and a failed read on a weak head each left the carried offset unchanged.
 - The amplitude window of gain acquisition holds ADC words g + 1 to g + W, so the gain is loaded two edges later than before it was moved onto the preamble, and timing acquisition sees about four words at unity gain at the reset settings. Its effect on the error rate is only what ``make errpoint`` gives.
 - An interpolator error found over the last data words of a sector can come too late for that sector's ``itr_error``, and it then shows only in ``STATUS.ITR_ERROR`` or in the next sector's status (interface section, Status word). The sync unit bench places its error events only in acquisitions (``sync_itr``), so this case is not tested.
-- A new sector whose gate rises while the read path holds for a split sector's continuation (including a first fragment whose mark search failed) is acquired by timing recovery as a continuation.
 - Timing recovery sets no error for an acquisition that starts at the very edge at which a new zone frequency is written (a gate first seen high 3 edges before the end of the write's access phase), although it runs partly on the old reciprocal. The interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown by the unit test ``itr_reset_edge`` (7 of 8 seeds failed before the mend). The top-level ``top_port_short_reset`` passes on the old design as well, because the testbench's first reset lasts 3 to 8 edges and later one-edge resets start from reset values.
 - The equalizer's ``o_target_snap`` has no reader at the top, and its registers count in the equalizer's own synthesis.

@@ -135,7 +135,6 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - The offset loop learns only over preambles, so at the reset `OFF_SHIFT` it follows a change of the ADC offset over about 128 sectors; the testbench plant has no ADC offset, so this is not measured at the ports.
 - The gain is loaded two edges later than before the amplitude window was moved onto the preamble, so timing acquisition sees about four words at unity gain; its effect on the error rate was measured only through `make errpoint`.
 - An interpolator error found over a sector's last data words can come too late for that sector's `itr_error`, and it then shows only in `STATUS.ITR_ERROR` or in the next sector's status; no test places one there.
-- A new sector whose gate rises while the read path holds for a split sector's continuation is acquired by timing recovery as a continuation.
 - An acquisition that starts at the edge at which a new zone frequency is written runs partly on the old reciprocal and sets no error (a gate first seen high 3 edges before the end of the write's access phase); the interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown only by the unit test `itr_reset_edge`; the top-level `top_port_short_reset` passes on the old design too, because the testbench's first reset lasts 3 to 8 edges.
 - The equalizer's `o_target_snap` has no reader at the top.
