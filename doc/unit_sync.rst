@@ -105,7 +105,7 @@ that value until the next one, so it is high exactly while the mode belongs to
 a continuation of the pending split sector. It is low after reset. It changes
 in the same cycle as the mode, and the units carry it along their pipelines
 with the mode. A unit tells a continuation from a new sector by ``o_cont``
-alone, never by the mode that came before the entry into ``MODE_GAIN_ACQ``: a
+alone, never by the mode that came before the entry into ``MODE_GAIN_ACQ``. A
 new sector that rises while the sequencer holds for a split sector follows
 ``MODE_HOLD`` and is still a new sector.
 
