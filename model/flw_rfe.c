@@ -156,8 +156,9 @@ typedef struct {
   int vga;
   int ctle;
   int prev_mode;
-  int mode_pipe[3];  /* i_mode and i_hold with the samples, index 2 is o_mode */
+  int mode_pipe[3];  /* i_mode, i_hold and i_cont with the samples, index 2 is o_mode */
   int hold_pipe[3];
+  int cont_pipe[3];
   int phase;  /* 0 idle, 1..2 wait, 3..W + 2 measurement, W + 3 logs, W + 4 load */
   int phase_ta;  /* o_ta seen since the entry */
   flw_value_t amp;
@@ -175,6 +176,7 @@ typedef struct {
   int valid;
   int mode;
   int hold;
+  int cont;
 } itr_in_t;
 
 typedef struct {
@@ -285,6 +287,7 @@ typedef struct {
   int ignore;
   int mode;
   int hold;
+  int cont;  /* i_frag.cont of the last rise taken */
   int count;
   int length;
   frag_in_t frag;
@@ -707,6 +710,8 @@ int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane)
     case FLW_PROBE_FE_HOLD: return rfe->fe.hold_pipe[2];
     case FLW_PROBE_ITR_ERROR: return rfe->itr.error;
     case FLW_PROBE_ITR_REFINE: return rfe->itr.refine_edge >= 0;
+    case FLW_PROBE_FE_CONT: return rfe->fe.cont_pipe[2];
+    case FLW_PROBE_SYNC_CONT: return rfe->sync.cont;
     default: return 0;
   }
 }
@@ -747,9 +752,11 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   next->valid_pipe = ((fe->valid_pipe << 1) | 1) & 7;
   next->mode_pipe[0] = mode;
   next->hold_pipe[0] = hold;
+  next->cont_pipe[0] = rfe->sync.cont;
   for (int k = 1; k < 3; k++) {
     next->mode_pipe[k] = fe->mode_pipe[k - 1];
     next->hold_pipe[k] = fe->hold_pipe[k - 1];
+    next->cont_pipe[k] = fe->cont_pipe[k - 1];
   }
 
   /* Sample path */
@@ -1000,10 +1007,11 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   in->valid = (fe->valid_pipe >> 2) & 1;
   in->mode = mode;
   in->hold = fe->hold_pipe[2];
+  in->cont = fe->cont_pipe[2];
 
   /* Words sampled at t, t-1 and t-2 after the delay line */
   {
-    static const itr_in_t zero = {{0}, 0, 0, 0};
+    static const itr_in_t zero = {{0}, 0, 0, 0, 0};
     now = t >= SAMPLE_DELAY ? &next->hist[(t - SAMPLE_DELAY) & (HIST - 1)] : &zero;
     before = t >= SAMPLE_DELAY + 1 ? &next->hist[(t - SAMPLE_DELAY - 1) & (HIST - 1)] : &zero;
     older = t >= SAMPLE_DELAY + 2 ? &next->hist[(t - SAMPLE_DELAY - 2) & (HIST - 1)] : &zero;
@@ -1059,7 +1067,10 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
     next->gear_fill = fill;
   }
 
-  for (int k = 0; k <= FLW_LANES; k++) next->table[k] = (int64_t)k * itr->w + itr->delta;
+  /* A fragment's outputs are placed at the zone frequency from its delayed
+   * entry on, whatever w was held before it */
+  for (int k = 0; k <= FLW_LANES; k++)
+    next->table[k] = dentry ? (int64_t)k * freq : (int64_t)k * itr->w + itr->delta;
 
   /* Reciprocal, a new one reaches the lane offsets 22 edges after a change */
   next->offset_recip = itr->recip;
@@ -1086,7 +1097,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
   if (mode == FLW_MODE_GAIN_ACQ && itr->acq_prev_mode != FLW_MODE_GAIN_ACQ) {
     next->acq_active = 1;
     next->acq_entry = t;
-    next->acq_span = itr->acq_prev_mode == FLW_MODE_HOLD ? RESYNC_SPAN : ACQ_SPAN;
+    next->acq_span = fe->cont_pipe[2] ? RESYNC_SPAN : ACQ_SPAN;
     next->kappa = 0;
     memset(next->sum_i, 0, sizeof(next->sum_i));
     memset(next->sum_q, 0, sizeof(next->sum_q));
@@ -1229,7 +1240,7 @@ static void itr_edge(const flw_rfe_t *rfe, itr_t *next)
 
   /* Loop writes */
   next->delta = 0;
-  if (dentry && before->mode == FLW_MODE_HOLD) next->w_held = itr->w;
+  if (dentry && now->cont) next->w_held = itr->w;
   if (dentry) next->track_freq = freq;
   if (dmode == FLW_MODE_IDLE || dentry) {
     next->w = freq;
@@ -1382,6 +1393,7 @@ static void sync_edge(flw_rfe_t *rfe, sync_t *next, int gate, const frag_in_t *f
   next->hold_hist[t & (HIST - 1)] = sync->hold;
   if (rise) {
     next->mode = FLW_MODE_GAIN_ACQ;
+    next->cont = frag->cont;
     next->count = 1;
     next->frag = *frag;
     next->length = (int)(cfg->zone_freq >> (frag->cont ? 20 : 19));

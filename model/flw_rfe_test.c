@@ -600,6 +600,111 @@ static void test_carry(void)
   flw_rfe_free(rfe);
 }
 
+/* ============================================================================
+ * Continuation flag
+ * ========================================================================== */
+
+static void feed_fragment(flw_rfe_t *rfe, int gate, int tag, int cont, int len, int count)
+{
+  int adc[FLW_LANES];
+  for (int i = 0; i < FLW_LANES; i++) adc[i] = -16;
+  for (int k = 0; k < count; k++) flw_rfe_edge(rfe, adc, gate, tag, 0, cont, len);
+}
+
+/* Output spacing that the next edge places with, 0 when it places fewer than two */
+static int64_t output_step(const flw_rfe_t *rfe)
+{
+  int64_t position[FLW_LANES];
+  return flw_rfe_itr_outputs(rfe, position) >= 2 ? position[1] - position[0] : 0;
+}
+
+/* First fragment of a split sector over erased track and the hold after it,
+ * with the loop frequency then moved off the zone's */
+static void split_then_hold(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg, int64_t held_w)
+{
+  flw_rfe_reset(rfe, cfg);
+  feed_fragment(rfe, 0, 3, 0, 0, 50);
+  feed_fragment(rfe, 1, 3, 0, 800, 600);
+  feed_fragment(rfe, 0, 3, 0, 800, 200);
+  flw_rfe_itr_set_freq(rfe, held_w);
+}
+
+/* Runs one fragment's gate until its acquisition is loaded. The flags of the
+ * sync and front-end outputs must hold cont all along, the output spacing
+ * after the delayed entry edge must be the zone's, and the refinement must
+ * run for a new sector only. */
+static void cont_fragment(flw_rfe_t *rfe, const char *what, int tag, int cont, int64_t freq,
+                          int64_t *loaded_w)
+{
+  char name[128];
+  int flags_ok = 1;
+  int entered = 0;
+  int64_t entry_step = -1;
+  int refined = 0;
+  int loaded = 0;
+
+  for (int k = 0; k < 200 && !loaded; k++) {
+    int done_before = flw_rfe_acq_done(rfe);
+    feed_fragment(rfe, 1, tag, cont, cont ? 800 : 0, 1);
+    if (flw_rfe_probe(rfe, FLW_PROBE_SYNC_CONT, 0) != cont) flags_ok = 0;
+    if (k >= 3 && flw_rfe_probe(rfe, FLW_PROBE_FE_CONT, 0) != cont) flags_ok = 0;
+    if (!entered && done_before && !flw_rfe_acq_done(rfe)) {
+      entered = 1;
+      entry_step = output_step(rfe);
+    } else if (entered && flw_rfe_acq_done(rfe)) {
+      loaded = 1;
+      *loaded_w = flw_rfe_probe(rfe, FLW_PROBE_ITR_W, 0);
+    }
+  }
+  for (int k = 0; k < 60; k++) {
+    refined |= flw_rfe_probe(rfe, FLW_PROBE_ITR_REFINE, 0);
+    feed_fragment(rfe, 1, tag, cont, cont ? 800 : 0, 1);
+  }
+  printf("  %s: spacing %lld after the delayed entry, loaded w %lld, refined %d\n", what,
+         (long long)entry_step, (long long)*loaded_w, refined);
+  snprintf(name, sizeof(name), "%s: sync and front-end continuation flags", what);
+  check(name, flags_ok);
+  snprintf(name, sizeof(name), "%s: outputs at the zone frequency from the delayed entry", what);
+  check(name, entered && loaded && entry_step == freq);
+  snprintf(name, sizeof(name), "%s: %s", what, cont ? "no refinement" : "refined as a preamble");
+  check(name, refined == !cont);
+}
+
+static void test_cont(void)
+{
+  flw_rfe_t *rfe = flw_rfe_new();
+  flw_rfe_cfg_t cfg;
+  int64_t freq;
+  int64_t held_w;
+  int64_t loaded_w;
+
+  if (rfe == NULL) {
+    check("model allocated for the continuation checks", 0);
+    return;
+  }
+  flw_rfe_default_cfg(&cfg);
+  freq = cfg.zone_freq;
+  held_w = freq + 30000;
+
+  /* New sector while the read path holds for a split sector */
+  split_then_hold(rfe, &cfg, held_w);
+  check("hold after the first fragment of a split sector", flw_rfe_mode(rfe) == FLW_MODE_HOLD);
+  cont_fragment(rfe, "new sector after a hold", 4, 0, freq, &loaded_w);
+
+  /* The pending sector's continuation keeps the held w at step 3 */
+  split_then_hold(rfe, &cfg, held_w);
+  cont_fragment(rfe, "continuation", 3, 1, freq, &loaded_w);
+  check("continuation loads the w held at its delayed entry", loaded_w == held_w);
+
+  /* The flag stays with the continuation after its fall, up to the next rise */
+  feed_fragment(rfe, 0, 3, 1, 800, 20);
+  check("continuation flag kept after the gate fall", flw_rfe_probe(rfe, FLW_PROBE_SYNC_CONT, 0));
+  feed_fragment(rfe, 1, 5, 0, 0, 1);
+  check("continuation flag cleared by a new sector's rise",
+        !flw_rfe_probe(rfe, FLW_PROBE_SYNC_CONT, 0));
+  flw_rfe_free(rfe);
+}
+
 /* Step 1 comes two edges before o_acq_done rises, and the error must be
  * raised there and nowhere earlier */
 static void check_range(double samples_per_bit, double offset, unsigned seed, int expect_error)
@@ -629,6 +734,7 @@ int main(void)
   test_lms();
   test_clean_refine();
   test_carry();
+  test_cont();
   check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1, NULL));
   check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2, NULL));
 
