@@ -454,6 +454,15 @@ function automatic void rfe_check_outcomes();
   end
 endfunction
 
+function automatic void rfe_show_units();
+  $display("front end: VGA code compared at %0d edges, %0d differ (first at edge %0d)",
+           rfe_vga_checked, rfe_vga_errors, rfe_first_vga_edge);
+  for (int u = 0; u < PROBE_UNITS; u++) begin
+    $display("front end: %s differs at %0d edges (first at edge %0d)", rfe_unit_name[u],
+             rfe_unit_errors[u], rfe_unit_errors[u] ? rfe_unit_first[u] : -1);
+  end
+endfunction
+
 // Active sets the model assumes, which are their reset values
 task automatic rfe_check_active_sets();
   logic [31:0] data;
@@ -500,20 +509,86 @@ task automatic test_frontend_rows();
   rfe_check_outcomes();
   $display("front end: %0d rows compared, %0d wrong, %0d at another edge", rfe_rows_seen,
            rfe_row_errors, rfe_row_late);
-  $display("front end: VGA code compared at %0d edges, %0d differ (first at edge %0d)",
-           rfe_vga_checked, rfe_vga_errors, rfe_first_vga_edge);
-  for (int u = 0; u < PROBE_UNITS; u++) begin
-    $display("front end: %s differs at %0d edges (first at edge %0d)", rfe_unit_name[u],
-             rfe_unit_errors[u], rfe_unit_errors[u] ? rfe_unit_first[u] : -1);
-  end
+  rfe_show_units();
   if (rfe_rows_seen != 4 * COLUMNS)
     fail($sformatf("%0d rows written for 4 sectors", rfe_rows_seen));
+endtask
+
+// A split sector whose first fragment is read and whose continuation never
+// is, a zone write in the gap and two new sectors in the new zone. Then a
+// split sector whose first fragment was never written, so that its search
+// ends without a mark, and a new sector in the same zone. The new sectors
+// rise while the read path holds for the split one and must be acquired from
+// their own preambles.
+task automatic test_frontend_left_split();
+  int               zone_first = 0;
+  int               zone_next = 7;
+  real              offset = ($urandom_range(1) != 0) ? 0.002 : -0.002;
+  int               blank_len = 8 * $urandom_range(1000, 200);
+  longint           blank_space = longint'($urandom_range(6000, 1000));
+  longint           blank_start;
+  logic [TAG_W-1:0] blank_tag;
+  flw_tb_sector     split;
+  flw_tb_sector     after[$];
+  flw_tb_sector     after_blank;
+  int               differ_before[PROBE_UNITS];
+  int               differ_blank = 0;
+  status_t          word;
+
+  drift_setup(zone_first, offset, LOAD_LEAD_BITS + 4 * (SECTOR_BITS + DRIFT_GAP_BITS) + 2 * FRAGMENT_GAP
+              + longint'(blank_len) + blank_space);
+  split = place_sector('{8 * $urandom_range(1000, 200)}, DRIFT_SNR_DB, DRIFT_GAP_BITS);
+  for (int i = 0; i < 2; i++) after.push_back(place_sector('{}, DRIFT_SNR_DB, DRIFT_GAP_BITS));
+  blank_start = load_position;
+  load_position += longint'(blank_len) + blank_space;
+  blank_tag = next_tag++;
+  after_blank = place_sector('{}, DRIFT_SNR_DB, DRIFT_GAP_BITS);
+  $display("left split: offset %0.4f, first fragment of %0d bits in zone %0d, new sectors in zone %0d; unwritten first fragment of %0d bits, new sector %0d bits on",
+           offset, split.fragment_len[0], zone_first, zone_next, blank_len, blank_space);
+
+  // First fragment and the wedge after it, then the zone write
+  media.start_read(real'(split.track_start) - 500.0, zone_bits_per_cycle(zone_first));
+  read_window(split.tag, split.lba, 1'b0, split.fragment_len[0], real'(split.track_start),
+              real'(split.track_start + split.fragment_bits_count(0)) + 24.0);
+  gate_wedge_after(split, 0);
+  wait_cycles($urandom_range(500, 100));
+  current_zone = zone_next;
+  load_zone = zone_next;
+  set_zone(zone_next, PRECOMP_RESET);
+  writer.set_rate(zone_next, READY_ZONE);
+  wait_cycles($urandom_range(4000, 2000));
+
+  // New sectors in the new zone
+  media.start_read(real'(after[0].track_start) - 500.0 - 2000.0 * uniform(),
+                   zone_bits_per_cycle(zone_next));
+  foreach (after[i]) drift_read(after[i], after[i].tag);
+
+  // Unwritten first fragment, then a new sector in the same zone. The units
+  // are done with the sectors before, so their mismatches are counted apart.
+  differ_before = rfe_unit_errors;
+  read_window(blank_tag, LBA_W'({$urandom, $urandom}), 1'b0, blank_len, real'(blank_start),
+              real'(blank_start + blank_len));
+  drift_read(after_blank, after_blank.tag);
+  media.reading = 1'b0;
+
+  wait_delivered(5);
+  check_delivery_order();
+  word = check_word(split.tag, "left split sector", FLAG_TRUNCATED);
+  foreach (after[i]) check_plain(after[i], $sformatf("new sector %0d after the left split sector", i));
+  word = check_word(blank_tag, "unwritten split sector", FLAG_NO_SYNC);
+  check_plain(after_blank, "new sector after the unwritten split sector");
+  rfe_check_rows_done();
+  rfe_check_outcomes();
+  rfe_show_units();
+  foreach (rfe_unit_errors[u]) differ_blank += rfe_unit_errors[u] - differ_before[u];
+  $display("front end: %0d unit mismatches from the unwritten split sector on", differ_blank);
 endtask
 
 task automatic run_frontend_test(string name, inout bit found);
   found = 1'b1;
   case (name)
-    "top_frontend_rows": test_frontend_rows();
-    default:             found = 1'b0;
+    "top_frontend_rows":       test_frontend_rows();
+    "top_frontend_left_split": test_frontend_left_split();
+    default:                   found = 1'b0;
   endcase
 endtask

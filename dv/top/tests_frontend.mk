@@ -3,7 +3,7 @@
 # =============================================================================
 
 FRONTEND_TESTS := top_frontend_rows top_frontend_ta top_frontend_split top_frontend_reset \
-                  top_frontend_range
+                  top_frontend_range top_frontend_left_split
 
 TESTS += $(FRONTEND_TESTS)
 
@@ -14,6 +14,11 @@ $(foreach t,$(FRONTEND_TESTS),$(eval $(t)_TOP := $(top_bench_TOP)))
 $(foreach t,$(FRONTEND_TESTS),$(eval $(t)_F := $(top_bench_F)))
 
 top_frontend_rows_ARGS  := +test=top_frontend_rows
+
+# New sectors that rise while the read path holds for a split sector whose
+# continuation is never read, after a zone write and after an unwritten
+# first fragment
+top_frontend_left_split_ARGS := +test=top_frontend_left_split
 
 # Special cases compared at every edge: a thermal asperity, split sectors, a
 # reset in mid-read, and range errors cleared through STAT_CLEAR
@@ -27,3 +32,4 @@ top_frontend_ta_SEEDS    := 1 2
 top_frontend_split_SEEDS := 1
 top_frontend_reset_SEEDS := 1
 top_frontend_range_SEEDS := 1
+top_frontend_left_split_SEEDS := 1
