@@ -17,6 +17,11 @@ package flw_tb_probe_pkg;
   bit                  fe_ta_now;
   flw_pkg::read_mode_e fe_mode_now;
 
+  // Continuation flags on the sequencer's and the front end's outputs, as
+  // the last edge left them
+  bit                  sync_cont;
+  bit                  fe_cont;
+
   // Timing recovery
   longint itr_hold_cycles;
   longint itr_error_rises;
@@ -84,6 +89,7 @@ module flw_tb_fe_probe
     input logic                   i_rst_n,
     input read_mode_e             i_mode,
     input logic                   o_ta,
+    input logic                   o_cont,
     input logic       [VGA_W-1:0] o_vga_code
 );
 
@@ -112,6 +118,20 @@ module flw_tb_fe_probe
     vga_r  <= o_vga_code;
     mode_r <= i_rst_n ? i_mode : MODE_IDLE;
   end
+
+  always_comb flw_tb_probe_pkg::fe_cont = o_cont;
+
+endmodule
+
+// =============================================================================
+// Sync: continuation flag
+// =============================================================================
+
+module flw_tb_sync_probe (
+    input logic o_cont
+);
+
+  always_comb flw_tb_probe_pkg::sync_cont = o_cont;
 
 endmodule
 
@@ -154,8 +174,11 @@ bind flw_fe flw_tb_fe_probe fe_probe (
     .i_rst_n   (i_rst_n),
     .i_mode    (i_mode),
     .o_ta      (o_ta),
+    .o_cont    (o_cont),
     .o_vga_code(o_vga_code)
 );
+
+bind flw_sync flw_tb_sync_probe sync_probe (.o_cont(o_cont));
 
 bind flw_itr flw_tb_itr_probe itr_probe (
     .i_clk        (i_clk),

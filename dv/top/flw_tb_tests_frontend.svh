@@ -65,7 +65,9 @@ localparam int PROBE_SYNC_HOLD = 11;
 localparam int PROBE_FE_MODE = 23;
 localparam int PROBE_FE_HOLD = 24;
 localparam int PROBE_ITR_ERROR = 25;
-localparam int PROBE_UNITS = 6;
+localparam int PROBE_FE_CONT = 27;
+localparam int PROBE_SYNC_CONT = 28;
+localparam int PROBE_UNITS = 8;
 
 // Model event kinds and flags, as sync_event_t
 localparam int RFE_EVT_DATA_END = 3;
@@ -111,7 +113,9 @@ string            rfe_unit_name[PROBE_UNITS] = '{
   "eq o_word",
   "sync o_mode",
   "fe o_mode",
-  "itr o_acq_done"
+  "itr o_acq_done",
+  "sync o_cont",
+  "fe o_cont"
 };
 
 initial begin
@@ -295,6 +299,16 @@ function automatic void rfe_check_units();
                                    dut.u_itr.o_acq_done, dut.u_itr.o_error,
                                    flw_dpi_rfe_probe(PROBE_ITR_ACQ_DONE, 0),
                                    flw_dpi_rfe_probe(PROBE_ITR_ERROR, 0)));
+  end
+
+  if (int'(flw_tb_probe_pkg::sync_cont) != flw_dpi_rfe_probe(PROBE_SYNC_CONT, 0)) begin
+    rfe_unit_mismatch(6, $sformatf("sync o_cont %0d, model %0d", flw_tb_probe_pkg::sync_cont,
+                                   flw_dpi_rfe_probe(PROBE_SYNC_CONT, 0)));
+  end
+
+  if (int'(flw_tb_probe_pkg::fe_cont) != flw_dpi_rfe_probe(PROBE_FE_CONT, 0)) begin
+    rfe_unit_mismatch(7, $sformatf("fe o_cont %0d, model %0d", flw_tb_probe_pkg::fe_cont,
+                                   flw_dpi_rfe_probe(PROBE_FE_CONT, 0)));
   end
 endfunction
 
