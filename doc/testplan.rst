@@ -146,10 +146,11 @@ later beats.
        zones). The C model of flw_fe, flw_itr, flw_eq and flw_sync runs on the
        ADC words and gate inputs the block sampled and on the register writes
        seen on APB. At every edge the VGA and CTLE codes and the outputs of
-       the four units (``o_sample`` while ``o_valid`` is high, ``o_mode``
-       and ``o_hold`` of flw_fe, ``o_word``, ``o_acq_done`` and ``o_error``
-       of flw_itr, with its clears by ``STAT_CLEAR``, ``o_word`` of flw_eq,
-       ``o_mode`` and ``o_hold`` of flw_sync) must equal the model's,
+       the four units (``o_sample`` while ``o_valid`` is high, ``o_mode``,
+       ``o_hold`` and ``o_cont`` of flw_fe, ``o_word``, ``o_acq_done`` and
+       ``o_error`` of flw_itr, with its clears by ``STAT_CLEAR``, ``o_word``
+       of flw_eq, ``o_mode``, ``o_hold`` and ``o_cont`` of flw_sync) must
+       equal the model's,
        every sample row written by flw_sync must equal the model's row at the
        same edge, and the sync flags and erasure of each delivered status must
        equal the model's outcome. The sectors are not split, so the 32-bit
@@ -169,6 +170,22 @@ later beats.
        lists run outside CI with ``make seeds-top_frontend_ta SEEDS="1 2 3"``,
        ``make seeds-top_frontend_split SEEDS="1 2"`` and
        ``make seeds-top_frontend_reset SEEDS="1 2"``.
+   * - ``top_frontend_left_split``
+     - New sectors that rise while the read path holds for a split sector
+       that the controller has left, at 30 dB and an offset of 0.2% of
+       random sign, with the edge-by-edge comparison of ``top_frontend_rows``.
+       The first fragment (1,600 to 8,000 bits) of a split sector is read in
+       zone 0 and the servo gate reads the wedge after it. No continuation
+       gate follows. With the read gate low, ``CTRL.ZONE`` is written to zone
+       7, and 2,000 to 4,000 cycles later two new sectors are read in zone 7.
+       Then the read gate is held over 1,600 to 8,000 bits of erased track
+       for a split sector that was never written, and a new sector follows
+       1,000 to 6,000 bits after it in the same zone. The left split sector
+       must be a status-only packet with ``truncated`` alone, the unwritten
+       one with ``no_sync`` alone, and the three new sectors must decode with
+       no flag. Once every packet is in, the rows the model would still write
+       and the sync flags and erasure of each delivered status are compared
+       with the model. CI runs seed 1.
 
 Load and servo tests
 ====================
@@ -1657,7 +1674,7 @@ test is listed under Not yet covered.
    * - Read gate dropped inside a data field, a new sector announced before
        a continuation, and a continuation without its resync mark
      - ``top_case_gate``, ``top_case_status``, ``top_case_restart``,
-       ``top_case_resync``
+       ``top_case_resync``, ``top_frontend_left_split``
    * - No sample array free at data start
      - ``top_case_pressure``
    * - Sample array needed while all three are busy
