@@ -533,7 +533,7 @@ endtask
 // split sector whose first fragment was never written, so that its search
 // ends without a mark, and a new sector in the same zone. The new sectors
 // rise while the read path holds for the split one and must be acquired from
-// their own preambles.
+// their own preambles. +blank_only reads the second case alone.
 task automatic test_frontend_left_split();
   int               zone_first = 0;
   int               zone_next = 7;
@@ -545,8 +545,7 @@ task automatic test_frontend_left_split();
   flw_tb_sector     split;
   flw_tb_sector     after[$];
   flw_tb_sector     after_blank;
-  int               differ_before[PROBE_UNITS];
-  int               differ_blank = 0;
+  bit               blank_only = $test$plusargs("blank_only");
   status_t          word;
 
   drift_setup(zone_first, offset, LOAD_LEAD_BITS + 4 * (SECTOR_BITS + DRIFT_GAP_BITS) + 2 * FRAGMENT_GAP
@@ -561,11 +560,13 @@ task automatic test_frontend_left_split();
            offset, split.fragment_len[0], zone_first, zone_next, blank_len, blank_space);
 
   // First fragment and the wedge after it, then the zone write
-  media.start_read(real'(split.track_start) - 500.0, zone_bits_per_cycle(zone_first));
-  read_window(split.tag, split.lba, 1'b0, split.fragment_len[0], real'(split.track_start),
-              real'(split.track_start + split.fragment_bits_count(0)) + 24.0);
-  gate_wedge_after(split, 0);
-  wait_cycles($urandom_range(500, 100));
+  if (!blank_only) begin
+    media.start_read(real'(split.track_start) - 500.0, zone_bits_per_cycle(zone_first));
+    read_window(split.tag, split.lba, 1'b0, split.fragment_len[0], real'(split.track_start),
+                real'(split.track_start + split.fragment_bits_count(0)) + 24.0);
+    gate_wedge_after(split, 0);
+    wait_cycles($urandom_range(500, 100));
+  end
   current_zone = zone_next;
   load_zone = zone_next;
   set_zone(zone_next, PRECOMP_RESET);
@@ -573,29 +574,31 @@ task automatic test_frontend_left_split();
   wait_cycles($urandom_range(4000, 2000));
 
   // New sectors in the new zone
-  media.start_read(real'(after[0].track_start) - 500.0 - 2000.0 * uniform(),
-                   zone_bits_per_cycle(zone_next));
-  foreach (after[i]) drift_read(after[i], after[i].tag);
+  if (blank_only) begin
+    media.start_read(real'(blank_start) - 500.0, zone_bits_per_cycle(zone_next));
+  end else begin
+    media.start_read(real'(after[0].track_start) - 500.0 - 2000.0 * uniform(),
+                     zone_bits_per_cycle(zone_next));
+    foreach (after[i]) drift_read(after[i], after[i].tag);
+  end
 
-  // Unwritten first fragment, then a new sector in the same zone. The units
-  // are done with the sectors before, so their mismatches are counted apart.
-  differ_before = rfe_unit_errors;
+  // Unwritten first fragment, then a new sector in the same zone
   read_window(blank_tag, LBA_W'({$urandom, $urandom}), 1'b0, blank_len, real'(blank_start),
               real'(blank_start + blank_len));
   drift_read(after_blank, after_blank.tag);
   media.reading = 1'b0;
 
-  wait_delivered(5);
+  wait_delivered(blank_only ? 2 : 5);
   check_delivery_order();
-  word = check_word(split.tag, "left split sector", FLAG_TRUNCATED);
-  foreach (after[i]) check_plain(after[i], $sformatf("new sector %0d after the left split sector", i));
+  if (!blank_only) begin
+    word = check_word(split.tag, "left split sector", FLAG_TRUNCATED);
+    foreach (after[i]) check_plain(after[i], $sformatf("new sector %0d after the left split sector", i));
+  end
   word = check_word(blank_tag, "unwritten split sector", FLAG_NO_SYNC);
   check_plain(after_blank, "new sector after the unwritten split sector");
   rfe_check_rows_done();
   rfe_check_outcomes();
   rfe_show_units();
-  foreach (rfe_unit_errors[u]) differ_blank += rfe_unit_errors[u] - differ_before[u];
-  $display("front end: %0d unit mismatches from the unwritten split sector on", differ_blank);
 endtask
 
 task automatic run_frontend_test(string name, inout bit found);
