@@ -185,7 +185,9 @@ later beats.
        one with ``no_sync`` alone, and the three new sectors must decode with
        no flag. Once every packet is in, the rows the model would still write
        and the sync flags and erasure of each delivered status are compared
-       with the model. CI runs seed 1.
+       with the model. CI runs seed 1. With ``+blank_only`` the test reads
+       the unwritten split sector and the new sector after it alone, in
+       zone 7 from the first read.
 
 Load and servo tests
 ====================
