@@ -177,7 +177,8 @@ later beats.
        The first fragment (1,600 to 8,000 bits) of a split sector is read in
        zone 0 and the servo gate reads the wedge after it. No continuation
        gate follows. With the read gate low, ``CTRL.ZONE`` is written to zone
-       7, and 2,000 to 4,000 cycles later two new sectors are read in zone 7.
+       7, and 2,000 to 4,000 cycles later the head is placed 500 to 2,500 bits
+       ahead of two new sectors, which are read in zone 7.
        Then the read gate is held over 1,600 to 8,000 bits of erased track
        for a split sector that was never written, and a new sector follows
        1,000 to 6,000 bits after it in the same zone. The left split sector
