@@ -642,6 +642,220 @@ task automatic test_port_short_reset();
 endtask
 
 // =============================================================================
+// New sector after a split sector that the controller leaves
+// =============================================================================
+
+localparam longint LEFT_GAP_BITS = 1_000;
+localparam int     LEFT_LEAD_MIN = 2_000;  // cycles from the wedge to the new sector's gate
+localparam int     LEFT_LEAD_MAX = 5_000;
+
+typedef enum int {
+  LEFT_ZONE_AT_FALL,  // CTRL.ZONE written in the access phase ending at the fall's edge
+  LEFT_ZONE_LATER,    // CTRL.ZONE written between the wedge and the new sector
+  LEFT_ERASED         // first fragment never written, zone kept
+} left_case_e;
+
+// Drops the gate as fall_at does, with a CTRL write whose access phase ends
+// at the edge that first sees the gate low. Returns the time of that edge.
+task automatic fall_with_zone(real position, int zone, string name, output longint write_time);
+  real    word = 8.0 * media.read_step;
+  longint access_end;
+
+  wait_head(position - 0.01);
+  fork
+    begin
+      apb.write(REG_CTRL, 32'(zone));
+      access_end = $time;
+    end
+  join_none
+  @(negedge clk);
+  if (media.read_position > position + word + 0.01) begin
+    fail($sformatf("%s: head at %0.3f, %0.3f wanted", name, media.read_position,
+                   position + word));
+  end
+  tb.read_gate <= 1'b0;
+  @(posedge clk);
+  write_time = $time;
+  @(negedge clk);
+  if (access_end != write_time) begin
+    fail($sformatf("%s: CTRL access phase ended %0d cycles after the gate fall", name,
+                   (access_end - write_time) / CLOCK_PERIOD));
+  end
+endtask
+
+// Plain gate of a new sector, placed as the interface asks. Returns the time
+// of the edge that first sees it high.
+task automatic left_gate(flw_tb_sector sector, output longint rise_time);
+  wait_field(real'(sector.track_start));
+  tb.frag_tag  <= sector.tag;
+  tb.frag_lba  <= sector.lba;
+  tb.frag_cont <= 1'b0;
+  tb.frag_len  <= '0;
+  tb.read_gate <= 1'b1;
+  announced.push_back(sector.tag);
+  @(posedge clk);
+  rise_time = $time;
+  wait_head(real'(sector.track_start + SECTOR_BITS) + 24.0);
+  tb.read_gate <= 1'b0;
+endtask
+
+// A split sector S whose first fragment is read up to just past its data and
+// whose wedge is read, and no continuation. The controller then reads a new
+// sector N and a second one N2, `lead` cycles after the wedge, in `next_zone`
+// for the zone cases (the head restarts there at the new rate) and further
+// down the same track otherwise.
+task automatic left_split_case(left_case_e kind, int zone, int next_zone);
+  real          offset = (uniform() - 0.5) * 0.004;
+  int           length = 8 * $urandom_range(4500, 200);
+  real          after = 0.3 + 3.0 * uniform();
+  int           lead = $urandom_range(LEFT_LEAD_MAX, LEFT_LEAD_MIN);
+  int           read_zone = (kind == LEFT_ERASED) ? zone : next_zone;
+  real          lead_bits = real'(lead) * zone_bits_per_cycle(read_zone) * (1.0 + offset);
+  string        name;
+  flw_tb_sector split;
+  flw_tb_sector first;
+  flw_tb_sector second;
+  longint       wedge_end;
+  longint       write_time = -1;
+  longint       wedge_time;
+  longint       rise_time;
+  longint       unused_time;
+  real          data_end;
+  logic  [31:0] value;
+  logic  [31:0] good;
+  status_t      word;
+
+  // Track and zone
+  load_new_track(LOAD_LEAD_BITS + 3 * (SECTOR_BITS + FRAGMENT_GAP + LEFT_GAP_BITS)
+                 + longint'(lead_bits) + 4000);
+  load_begin(zone, PORTS_SNR_DB, offset);
+  set_zone(zone, PRECOMP_RESET);
+  current_zone = zone;
+  writer.set_rate(zone, READY_ZONE);
+
+  // S, then N and N2, after S's continuation on the same track or after
+  // erased track where the head restarts
+  split = place_sector('{length}, PORTS_SNR_DB, 0);
+  wedge_end = media.wedge_start[$] + media.wedge_length[$];
+  if (kind == LEFT_ERASED) begin
+    longint fragment_end = split.track_start + split.fragment_bits_count(0);
+    for (longint k = split.track_start; k < fragment_end; k++) begin
+      media.magnetization[k] = -8'sd1;
+      media.shift[k] = 0.0;
+    end
+    load_position = longint'($ceil(real'(wedge_end) + lead_bits));
+    if (load_position < split.track_start + SECTOR_BITS + FRAGMENT_GAP + RESYNC_FIELD_BITS
+                        + LOAD_GAP_BITS) begin
+      load_position = split.track_start + SECTOR_BITS + FRAGMENT_GAP + RESYNC_FIELD_BITS
+                    + LOAD_GAP_BITS;
+    end
+  end else begin
+    load_position += longint'(lead_bits) + 1000;
+  end
+  first = place_sector('{}, PORTS_SNR_DB, LEFT_GAP_BITS);
+  second = place_sector('{}, PORTS_SNR_DB, LEFT_GAP_BITS);
+  case (kind)
+    LEFT_ZONE_AT_FALL: name = $sformatf("zone %0d to %0d at the fall", zone, next_zone);
+    LEFT_ZONE_LATER:   name = $sformatf("zone %0d to %0d after the wedge", zone, next_zone);
+    default:           name = $sformatf("zone %0d, first fragment erased", zone);
+  endcase
+  $display("left split, %s: offset %0.4f%%, first fragment of %0d bits, gate falls %0.2f %s",
+           name, 100.0 * offset, length, after, "bits after its data");
+  apb.write(REG_STAT_CLEAR, 32'h1);
+
+  // First fragment of S and its wedge
+  data_end = real'(split.track_start + HEADER_BITS + length - 1);
+  media.start_read(real'(split.track_start) - 500.0, zone_bits_per_cycle(zone));
+  align_word(data_end + after);
+  wait_field(real'(split.track_start));
+  tb.frag_tag  <= split.tag;
+  tb.frag_lba  <= split.lba;
+  tb.frag_cont <= 1'b0;
+  tb.frag_len  <= FRAG_LEN_W'(length);
+  tb.read_gate <= 1'b1;
+  announced.push_back(split.tag);
+  if (kind == LEFT_ZONE_AT_FALL) begin
+    fall_with_zone(data_end + after, next_zone, $sformatf("%s, tag %0d", name, split.tag),
+                   write_time);
+  end else begin
+    fall_at(data_end + after, $sformatf("%s, tag %0d", name, split.tag));
+  end
+  gate_wedge_after(split, 0);
+  wedge_time = $time;
+
+  // N and N2, the head moved to the new zone for the zone cases
+  if (kind != LEFT_ERASED) begin
+    @(negedge clk);
+    current_zone = next_zone;
+    media.start_read(real'(first.track_start) - lead_bits, zone_bits_per_cycle(next_zone));
+  end
+  if (kind == LEFT_ZONE_LATER) begin
+    wait_cycles($urandom_range(lead - 200, 20));
+    apb.write(REG_CTRL, 32'(next_zone));
+    write_time = $time;
+  end
+  left_gate(first, rise_time);
+  left_gate(second, unused_time);
+  media.reading = 1'b0;
+  $display("left split, %s: new sector's gate %0d cycles after the servo gate fell", name,
+           (rise_time - wedge_time) / CLOCK_PERIOD);
+  if (write_time >= 0) begin
+    $display("left split, %s: CTRL written %0d cycles before the new sector's gate", name,
+             (rise_time - write_time) / CLOCK_PERIOD);
+    if (rise_time - write_time < 20 * CLOCK_PERIOD) begin
+      fail($sformatf("%s: gate within 20 edges of the zone write", name));
+    end
+  end
+
+  // S alone is cut short, and N and N2 decode with no flag
+  wait_delivered(announced.size());
+  wait_cycles(4);
+  if (kind == LEFT_ERASED) begin
+    word = check_word(split.tag, {name, ", split sector"}, FLAG_NO_SYNC,
+                      FLAG_ALL & ~FLAG_ITR_ERROR);
+  end else begin
+    word = check_word(split.tag, {name, ", split sector"}, FLAG_TRUNCATED);
+  end
+  if (word.result != RESULT_NO_DATA || packet_of_tag(split.tag) == null
+      || packet_of_tag(split.tag).data.size() != 1) begin
+    fail($sformatf("%s, split sector tag %0d: not a status-only packet", name, split.tag));
+  end
+  check_plain(first, {name, ", new sector"});
+  check_plain(second, {name, ", second new sector"});
+
+  check_register(REG_CNT_NO_DATA, 32'd1, {name, ": CNT_NO_DATA"});
+  check_register(REG_CNT_FAILED, 32'd0, {name, ": CNT_FAILED"});
+  apb.read(REG_CNT_CLEAN, value);
+  apb.read(REG_CNT_CORRECTED, good);
+  if (value + good != 32'd2) begin
+    fail($sformatf("%s: %0d clean and %0d corrected, 2 good sectors expected", name, value, good));
+  end
+  if (kind != LEFT_ERASED) begin
+    apb.read(REG_STATUS, value);
+    if (value[0]) fail($sformatf("%s: STATUS.ITR_ERROR set", name));
+  end
+endtask
+
+// Zone 0 to 7 with CTRL written at the fall, zone 7 to 0 with it written
+// after the wedge, and an erased first fragment in zones 7 and 0.
+// +left_rounds= adds rounds of random case and zones.
+task automatic test_port_left_split();
+  int rounds = 0;
+
+  void'($value$plusargs("left_rounds=%d", rounds));
+  case_setup(0, PORTS_SNR_DB, 0.0);
+  left_split_case(LEFT_ZONE_AT_FALL, 0, 7);
+  left_split_case(LEFT_ZONE_LATER, 7, 0);
+  left_split_case(LEFT_ERASED, 7, 7);
+  left_split_case(LEFT_ERASED, 0, 0);
+  for (int i = 0; i < rounds; i++) begin
+    int zone = $urandom_range(7);
+    left_split_case(left_case_e'($urandom_range(2)), zone, (zone + $urandom_range(7, 1)) % 8);
+  end
+  check_delivery_order();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -654,6 +868,7 @@ task automatic run_ports_test(string name, inout bit found);
     "top_port_itr_flag":    test_port_itr_flag();
     "top_port_servo_reset": test_port_servo_reset();
     "top_port_short_reset": test_port_short_reset();
+    "top_port_left_split":  test_port_left_split();
     default:                found = 1'b0;
   endcase
 endtask

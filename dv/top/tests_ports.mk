@@ -3,7 +3,7 @@
 # =============================================================================
 
 PORTS_TESTS := top_port_late_tag top_port_fall_margin top_port_wrong_cont top_port_itr_flag \
-               top_port_servo_reset top_port_short_reset
+               top_port_servo_reset top_port_short_reset top_port_left_split
 
 TESTS += $(PORTS_TESTS)
 
@@ -16,3 +16,12 @@ top_port_wrong_cont_SEEDS  := 1
 top_port_itr_flag_SEEDS    := 1
 top_port_servo_reset_SEEDS := 1
 top_port_short_reset_SEEDS := 1
+top_port_left_split_SEEDS  := 1
+
+# Random cases and zones after the fixed ones, outside CI
+top_port_left_split_long_BIN   := top_bench
+top_port_left_split_long_ARGS  := +test=top_port_left_split +left_rounds=12
+top_port_left_split_long_SEEDS := 1 2 3
+
+.PHONY: left-split-long
+left-split-long: test-top_port_left_split_long
