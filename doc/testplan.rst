@@ -1179,8 +1179,9 @@ Port edge tests
 The tests below drive cases at the ports whose outcome turns on one cycle or
 one bit: a late write packet that carries the tag of the sector now waiting,
 read gates that fall within a word of a fragment's end, a continuation gate
-of another sector, the range error of a sector's own acquisition, and gates
-and registers around resets of one to four edges. They are registered in
+of another sector, the range error of a sector's own acquisition, gates
+and registers around resets of one to four edges, and a new sector read after
+a split sector whose continuation the controller leaves unread. They are registered in
 ``dv/top/tests_ports.mk`` and run on seed 1 in CI.
 
 .. list-table:: Port edge tests
@@ -1261,6 +1262,27 @@ and registers around resets of one to four edges. They are registered in
        it. No assertion may fire, the five sectors read at the reset values
        must decode with their payload and no flag, ``STATUS`` must be zero
        after each, and the sectors cut by the resets give no packet.
+   * - ``top_port_left_split``
+     - 30 dB, four rounds, each on a fresh track at a random offset within
+       0.2%. A sector S is split once after 1,600 to 36,000 data bits. Its
+       first fragment's gate rises with ``i_frag_cont`` low and falls 0.3 to
+       3.3 bits after the last data bit, the servo gate reads the wedge, and
+       no continuation gate follows. A new sector N (``len`` 0) and a second
+       one N2 are then read with their gates placed as for any sector. In the
+       first round S is read in zone 0, ``CTRL.ZONE`` is written to 7 in the
+       access phase that ends at the edge that first sees the gate low, and
+       N is read in zone 7 2,000 to 5,000 cycles after the wedge. The second
+       round reads S in zone 7 and N in zone 0, with ``CTRL.ZONE`` written
+       between the wedge and N. In the third and fourth rounds, in zones 7
+       and 0, S's first fragment is erased and N follows on the same track
+       after S's unread continuation. S must be a status-only packet with
+       ``truncated`` as its only flag after a zone change, and with
+       ``no_sync`` (``itr_error`` allowed) over the erased fragment. N and
+       N2 must decode with their payload and no flag, every packet must come
+       in order, the round's counters must show one status-only and two good
+       sectors, and ``STATUS.ITR_ERROR`` must stay clear in the zone rounds.
+       ``make left-split-long`` adds twelve rounds of random case and zones
+       on seeds 1 to 3, outside CI.
 
 Code coverage
 =============
