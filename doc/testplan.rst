@@ -1182,7 +1182,8 @@ read gates that fall within a word of a fragment's end, a continuation gate
 of another sector, the range error of a sector's own acquisition, gates
 and registers around resets of one to four edges, and a new sector read after
 a split sector whose continuation the controller leaves unread. They are registered in
-``dv/top/tests_ports.mk`` and run on seed 1 in CI.
+``dv/top/tests_ports.mk`` and run on seed 1 in CI, except
+``top_port_left_split``, which runs on seed 2.
 
 .. list-table:: Port edge tests
    :header-rows: 1
@@ -1282,7 +1283,7 @@ a split sector whose continuation the controller leaves unread. They are registe
        in order, the round's counters must show one status-only and two good
        sectors, and ``STATUS.ITR_ERROR`` must stay clear in the zone rounds.
        ``make left-split-long`` adds twelve rounds of random case and zones
-       on seeds 1 to 3, outside CI.
+       on seeds 1, 3 and 4, outside CI.
 
 Code coverage
 =============

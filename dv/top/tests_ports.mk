@@ -16,12 +16,14 @@ top_port_wrong_cont_SEEDS  := 1
 top_port_itr_flag_SEEDS    := 1
 top_port_servo_reset_SEEDS := 1
 top_port_short_reset_SEEDS := 1
-top_port_left_split_SEEDS  := 1
+# Seed 2, because on seed 1 both erased-fragment rounds decoded on the RTL that
+# failed every zone round, and on seed 2 the one in zone 7 failed as well
+top_port_left_split_SEEDS  := 2
 
 # Random cases and zones after the fixed ones, outside CI
 top_port_left_split_long_BIN   := top_bench
 top_port_left_split_long_ARGS  := +test=top_port_left_split +left_rounds=12
-top_port_left_split_long_SEEDS := 1 2 3
+top_port_left_split_long_SEEDS := 1 3 4
 
 .PHONY: left-split-long
 left-split-long: test-top_port_left_split_long
