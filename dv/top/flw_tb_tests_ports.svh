@@ -837,10 +837,12 @@ task automatic left_split_case(left_case_e kind, int zone, int next_zone);
 endtask
 
 // Zone 0 to 7 with CTRL written at the fall, zone 7 to 0 with it written
-// after the wedge, and an erased first fragment in zones 7 and 0.
+// after the wedge, an erased first fragment in zones 7 and 0, and a zone
+// change between two of zones 1 to 6 at either time.
 // +left_rounds= adds rounds of random case and zones.
 task automatic test_port_left_split();
   int rounds = 0;
+  int middle;
 
   void'($value$plusargs("left_rounds=%d", rounds));
   case_setup(0, PORTS_SNR_DB, 0.0);
@@ -848,6 +850,8 @@ task automatic test_port_left_split();
   left_split_case(LEFT_ZONE_LATER, 7, 0);
   left_split_case(LEFT_ERASED, 7, 7);
   left_split_case(LEFT_ERASED, 0, 0);
+  middle = $urandom_range(6, 1);
+  left_split_case(left_case_e'($urandom_range(1)), middle, (middle + $urandom_range(4, 0)) % 6 + 1);
   for (int i = 0; i < rounds; i++) begin
     int zone = $urandom_range(7);
     left_split_case(left_case_e'($urandom_range(2)), zone, (zone + $urandom_range(7, 1)) % 8);
