@@ -1264,7 +1264,7 @@ a split sector whose continuation the controller leaves unread. They are registe
        must decode with their payload and no flag, ``STATUS`` must be zero
        after each, and the sectors cut by the resets give no packet.
    * - ``top_port_left_split``
-     - 30 dB, four rounds, each on a fresh track at a random offset within
+     - 30 dB, five rounds, each on a fresh track at a random offset within
        0.2%. A sector S is split once after 1,600 to 36,000 data bits. Its
        first fragment's gate rises with ``i_frag_cont`` low and falls 0.3 to
        3.3 bits after the last data bit, the servo gate reads the wedge, and
@@ -1272,18 +1272,20 @@ a split sector whose continuation the controller leaves unread. They are registe
        one N2 are then read with their gates placed as for any sector. In the
        first round S is read in zone 0, ``CTRL.ZONE`` is written to 7 in the
        access phase that ends at the edge that first sees the gate low, and
-       N is read in zone 7 2,000 to 5,000 cycles after the wedge. The second
-       round reads S in zone 7 and N in zone 0, with ``CTRL.ZONE`` written
-       between the wedge and N. In the third and fourth rounds, in zones 7
-       and 0, S's first fragment is erased and N follows on the same track
-       after S's unread continuation. S must be a status-only packet with
-       ``truncated`` as its only flag after a zone change, and with
-       ``no_sync`` (``itr_error`` allowed) over the erased fragment. N and
-       N2 must decode with their payload and no flag, every packet must come
-       in order, the round's counters must show one status-only and two good
-       sectors, and ``STATUS.ITR_ERROR`` must stay clear in the zone rounds.
-       ``make left-split-long`` adds twelve rounds of random case and zones
-       on seeds 1, 3 and 4, outside CI.
+       the head restarts at zone 7's rate so that N's gate rises 2,000 to
+       5,000 cycles after the wedge. The second round reads S in zone 7 and N
+       in zone 0, with ``CTRL.ZONE`` written between the wedge and N. The
+       fifth changes between two of zones 1 to 6, with the write at either
+       time. In the third and fourth rounds, in zones 7 and 0, S's first
+       fragment is erased, and N follows on the same track after S's unread
+       continuation. S must be a status-only packet with ``truncated`` as its
+       only flag after a zone change, and with ``no_sync`` (``itr_error``
+       allowed) over the erased fragment. N and N2 must decode with their
+       payload and no flag, every packet must come in order, the round's
+       counters must show one status-only and two good sectors, and
+       ``STATUS.ITR_ERROR`` must stay clear in the zone rounds. ``make
+       left-split-long`` adds twelve rounds of random case and zones on seeds
+       1, 3 and 4, outside CI.
 
 Code coverage
 =============
@@ -1771,6 +1773,12 @@ reset edge, and none of them takes the phase of timing recovery out of its
 range, so that test does not show the phase table formed from the state
 before reset. ``top_port_fall_margin`` accepts ``cycle_slip`` on every
 sector, because its last gates fall inside the postamble.
+``top_port_left_split`` has two rounds with an erased first fragment. On the
+RTL before the fragment's continuation flag reached timing recovery, the new
+sector failed after 5 of the 17 such rounds run on seeds 1 to 3 with twelve
+added rounds, and after one of the two on seed 2, so these rounds show that
+fault on some seeds only. It failed after every one of the 31 rounds with a
+zone change.
 
 A discarded packet long enough that the announced sector runs dry before its
 own packet arrives is not tested, because the interface section leaves open
