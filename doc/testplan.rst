@@ -1795,12 +1795,10 @@ before reset. ``top_port_fall_margin`` neither asks for nor rules out
 ``cycle_slip`` on its three sectors whose last gate falls inside the
 postamble, because the postamble can then be checked or not (interface
 section, Read gate and descriptor).
-``top_port_left_split`` has two rounds with an erased first fragment. On the
-RTL before the fragment's continuation flag reached timing recovery, the new
-sector failed after 5 of the 17 such rounds run on seeds 1 to 3 with twelve
-added rounds, and after one of the two on seed 2, so these rounds show that
-fault on some seeds only. It failed after every one of the 31 rounds with a
-zone change.
+A new sector acquired as a continuation after a search without a mark often
+still locks, so the two rounds of ``top_port_left_split`` with an erased first
+fragment catch that fault on some seeds only (one of the two on seed 2). Its
+rounds with a zone change catch it every time.
 
 A discarded packet long enough that the announced sector runs dry before its
 own packet arrives is not tested, because the interface section leaves open
