@@ -16,8 +16,8 @@ top_port_wrong_cont_SEEDS  := 1
 top_port_itr_flag_SEEDS    := 1
 top_port_servo_reset_SEEDS := 1
 top_port_short_reset_SEEDS := 1
-# Seed 2, because on seed 1 both erased-fragment rounds decoded on the RTL that
-# failed every zone round, and on seed 2 the one in zone 7 failed as well
+# Seed 2, whose erased-fragment round in zone 7 fails when a new sector is
+# acquired as a continuation, as neither of seed 1's does
 top_port_left_split_SEEDS  := 2
 
 # Random cases and zones after the fixed ones, outside CI
