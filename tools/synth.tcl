@@ -6,7 +6,7 @@
 # kept whole, simulation models left out, constraints, thread count, margin
 # and clock period come from SYNTH_LIBS, SYNTH_DONT_USE, SYNTH_BLACKBOX,
 # SYNTH_PARAMS, SYNTH_KEEP, SYNTH_MODELS, SYNTH_SDC, SYNTH_THREADS,
-# SYNTH_MARGIN and SYNTH_PERIOD in the environment.
+# SYNTH_EFFORT, SYNTH_MARGIN and SYNTH_PERIOD in the environment.
 
 lassign $argv top list out
 
@@ -51,7 +51,7 @@ set_layout_estimate -figures [list aim [expr {1.0 - double($env(SYNTH_MARGIN)) /
 # Build and report, with the inner stages kept for the proof of the routed
 # netlist
 file delete -force $out.stages
-synthesize -stages $out.stages
+synthesize -effort $env(SYNTH_EFFORT) -stages $out.stages
 write_netlist $out.v
 report_cell_usage
 report_estimate -path_count 4

@@ -25,6 +25,7 @@ SYNTH_LIBS := $(addprefix $(ASAP7_LIB)/, \
               $(sort $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib))
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS  ?= 4
+SYNTH_EFFORT   ?= medium
 SYNTH_SCRIPT   := tools/synth.tcl
 
 # The RAM wrappers are built from the platform's macros, which come from
@@ -62,7 +63,7 @@ define synth_one
   if [ ! -f "$$list" ]; then echo "synth: no file list for $$top"; failed="$$failed $$top"; \
   elif ! SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
       SYNTH_PARAMS="$$params" SYNTH_KEEP="$$keep" SYNTH_MODELS="$(SYNTH_MODELS)" SYNTH_MARGIN=$(SYNTH_MARGIN) SYNTH_PERIOD=$(SYNTH_PERIOD) \
-      SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) \
+      SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
       $(GATESYN) $(SYNTH_SCRIPT) $$top $$list $$out > $$out.log 2>&1; then \
     echo "synth: $$top failed, see $$out.log"; failed="$$failed $$top"; \
   else \
