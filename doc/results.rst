@@ -333,12 +333,12 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - on the 1,258,392-cell netlist of the RTL at commit 3d0df8f: ``top_readback`` seed 1 passed in 600 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while the write bus data, write status and read stream outputs stayed unknown with their valids low; no other test or seed was run on the netlist
-     - ``make gls``, ``make xsim-netlist``
+     - on the 1,238,626-cell netlist of the RTL at commit a936339, synthesized at high effort: ``top_readback`` seed 1 passed in 682 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while a data output, qualified by its valid, was unknown in 203 cycles; the netlist of the same RTL at the default effort passed both runs as well; no other test or seed was run on the netlist
+     - ``make synth-flw_top SYNTH_EFFORT=high``, then ``make gls`` and ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met: 127 ps, 281,488 um2, 1,258,392 cells at commit 3d0df8f, on two threads; its four worst paths at commit 4416480, two in the merge lanes, one in the interpolator's sample interpolation and one into the detector's branch metrics, lie within 14 ps of the synthesis aim; the figure moves with the netlist around the detector's and the acquisition's paths, and one earlier run of the same flow missed by 88 ps
-     - ``make synth-flw_top SYNTH_THREADS=2``
+     - met at high synthesis effort: 128 ps, 280,731 um2, 1,238,626 cells at commit a936339; its four worst paths, two in the merge lanes and two into the detector's branch metrics, lie within 6 ps of the synthesis aim; at the default effort the same RTL missed by 38 ps (281,561 um2, 1,259,670 cells, the same netlist on two and four threads), with its latest path in the interpolator's tracking loop, and the RTL before the continuation flag met with 127 ps; the figure moves with the netlist around the detector's, the acquisition's and the tracking loop's paths, and one earlier run of the same flow missed by 88 ps
+     - ``make synth-flw_top SYNTH_EFFORT=high``; the default effort by ``make synth-flw_top``
 
 Synthesis per unit
 ==================
@@ -372,8 +372,8 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 313 ps
    * - ``flw_itr``
      - 7,172
-     - 49,956
-     - 136 ps
+     - 50,034
+     - 145 ps
    * - ``flw_wr``
      - 4,131
      - 29,417
@@ -391,9 +391,9 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 12,991
      - 764 ps
    * - ``flw_sync``
-     - 1,317
-     - 8,929
-     - 570 ps
+     - 1,318
+     - 8,932
+     - 585 ps
    * - ``flw_fmt``
      - 685
      - 5,270
@@ -403,9 +403,9 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 4,140
      - 499 ps
    * - ``flw_fe``
-     - 479
-     - 3,504
-     - 285 ps
+     - 483
+     - 3,529
+     - 150 ps
    * - ``flw_buf_merge`` (in ``flw_buf``)
      - 3,684
      - 24,224
@@ -441,14 +441,14 @@ laid out, and each routed netlist is proved against its RTL with
      - Commit
      - Routed netlist against RTL
    * - ``flw_fe``
-     - 3,795
+     - 3,825
      - 0
-     - 378.0
-     - 41.7
-     - 1,204.4
-     - 33.0
-     - e18f435
-     - equivalent (18 s)
+     - 304.6
+     - 40.8
+     - 1,169.9
+     - 31.1
+     - a936339
+     - equivalent (73 s)
    * - ``flw_servo``
      - 4,365
      - 0
@@ -468,14 +468,14 @@ laid out, and each routed netlist is proved against its RTL with
      - e80068b
      - equivalent
    * - ``flw_sync``
-     - 11,242
+     - 11,269
      - 0
-     - 871.8
-     - 51.1
-     - 1,272.1
-     - 23.0
-     - 4416480
-     - equivalent (12 s)
+     - 889.4
+     - 48.6
+     - 1,258.5
+     - 24.3
+     - a936339
+     - equivalent (60 s)
    * - ``flw_regs``
      - 15,589
      - 0
@@ -513,14 +513,14 @@ laid out, and each routed netlist is proved against its RTL with
      - c2f2b61
      - equivalent (7 s)
    * - ``flw_itr``
-     - 52,667
+     - 52,972
      - 0
-     - 302.7
-     - 30.5
-     - 1,162.5
-     - 21.9
-     - 3d0df8f
-     - equivalent with x as don't-care (49 s); its CORDIC alone equivalent with x fully checked
+     - 283.9
+     - 32.9
+     - 1,173.6
+     - 22.6
+     - a936339
+     - equivalent with x as don't-care (324 s); its CORDIC alone equivalent with x fully checked
    * - ``flw_buf``
      - 139,082
      - 138
@@ -734,9 +734,10 @@ weakness, with its reason. The failing tests are listed in
 - The detector is 95,924 um2 with the predictor trainer against an aim of 90,000 (``make synth-flw_det``; 94,682 before the trainer), after two attempts, and keeps 127 ps, 2 ps above the synthesis margin. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
+- The whole block meets its clock in synthesis only at high effort. At the default effort its estimate at commit a936339 misses the 2,500 ps clock by 38 ps, with the latest path in the interpolator's tracking loop from the remaining error to the step sum (``make synth-flw_top``), where the RTL before the continuation flag met it with 127 ps. The block has not been laid out, so neither netlist has routed timing.
 - In reset the VGA code takes the constant 0x80, which is the reset value of ``VGA_INIT``, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
-- Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (49 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
+- Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (324 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
 - Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` is equivalent and proved so by its proof in ``dv/mutants/``. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one test and seed, and only tests that read no unit port or register by hierarchical name can run on the netlist, so the front-end, training and gate tests and the averaging probe's checks are not run there.
 - The front-end comparison with the C model (``+rfe_compare``) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with ``STAT_CLEAR`` (``top_frontend_*``), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's ``TRACK_DELAY``: ``top_frontend_rows`` and ``top_case_split +rfe_compare`` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.
