@@ -26,6 +26,7 @@ SYNTH_LIBS := $(addprefix $(ASAP7_LIB)/, \
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS  ?= 4
 SYNTH_EFFORT   ?= medium
+flw_top_EFFORT ?= high
 SYNTH_SCRIPT   := tools/synth.tcl
 
 # The RAM wrappers are built from the platform's macros, which come from
@@ -63,7 +64,7 @@ define synth_one
   if [ ! -f "$$list" ]; then echo "synth: no file list for $$top"; failed="$$failed $$top"; \
   elif ! SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
       SYNTH_PARAMS="$$params" SYNTH_KEEP="$$keep" SYNTH_MODELS="$(SYNTH_MODELS)" SYNTH_MARGIN=$(SYNTH_MARGIN) SYNTH_PERIOD=$(SYNTH_PERIOD) \
-      SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+      SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$$effort \
       $(GATESYN) $(SYNTH_SCRIPT) $$top $$list $$out > $$out.log 2>&1; then \
     echo "synth: $$top failed, see $$out.log"; failed="$$failed $$top"; \
   else \
@@ -100,6 +101,7 @@ synth: synth-check
 	for entry in $(SYNTH_UNITS:%=%:) $(SYNTH_F):$(SYNTH_TOP); do \
 	  list=$${entry%%:*}; top=$${entry#*:}; top=$${top:-$$(basename $$list .f)}; \
 	  keep=; $(foreach t,$(EQUIV_PARTS_TOPS),[ $$top = $(t) ] && keep="$($(t)_PARTS)";) \
+	  effort=$(SYNTH_EFFORT); [ $$top = $(SYNTH_TOP) ] && effort=$(or $($(SYNTH_TOP)_EFFORT),$(SYNTH_EFFORT)); \
 	  $(synth_one); \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
@@ -113,6 +115,7 @@ unit_list = $(or $(wildcard rtl/$(patsubst flw_%,%,$(1))/$(1).f), \
 # make synth-flw_det_bm, or the block as synth-flw_top
 synth-%: synth-check
 	@failed=; top=$*; params="$(SYNTH_PARAMS) $($*_PARAMS)"; keep="$($*_PARTS)"; \
+	effort=$(or $($*_EFFORT),$(SYNTH_EFFORT)); \
 	if [ "$$top" = $(SYNTH_TOP) ]; then list=$(SYNTH_F); \
 	else list=$(call unit_list,$*); fi; \
 	$(synth_one); \
