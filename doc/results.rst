@@ -334,11 +334,11 @@ timing.
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
      - on the 1,238,626-cell netlist of the RTL at commit a936339, synthesized at high effort: ``top_readback`` seed 1 passed in 682 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while a data output, qualified by its valid, was unknown in 203 cycles; the netlist of the same RTL at the default effort passed both runs as well; no other test or seed was run on the netlist
-     - ``make synth-flw_top SYNTH_EFFORT=high``, then ``make gls`` and ``make xsim-netlist``
+     - ``make synth-flw_top``, then ``make gls`` and ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met at high synthesis effort: 128 ps, 280,731 um2, 1,238,626 cells at commit a936339; its four worst paths, two in the merge lanes and two into the detector's branch metrics, lie within 6 ps of the synthesis aim; at the default effort the same RTL missed by 38 ps (281,561 um2, 1,259,670 cells, the same netlist on two and four threads), with its latest path in the interpolator's tracking loop, and the RTL before the continuation flag met with 127 ps; the figure moves with the netlist around the detector's, the acquisition's and the tracking loop's paths, and one earlier run of the same flow missed by 88 ps
-     - ``make synth-flw_top SYNTH_EFFORT=high``; the default effort by ``make synth-flw_top``
+     - met at high synthesis effort: 128 ps, 280,731 um2, 1,238,626 cells at commit a936339; its four worst paths, two in the merge lanes and two into the detector's branch metrics, lie within 6 ps of the synthesis aim; at the medium effort the same RTL missed by 38 ps (281,561 um2, 1,259,670 cells, the same netlist on two and four threads), with its latest path in the interpolator's tracking loop, and the RTL before the continuation flag met with 127 ps; the figure moves with the netlist around the detector's, the acquisition's and the tracking loop's paths, and one earlier run of the same flow missed by 88 ps
+     - ``make synth-flw_top``; the medium effort by ``make synth-flw_top flw_top_EFFORT=medium``
 
 Synthesis per unit
 ==================
@@ -734,7 +734,7 @@ weakness, with its reason. The failing tests are listed in
 - The detector is 95,924 um2 with the predictor trainer against an aim of 90,000 (``make synth-flw_det``; 94,682 before the trainer), after two attempts, and keeps 127 ps, 2 ps above the synthesis margin. The 16 branch-metric units of the forward and backward recursions are 56,500 um2 of it, and their scale and predictor products can't be cut without changing every output. Storing the branch metrics between the recursions would take at least 14,000 bits per engine, while 69,472 bits are left under the SRAM limit, and in registers the store would be larger than the units it replaces.
 - The decoder's check-state banks (4 x 3,840 bits, 15,360 bits each) are built from registers, because on the platform's macros each would take 84 register-file macros using 4 of their 32 rows. The macro shapes put 2,464,256 tiled bits behind the 1,430,528 logical ones.
 - Every unit keeps 125 ps of margin in the synthesis estimate because synthesis aims at 0.95 of the clock period; the units with thin margin reached it that way, not by pipelining.
-- The whole block meets its clock in synthesis only at high effort. At the default effort its estimate at commit a936339 misses the 2,500 ps clock by 38 ps, with the latest path in the interpolator's tracking loop from the remaining error to the step sum (``make synth-flw_top``), where the RTL before the continuation flag met it with 127 ps. The block has not been laid out, so neither netlist has routed timing.
+- The whole block meets its clock in synthesis only at high effort. At the medium effort of the units its estimate at commit a936339 misses the 2,500 ps clock by 38 ps, with the latest path in the interpolator's tracking loop from the remaining error to the step sum (``make synth-flw_top flw_top_EFFORT=medium``), although that path's logic is the same as before the continuation flag, where the RTL before the continuation flag met it with 127 ps. The block has not been laid out, so neither netlist has routed timing.
 - In reset the VGA code takes the constant 0x80, which is the reset value of ``VGA_INIT``, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
 - Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (324 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
