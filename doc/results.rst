@@ -333,7 +333,7 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - on the 1,238,626-cell netlist of the RTL at commit a936339, synthesized at high effort: ``top_readback`` seed 1 passed in 682 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while a data output, qualified by its valid, was unknown in 203 cycles; the netlist of the same RTL at the default effort passed both runs as well; no other test or seed was run on the netlist
+     - on the 1,238,626-cell netlist of the RTL at commit a936339, synthesized at high effort: ``top_readback`` seed 1 passed in 682 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while a data output, qualified by its valid, was unknown in 203 cycles; the netlist of the same RTL at medium effort passed both runs as well; no other test or seed was run on the netlist
      - ``make synth-flw_top``, then ``make gls`` and ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
