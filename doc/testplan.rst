@@ -165,9 +165,9 @@ later beats.
        from the first cycle after it, and range errors cleared by
        ``STAT_CLEAR`` before each sector. The
        outcome and the rows the model would still write are not compared, and
-       the tests' own checks must pass as well. CI runs ``top_frontend_ta``
-       on seeds 1 and 2 and the other three on seed 1. The earlier seed
-       lists run outside CI with ``make seeds-top_frontend_ta SEEDS="1 2 3"``,
+       the tests' own checks must pass as well. CI runs each of the four on
+       seed 1. The longer seed lists run outside CI with
+       ``make seeds-top_frontend_ta SEEDS="1 2 3"``,
        ``make seeds-top_frontend_split SEEDS="1 2"`` and
        ``make seeds-top_frontend_reset SEEDS="1 2"``.
    * - ``top_frontend_left_split``
@@ -804,7 +804,8 @@ access.
        differ from the set over both passes. ``EN`` cleared in the boundary
        cycle of a write-back: made, and one cycle earlier: dropped, and the
        held sector is neither trained nor skipped. No write-back sets
-       ``IRQ.BANK``.
+       ``IRQ.BANK``. CI runs seed 1, and
+       ``make seeds-top_train_enable SEEDS="1 2"`` adds seed 2 outside CI.
    * - ``top_train_bank``
      - A predictor switch pending at the boundary of a write-back: the
        shadow set is copied at the gate fall with ``IRQ.BANK``, and the held

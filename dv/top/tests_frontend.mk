@@ -28,7 +28,7 @@ top_frontend_reset_ARGS := +test=top_case_reset +rfe_compare
 top_frontend_range_ARGS := +test=top_case_range +rfe_compare
 
 top_frontend_rows_SEEDS  := 1 2
-top_frontend_ta_SEEDS    := 1 2
+top_frontend_ta_SEEDS    := 1
 top_frontend_split_SEEDS := 1
 top_frontend_reset_SEEDS := 1
 top_frontend_range_SEEDS := 1

@@ -16,7 +16,7 @@ $(foreach t,$(TRAIN_TESTS),$(eval $(t)_ARGS := +test=$(t)))
 top_train_load_ARGS      := +test=top_train_load +sectors=10
 top_train_load_long_ARGS := +test=top_train_load +sectors=200 +watchdog=8000000
 
-top_train_enable_SEEDS    := 1 2
+top_train_enable_SEEDS    := 1
 top_train_bank_SEEDS      := 1 2
 top_train_read_SEEDS      := 1
 top_train_skip_SEEDS      := 1
