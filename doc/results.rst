@@ -738,6 +738,7 @@ weakness, with its reason. The failing tests are listed in
 - In reset the VGA code takes the constant 0x80, which is the reset value of ``VGA_INIT``, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
 - Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (324 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
+- The mutant script's draw numbers new rows from the highest id still in the table, so a row drawn after the highest row of a unit was removed would take that row's id again. The rows on the continuation flag (``itr-012``, ``itr-013``, ``sync-014`` and ``fe-004``) were placed by hand after the highest ids ever given.
 - Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` is equivalent and proved so by its proof in ``dv/mutants/``. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one test and seed, and only tests that read no unit port or register by hierarchical name can run on the netlist, so the front-end, training and gate tests and the averaging probe's checks are not run there.
 - The front-end comparison with the C model (``+rfe_compare``) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with ``STAT_CLEAR`` (``top_frontend_*``), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's ``TRACK_DELAY``: ``top_frontend_rows`` and ``top_case_split +rfe_compare`` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.
