@@ -96,7 +96,7 @@ each.
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
 | Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass, the scheduler's with the averaging session | `make formal` |
 | Mutants killed or proved equivalent, at most two waived | 61 killed, 3 proved equivalent, 2 waived of 66 | `make mutants` |
-| Full CI within half an hour | 24.5 minutes on 8 cores with an empty compiler cache, shared with a block synthesis and netlist run, on this tree before its last two test corrections and documentation changes | `.ci/run` |
+| Full CI within half an hour | missed on a shared machine: 45.9 minutes on 8 cores with an empty compiler cache, while other simulations kept the load at about 10; not timed alone | `.ci/run` |
 
 ## Known issues
 
