@@ -139,6 +139,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - An acquisition that starts at the edge at which a new zone frequency is written runs partly on the old reciprocal and sets no error (a gate first seen high 3 edges before the end of the write's access phase); the interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown only by the unit test `itr_reset_edge`; the top-level `top_port_short_reset` passes on the old design too, because the testbench's first reset lasts 3 to 8 edges.
 - The equalizer's `o_target_snap` has no reader at the top.
+- A thermal-asperity pop with the sign of the erased level, in the erased gap of a split sector, can keep the TA flag up into the continuation's acquisition, because the erased level alone holds the lane sum above the release level. The continuation then carries `ta` and an erasure span, or can fail. The specification gives no outcome for a pop in the hold.
 - The distance of a gate fall after a fragment's data is swept at the ports only in zones 0 to 2 (`top_port_fall_margin`).
 - Coverage leaves out functions in packages, expressions and toggles.
 - The proofs leave out the read data paths and FIFOs of other sizes, and the netlist runs are functional on one seed.
