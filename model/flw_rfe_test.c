@@ -549,12 +549,17 @@ static void test_clean_refine(void)
  * What one read leaves to the next
  * ========================================================================== */
 
-/* Edges of one word repeated in every lane */
-static void feed(flw_rfe_t *rfe, int level, int gate, int count)
+/* Edges of one word repeated in every lane, under one fragment's descriptor */
+static void feed_fragment(flw_rfe_t *rfe, int level, int gate, int tag, int cont, int len, int count)
 {
   int adc[FLW_LANES];
   for (int i = 0; i < FLW_LANES; i++) adc[i] = level;
-  for (int k = 0; k < count; k++) flw_rfe_edge(rfe, adc, gate, 9, 0, 0, 0);
+  for (int k = 0; k < count; k++) flw_rfe_edge(rfe, adc, gate, tag, 0, cont, len);
+}
+
+static void feed(flw_rfe_t *rfe, int level, int gate, int count)
+{
+  feed_fragment(rfe, level, gate, 9, 0, 0, count);
 }
 
 static void test_carry(void)
@@ -604,13 +609,6 @@ static void test_carry(void)
  * Continuation flag
  * ========================================================================== */
 
-static void feed_fragment(flw_rfe_t *rfe, int gate, int tag, int cont, int len, int count)
-{
-  int adc[FLW_LANES];
-  for (int i = 0; i < FLW_LANES; i++) adc[i] = -16;
-  for (int k = 0; k < count; k++) flw_rfe_edge(rfe, adc, gate, tag, 0, cont, len);
-}
-
 /* Output spacing that the next edge places with, 0 when it places fewer than two */
 static int64_t output_step(const flw_rfe_t *rfe)
 {
@@ -623,9 +621,9 @@ static int64_t output_step(const flw_rfe_t *rfe)
 static void split_then_hold(flw_rfe_t *rfe, const flw_rfe_cfg_t *cfg, int64_t held_w)
 {
   flw_rfe_reset(rfe, cfg);
-  feed_fragment(rfe, 0, 3, 0, 0, 50);
-  feed_fragment(rfe, 1, 3, 0, 800, 600);
-  feed_fragment(rfe, 0, 3, 0, 800, 200);
+  feed_fragment(rfe, -16, 0, 3, 0, 0, 50);
+  feed_fragment(rfe, -16, 1, 3, 0, 800, 600);
+  feed_fragment(rfe, -16, 0, 3, 0, 800, 200);
   flw_rfe_itr_set_freq(rfe, held_w);
 }
 
@@ -645,7 +643,7 @@ static void cont_fragment(flw_rfe_t *rfe, const char *what, int tag, int cont, i
 
   for (int k = 0; k < 200 && !loaded; k++) {
     int done_before = flw_rfe_acq_done(rfe);
-    feed_fragment(rfe, 1, tag, cont, cont ? 800 : 0, 1);
+    feed_fragment(rfe, -16, 1, tag, cont, cont ? 800 : 0, 1);
     if (flw_rfe_probe(rfe, FLW_PROBE_SYNC_CONT, 0) != cont) flags_ok = 0;
     if (k >= 3 && flw_rfe_probe(rfe, FLW_PROBE_FE_CONT, 0) != cont) flags_ok = 0;
     if (!entered && done_before && !flw_rfe_acq_done(rfe)) {
@@ -658,7 +656,7 @@ static void cont_fragment(flw_rfe_t *rfe, const char *what, int tag, int cont, i
   }
   for (int k = 0; k < 60; k++) {
     refined |= flw_rfe_probe(rfe, FLW_PROBE_ITR_REFINE, 0);
-    feed_fragment(rfe, 1, tag, cont, cont ? 800 : 0, 1);
+    feed_fragment(rfe, -16, 1, tag, cont, cont ? 800 : 0, 1);
   }
   printf("  %s: spacing %lld after the delayed entry, loaded w %lld, refined %d\n", what,
          (long long)entry_step, (long long)*loaded_w, refined);
@@ -697,9 +695,9 @@ static void test_cont(void)
   check("continuation loads the w held at its delayed entry", loaded_w == held_w);
 
   /* The flag stays with the continuation after its fall, up to the next rise */
-  feed_fragment(rfe, 0, 3, 1, 800, 20);
+  feed_fragment(rfe, -16, 0, 3, 1, 800, 20);
   check("continuation flag kept after the gate fall", flw_rfe_probe(rfe, FLW_PROBE_SYNC_CONT, 0));
-  feed_fragment(rfe, 1, 5, 0, 0, 1);
+  feed_fragment(rfe, -16, 1, 5, 0, 0, 1);
   check("continuation flag cleared by a new sector's rise",
         !flw_rfe_probe(rfe, FLW_PROBE_SYNC_CONT, 0));
   flw_rfe_free(rfe);
