@@ -2100,7 +2100,8 @@ The front end has no AC coupling, so an erased stretch reaches the ADC as a
 constant level of -1 (-16 LSB at a gain of 0 dB) for as long as it lasts. A
 preamplifier's high-pass would let the level decay. The block does not depend
 on that, because its offset loop holds while the read gate is low (front-end
-section, Freeze).
+section, Freeze) and its thermal-asperity detector measures a pop there
+against the level it follows (front-end section, Thermal asperity).
 
 Note that the VGA slope of 24 / 256 dB per code differs from the 32 codes per
 octave (about 0.19 dB per code) that the front-end section assumes when the

@@ -229,26 +229,50 @@ These steps do not pass through the delay line.
 --------------------
 
 A deviation register ``D`` takes at every edge the sum over the eight lanes of
-``2a - corr_L``, without clamping, from the ``a`` values that form ``c`` at
-that edge and the value of ``corr_L`` before it. ``D`` is therefore the lane
-sum the samples would have without the TA term, and a pop stays visible in it
-while it is being corrected. With ``TA_EN`` set, a low-pass accumulator (18-bit signed,
-clamped) and the flag register are updated at every edge from their values
-before it as
+``2a - corr_L``, less the background ``B``, without clamping, from the ``a``
+values that form ``c`` at that edge and the values of ``corr_L`` and ``B``
+before it. ``D`` is therefore the lane sum the samples would have without the
+TA term, and a pop stays visible in it while it is being corrected. With
+``TA_EN`` set, a low-pass accumulator (18-bit signed, clamped), a background
+accumulator ``bk`` (22-bit signed, clamped) and the flag register are updated
+at every edge from their values before it as
 
 .. math::
 
    \mathit{lp} \leftarrow \mathit{lp} + D - L, \qquad
    L = \left\lfloor \mathit{lp} / 2^{\mathtt{TA\_LP\_SHIFT}} \right\rfloor
 
+.. math::
+
+   \mathit{bk} \leftarrow
+   \begin{cases}
+   \mathit{bk} + D & \text{if } i\_mode \text{ at the edge is MODE\_IDLE or MODE\_HOLD} \\
+   0 & \text{otherwise}
+   \end{cases}, \qquad
+   B = \left\lfloor \mathit{bk} / 2^{\mathtt{TA\_LP\_SHIFT} + 3} \right\rfloor
+
 where ``D`` counts as zero at the first two edges after reset, because its
 ``a`` values were not taken after reset.
+
+Inside a sector the offset and baseline loops keep the lane sum near zero, and
+``B`` is 0 for every ADC word that comes with a sector mode. With the read gate
+low the offset loop holds (section 4.1), and the lane sum carries the level of
+whatever passes under the head. Erased track reads as a constant level of
+about 256 in ``D`` at unity gain, and a servo wedge or a write splice has a
+level of its own. There ``B`` follows the level with a time constant eight
+times that of the low-pass, so the flag, its release and its guard follow the
+pop alone. A pop that rises within a few cycles is measured almost in full,
+and a step in level, such as the start of erased track behind a sector,
+reaches about three quarters of its height in ``L`` and then decays with the
+background. The first preamble word after a gate rise comes with
+``MODE_GAIN_ACQ``, so ``bk`` is cleared at the edge that takes it, and the
+change from the gate-low level to the preamble leaves no step in ``D``.
 
 The flag rises when ``|L| >= 8 * TA_THRESHOLD`` and stays high while
 ``|L| >= floor(8 * TA_THRESHOLD / 2^TA_RELEASE)``. When the flag falls, a guard
 counter of ``8 * TA_GUARD`` cycles starts, and ``o_ta`` is high while the flag
-or the guard is active. Clearing ``TA_EN`` clears the flag, the guard and
-``lp``.
+or the guard is active. Clearing ``TA_EN`` clears the flag, the guard,
+``lp`` and ``bk``.
 
 While ``o_ta`` is high, the TA term ``T = floor(L / 8)`` enters ``corr``
 (section 3), so the low-passed pop is subtracted from every lane, and the
@@ -260,14 +284,13 @@ the threshold at the reset ``TA_RELEASE``, and the guard covers the rest of the
 decay, so the correction that is left to the baseline loop when ``T`` drops to
 0 is small.
 
-The flag formerly sped up the decision-directed baseline loop instead (a shift
-of 2 while ``o_ta`` was high). A pop of four NRZ units mid-sector
-(``top_case_ta``) then drove the correction into a full-scale limit cycle of
-about 80 cycles over the 31-cycle round trip, the lane sum kept the flag high
-for about 4,400 cycles, the erasure span ran to the end of the data field, and
-the next sector's gain acquisition measured the oscillation and lowered the
-VGA code by 77. No gain of that loop is both stable and fast enough for a pop
-that decays over 40 to 150 cycles.
+The baseline loop is not sped up under a pop instead, because its error
+returns 31 cycles after the correction. With a shift of 2 while ``o_ta`` is
+high, a pop of four NRZ units mid-sector (``top_case_ta``) drives the
+correction into a full-scale limit cycle of about 80 cycles, the lane sum
+keeps the flag high for about 4,400 cycles, and the next sector's gain
+acquisition measures the oscillation. No gain of that loop is both stable and
+fast enough for a pop that decays over 40 to 150 cycles.
 
 4.6 Sector start
 ----------------
@@ -289,8 +312,9 @@ mark and the data field of a failed sector leave nothing that a later
 preamble inherits. A VGA code that a failed sector moved through tracking is
 measured and taken up again by the gain acquisition, within the range of ``G``
 (four octaves down, two up), as long as the preamble does not clip the ADC.
-The TA state carries over as well, so that a pop
-that starts before the gate is still corrected. Timing recovery and the sync
+The TA flag, guard and low-pass carry over as
+well, so that a pop that starts before the gate is still corrected, while
+the background is cleared (section 4.5). Timing recovery and the sync
 unit restart at the same gate rise as their sections describe.
 
 5. Registers
@@ -319,7 +343,7 @@ Bits        Field         Reset   Description
 7:0         TA_THRESHOLD  0x30    flag threshold on the low-passed lane mean
 15:8        TA_GUARD      0x10    guard after the flag, in units of 8 cycles
 19:16       TA_RELEASE    2       flag falls below the threshold shifted right by this
-22:20       TA_LP_SHIFT   3       low-pass shift
+22:20       TA_LP_SHIFT   3       low-pass shift, background shift less 3
 =========== ============= ======= =================================================
 
 6. Reset
