@@ -36,6 +36,9 @@ module flw_fe
   localparam logic signed [LOOP_W-1:0] LOOP_MIN = {1'b1, {(LOOP_W - 1) {1'b0}}};
   localparam logic signed [LP_W-1:0] LP_MAX = {1'b0, {(LP_W - 1) {1'b1}}};
   localparam logic signed [LP_W-1:0] LP_MIN = {1'b1, {(LP_W - 1) {1'b0}}};
+  localparam logic signed [BACKGROUND_W-1:0] BACKGROUND_MAX = {1'b0, {(BACKGROUND_W - 1) {1'b1}}};
+  localparam logic signed [BACKGROUND_W-1:0] BACKGROUND_MIN = {1'b1, {(BACKGROUND_W - 1) {1'b0}}};
+  localparam int unsigned LP_SUM_W = ((DEV_W > LP_W + 1) ? DEV_W : LP_W + 1) + 1;
 
   // The register bank takes its reset values at the same edge, so its outputs
   // cannot be copied in the first reset cycle.
@@ -111,6 +114,7 @@ module flw_fe
   corr_t correction_r;
   corr_t loop_correction_r;
   logic signed [DEV_W-1:0] deviation_r;
+  logic signed [DEV_W-2:0] background_level;
   logic [GAIN_W-1:0] gain_r;
   logic [1:0] valid_r;
 
@@ -128,7 +132,7 @@ module flw_fe
   // hide the pop it is correcting
   always_ff @(posedge i_clk) begin
     logic signed [DEV_W-1:0] sum;
-    sum = -(DEV_W'(loop_correction_r) <<< 3);
+    sum = -(DEV_W'(loop_correction_r) <<< 3) - DEV_W'(background_level);
     for (int k = 0; k < LANES; k++) begin
       sum = sum + (DEV_W'($signed(adc_r[k])) <<< 1);
     end
@@ -443,6 +447,8 @@ module flw_fe
   // ---------------------------------------------------------------------------
 
   logic signed [LP_W-1:0] lowpass_r;
+  logic signed [BACKGROUND_W-1:0] background_r;
+  logic background_mode;
   logic [LP_W-1:0] level_magnitude;
   logic [LP_W-1:0] set_level;
   logic [LP_W-1:0] release_level;
@@ -457,24 +463,43 @@ module flw_fe
   assign release_level   = set_level >> i_ta_cfg.release_shift;
   assign flag_nxt        = level_magnitude >= (flag_r ? release_level : set_level);
 
+  // Level of erased track, a servo wedge or a splice, followed with the gate
+  // low and dropped for every word of a sector
+  assign background_mode  = (i_mode == MODE_IDLE) || (i_mode == MODE_HOLD);
+  assign background_level = (DEV_W - 1)'((background_r >>> BACKGROUND_SHIFT) >>> i_ta_cfg.lp_shift);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_ta_en) begin
-      lowpass_r <= '0;
-      flag_r    <= 1'b0;
-      guard_r   <= '0;
+      lowpass_r    <= '0;
+      background_r <= '0;
+      flag_r       <= 1'b0;
+      guard_r      <= '0;
     end else begin
-      logic signed [LP_W+1:0] next;
-      next = (LP_W + 2)'(lowpass_r) - (LP_W + 2)'(lowpass_level);
-      if (valid_r[1]) begin
-        next = next + (LP_W + 2)'(deviation_r);
-      end
-      if (next > (LP_W + 2)'(LP_MAX)) begin
+      logic signed [LP_SUM_W-1:0] next;
+      logic signed [BACKGROUND_W:0] background_next;
+      logic signed [DEV_W-1:0] deviation;
+      deviation = valid_r[1] ? deviation_r : '0;
+
+      next = LP_SUM_W'(lowpass_r) - LP_SUM_W'(lowpass_level) + LP_SUM_W'(deviation);
+      if (next > LP_SUM_W'(LP_MAX)) begin
         lowpass_r <= LP_MAX;
-      end else if (next < (LP_W + 2)'(LP_MIN)) begin
+      end else if (next < LP_SUM_W'(LP_MIN)) begin
         lowpass_r <= LP_MIN;
       end else begin
         lowpass_r <= LP_W'(next);
       end
+
+      background_next = (BACKGROUND_W + 1)'(background_r) + (BACKGROUND_W + 1)'(deviation);
+      if (!background_mode) begin
+        background_r <= '0;
+      end else if (background_next > (BACKGROUND_W + 1)'(BACKGROUND_MAX)) begin
+        background_r <= BACKGROUND_MAX;
+      end else if (background_next < (BACKGROUND_W + 1)'(BACKGROUND_MIN)) begin
+        background_r <= BACKGROUND_MIN;
+      end else begin
+        background_r <= BACKGROUND_W'(background_next);
+      end
+
       flag_r <= flag_nxt;
       if (flag_r && !flag_nxt) begin
         guard_r <= GUARD_W'({i_ta_cfg.guard, 3'b000});
@@ -552,5 +577,16 @@ module flw_fe
 
   a_no_handback_in_measure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (handback != '0) |-> !measuring_r);
+
+  a_background_cleared_in_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !background_mode |=> background_r == '0);
+
+  a_background_cleared_without_ta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ta_en |=> background_r == '0);
+
+  // The word in adc_r came with mode_pipe_r[0]
+  a_no_background_on_sector_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mode_pipe_r[0] != MODE_IDLE) && (mode_pipe_r[0] != MODE_HOLD) |-> background_level == '0);
 
 endmodule

@@ -16,7 +16,12 @@ package flw_fe_pkg;
   localparam int unsigned LOOP_SUM_W = LOOP_W - LOOP_FRAC + 1;  // offset and baseline corrections
   localparam int unsigned ERR_IN_W = 14;  // error sums from the equalizer
   localparam int unsigned LANE_SUM_W = 11;
-  localparam int unsigned DEV_W = 12;  // lane sum of 2a less eight loop corrections
+  localparam int unsigned BACKGROUND_W = 22;  // TA background, clamped
+  localparam int unsigned BACKGROUND_SHIFT = 3;  // over the low-pass shift
+  // Lane sum of 2a less eight loop corrections and the background. A write of
+  // TA_LP_SHIFT with the gate low rescales the background at once, so the sum
+  // spans the background at the smallest shift, far beyond its settled range.
+  localparam int unsigned DEV_W = BACKGROUND_W - BACKGROUND_SHIFT + 1;
   localparam int unsigned AMP_W = 16;
   localparam int unsigned LOG_W = 10;  // logarithms, 1/32 octave
   localparam int unsigned EXPO_W = 8;  // gain exponent, 1/32 octave
