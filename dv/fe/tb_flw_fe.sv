@@ -74,6 +74,104 @@ module tb_flw_fe;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Reference of the TA detector
+  // ---------------------------------------------------------------------------
+
+  // Deviation, low-pass, background, flag and guard as the specification
+  // defines them, with the loop correction read from the unit, compared with
+  // the unit at every edge from the first reset on
+  localparam int REF_REPORTS = 20;
+  localparam int LOWPASS_BITS = 18;
+  localparam int BACKGROUND_BITS = 22;
+
+  int ref_adc[LANES];
+  longint ref_deviation = 0;
+  longint ref_lowpass = 0;
+  longint ref_background = 0;
+  bit ref_flag = 1'b0;
+  int ref_guard = 0;
+  int ref_age = 0;
+  bit ref_started = 1'b0;
+  int ref_mismatches = 0;
+
+  function automatic longint clamp(input longint value, input int width);
+    longint high = (longint'(1) <<< (width - 1)) - 1;
+    longint low = -(longint'(1) <<< (width - 1));
+    return (value > high) ? high : (value < low) ? low : value;
+  endfunction
+
+  task automatic ref_check(input bit condition, input string what);
+    if (!condition) begin
+      failures++;
+      ref_mismatches++;
+      if (ref_mismatches <= REF_REPORTS) begin
+        $display("FAIL at cycle %0d: TA reference: %s", cycle, what);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    longint level;
+    longint deviation;
+    longint counted;
+    longint set_level;
+    longint release_level;
+    bit flag_next;
+
+    if (ref_started) begin
+      ref_check(ta == (ref_flag || ref_guard != 0), $sformatf(
+                "o_ta %0d, flag %0d and guard %0d expected", ta, ref_flag, ref_guard));
+      ref_check(longint'(dut.lowpass_r) == ref_lowpass, $sformatf(
+                "lp %0d, expected %0d", dut.lowpass_r, ref_lowpass));
+      ref_check(longint'(dut.background_r) == ref_background, $sformatf(
+                "bk %0d, expected %0d", dut.background_r, ref_background));
+      if (ref_age >= 2) begin
+        ref_check(longint'(dut.deviation_r) == ref_deviation, $sformatf(
+                  "D %0d, expected %0d", dut.deviation_r, ref_deviation));
+      end
+    end
+
+    level = ref_lowpass >>> ta_cfg.lp_shift;
+    deviation = -8 * longint'(dut.loop_correction_r) - (ref_background >>> (ta_cfg.lp_shift + 3));
+    for (int k = 0; k < LANES; k++) begin
+      deviation += 2 * ref_adc[k];
+      ref_adc[k] <= int'($signed(adc[k]));
+    end
+    ref_deviation <= deviation;
+
+    if (!rst_n || !ta_en) begin
+      ref_lowpass    <= 0;
+      ref_background <= 0;
+      ref_flag       <= 1'b0;
+      ref_guard      <= 0;
+    end else begin
+      counted = (ref_age >= 2) ? ref_deviation : 0;
+      ref_lowpass <= clamp(ref_lowpass + counted - level, LOWPASS_BITS);
+      if (mode == MODE_IDLE || mode == MODE_HOLD) begin
+        ref_background <= clamp(ref_background + counted, BACKGROUND_BITS);
+      end else begin
+        ref_background <= 0;
+      end
+      set_level = 8 * longint'(ta_cfg.threshold);
+      release_level = set_level >>> ta_cfg.release_shift;
+      flag_next = ((level < 0) ? -level : level) >= (ref_flag ? release_level : set_level);
+      ref_flag <= flag_next;
+      if (ref_flag && !flag_next) begin
+        ref_guard <= 8 * int'(ta_cfg.guard);
+      end else if (ref_guard != 0) begin
+        ref_guard <= ref_guard - 1;
+      end
+    end
+
+    if (!rst_n) begin
+      ref_age <= 0;
+      ref_started <= 1'b1;
+    end else if (ref_age < 2) begin
+      ref_age <= ref_age + 1;
+    end
+  end
+
   // The mode, hold and continuation flag leave with the samples of the cycle
   // they came with, and the flag leaves reset low
   read_mode_e mode_history[3];
@@ -459,6 +557,195 @@ module tb_flw_fe;
           "%s: residual offset %0.2f half LSBs at the entry edge", what, residual));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // TA background with the gate low
+  // ---------------------------------------------------------------------------
+
+  localparam ta_cfg_t TA_CFG_DEFAULT = ta_cfg_t'(23'h321030);
+  localparam int ERASED_SUM = 16 * ERASED_LEVEL;
+  localparam int GATE_LOW_SETTLE = 1000;
+  localparam int GATE_RISE_AFTER = 500;
+
+  task automatic ta_start(input read_mode_e low_mode, input ta_cfg_t setting);
+    cfg = '{
+        trk_sel: 2'd0,
+        vga_delay: 4'(DELAY),
+        base_shift: 4'd6,
+        off_shift: 4'd10,
+        gain_win: 2'd1,
+        amp_target: 8'd30,
+        vga_init: 8'h80
+    };
+    ta_cfg = setting;
+    emulate_eq = 1'b0;
+    err_valid = 1'b0;
+    base_err = '0;
+    gain_err = '0;
+    hold = 1'b0;
+    ta_en = 1'b1;
+    mode = low_mode;
+    set_all(ERASED_LEVEL);
+    reset_block();
+  endtask
+
+  // A preamble tone at the gate rise must be measured without the TA flag or
+  // guard, and its gain handed to the VGA
+  task automatic ta_gate_rise(input string what);
+    int expected;
+    int vga_start;
+    int ta_cycles = 0;
+    for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? 8 : -8);
+    mode = MODE_GAIN_ACQ;
+    vga_start = int'(vga);
+    expected = log_code(30) - log_code(16 * 8 * 8) + 32 * 6;
+    for (int n = 0; n < 8 + 7; n++) begin
+      @(negedge clk);
+      if (ta) ta_cycles++;
+    end
+    check(ta_cycles == 0, $sformatf("%s: TA over %0d cycles of the gain window", what, ta_cycles));
+    repeat (expected + DELAY + 8) @(negedge clk);
+    check(int'(vga) == vga_start + expected, $sformatf(
+          "%s: VGA took %0d codes, expected %0d", what, int'(vga) - vga_start, expected));
+    mode = MODE_IDLE;
+  endtask
+
+  // Erased track with the gate low, then a pop of the erased level's sign
+  // decaying over decay cycles. With expect_flag the pop alone crosses the
+  // threshold, and o_ta must last until the pop has halved and end within the
+  // guard after it is below 1 LSB. Otherwise the flag must not rise. The next
+  // gate rise comes GATE_RISE_AFTER cycles after the pop.
+  task automatic erased_pop(input read_mode_e low_mode, input ta_cfg_t setting, input real decay,
+                            input bit expect_flag);
+    string what;
+    int rises = 0;
+    int rise = -1;
+    int fall = -1;
+    int below_half;
+    int below_one;
+    logic ta_before;
+
+    what = $sformatf("pop over erased track in %s, threshold %0d", low_mode.name(),
+                     setting.threshold);
+    ta_start(low_mode, setting);
+    repeat (GATE_LOW_SETTLE) @(negedge clk);
+    check(!ta, $sformatf("%s: TA on the erased level before the pop", what));
+    check(dut.deviation_r == '0, $sformatf(
+          "%s: deviation %0d on the erased level", what, int'(dut.deviation_r)));
+
+    below_half = int'($ceil(decay * $ln(16.0 / 7.5)));
+    below_one = int'($ceil(decay * $ln(16.0 / 0.5)));
+    ta_before = ta;
+    for (int n = 0; n < GATE_RISE_AFTER; n++) begin
+      int pop = int'($floor(-16.0 * $exp(-real'(n) / decay) + 0.5));
+      set_all(ERASED_LEVEL + pop);
+      @(negedge clk);
+      if (ta && !ta_before) begin
+        rises++;
+        rise = n;
+      end
+      if (!ta && ta_before) fall = n;
+      ta_before = ta;
+    end
+    $display("%s over %0.0f cycles: o_ta %0d to %0d, pop halved at %0d and below 1 LSB at %0d",
+             what, decay, rise, fall, below_half, below_one);
+    if (expect_flag) begin
+      check(rises == 1, $sformatf("%s: TA flag rose %0d times", what, rises));
+      check(rise >= 0 && rise <= 16, $sformatf(
+            "%s: TA flag rose %0d cycles into the pop", what, rise));
+      check(fall >= below_half, $sformatf(
+            "%s: o_ta ended at %0d, before the pop had halved at %0d", what, fall, below_half));
+      check(fall >= 0 && fall <= below_one + 8 * int'(setting.guard), $sformatf(
+            "%s: o_ta ended at %0d, after the pop and the guard", what, fall));
+    end else begin
+      check(rises == 0, $sformatf("%s: TA flag rose %0d times", what, rises));
+    end
+    check(!ta, $sformatf("%s: TA at the gate rise", what));
+    ta_gate_rise(what);
+    ta_en = 1'b0;
+  endtask
+
+  // The background is cleared at the entry edge, and the tone that follows
+  // the erased level leaves no step in D
+  task automatic background_at_entry(input read_mode_e low_mode);
+    ta_start(low_mode, TA_CFG_DEFAULT);
+    repeat (GATE_LOW_SETTLE) @(negedge clk);
+    for (int k = 0; k < LANES; k++) adc[k] = ADC_W'((k % 2 == 0) ? 8 : -8);
+    mode = MODE_GAIN_ACQ;
+    for (int n = 0; n < 8; n++) begin
+      check(dut.deviation_r == '0, $sformatf(
+            "deviation %0d at edge %0d of the gate rise from %s", int'(dut.deviation_r), n,
+            low_mode.name()));
+      @(negedge clk);
+      check(dut.background_r == '0, $sformatf(
+            "background %0d after the entry edge", dut.background_r));
+    end
+    mode = MODE_IDLE;
+    ta_en = 1'b0;
+  endtask
+
+  // Clearing TA_EN clears the background, so the erased level is back in D
+  task automatic background_without_ta();
+    ta_start(MODE_IDLE, TA_CFG_DEFAULT);
+    repeat (GATE_LOW_SETTLE) @(negedge clk);
+    check(dut.deviation_r == '0, $sformatf(
+          "deviation %0d on the erased level with TA_EN set", int'(dut.deviation_r)));
+    ta_en = 1'b0;
+    @(negedge clk);
+    check(dut.background_r == '0, $sformatf("background %0d with TA_EN low", dut.background_r));
+    repeat (100) begin
+      @(negedge clk);
+      check(dut.deviation_r == DEV_W'(ERASED_SUM), $sformatf(
+            "deviation %0d with TA_EN low, erased level %0d", int'(dut.deviation_r), ERASED_SUM));
+      check(dut.background_r == '0, $sformatf("background %0d with TA_EN low", dut.background_r));
+    end
+    ta_en = 1'b1;
+    repeat (300) @(negedge clk);
+    check(!ta, "TA after TA_EN was set again on the erased level");
+    ta_en = 1'b0;
+  endtask
+
+  // A write of TA_LP_SHIFT rescales the background at once. D takes the new
+  // level in full, which far exceeds its settled range.
+  task automatic background_shift_write();
+    int background;
+    ta_start(MODE_IDLE, '{lp_shift: 3'd7, release_shift: 4'd2, guard: 8'd16, threshold: 8'd48});
+    repeat (8000) @(negedge clk);
+    ta_cfg.lp_shift = 3'd0;
+    background = int'(dut.background_r);
+    @(negedge clk);
+    check(int'(dut.deviation_r) == ERASED_SUM - (background >>> 3), $sformatf(
+          "deviation %0d after a shift write, expected %0d from a background of %0d",
+          int'(dut.deviation_r), ERASED_SUM - (background >>> 3), background));
+    repeat (400) @(negedge clk);
+    ta_en = 1'b0;
+  endtask
+
+  // The background cannot reach its limits from the ports, because its level
+  // settles at the lane sum and the largest lane sum is below the limit at the
+  // largest shift. The unit's and the reference's registers are loaded with
+  // a background and a deviation whose sum passes each limit.
+  task automatic background_clamp();
+    ta_start(MODE_IDLE, '{lp_shift: 3'd0, release_shift: 4'd2, guard: 8'd16, threshold: 8'd48});
+    repeat (10) @(negedge clk);
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      longint limit;
+      limit = (sign > 0) ? (longint'(1) <<< (BACKGROUND_BITS - 1)) - 1
+                         : -(longint'(1) <<< (BACKGROUND_BITS - 1));
+      dut.background_r = BACKGROUND_BITS'(limit - sign * 100);
+      ref_background = limit - sign * 100;
+      dut.deviation_r = DEV_W'(sign * 1000);
+      ref_deviation = sign * 1000;
+      @(negedge clk);
+      check(longint'(dut.background_r) == limit, $sformatf(
+            "background %0d at a limit of %0d", dut.background_r, limit));
+      @(negedge clk);
+      check(longint'(dut.deviation_r) == longint'(ERASED_SUM) - (limit >>> 3), $sformatf(
+            "deviation %0d with the background at its limit", int'(dut.deviation_r)));
+      repeat (20) @(negedge clk);
+    end
+    ta_en = 1'b0;
+  endtask
+
   initial begin
     int held[$];
     int expected_exponent;
@@ -593,9 +880,10 @@ module tb_flw_fe;
             ));
     end
 
-    // Thermal asperity flag and guard
+    // Thermal asperity flag and guard, in a sector mode, where no background
+    // takes up the shift
     reset_block();
-    mode  = MODE_HOLD;
+    mode  = MODE_DATA;
     ta_en = 1'b1;
     set_all(0);
     repeat (10) @(negedge clk);
@@ -632,6 +920,21 @@ module tb_flw_fe;
           "VGA code moved by %0d after a preamble under the TA", int'(vga) - vga_before));
     mode = MODE_IDLE;
     ta_en = 1'b0;
+
+    // TA background with the gate low
+    erased_pop(MODE_IDLE, TA_CFG_DEFAULT, 80.0, 1'b0);
+    erased_pop(MODE_HOLD, TA_CFG_DEFAULT, 80.0, 1'b0);
+    for (int decay = 40; decay <= 160; decay *= 2) begin
+      erased_pop(MODE_IDLE, '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd16, threshold: 8'd16},
+                 real'(decay), 1'b1);
+      erased_pop(MODE_HOLD, '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd16, threshold: 8'd16},
+                 real'(decay), 1'b1);
+    end
+    background_at_entry(MODE_IDLE);
+    background_at_entry(MODE_HOLD);
+    background_without_ta();
+    background_shift_write();
+    background_clamp();
 
     cfg.off_shift = 4'd10;
     ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
@@ -720,7 +1023,7 @@ module tb_flw_fe;
       err_valid = 1'b1;
       base_err  = (sign > 0) ? -14'sd8192 : 14'sd8191;
       repeat (2) @(negedge clk);
-      mode      = MODE_HOLD;
+      hold      = 1'b1;
       err_valid = 1'b0;
       base_err  = '0;
       @(negedge clk);
@@ -733,6 +1036,7 @@ module tb_flw_fe;
       check(dut.lowpass_r == ((sign > 0) ? dut.LP_MAX : dut.LP_MIN), $sformatf(
             "TA low-pass %0d short of its limit", int'(dut.lowpass_r)));
       ta_en = 1'b0;
+      hold  = 1'b0;
     end
     ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
 
