@@ -312,8 +312,8 @@ The table below gives the figures of the detector's predictor training.
 Verification and whole-block figures
 ====================================
 
-The table below gives coverage, proofs, the netlist runs and the whole block's
-timing.
+The table below gives coverage, proofs, the mutants, the netlist runs and the
+whole block's timing.
 
 .. list-table:: Verification and whole-block figures
    :header-rows: 1
@@ -335,6 +335,10 @@ timing.
      - passes; every control output known after reset
      - on the 1,238,626-cell netlist of the RTL at commit a936339, synthesized at high effort: ``top_readback`` seed 1 passed in 682 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while a data output, qualified by its valid, was unknown in 203 cycles; the netlist of the same RTL at medium effort passed both runs as well; no other test or seed was run on the netlist
      - ``make synth-flw_top``, then ``make gls`` and ``make xsim-netlist``
+   * - Deliberate test bugs (mutants) of ``dv/mutants.tsv``
+     - every row killed or proved equivalent, at most two waived
+     - 64 killed, 4 proved equivalent and 2 waived of 70 rows; the front end's seven rows and ``itr-007`` (on ``top_frontend_rows``) were run on the RTL with the TA background, and the other 62, whose units and tests that mend left alone, in the CI run before it
+     - ``make mutants``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
      - met at high synthesis effort: 128 ps, 280,731 um2, 1,238,626 cells at commit a936339; its four worst paths, two in the merge lanes and two into the detector's branch metrics, lie within 6 ps of the synthesis aim; at the medium effort the same RTL missed by 38 ps (281,561 um2, 1,259,670 cells, the same netlist on two and four threads), with its latest path in the interpolator's tracking loop, and the RTL before the continuation flag met with 127 ps; the figure moves with the netlist around the detector's, the acquisition's and the tracking loop's paths, and one earlier run of the same flow missed by 88 ps
@@ -738,8 +742,8 @@ weakness, with its reason. The failing tests are listed in
 - In reset the VGA code takes the constant 0x80, which is the reset value of ``VGA_INIT``, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
 - Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (324 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
-- The mutant script's draw numbers new rows from the highest id still in the table, so a row drawn after the highest row of a unit was removed would take that row's id again. The rows on the continuation flag (``itr-012``, ``itr-013``, ``sync-014`` and ``fe-004``) were placed by hand after the highest ids ever given.
-- Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` is equivalent and proved so by its proof in ``dv/mutants/``. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
+- The mutant script's draw numbers new rows from the highest id still in the table, so a row drawn after the highest row of a unit was removed would take that row's id again. The rows on the continuation flag (``itr-012``, ``itr-013``, ``sync-014`` and ``fe-004``) were placed by hand after the highest ids ever given. So were the front end's rows on the TA background (``fe-005`` to ``fe-008``), because the script draws from a whole unit or module and not from a set of changed lines. Its control words do not name the read mode, so it counts none of the background's lines as control logic, and only ``fe-008`` (the valid stage of the deviation select) is a control row of those four.
+- Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` and ``fe-005`` are equivalent and proved so by their proofs in ``dv/mutants/``. The cast that ``fe-005`` widens is cut back by the background level's declaration, so ``fe_directed`` cannot see it. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one test and seed, and only tests that read no unit port or register by hierarchical name can run on the netlist, so the front-end, training and gate tests and the averaging probe's checks are not run there.
 - The front-end comparison with the C model (``+rfe_compare``) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with ``STAT_CLEAR`` (``top_frontend_*``), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's ``TRACK_DELAY``: ``top_frontend_rows`` and ``top_case_split +rfe_compare`` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.
 - Up to about 0.16 unit of a thermal-asperity pop is left to the slow baseline loop when the guard ends.

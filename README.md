@@ -95,7 +95,7 @@ each.
 | Every unit laid out with no DRC violation, no negative slack, routed netlist equivalent | met for ten units whole, the merge engine and the detector's and decoder's modules apart, each at the commit of its row in the results document, with `flw_itr` proved only with x as don't-care; the whole block, the decoder's bank at full size and some detector modules not laid out | `make pnr-UNIT equiv-UNIT EQUIV_ROUTED=1` |
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
 | Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass, the scheduler's with the averaging session | `make formal` |
-| Mutants killed or proved equivalent, at most two waived | 61 killed, 3 proved equivalent, 2 waived of 66 | `make mutants` |
+| Mutants killed or proved equivalent, at most two waived | 64 killed, 4 proved equivalent, 2 waived of 70; the front end's seven rows and `itr-007` were run on the RTL with the TA background, the other 62 in the CI run before it | `make mutants` |
 | Full CI within half an hour | missed on a shared machine: 45.9 minutes on 8 cores with an empty compiler cache, while other simulations kept the load at about 10; not timed alone | `.ci/run` |
 
 ## Known issues
