@@ -122,7 +122,8 @@ later beats.
        must be taken to its ``TLAST`` with no gate and no status, and a
        packet of 4 beats with the older one's tag must wait for the next
        sector and be discarded against it (``DISCARDED``), which is then
-       ``OK``.
+       ``OK``. CI runs seed 1, and ``make seeds-top_wr_causes SEEDS="1 2"``
+       adds seed 2 outside CI.
    * - ``top_readback``
      - Five sectors written in a random zone and read back through the media
        at 17.8 dB SNR, PW50/T of 1.0, random phase, a frequency offset within
@@ -297,7 +298,8 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        limit (a round that reaches zero syndrome finishes the sector). At
        least one sector must be forced after a round. The payload of a forced
        sector is not compared with the C model, because the bench has no
-       model of the detector and decoder.
+       model of the detector and decoder. CI runs seed 1, and
+       ``make seeds-top_forced_finish SEEDS="1 2"`` adds seed 2 outside CI.
    * - ``top_forced``
      - 14 back-to-back sectors at zone 7, of which sectors 3 to 6 are read
        at 3.2 dB, where at the zone's CTLE code the decoder does not converge
@@ -527,7 +529,8 @@ delivered clean or corrected carries the written payload.
        ``cycle_slip`` as its only flag (``forced`` may join it on the
        second). The second is failed, and the other three keep their data
        intact and must decode with their payload. The first and the last are
-       clean or corrected with no flag.
+       clean or corrected with no flag. CI runs seed 1, and
+       ``make seeds-top_case_slip SEEDS="1 2"`` adds seed 2 outside CI.
    * - ``top_gate_held``
      - Three sectors at 24 dB in a random zone, each followed by 9,000 bits
        of erased track and read with its gate held 5,000 to 8,000 bits past
@@ -863,7 +866,8 @@ access.
        trained from the reset predictors. Each later write-back is the
        model's set over the passes since the reset from the reset predictors,
        and must differ from the set that the same passes give from the set
-       loaded before the reset.
+       loaded before the reset. CI runs seed 1, and
+       ``make seeds-top_train_reset SEEDS="1 2"`` adds seed 2 outside CI.
    * - ``top_train_load``
      - The sectors of ``top_load`` read twice at the operating SNR, with
        ``EN`` clear and then set at the register's steps, 10 sectors in CI

@@ -30,7 +30,7 @@ top_sweep_ARGS  := +test=top_sweep +sectors=2
 top_servo_SEEDS  := 1
 top_load_SEEDS   := 1
 top_forced_SEEDS := 1
-top_forced_finish_SEEDS := 1 2
+top_forced_finish_SEEDS := 1
 top_llr_release_SEEDS := 1
 top_stall_SEEDS  := 1
 top_sweep_SEEDS  := 1

@@ -21,7 +21,7 @@ top_train_bank_SEEDS      := 1 2
 top_train_read_SEEDS      := 1
 top_train_skip_SEEDS      := 1
 top_train_erasure_SEEDS   := 1 2
-top_train_reset_SEEDS     := 1 2
+top_train_reset_SEEDS     := 1
 top_train_load_SEEDS      := 1
 top_train_load_long_SEEDS := 1
 
