@@ -333,11 +333,11 @@ timing.
      - ``make formal``
    * - One top-level test on the block's synthesized netlist, and the netlist from unknown state through reset
      - passes; every control output known after reset
-     - on the 1,238,626-cell netlist of the RTL at commit a936339, synthesized at high effort: ``top_readback`` seed 1 passed in 682 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while a data output, qualified by its valid, was unknown in 203 cycles; the netlist of the same RTL at medium effort passed both runs as well; no other test or seed was run on the netlist
+     - on the 1,237,495-cell netlist of the RTL at commit 9b0c1d4, synthesized at high effort: ``top_readback`` seed 1 passed in 729 s (its printed lines were compared with the RTL's in the same simulator only on the netlist of commit 4416480, where they were identical); from unknown state every output of the reset table held its reset value from the cycle after the first reset edge, and every control output was known and both codes at their reset values in the 200 cycles after reset, while a data output, qualified by its valid, was unknown in 203 cycles; at commit a936339 the netlists at high and medium effort passed both runs as well; no other test or seed was run on the netlist
      - ``make synth-flw_top``, then ``make gls`` and ``make xsim-netlist``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
-     - met at high synthesis effort: 128 ps, 280,731 um2, 1,238,626 cells at commit a936339; its four worst paths, two in the merge lanes and two into the detector's branch metrics, lie within 6 ps of the synthesis aim; at the medium effort the same RTL missed by 38 ps (281,561 um2, 1,259,670 cells, the same netlist on two and four threads), with its latest path in the interpolator's tracking loop, and the RTL before the continuation flag met with 127 ps; the figure moves with the netlist around the detector's, the acquisition's and the tracking loop's paths, and one earlier run of the same flow missed by 88 ps
+     - met at high synthesis effort: 128 ps, 280,736 um2, 1,237,495 cells at commit 9b0c1d4, the same netlist in two runs; its four worst paths, all in the backward branch metrics of one detector engine, lie within 3 ps of the synthesis aim; at commit a936339, which differs from it in the front end only, high effort gave 128 ps (280,731 um2, 1,238,626 cells) and the medium effort missed by 38 ps (281,561 um2, 1,259,670 cells, the same netlist on two and four threads), with its latest path in the interpolator's tracking loop; the medium effort was not run at 9b0c1d4; the RTL before the continuation flag met with 127 ps; the figure moves with the netlist around the detector's, the acquisition's and the tracking loop's paths, and one earlier run of the same flow missed by 88 ps
      - ``make synth-flw_top``; the medium effort by ``make synth-flw_top flw_top_EFFORT=medium``
 
 Synthesis per unit
@@ -345,9 +345,11 @@ Synthesis per unit
 
 Synthesis aims at the clock period less the 125 ps that layout is expected
 to take, so that the estimate keeps that margin rather than trading it for
-area. Units not changed since the previous table keep its figures. The
-predictor trainer alone (``make synth-flw_det_train``) is 1,075 um2, 7,545 cells
-and 1,486 registers with 132 ps to spare.
+area. The unit rows are those of ``make synth`` at commit 9b0c1d4, which gave
+the earlier figures again for every unit but the front end. The merge
+engine's row was not run again, nor was the predictor trainer alone
+(``make synth-flw_det_train``), which gave 1,075 um2, 7,545 cells and 1,486
+registers with 132 ps to spare.
 The table below gives each unit's estimate from ``make synth-UNIT``.
 
 .. list-table:: Cell area per unit at the slow corner
@@ -403,9 +405,9 @@ The table below gives each unit's estimate from ``make synth-UNIT``.
      - 4,140
      - 499 ps
    * - ``flw_fe``
-     - 483
-     - 3,529
-     - 150 ps
+     - 511
+     - 3,719
+     - 133 ps
    * - ``flw_buf_merge`` (in ``flw_buf``)
      - 3,684
      - 24,224
@@ -441,14 +443,14 @@ laid out, and each routed netlist is proved against its RTL with
      - Commit
      - Routed netlist against RTL
    * - ``flw_fe``
-     - 3,825
+     - 4,011
      - 0
-     - 304.6
-     - 40.8
-     - 1,169.9
-     - 31.1
-     - a936339
-     - equivalent (73 s)
+     - 277.7
+     - 38.9
+     - 1,161.5
+     - 32.7
+     - 9b0c1d4
+     - equivalent (28 s)
    * - ``flw_servo``
      - 4,365
      - 0

@@ -90,7 +90,7 @@ each.
 | Merge pass of multi-read averaging no longer than a detector pass | 2,311 cycles | `make test-buf_merge` |
 | Averaging gain on the AWGN plant: 2 dB with 2 reads, 3 dB with 4 | missed: 0.24 to 0.92 dB with 2 reads, 2.38 to 2.74 dB with 4 | `make errate-avg ERRATE_AVG_SECTORS=700 ERRATE_AVG_PLANTS=awgn` |
 | C model bit-exact to the RTL | every written field, front-end row, trained set and merged row equal | `make test-model_det test-model_ldpc test-top_frontend_rows test-det_train test-buf_merge` |
-| 400 MHz at the slow ASAP7 corner with 125 ps for layout | met at the block's high synthesis effort, 128 ps, 280,731 um2 at commit a936339; missed by 38 ps at the units' medium effort | `make synth-flw_top` |
+| 400 MHz at the slow ASAP7 corner with 125 ps for layout | met at the block's high synthesis effort, 128 ps, 280,736 um2 at commit 9b0c1d4; missed by 38 ps at the units' medium effort at commit a936339, not run since | `make synth-flw_top` |
 | Merge engine under 5,000 um2 | 3,684 um2 | `make synth-flw_buf_merge` |
 | Every unit laid out with no DRC violation, no negative slack, routed netlist equivalent | met for ten units whole, the merge engine and the detector's and decoder's modules apart, each at the commit of its row in the results document, with `flw_itr` proved only with x as don't-care; the whole block, the decoder's bank at full size and some detector modules not laid out | `make pnr-UNIT equiv-UNIT EQUIV_ROUTED=1` |
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
@@ -122,7 +122,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - A trained predictor set must be read with `K_EXT` 3 and `K_AP` 21, and its gain is 0.07 to 0.23 dB.
 - The decoder's check-state banks are registers, and its group bank is laid out only at half its rows.
 - The whole block has not been laid out, and the routed `flw_itr` is proved only with x as don't-care.
-- The whole block meets its clock in synthesis only at high effort; at the units' medium effort its estimate misses by 38 ps in the interpolator's tracking loop.
+- The whole block meets its clock in synthesis only at high effort; at the units' medium effort its estimate at commit a936339 missed by 38 ps in the interpolator's tracking loop.
 - Mutants `servo-002` and `det-008` are waived on reasoning.
 - The error-rate harness leaves out precompensation and nonlinear transition shift.
 - The servo fields have no check bits, and the address-mark search's real limit is about 0.25 to 0.3% offset.
