@@ -144,7 +144,7 @@ typedef struct {
   int valid_pipe;  /* valid stages, bit 2 is o_valid */
   flw_value_t corr;
   flw_value_t loop_corr;  /* offset and baseline only */
-  flw_value_t deviation;  /* lane sum of 2a less eight loop_corr */
+  flw_value_t deviation;  /* lane sum of 2a less eight loop_corr, less B */
   flw_value_t g;
   flw_value_t lane_sum;
   flw_value_t mag_sum;
@@ -167,6 +167,7 @@ typedef struct {
   int ring[32];
   flw_wide_t track;
   flw_wide_t lp;
+  flw_wide_t bk;  /* background with the read gate low */
   int flag;
   int guard;
 } fe_t;
@@ -712,6 +713,8 @@ int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane)
     case FLW_PROBE_ITR_REFINE: return rfe->itr.refine_edge >= 0;
     case FLW_PROBE_FE_CONT: return rfe->fe.cont_pipe[2];
     case FLW_PROBE_SYNC_CONT: return rfe->sync.cont;
+    case FLW_PROBE_FE_LEVEL: return (int)scale_down(rfe->fe.lp, 1LL << field(rfe->cfg.ta_cfg, 20, 3));
+    case FLW_PROBE_FE_BACKGROUND: return (int)rfe->fe.bk;
     default: return 0;
   }
 }
@@ -737,8 +740,9 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   int base_shift = field(cfg->fe_cfg, 22, 4);
   int lp_shift = field(cfg->ta_cfg, 20, 3);
   flw_wide_t level = scale_down(fe->lp, 1LL << lp_shift);
+  flw_wide_t background = scale_down(fe->bk, 1LL << (lp_shift + 3));
   flw_wide_t loop_sum = scale_down(fe->off, 4096) + scale_down(fe->base, 4096);
-  flw_value_t deviation = -8 * fe->loop_corr;
+  flw_value_t deviation = -8 * fe->loop_corr - background;
   int vga_delay = field(cfg->fe_cfg, 26, 4);
   int trk_sel = field(cfg->fe_cfg, 30, 2);
   int window = 4 << gain_win;
@@ -856,6 +860,7 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
   /* Thermal asperity */
   if (!(cfg->ctrl & (1u << 9))) {
     next->lp = 0;
+    next->bk = 0;
     next->flag = 0;
     next->guard = 0;
   } else {
@@ -863,6 +868,11 @@ static void fe_edge(const flw_rfe_t *rfe, fe_t *next, const int adc[FLW_LANES])
     int64_t release_level = set_level >> field(cfg->ta_cfg, 16, 4);
     flw_wide_t deviation = (fe->valid_pipe & 2) ? fe->deviation : 0;
     next->lp = bound(fe->lp + deviation - level, -(1 << 17), (1 << 17) - 1);
+    if (mode == FLW_MODE_IDLE || mode == FLW_MODE_HOLD) {
+      next->bk = bound(fe->bk + deviation, -(1 << 21), (1 << 21) - 1);
+    } else {
+      next->bk = 0;
+    }
     next->flag = magnitude(level) >= (fe->flag ? release_level : set_level);
     if (fe->flag && !next->flag) {
       next->guard = 8 * field(cfg->ta_cfg, 8, 8);

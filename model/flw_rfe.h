@@ -137,7 +137,9 @@ enum {
   FLW_PROBE_ITR_ERROR,
   FLW_PROBE_ITR_REFINE,
   FLW_PROBE_FE_CONT,
-  FLW_PROBE_SYNC_CONT
+  FLW_PROBE_SYNC_CONT,
+  FLW_PROBE_FE_LEVEL,
+  FLW_PROBE_FE_BACKGROUND
 };
 
 int flw_rfe_probe(const flw_rfe_t *rfe, int which, int lane);

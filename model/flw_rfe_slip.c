@@ -171,7 +171,7 @@ static const state_field_t STATE_FIELDS[] = {
     STATE_FIELD(fe.hold_pipe), STATE_FIELD(fe.cont_pipe), STATE_FIELD(fe.phase),
     STATE_FIELD(fe.phase_ta), STATE_FIELD(fe.amp), STATE_FIELD(fe.log_amp),
     STATE_FIELD(fe.log_target), STATE_FIELD(fe.ring), STATE_FIELD(fe.track), STATE_FIELD(fe.lp),
-    STATE_FIELD(fe.flag), STATE_FIELD(fe.guard),
+    STATE_FIELD(fe.bk), STATE_FIELD(fe.flag), STATE_FIELD(fe.guard),
 
     STATE_FIELD(itr.hist), STATE_FIELD(itr.cum), STATE_FIELD(itr.p), STATE_FIELD(itr.w),
     STATE_FIELD(itr.w_held), STATE_FIELD(itr.track_freq), STATE_FIELD(itr.delta),
