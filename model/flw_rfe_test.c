@@ -703,6 +703,138 @@ static void test_cont(void)
   flw_rfe_free(rfe);
 }
 
+/* ============================================================================
+ * Thermal asperity with the read gate low
+ * ========================================================================== */
+
+#define CTRL_TA_EN      (1u << 9)
+#define ERASED_LEVEL    (-16)  /* plant level -1 at unity gain */
+#define POP_DECAY       100.0  /* cycles */
+#define POP_SETTLED     2000   /* erased edges ahead of a pop, 31 background time constants */
+
+/* Erased track with a pop of the erased level's sign and of the given height
+ * in ADC LSBs, clipped by the ADC, from the first edge on. Returns the number
+ * of edges with o_ta high and the last one of them, counted from the pop. */
+static int gate_low_pop(flw_rfe_t *rfe, uint32_t ta_cfg, double height, int edges, int *last_ta)
+{
+  flw_rfe_cfg_t cfg;
+  int count = 0;
+
+  flw_rfe_default_cfg(&cfg);
+  cfg.ctrl = CTRL_TA_EN;
+  cfg.ta_cfg = ta_cfg;
+  flw_rfe_reset(rfe, &cfg);
+  feed(rfe, ERASED_LEVEL, 0, POP_SETTLED);
+  *last_ta = -1;
+  for (int k = 0; k < edges; k++) {
+    int adc[FLW_LANES];
+    for (int i = 0; i < FLW_LANES; i++) {
+      int value = (int)lround(ERASED_LEVEL - height * exp(-(k + i / 8.0) / POP_DECAY));
+      adc[i] = value < -32 ? -32 : value;
+    }
+    flw_rfe_edge(rfe, adc, 0, 9, 0, 0, 0);
+    if (flw_rfe_probe(rfe, FLW_PROBE_FE_TA, 0)) {
+      count++;
+      *last_ta = k;
+    }
+  }
+  return count;
+}
+
+static void test_ta_background(void)
+{
+  /* Thresholds of 384 and 128, release at a quarter, guard of 128 cycles */
+  const uint32_t ta_reset = 0x00321030u;
+  const uint32_t ta_low = 0x00321010u;
+  flw_rfe_t *rfe = flw_rfe_new();
+  flw_rfe_cfg_t cfg;
+  int ta_edges;
+  int last_ta;
+  int peak = 0;
+  int peak_edge = -1;
+  int flagged = 0;
+  int level;
+  int background;
+  int sector_edges = 0;
+  int sector_nonzero = 0;
+  int idle_nonzero = 0;
+
+  if (rfe == NULL) {
+    check("model allocated for the background checks", 0);
+    return;
+  }
+
+  /* A pop of -4 decaying over 100 cycles reads as -2 after the clip for 139
+   * cycles and rounds away after 486. At the reset threshold of 384 it lies
+   * at most 256 above the background, so the flag stays low. At a threshold
+   * of 128 it rises. The background then returns to the erased level over a
+   * few of its time constants of 64 cycles, and with the guard the flag must
+   * be over 1,000 edges after the pop. */
+  ta_edges = gate_low_pop(rfe, ta_reset, 64.0, 3000, &last_ta);
+  printf("  pop over erased track, reset TA_CFG: o_ta high at %d edges, last %d\n", ta_edges, last_ta);
+  check("pop over erased track leaves o_ta low at the reset threshold", ta_edges == 0);
+  ta_edges = gate_low_pop(rfe, ta_low, 64.0, 3000, &last_ta);
+  printf("  pop over erased track, threshold 128: o_ta high at %d edges, last %d\n", ta_edges, last_ta);
+  check("pop over erased track raises the flag at threshold 128", ta_edges > 0);
+  check("flag and guard over by the pop's decay at threshold 128",
+        last_ta >= 0 && last_ta < 1000);
+
+  /* Step from 0 to the erased level, gate low, unity gain */
+  flw_rfe_default_cfg(&cfg);
+  cfg.ctrl = CTRL_TA_EN;
+  flw_rfe_reset(rfe, &cfg);
+  feed(rfe, 0, 0, 300);
+  for (int k = 0; k < 1500; k++) {
+    feed(rfe, ERASED_LEVEL, 0, 1);
+    level = flw_rfe_probe(rfe, FLW_PROBE_FE_LEVEL, 0);
+    if (abs(level) > abs(peak)) {
+      peak = level;
+      peak_edge = k;
+    }
+    flagged |= flw_rfe_probe(rfe, FLW_PROBE_FE_TA, 0);
+  }
+  level = flw_rfe_probe(rfe, FLW_PROBE_FE_LEVEL, 0);
+  background = (int)floor(flw_rfe_probe(rfe, FLW_PROBE_FE_BACKGROUND, 0) / 64.0);
+  printf("  step to the erased level: L peaks at %d at edge %d, %d at the end, B %d\n", peak, peak_edge,
+         level, background);
+  check("step to the erased level raises no flag", !flagged);
+  check("step to the erased level reaches about three quarters in L, then decays",
+        peak <= -176 && peak >= -208 && abs(level) <= 1);
+  check("background follows the erased level", background == 8 * 2 * ERASED_LEVEL);
+
+  /* Gate high over a tone without a mark, which ends in the hold mode, then
+   * gate low: bk is 0 after every edge whose word came with a sector mode */
+  {
+    static const int TONE[FLW_LANES] = {6, 6, -6, -6, 6, 6, -6, -6};
+    for (int k = 0; k < 1200; k++) {
+      int mode = flw_rfe_mode(rfe);
+      int gate = k >= 100 && k < 900;
+      if (gate) {
+        flw_rfe_edge(rfe, TONE, 1, 9, 0, 0, 0);
+      } else {
+        feed(rfe, ERASED_LEVEL, 0, 1);
+      }
+      background = flw_rfe_probe(rfe, FLW_PROBE_FE_BACKGROUND, 0);
+      if (mode == FLW_MODE_IDLE || mode == FLW_MODE_HOLD) {
+        idle_nonzero += background != 0;
+      } else {
+        sector_edges++;
+        sector_nonzero += background != 0;
+      }
+    }
+  }
+  printf("  %d edges with sector modes, bk nonzero at %d; %d edges idle or held with bk nonzero\n",
+         sector_edges, sector_nonzero, idle_nonzero);
+  check("bk is 0 for words with sector modes", sector_edges > 0 && sector_nonzero == 0);
+  check("bk follows the level in the idle and hold modes", idle_nonzero > 0);
+
+  /* Clearing TA_EN clears bk */
+  flw_rfe_cfg(rfe)->ctrl = 0;
+  feed(rfe, ERASED_LEVEL, 0, 1);
+  check("clearing TA_EN clears bk", flw_rfe_probe(rfe, FLW_PROBE_FE_BACKGROUND, 0) == 0);
+  flw_rfe_free(rfe);
+}
+
 /* Step 1 comes two edges before o_acq_done rises, and the error must be
  * raised there and nowhere earlier */
 static void check_range(double samples_per_bit, double offset, unsigned seed, int expect_error)
@@ -733,6 +865,7 @@ int main(void)
   test_clean_refine();
   test_carry();
   test_cont();
+  test_ta_background();
   check("clean sector at 2.0 samples per bit, +0.2%", run_sector(2.0, 0.002, 1, NULL));
   check("clean sector at 1.143 samples per bit, -0.2%", run_sector(8.0 / 7.0, -0.002, 2, NULL));
 
