@@ -148,10 +148,10 @@ later beats.
        ADC words and gate inputs the block sampled and on the register writes
        seen on APB. At every edge the VGA and CTLE codes and the outputs of
        the four units (``o_sample`` while ``o_valid`` is high, ``o_mode``,
-       ``o_hold`` and ``o_cont`` of flw_fe, ``o_word``, ``o_acq_done`` and
-       ``o_error`` of flw_itr, with its clears by ``STAT_CLEAR``, ``o_word``
-       of flw_eq, ``o_mode``, ``o_hold`` and ``o_cont`` of flw_sync) must
-       equal the model's,
+       ``o_hold``, ``o_cont`` and ``o_ta`` of flw_fe, ``o_word``,
+       ``o_acq_done`` and ``o_error`` of flw_itr, with its clears by
+       ``STAT_CLEAR``, ``o_word`` of flw_eq, ``o_mode``, ``o_hold`` and
+       ``o_cont`` of flw_sync) must equal the model's,
        every sample row written by flw_sync must equal the model's row at the
        same edge, and the sync flags and erasure of each delivered status must
        equal the model's outcome. The sectors are not split, so the 32-bit

@@ -54,6 +54,7 @@ localparam int RFE_ITR_TAPS = 11;
 // Unit outputs of flw_dpi_rfe_probe
 localparam int PROBE_FE_SAMPLE = 0;
 localparam int PROBE_FE_VALID = 1;
+localparam int PROBE_FE_TA = 2;
 localparam int PROBE_ITR_VALID = 3;
 localparam int PROBE_ITR_SAMPLE = 4;
 localparam int PROBE_ITR_ACQ_DONE = 5;
@@ -67,7 +68,7 @@ localparam int PROBE_FE_HOLD = 24;
 localparam int PROBE_ITR_ERROR = 25;
 localparam int PROBE_FE_CONT = 27;
 localparam int PROBE_SYNC_CONT = 28;
-localparam int PROBE_UNITS = 8;
+localparam int PROBE_UNITS = 9;
 
 // Model event kinds and flags, as sync_event_t
 localparam int RFE_EVT_DATA_END = 3;
@@ -115,7 +116,8 @@ string            rfe_unit_name[PROBE_UNITS] = '{
   "fe o_mode",
   "itr o_acq_done",
   "sync o_cont",
-  "fe o_cont"
+  "fe o_cont",
+  "fe o_ta"
 };
 
 initial begin
@@ -309,6 +311,11 @@ function automatic void rfe_check_units();
   if (int'(flw_tb_probe_pkg::fe_cont) != flw_dpi_rfe_probe(PROBE_FE_CONT, 0)) begin
     rfe_unit_mismatch(7, $sformatf("fe o_cont %0d, model %0d", flw_tb_probe_pkg::fe_cont,
                                    flw_dpi_rfe_probe(PROBE_FE_CONT, 0)));
+  end
+
+  if (int'(dut.u_fe.o_ta) != flw_dpi_rfe_probe(PROBE_FE_TA, 0)) begin
+    rfe_unit_mismatch(8, $sformatf("fe o_ta %0d, model %0d", dut.u_fe.o_ta,
+                                   flw_dpi_rfe_probe(PROBE_FE_TA, 0)));
   end
 endfunction
 
