@@ -190,6 +190,22 @@ later beats.
        with the model. CI runs seed 1. With ``+blank_only`` the test reads
        the unwritten split sector and the new sector after it alone, in
        zone 7 from the first read.
+   * - ``top_frontend_ta_gap``
+     - Pops with the read gate low, at 30 dB, an offset within +-0.1% and
+       ``CTRL.TA_EN`` set, in zones 0 to 3, with the edge-by-edge comparison of
+       ``top_frontend_rows``. A sector is followed by 3,500 to 4,500 bits of
+       erased track and the next sector. A split sector follows, whose first
+       fragment (1,600 to 8,000 bits) is read, the servo gate reads the wedge
+       after it, and 3,500 to 4,500 bits of erased track lie between the wedge
+       and the continuation. In each stretch of erased track a pop of amplitude
+       -1.5 to -4 decaying over 100 to 400 bits starts 2,400 to 3,000 bits
+       ahead of the next preamble or resync field. From 64 bits ahead of the
+       next gate to its fall the TA flag must stay low. All three sectors must
+       decode with their payloads, the split one with ``split`` alone and the
+       others with no flag, so ``ta`` is clear and there is no erasure span.
+       Once every packet is in, the rows the model would still write and the
+       sync flags and erasure of each delivered status are compared with the
+       model. CI runs seed 1.
 
 Load and servo tests
 ====================

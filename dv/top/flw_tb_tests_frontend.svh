@@ -608,11 +608,147 @@ task automatic test_frontend_left_split();
   rfe_show_units();
 endtask
 
+// Split sector of two fragments whose wedge is followed by `erased` bits of
+// erased track before the continuation, placed as place_sector does
+function automatic flw_tb_sector place_split_after_gap(int first_len, longint erased,
+                                                       output longint cont_start,
+                                                       output longint wedge);
+  flw_tb_sector sector = new(next_tag, LBA_W'({$urandom, $urandom}));
+  longint       position = load_position;
+
+  next_tag++;
+  sector.track_start = position;
+  sector.set_fragments('{first_len});
+  sector.encode();
+  for (int index = 0; index < 2; index++) begin
+    bits_t bits = sector.expected_bits(index);
+    int    codes[$];
+
+    if (index == 1) begin
+      wedge = position + WEDGE_OFFSET_BITS;
+      place_wedge(wedge);
+      position = wedge + media.wedge_length[$] + erased;
+      cont_start = position;
+    end
+    expected_precomp(bits, precomp_table, codes);
+    media.start_fragment(position);
+    foreach (bits[k]) media.write_bit(bits[k], codes[k]);
+    position += sector.fragment_bits_count(index);
+  end
+  load_sectors.push_back(sector);
+  load_snr.push_back(DRIFT_SNR_DB);
+  load_position = position + DRIFT_GAP_BITS;
+  return sector;
+endfunction
+
+// Flag rises over the erased track up to 64 bits ahead of a gate window, and
+// flag cycles from there to the gate's fall
+task automatic ta_gap_window(logic [TAG_W-1:0] tag, logic [LBA_W-1:0] lba, bit cont, int len,
+                             longint first, longint stop, output longint rises,
+                             output longint ta_cycles);
+  wait_head(real'(first) - 64.0);
+  rises = flw_tb_probe_pkg::fe_ta_rises;
+  flw_tb_probe_pkg::clear_counts();
+  read_window(tag, lba, cont, len, real'(first), real'(stop) + 24.0);
+  ta_cycles = flw_tb_probe_pkg::fe_ta_cycles;
+endtask
+
+// With CTRL.TA_EN set, a pop of the erased level's sign passes under the head
+// with the read gate low, in the erased track between two sectors and in the
+// erased track after the wedge of a split sector. In zones 0 to 3 even the
+// smallest pop clips the ADC for 7 cycles or more. Neither the flag nor its
+// guard may reach the next gate.
+task automatic test_frontend_ta_gap();
+  int               zone = $urandom_range(3);
+  real              offset = (uniform() - 0.5) * 0.002;
+  longint           gap_bits = longint'($urandom_range(4500, 3500));
+  longint           hold_bits = longint'($urandom_range(4500, 3500));
+  int               first_len = 8 * $urandom_range(1000, 200);
+  longint           lead[2];
+  real              amplitude[2];
+  real              decay[2];
+  longint           pop[2];
+  longint           cont_start;
+  longint           wedge;
+  longint           wedge_end;
+  longint           ta_cycles[2];
+  longint           rises[2];
+  real              servo_bit;
+  flw_tb_sector     leading;
+  flw_tb_sector     trailing;
+  flw_tb_sector     split;
+  status_t          word;
+
+  void'($value$plusargs("zone=%d", zone));
+  foreach (lead[i]) begin
+    lead[i]      = longint'($urandom_range(3000, 2400));
+    amplitude[i] = -1.5 - 2.5 * uniform();
+    decay[i]     = 100.0 + 300.0 * uniform();
+  end
+
+  // Track: a sector, erased track, a sector, then the split sector
+  load_new_track(LOAD_LEAD_BITS + 3 * (SECTOR_BITS + DRIFT_GAP_BITS) + gap_bits + hold_bits + 4000);
+  load_begin(zone, DRIFT_SNR_DB, offset);
+  case_setup(zone, DRIFT_SNR_DB, offset, CTRL_TA_EN);
+  leading = place_sector('{}, DRIFT_SNR_DB, gap_bits);
+  trailing = place_sector('{}, DRIFT_SNR_DB, DRIFT_GAP_BITS);
+  split = place_split_after_gap(first_len, hold_bits, cont_start, wedge);
+  wedge_end = wedge + media.wedge_length[$];
+  pop[0] = trailing.track_start - lead[0];
+  pop[1] = cont_start - lead[1];
+  foreach (pop[i]) media.add_ta(real'(pop[i]), amplitude[i], decay[i]);
+  $display("ta gap: zone %0d, offset %0.5f, %0d erased bits between sectors, pop %0.2f over %0.0f bits %0d bits ahead of the preamble",
+           zone, offset, gap_bits, amplitude[0], decay[0], lead[0]);
+  $display("ta gap: first fragment %0d bits, %0d erased bits after the wedge, pop %0.2f over %0.0f bits %0d bits ahead of the resync field",
+           first_len, hold_bits, amplitude[1], decay[1], lead[1]);
+
+  // Sector, erased track with the pop, next sector
+  media.start_read(real'(leading.track_start) - 500.0, zone_bits_per_cycle(zone));
+  drift_read(leading, leading.tag);
+  flw_tb_probe_pkg::clear_counts();
+  ta_gap_window(trailing.tag, trailing.lba, 1'b0, 0, trailing.track_start,
+                trailing.track_start + SECTOR_BITS, rises[0], ta_cycles[0]);
+
+  // First fragment, wedge, erased track with the pop, continuation
+  read_window(split.tag, split.lba, 1'b0, first_len, real'(split.track_start),
+              real'(split.track_start + split.fragment_bits_count(0)) + 24.0);
+  servo_bit = zone_bits_per_cycle(zone) / 4.0;
+  wait_head(real'(wedge) + servo_bit * (real'(SERVO_LEAD_BITS) - 1.0 - 11.0 * uniform()));
+  tb.servo_gate <= 1'b1;
+  wait_head(real'(wedge_end) + 4.0);
+  tb.servo_gate <= 1'b0;
+  flw_tb_probe_pkg::clear_counts();
+  ta_gap_window(split.tag, split.lba, 1'b1, 0, cont_start, cont_start + split.fragment_bits_count(1),
+                rises[1], ta_cycles[1]);
+  media.reading = 1'b0;
+
+  wait_delivered(3);
+  check_delivery_order();
+  $display("ta gap: TA flag rises in the erased track %0d and %0d, flag cycles from 64 bits ahead of the next gate to its fall %0d and %0d",
+           rises[0], rises[1], ta_cycles[0], ta_cycles[1]);
+  foreach (ta_cycles[i]) begin
+    if (ta_cycles[i] != 0) begin
+      fail($sformatf("TA flag high for %0d cycles at and after the %s gate", ta_cycles[i],
+                     i == 0 ? "next sector's" : "continuation's"));
+    end
+  end
+  check_plain(leading, "sector ahead of the erased track");
+  check_plain(trailing, "sector after the pop");
+  word = check_word(split.tag, "split sector after the pop", FLAG_SPLIT, FLAG_ALL, split);
+  if (word.result != RESULT_CLEAN && word.result != RESULT_CORRECTED) begin
+    fail($sformatf("split sector tag %0d: not decoded", split.tag));
+  end
+  rfe_check_rows_done();
+  rfe_check_outcomes();
+  rfe_show_units();
+endtask
+
 task automatic run_frontend_test(string name, inout bit found);
   found = 1'b1;
   case (name)
     "top_frontend_rows":       test_frontend_rows();
     "top_frontend_left_split": test_frontend_left_split();
+    "top_frontend_ta_gap":     test_frontend_ta_gap();
     default:                   found = 1'b0;
   endcase
 endtask

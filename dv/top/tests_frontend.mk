@@ -3,7 +3,7 @@
 # =============================================================================
 
 FRONTEND_TESTS := top_frontend_rows top_frontend_ta top_frontend_split top_frontend_reset \
-                  top_frontend_range top_frontend_left_split
+                  top_frontend_range top_frontend_left_split top_frontend_ta_gap
 
 TESTS += $(FRONTEND_TESTS)
 
@@ -20,6 +20,10 @@ top_frontend_rows_ARGS  := +test=top_frontend_rows
 # first fragment
 top_frontend_left_split_ARGS := +test=top_frontend_left_split
 
+# Pops of the erased level's sign with the read gate low, between two sectors
+# and in the hold after a wedge, with CTRL.TA_EN set
+top_frontend_ta_gap_ARGS := +test=top_frontend_ta_gap
+
 # Special cases compared at every edge: a thermal asperity, split sectors, a
 # reset in mid-read, and range errors cleared through STAT_CLEAR
 top_frontend_ta_ARGS    := +test=top_case_ta +rfe_compare
@@ -33,3 +37,4 @@ top_frontend_split_SEEDS := 1
 top_frontend_reset_SEEDS := 1
 top_frontend_range_SEEDS := 1
 top_frontend_left_split_SEEDS := 1
+top_frontend_ta_gap_SEEDS := 1
