@@ -1486,6 +1486,10 @@ cover task of the proofs.
        pop inside a preamble during timing acquisition
      - ``top_case_ta_preamble``
      - ``ta_flag_at_gain_acquisition``, ``ta_pop_in_timing_acquisition``
+   * - Pop passed with the read gate low and ``CTRL.TA_EN`` set, between
+       sectors and in the hold of a split sector
+     - ``top_frontend_ta_gap``
+     - ``ta_pop_gate_low_idle``, ``ta_pop_gate_low_hold``
    * - New sector announced while a split sector waits for its
        continuation, on the write and the read side
      - ``top_case_restart``

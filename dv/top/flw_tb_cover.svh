@@ -62,6 +62,7 @@ logic                     cover_ta_previous = 1'b0;
 read_mode_e               cover_mode = MODE_IDLE;
 real                      cover_head_previous = 0.0;
 logic                     cover_pop_in_timing_acq = 1'b0;
+logic                     cover_pop_gate_low = 1'b0;
 logic                     cover_pop_negative_of[256] = '{default: 1'b0};
 int                       cover_reset_offered_edges = 0;
 logic              [ 3:0] cover_servo_cases = '0;
@@ -196,6 +197,17 @@ always @(posedge clk) begin
       if (media.ta_position[i] > cover_head_previous
           && media.ta_position[i] <= media.read_position) begin
         cover_pop_in_timing_acq <= 1'b1;
+      end
+    end
+  end
+
+  // A pop passed by the head with the read gate low and TA_EN set
+  cover_pop_gate_low <= 1'b0;
+  if (media != null && !tb.read_gate && cover_ctrl[9]) begin
+    foreach (media.ta_position[i]) begin
+      if (media.ta_position[i] > cover_head_previous
+          && media.ta_position[i] <= media.read_position) begin
+        cover_pop_gate_low <= 1'b1;
       end
     end
   end
@@ -413,6 +425,10 @@ ta_flag_at_gain_acquisition:
 cover property (@(posedge clk) tb.read_gate && cover_ta && cover_mode == MODE_GAIN_ACQ);
 ta_pop_in_timing_acquisition:
 cover property (@(posedge clk) tb.read_gate && cover_ta_rise && cover_pop_in_timing_acq);
+ta_pop_gate_low_idle:
+cover property (@(posedge clk) cover_pop_gate_low && cover_mode == MODE_IDLE);
+ta_pop_gate_low_hold:
+cover property (@(posedge clk) cover_pop_gate_low && cover_mode == MODE_HOLD);
 
 write_restart_before_continuation:
 cover property (@(posedge clk) cover_write_rise && !tb.frag_cont && cover_write_awaits_cont);
