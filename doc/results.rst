@@ -196,8 +196,8 @@ recovery and the front end's adaptation.
      - ``make seeds-itr_interp_band SEEDS="1 2 3 4"``, ``make farrow-gen``
    * - Read front end (fe, itr, eq, sync) at the top level against the C model
      - bit-exact
-     - every sample row at the same edge, the VGA code at every edge and every front-end unit port equal, zones 0 and 7 at +-0.2% offset, and through a thermal asperity, split sectors, a reset in mid-read and the range error with its clear
-     - ``make test-top_frontend_rows test-top_frontend_ta test-top_frontend_split test-top_frontend_reset test-top_frontend_range``
+     - every sample row at the same edge, the VGA code at every edge and every front-end unit port equal, zones 0 and 7 at +-0.2% offset, and through a thermal asperity, split sectors, a reset in mid-read, the range error with its clear and pops over erased track with the read gate low, the front end's TA flag compared at every edge
+     - ``make test-top_frontend_rows test-top_frontend_ta test-top_frontend_split test-top_frontend_reset test-top_frontend_range test-top_frontend_ta_gap``
    * - Equalizer adaptation against the C model
      - bit-exact
      - every coefficient of every word and ``LAST_MSE`` of every sector equal, through hold, erasures, ``LMS_EN`` toggled and a bank switch (seeds 1 and 2)
@@ -761,7 +761,7 @@ weakness, with its reason. The failing tests are listed in
 - An interpolator error found over the last data words of a sector can come too late for that sector's ``itr_error``, and it then shows only in ``STATUS.ITR_ERROR`` or in the next sector's status (interface section, Status word). The sync unit bench places its error events only in acquisitions (``sync_itr``), so this case is not tested.
 - Timing recovery sets no error for an acquisition that starts at the very edge at which a new zone frequency is written (a gate first seen high 3 edges before the end of the write's access phase), although it runs partly on the old reciprocal. The interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown by the unit test ``itr_reset_edge`` (7 of 8 seeds failed before the mend). The top-level ``top_port_short_reset`` passes on the old design as well, because the testbench's first reset lasts 3 to 8 edges and later one-edge resets start from reset values.
-- A thermal-asperity pop with the sign of the erased level, placed in the erased gap between a split sector's fragments, can keep the TA flag up until the continuation's resync tone reaches the ADC. At the reset ``TA_CFG`` and a gain near 0 dB the erased level alone gives a lane sum of about 256, below the rise level of 384 but above the release level of 96, so the flag and its guard cover the continuation's acquisition, and the sector was delivered with ``split`` and ``ta`` and an erasure span at the continuation's start, or in one run failed. A pop of the other sign, or a gap that holds a tone, released the flag in the gap. This was seen with a randomized top-level bench that is not in the tree, and no test in the tree places a pop in a hold. The specification gives no outcome for a pop in the hold, and the plant section's statement that the block does not depend on the erased level does not hold for the TA release.
+- With the read gate low the thermal-asperity background follows a step in level with eight times the low-pass's time constant (front end, Thermal asperity). A step from a sector into erased track that clips the ADC at -32 LSB, at a gain about 6 dB above unity, gives a deviation of -512 and an ``L`` that peaks at about -393, past the reset rise level of 384, so ``o_ta`` is high for about 229 cycles; at -31 LSB the peak is about -380 and no flag rises. These figures come from the section's equations evaluated outside the testbench, not from a run at the ports. A gate that rises within that time after the erased track starts is acquired under the TA, with its gain load skipped. The background also takes up part of a slow pop with the gate low: with a decay of 160 cycles the flag and guard ended while the pop stood at about 27% of its peak (``fe_directed``), and at the reset ``TA_CFG`` a pop of the erased level's sign over erased track at unity gain raises no flag at all, because the ADC's clip leaves it at most 256 above the background.
 - The equalizer's ``o_target_snap`` has no reader at the top, and its registers count in the equalizer's own synthesis.
 - The distance of a gate fall after a fragment's data (interface section, Read gate and descriptor) is swept at the ports only in zones 0 to 2. There a fall 0.3 to 3.3 bits after a first fragment's data and 8 to 24 bits past a postamble gives ``split`` alone (``top_port_fall_margin``). In a random zone ``top_case_slip`` drops one gate 8 to 10 bits into a postamble, and only the sync unit bench (``sync_cut``) spreads the fall over other distances.
 - Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. Under a gate held past the postamble, the baseline, timing and equalizer loops follow about ``TRACK_DELAY`` + 3 cycles of track after each sector before the sequencer leaves the data mode.

@@ -139,7 +139,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - An acquisition that starts at the edge at which a new zone frequency is written runs partly on the old reciprocal and sets no error (a gate first seen high 3 edges before the end of the write's access phase); the interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown only by the unit test `itr_reset_edge`; the top-level `top_port_short_reset` passes on the old design too, because the testbench's first reset lasts 3 to 8 edges.
 - The equalizer's `o_target_snap` has no reader at the top.
-- A thermal-asperity pop with the sign of the erased level, in the erased gap of a split sector, can keep the TA flag up into the continuation's acquisition, because the erased level alone holds the lane sum above the release level. The continuation then carries `ta` and an erasure span, or can fail. The specification gives no outcome for a pop in the hold.
+- With the read gate low the TA background follows a step in level with eight times the low-pass's time constant, so a step into erased track that clips the ADC (a gain about 6 dB above unity) reaches an `L` of about 393 against the reset rise level of 384 and holds `o_ta` for about 229 cycles, figures from the front-end section's equations, not run at the ports. A gate that rises that soon after the erased track starts is acquired under the TA. The background also takes up part of a slow pop with the gate low, so the flag can end while such a pop is still at about a quarter of its peak.
 - The distance of a gate fall after a fragment's data is swept at the ports only in zones 0 to 2 (`top_port_fall_margin`).
 - Coverage leaves out functions in packages, expressions and toggles.
 - The proofs leave out the read data paths and FIFOs of other sizes, and the netlist runs are functional on one seed.
