@@ -873,6 +873,7 @@ task automatic run_ports_test(string name, inout bit found);
     "top_port_servo_reset": test_port_servo_reset();
     "top_port_short_reset": test_port_short_reset();
     "top_port_left_split":  test_port_left_split();
+    "top_port_ta_gap":      test_port_ta_gap();
     default:                found = 1'b0;
   endcase
 endtask

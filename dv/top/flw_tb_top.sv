@@ -457,6 +457,7 @@ module flw_tb_top;
   `include "flw_tb_tests_train_model.svh"
   `include "flw_tb_tests_gates.svh"
   `include "flw_tb_tests_avg.svh"
+  `include "flw_tb_tests_ta_gap.svh"
   `include "flw_tb_tests_ports.svh"
   `include "flw_tb_tests_drift.svh"
   `include "flw_tb_tests_errpoint.svh"

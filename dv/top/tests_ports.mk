@@ -3,7 +3,8 @@
 # =============================================================================
 
 PORTS_TESTS := top_port_late_tag top_port_fall_margin top_port_wrong_cont top_port_itr_flag \
-               top_port_servo_reset top_port_short_reset top_port_left_split
+               top_port_servo_reset top_port_short_reset top_port_left_split \
+               top_port_ta_gap
 
 TESTS += $(PORTS_TESTS)
 
@@ -19,6 +20,7 @@ top_port_short_reset_SEEDS := 1
 # Seed 2, whose erased-fragment round in zone 7 fails when a new sector is
 # acquired as a continuation, as neither of seed 1's does
 top_port_left_split_SEEDS  := 2
+top_port_ta_gap_SEEDS      := 1
 
 # Random cases and zones after the fixed ones, outside CI
 top_port_left_split_long_BIN   := top_bench
@@ -27,3 +29,11 @@ top_port_left_split_long_SEEDS := 1 3 4
 
 .PHONY: left-split-long
 left-split-long: test-top_port_left_split_long
+
+# Random rounds after the fixed ones, outside CI
+top_port_ta_gap_long_BIN   := top_bench
+top_port_ta_gap_long_ARGS  := +test=top_port_ta_gap +ta_rounds=12
+top_port_ta_gap_long_SEEDS := 2 3 4
+
+.PHONY: ta-gap-long
+ta-gap-long: test-top_port_ta_gap_long
