@@ -1221,8 +1221,9 @@ The tests below drive cases at the ports whose outcome turns on one cycle or
 one bit: a late write packet that carries the tag of the sector now waiting,
 read gates that fall within a word of a fragment's end, a continuation gate
 of another sector, the range error of a sector's own acquisition, gates
-and registers around resets of one to four edges, and a new sector read after
-a split sector whose continuation the controller leaves unread. They are registered in
+and registers around resets of one to four edges, a new sector read after
+a split sector whose continuation the controller leaves unread, and a
+thermal-asperity pop over erased track while every gate is low. They are registered in
 ``dv/top/tests_ports.mk`` and run on seed 1 in CI, except
 ``top_port_left_split``, which runs on seed 2.
 
@@ -1327,6 +1328,30 @@ a split sector whose continuation the controller leaves unread. They are registe
        ``STATUS.ITR_ERROR`` must stay clear in the zone rounds. ``make
        left-split-long`` adds twelve rounds of random case and zones on seeds
        1, 3 and 4, outside CI.
+   * - ``top_port_ta_gap``
+     - 30 dB, ``CTRL.TA_EN`` set and ``TA_CFG`` at its reset value
+       (``00321030``), six rounds, each on a fresh track at a random offset
+       within 0.2%. In a new-sector round a sector is read and a second one
+       follows after 3,500 to 4,500 bits of erased track. In a continuation
+       round a sector is split once after 1,600 to 36,000 data bits, its
+       first fragment and wedge are read, its continuation follows 3,500 to
+       4,500 bits of erased track after the wedge, and a plain sector comes
+       1,000 bits after it. While every gate is low, a pop with a decay of
+       100 to 400 bit periods starts over the erased track 2,400 to 3,000
+       bits before the preamble or resync field. Every gate rises as the
+       interface asks and is first seen low in a cycle whose ADC word starts
+       8 to 23 bits after the fragment's last bit. The first two rounds are
+       new-sector rounds in zones 0 and 7, the next two continuation rounds
+       in zones 7 and 0, and the fifth is either case in one of zones 1 to 6,
+       all with a pop of amplitude -1.5 to -4, the erased level's sign. The
+       sixth is either case in any zone with a pop of +1.5 to +4. Every
+       packet must come once and in order. The sector read across the gap
+       must decode with its payload and no flag but ``split`` for the split
+       sector, so ``ta`` and ``cycle_slip`` clear and no erasure span, and
+       the other sectors with their payload and no flag. ``IRQ.TA`` over the
+       pop is logged and not checked. ``make ta-gap-long`` adds twelve rounds
+       of random case and zone on seeds 2, 3 and 4, one in four of them with
+       a pop of the other sign, outside CI.
 
 Code coverage
 =============
