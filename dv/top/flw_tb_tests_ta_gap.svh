@@ -11,6 +11,17 @@ typedef enum int {
   TA_GAP_CONT   // pop before a split sector's resync field
 } ta_gap_case_e;
 
+typedef struct {
+  ta_gap_case_e kind;
+  int           zone;
+  real          offset;
+  longint       erased;     // erased bits before the preamble or resync field
+  longint       lead;       // pop start to that field
+  real          amplitude;
+  real          decay;      // in bit periods
+  int           length;     // data bits of a split sector's first fragment
+} ta_gap_round_t;
+
 // =============================================================================
 // Track and gates
 // =============================================================================
@@ -100,18 +111,28 @@ task automatic ta_gap_order(int from, string name);
   end
 endtask
 
+// Draws a round. Every round is drawn before the first runs, because the
+// read stream's ready draws from the same generator in every cycle, so the
+// draws of a later round would depend on the design's decoding time.
+function automatic ta_gap_round_t ta_gap_draw(ta_gap_case_e kind, int zone, real sign);
+  ta_gap_round_t round;
+  round.kind      = kind;
+  round.zone      = zone;
+  round.offset    = (uniform() - 0.5) * 0.004;
+  round.erased    = longint'($urandom_range(4500, 3500));
+  round.lead      = longint'($urandom_range(3000, 2400));
+  round.amplitude = sign * (1.5 + 2.5 * uniform());
+  round.decay     = 100.0 + 300.0 * uniform();
+  round.length    = 8 * $urandom_range(4500, 200);
+  return round;
+endfunction
+
 // One round on a fresh track. A new sector follows a read sector after
 // 3,500 to 4,500 bits of erased track, or a split sector's continuation
 // follows its wedge after as much, and a pop starts over that track 2,400 to
 // 3,000 bits before the preamble or resync field. The sector read across
 // the gap must decode as it would with no pop. Returns 1 when it failed.
-task automatic ta_gap_round(ta_gap_case_e kind, int zone, real sign, int round, output bit failed);
-  real          offset = (uniform() - 0.5) * 0.004;
-  longint       erased = $urandom_range(4500, 3500);
-  longint       lead = $urandom_range(3000, 2400);
-  real          amplitude = sign * (1.5 + 2.5 * uniform());
-  real          decay = 100.0 + 300.0 * uniform();
-  int           length = 8 * $urandom_range(4500, 200);
+task automatic ta_gap_round(ta_gap_round_t round, int index, output bit failed);
   int           errors = error_count;
   int           from = announced.size();
   string        name;
@@ -125,36 +146,37 @@ task automatic ta_gap_round(ta_gap_case_e kind, int zone, real sign, int round, 
 
   // Track and registers
   load_new_track(LOAD_LEAD_BITS + 3 * SECTOR_BITS + 16_000);
-  load_begin(zone, TA_GAP_SNR_DB, offset);
-  set_zone(zone, PRECOMP_RESET);
-  apb.write(REG_CTRL, 32'(zone) | CTRL_TA_EN);
-  current_zone = zone;
+  load_begin(round.zone, TA_GAP_SNR_DB, round.offset);
+  set_zone(round.zone, PRECOMP_RESET);
+  apb.write(REG_CTRL, 32'(round.zone) | CTRL_TA_EN);
+  current_zone = round.zone;
 
   // Sectors, and the pop over the erased gap
-  if (kind == TA_GAP_NEW) begin
-    first = place_sector('{}, TA_GAP_SNR_DB, erased);
+  if (round.kind == TA_GAP_NEW) begin
+    first = place_sector('{}, TA_GAP_SNR_DB, round.erased);
     next  = place_sector('{}, TA_GAP_SNR_DB, 0);
     field = next.track_start;
-    name  = $sformatf("round %0d, new sector, zone %0d", round, zone);
+    name  = $sformatf("round %0d, new sector, zone %0d", index, round.zone);
   end else begin
-    first = place_gap_split(length, erased, field);
+    first = place_gap_split(round.length, round.erased, field);
     wedge = media.wedge_start.size() - 1;
     next  = place_sector('{}, TA_GAP_SNR_DB, 0);
-    name  = $sformatf("round %0d, continuation, zone %0d", round, zone);
+    name  = $sformatf("round %0d, continuation, zone %0d", index, round.zone);
   end
-  pop = field - lead;
-  media.add_ta(real'(pop), amplitude, decay);
+  pop = field - round.lead;
+  media.add_ta(real'(pop), round.amplitude, round.decay);
   $display("ta gap, %s: offset %0.4f%%, %0d erased bits, pop %0d bits before the field, %s%0.2f, decay %0.0f bits",
-           name, 100.0 * offset, erased, lead, "amplitude ", amplitude, decay);
+           name, 100.0 * round.offset, round.erased, round.lead, "amplitude ", round.amplitude,
+           round.decay);
 
   // Sector or first fragment and wedge before the gap
-  media.start_read(real'(first.track_start) - 500.0, zone_bits_per_cycle(zone));
-  if (kind == TA_GAP_NEW) begin
+  media.start_read(real'(first.track_start) - 500.0, zone_bits_per_cycle(round.zone));
+  if (round.kind == TA_GAP_NEW) begin
     ta_gap_window(first.tag, first.lba, 1'b0, 0, first.track_start,
                   first.track_start + SECTOR_BITS - 1, name);
   end else begin
-    ta_gap_window(first.tag, first.lba, 1'b0, length, first.track_start,
-                  first.track_start + HEADER_BITS + length - 1, name);
+    ta_gap_window(first.tag, first.lba, 1'b0, round.length, first.track_start,
+                  first.track_start + HEADER_BITS + round.length - 1, name);
     ta_gap_servo(wedge);
   end
 
@@ -165,7 +187,7 @@ task automatic ta_gap_round(ta_gap_case_e kind, int zone, real sign, int round, 
   apb.read(REG_IRQ_STATUS, irq);
 
   // Field after the gap
-  if (kind == TA_GAP_NEW) begin
+  if (round.kind == TA_GAP_NEW) begin
     ta_gap_window(next.tag, next.lba, 1'b0, 0, next.track_start,
                   next.track_start + SECTOR_BITS - 1, name);
   end else begin
@@ -179,7 +201,7 @@ task automatic ta_gap_round(ta_gap_case_e kind, int zone, real sign, int round, 
   // Every sector in order, the one across the gap as with no pop
   wait_delivered(announced.size());
   ta_gap_order(from, name);
-  if (kind == TA_GAP_NEW) begin
+  if (round.kind == TA_GAP_NEW) begin
     check_plain(first, {name, ", sector before the gap"});
     word = check_word(next.tag, {name, ", sector after the pop"}, '0, FLAG_ALL, next);
   end else begin
@@ -203,33 +225,30 @@ endtask
 // control round with a pop of the other sign. +ta_rounds= adds rounds of
 // random case and zone, one in four of them of the other sign.
 task automatic test_port_ta_gap();
-  int rounds = 0;
-  int total = 0;
-  int failed = 0;
-  bit lost;
+  ta_gap_round_t rounds[$];
+  int            extra = 0;
+  int            failed = 0;
+  bit            lost;
 
-  void'($value$plusargs("ta_rounds=%d", rounds));
+  void'($value$plusargs("ta_rounds=%d", extra));
+  rounds.push_back(ta_gap_draw(TA_GAP_NEW, 0, -1.0));
+  rounds.push_back(ta_gap_draw(TA_GAP_NEW, 7, -1.0));
+  rounds.push_back(ta_gap_draw(TA_GAP_CONT, 7, -1.0));
+  rounds.push_back(ta_gap_draw(TA_GAP_CONT, 0, -1.0));
+  rounds.push_back(ta_gap_draw(ta_gap_case_e'($urandom_range(1)), $urandom_range(6, 1), -1.0));
+  rounds.push_back(ta_gap_draw(ta_gap_case_e'($urandom_range(1)), $urandom_range(7), 1.0));
+  for (int i = 0; i < extra; i++) begin
+    rounds.push_back(ta_gap_draw(ta_gap_case_e'($urandom_range(1)), $urandom_range(7),
+                                 ($urandom_range(3) == 0) ? 1.0 : -1.0));
+  end
+
   case_setup(0, TA_GAP_SNR_DB, 0.0);
   check_register(REG_TA_CFG, TA_CFG_RESET, "TA_CFG");
-
-  ta_gap_round(TA_GAP_NEW, 0, -1.0, total++, lost);
-  failed += lost;
-  ta_gap_round(TA_GAP_NEW, 7, -1.0, total++, lost);
-  failed += lost;
-  ta_gap_round(TA_GAP_CONT, 7, -1.0, total++, lost);
-  failed += lost;
-  ta_gap_round(TA_GAP_CONT, 0, -1.0, total++, lost);
-  failed += lost;
-  ta_gap_round(ta_gap_case_e'($urandom_range(1)), $urandom_range(6, 1), -1.0, total++, lost);
-  failed += lost;
-  ta_gap_round(ta_gap_case_e'($urandom_range(1)), $urandom_range(7), 1.0, total++, lost);
-  failed += lost;
-  for (int i = 0; i < rounds; i++) begin
-    ta_gap_round(ta_gap_case_e'($urandom_range(1)), $urandom_range(7),
-                 ($urandom_range(3) == 0) ? 1.0 : -1.0, total++, lost);
+  foreach (rounds[i]) begin
+    ta_gap_round(rounds[i], i, lost);
     failed += lost;
   end
 
   check_delivery_order();
-  $display("ta gap: %0d of %0d rounds failed", failed, total);
+  $display("ta gap: %0d of %0d rounds failed", failed, rounds.size());
 endtask
