@@ -61,7 +61,7 @@ endfunction
 // in a cycle whose ADC word starts 8 to 23 bits after `last`, the fragment's
 // last bit. The word sampled at that edge is the one before the head's
 // position at the falling edge where the gate is set, hence the extra word.
-task automatic ta_gap_window(logic [TAG_W-1:0] tag, logic [LBA_W-1:0] lba, bit cont, int len,
+task automatic ta_gap_gate(logic [TAG_W-1:0] tag, logic [LBA_W-1:0] lba, bit cont, int len,
                              longint first, longint last, string name);
   real word = 8.0 * media.read_step;
   real fall = real'(last) + 8.0 + word + uniform() * (15.0 - word);
@@ -172,10 +172,10 @@ task automatic ta_gap_round(ta_gap_round_t round, int index, output bit failed);
   // Sector or first fragment and wedge before the gap
   media.start_read(real'(first.track_start) - 500.0, zone_bits_per_cycle(round.zone));
   if (round.kind == TA_GAP_NEW) begin
-    ta_gap_window(first.tag, first.lba, 1'b0, 0, first.track_start,
+    ta_gap_gate(first.tag, first.lba, 1'b0, 0, first.track_start,
                   first.track_start + SECTOR_BITS - 1, name);
   end else begin
-    ta_gap_window(first.tag, first.lba, 1'b0, round.length, first.track_start,
+    ta_gap_gate(first.tag, first.lba, 1'b0, round.length, first.track_start,
                   first.track_start + HEADER_BITS + round.length - 1, name);
     ta_gap_servo(wedge);
   end
@@ -188,12 +188,12 @@ task automatic ta_gap_round(ta_gap_round_t round, int index, output bit failed);
 
   // Field after the gap
   if (round.kind == TA_GAP_NEW) begin
-    ta_gap_window(next.tag, next.lba, 1'b0, 0, next.track_start,
+    ta_gap_gate(next.tag, next.lba, 1'b0, 0, next.track_start,
                   next.track_start + SECTOR_BITS - 1, name);
   end else begin
-    ta_gap_window(first.tag, first.lba, 1'b1, 0, field,
+    ta_gap_gate(first.tag, first.lba, 1'b1, 0, field,
                   field + first.fragment_bits_count(1) - 1, name);
-    ta_gap_window(next.tag, next.lba, 1'b0, 0, next.track_start,
+    ta_gap_gate(next.tag, next.lba, 1'b0, 0, next.track_start,
                   next.track_start + SECTOR_BITS - 1, name);
   end
   media.reading = 1'b0;
