@@ -461,6 +461,7 @@ module flw_tb_top;
   `include "flw_tb_tests_ports.svh"
   `include "flw_tb_tests_drift.svh"
   `include "flw_tb_tests_errpoint.svh"
+  `include "flw_tb_tests_ta_gate_low.svh"
 
   // ===========================================================================
   // Cover points
@@ -522,6 +523,7 @@ module flw_tb_top;
       if (!found) run_ports_test(test_name, found);
       if (!found) run_drift_test(test_name, found);
       if (!found) run_errpoint_test(test_name, found);
+      if (!found) run_ta_gate_low_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
     end
 
