@@ -1353,6 +1353,60 @@ thermal-asperity pop over erased track while every gate is low. They are registe
        of random case and zone on seeds 2, 3 and 4, one in four of them with
        a pop of the other sign, outside CI.
 
+Thermal-asperity pops with the read gate low
+============================================
+
+The test below places a thermal-asperity pop on the track while the read gate
+is low and reads the field that follows. It is registered in
+``dv/top/tests_ta_gate_low.mk`` and runs on seed 1 in CI. Its expected
+outcomes come from the front-end section (Thermal asperity, Sector start),
+the sync unit's erasure span, the interface's status word and the register
+section's interrupts. The interrupt is predicted by the detector equations of
+the front-end section applied to the words at the ADC port, with the loop
+correction left out, because it is constant while the gate is low and only
+moves the level that the background settles to.
+
+.. list-table:: Gate-low TA test
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_ta_gate_low``
+     - 30 dB, ``CTRL.TA_EN`` set, eight rounds, each on a fresh track in a
+       random zone at a random offset within 0.1%. A round reads a field,
+       then passes with the read gate low over one of four backgrounds in
+       turn: erased track behind a sector, another sector's written track
+       that is not read, the erased gap of a split sector that ends at its
+       wedge, or erased track between the wedge and the continuation. The
+       first fragment of a split sector holds 1,600 to 12,000 data bits.
+       Before the pop the head passes 500 cycles of that background. In
+       about half of the rounds ``FE_CFG`` is written 100 cycles into it with
+       ``VGA_INIT`` 21 to 64 codes (2 to 6 dB) above the VGA code at the
+       port. The pop has either sign, an amplitude of 1.5 to 4 and a decay
+       of 100 to 400 bits, and starts 1,500 to 3,000 bits before the next
+       field, which is a new sector or the continuation. In one round in four
+       (rounds 3 and 6 of the first eight) it starts 50 to 150 bits before
+       it instead (the control). ``IRQ.TA``
+       is cleared 20 cycles before the pop and read 40 cycles before the
+       next field, or after the control's field. Every announced sector must
+       be delivered once and in order, and a good one with its payload. The
+       field read before the gap must decode with no flag. Where under 1% of
+       the pop is left at the next field, that field must decode with its
+       payload, with ``split`` as its only flag for a continuation and no
+       flag otherwise, so with ``ta``, ``cycle_slip`` and the erasure span
+       clear. In the control, where the model's peak of ``|L|`` reaches
+       1.15 times the threshold, the TA state carries over the gate
+       (front-end section, Sector start), so the field must carry ``ta``
+       and an erasure span, and decoding is not required. Where 1% or more
+       of the pop is left, only the delivery and the status word's own rules
+       are checked. ``IRQ.TA`` must be set where the model's peak reaches
+       1.15 times the threshold and clear where it stays under 0.85 times
+       it, with the model's flag down and its ``|L|`` under 0.85 times the
+       release level when ``IRQ.TA`` is cleared, and is not checked
+       otherwise. ``make ta-gate-low-long`` runs 24 rounds on seeds 2 to 5,
+       outside CI.
+
 Code coverage
 =============
 
