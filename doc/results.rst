@@ -761,6 +761,7 @@ weakness, with its reason. The failing tests are listed in
 - An interpolator error found over the last data words of a sector can come too late for that sector's ``itr_error``, and it then shows only in ``STATUS.ITR_ERROR`` or in the next sector's status (interface section, Status word). The sync unit bench places its error events only in acquisitions (``sync_itr``), so this case is not tested.
 - Timing recovery sets no error for an acquisition that starts at the very edge at which a new zone frequency is written (a gate first seen high 3 edges before the end of the write's access phase), although it runs partly on the old reciprocal. The interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown by the unit test ``itr_reset_edge`` (7 of 8 seeds failed before the mend). The top-level ``top_port_short_reset`` passes on the old design as well, because the testbench's first reset lasts 3 to 8 edges and later one-edge resets start from reset values.
+- ``make ta-gate-low-long`` fails 1 of its 96 rounds (seed 3, round 10, zone 4): with ``VGA_INIT`` raised 63 codes, so that erased track clips the ADC at about -32 LSB, the level step at a servo wedge took ``L`` to about 383 against the rise level of 384 in the test's own evaluation of the front-end equations, the flag rose, and its guard reached the continuation a few hundred bits later, which decoded with ``ta`` and an erasure span of 8 bits. The pop of that round was hidden by the ADC's clip. This is the step limit of the next entry; the CI seed passes.
 - With the read gate low the thermal-asperity background follows a step in level with eight times the low-pass's time constant (front end, Thermal asperity). A step from a sector into erased track that clips the ADC at -32 LSB, at a gain about 6 dB above unity, gives a deviation of -512 and an ``L`` that peaks at about -393, past the reset rise level of 384, so ``o_ta`` is high for about 229 cycles; at -31 LSB the peak is about -380 and no flag rises. These figures come from the section's equations evaluated outside the testbench, not from a run at the ports. A gate that rises within that time after the erased track starts is acquired under the TA, with its gain load skipped. The background also takes up part of a slow pop with the gate low: with a decay of 160 cycles the flag and guard ended while the pop stood at about 27% of its peak (``fe_directed``), and at the reset ``TA_CFG`` a pop of the erased level's sign over erased track at unity gain raises no flag at all, because the ADC's clip leaves it at most 256 above the background.
 - The equalizer's ``o_target_snap`` has no reader at the top, and its registers count in the equalizer's own synthesis.
 - The distance of a gate fall after a fragment's data (interface section, Read gate and descriptor) is swept at the ports only in zones 0 to 2. There a fall 0.3 to 3.3 bits after a first fragment's data and 8 to 24 bits past a postamble gives ``split`` alone (``top_port_fall_margin``). In a random zone ``top_case_slip`` drops one gate 8 to 10 bits into a postamble, and only the sync unit bench (``sync_cut``) spreads the fall over other distances.

@@ -95,8 +95,8 @@ each.
 | Every unit laid out with no DRC violation, no negative slack, routed netlist equivalent | met for ten units whole, the merge engine and the detector's and decoder's modules apart, each at the commit of its row in the results document, with `flw_itr` proved only with x as don't-care; the whole block, the decoder's bank at full size and some detector modules not laid out | `make pnr-UNIT equiv-UNIT EQUIV_ROUTED=1` |
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
 | Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass, the scheduler's with the averaging session | `make formal` |
-| Mutants killed or proved equivalent, at most two waived | 64 killed, 4 proved equivalent, 2 waived of 70; the front end's seven rows and `itr-007` were run on the RTL with the TA background, the other 62 in the CI run before it | `make mutants` |
-| Full CI within half an hour | missed on a shared machine: 45.9 minutes on 8 cores with an empty compiler cache, while other simulations kept the load at about 10; not timed alone | `.ci/run` |
+| Mutants killed or proved equivalent, at most two waived | 64 killed, 4 proved equivalent, 2 waived of 70 | `make mutants` |
+| Full CI within half an hour | missed: 41.6 minutes on 8 cores with an empty compiler cache, another bench build running for its first minutes | `.ci/run` |
 
 ## Known issues
 
@@ -139,6 +139,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - An acquisition that starts at the edge at which a new zone frequency is written runs partly on the old reciprocal and sets no error (a gate first seen high 3 edges before the end of the write's access phase); the interface forbids such a gate.
 - The one-edge reset that put the phase table out of range is shown only by the unit test `itr_reset_edge`; the top-level `top_port_short_reset` passes on the old design too, because the testbench's first reset lasts 3 to 8 edges.
 - The equalizer's `o_target_snap` has no reader at the top.
+- `make ta-gate-low-long` fails 1 of 96 rounds (seed 3): at a gain 6 dB above the zone's, the level step of a servo wedge next to clipped erased track raised the TA flag, whose guard reached the continuation (`ta`, span of 8 bits).
 - With the read gate low the TA background follows a step in level with eight times the low-pass's time constant, so a step into erased track that clips the ADC (a gain about 6 dB above unity) reaches an `L` of about 393 against the reset rise level of 384 and holds `o_ta` for about 229 cycles, figures from the front-end section's equations, not run at the ports. A gate that rises that soon after the erased track starts is acquired under the TA. The background also takes up part of a slow pop with the gate low, so the flag can end while such a pop is still at about a quarter of its peak.
 - The distance of a gate fall after a fragment's data is swept at the ports only in zones 0 to 2 (`top_port_fall_margin`).
 - Coverage leaves out functions in packages, expressions and toggles.
