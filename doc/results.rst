@@ -337,7 +337,7 @@ whole block's timing.
      - ``make synth-flw_top``, then ``make gls`` and ``make xsim-netlist``
    * - Deliberate test bugs (mutants) of ``dv/mutants.tsv``
      - every row killed or proved equivalent, at most two waived
-     - 64 killed, 4 proved equivalent and 2 waived of 70 rows; the front end's seven rows and ``itr-007`` (on ``top_frontend_rows``) were run on the RTL with the TA background, and the other 62, whose units and tests that mend left alone, in the CI run before it
+     - 64 killed, 4 proved equivalent and 2 waived of 70 rows, all run by ``.ci/run`` on the RTL with the TA background
      - ``make mutants``
    * - Whole block at 400 MHz
      - 2,500 ps with 125 ps to spare
