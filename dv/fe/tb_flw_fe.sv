@@ -561,21 +561,24 @@ module tb_flw_fe;
   // TA background with the gate low
   // ---------------------------------------------------------------------------
 
+  // Front-end settings of the directed checks
+  localparam fe_cfg_t DIRECTED_CFG = '{
+      trk_sel: 2'd0,
+      vga_delay: 4'(DELAY),
+      base_shift: 4'd6,
+      off_shift: 4'd10,
+      gain_win: 2'd1,
+      amp_target: 8'd30,
+      vga_init: 8'h80
+  };
+
   localparam ta_cfg_t TA_CFG_DEFAULT = ta_cfg_t'(23'h321030);
   localparam int ERASED_SUM = 16 * ERASED_LEVEL;
   localparam int GATE_LOW_SETTLE = 1000;
   localparam int GATE_RISE_AFTER = 500;
 
   task automatic ta_start(input read_mode_e low_mode, input ta_cfg_t setting);
-    cfg = '{
-        trk_sel: 2'd0,
-        vga_delay: 4'(DELAY),
-        base_shift: 4'd6,
-        off_shift: 4'd10,
-        gain_win: 2'd1,
-        amp_target: 8'd30,
-        vga_init: 8'h80
-    };
+    cfg = DIRECTED_CFG;
     ta_cfg = setting;
     emulate_eq = 1'b0;
     err_valid = 1'b0;
@@ -754,15 +757,7 @@ module tb_flw_fe;
     int magnitude;
     int baseline_before;
 
-    cfg = '{
-        trk_sel: 2'd0,
-        vga_delay: 4'(DELAY),
-        base_shift: 4'd6,
-        off_shift: 4'd10,
-        gain_win: 2'd1,
-        amp_target: 8'd30,
-        vga_init: 8'h80
-    };
+    cfg = DIRECTED_CFG;
     ta_cfg = '{lp_shift: 3'd3, release_shift: 4'd2, guard: 8'd2, threshold: 8'd32};
     ta_en = 1'b0;
     vga_load = 1'b0;
