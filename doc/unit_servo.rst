@@ -167,6 +167,14 @@ which is sampled with the gate low, whichever comes first. A window ending in a
 word sampled with the gate high is still checked when the gate is low in a
 later word. Words 18 to 24 cover every mark position the format allows.
 
+A gate that rises after the preamble has begun still gives the mark at its
+position while the preamble starts at most 15 samples (7.5 servo bits) before
+sample 0, at any bit phase and a frequency offset up to 0.2%, because the last
+mark sample then lies in word 18 and words 5 to 12 still hold only preamble
+samples. A later gate can move that sample into word 17, outside the search,
+and the wedge is then missed or, with an ``AM_TOL`` of 1 or more, matched on a
+window that ends in the track number.
+
 The last sample of the mark is ``m = 2E + p``.
 
 At a frequency offset of 0.2% the last mark bits can be decided on samples up
