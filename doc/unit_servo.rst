@@ -335,14 +335,26 @@ The unit testbench (``make test-servo_unit``) writes wedges through a
 behavioral channel: an erf transition response at PW50/T of 1.0 at the servo
 bit rate, white Gaussian noise up to 1.5 LSB RMS on a data-field level of
 18 LSB, a frequency offset between the written bits and the samples, rounding
-and clipping to 6 bits. The preamble starts at a random real position from 0 to
-32 samples after sample 0, and the head offset, track and wedge numbers are
-random. Half of the wedges are read at an offset of exactly +0.2% or -0.2% and
-the rest at a random offset within that range. The drift wedges are read at
-0.2% with 1.5 LSB of noise and ``AM_TOL`` of 2, with the bit centres placed at
-the middle of the preamble words just inside the parity boundary on the side
-the offset moves them to, so that their last pairs need a phase step. The mark
-threshold episodes are read without an offset.
+and clipping to 6 bits. In most wedges the preamble starts at a random real
+position from 0 to 32 samples after sample 0. The head offset, track and wedge
+numbers are random. Half of the wedges are read at an offset of exactly +0.2%
+or -0.2% and the rest at a random offset within that range. The drift wedges
+are read at 0.2% with 1.5 LSB of noise and ``AM_TOL`` of 2, with the bit
+centres placed at the middle of the preamble words just inside the parity
+boundary on the side the offset moves them to, so that their last pairs need a
+phase step. The mark threshold episodes are read without an offset.
+
+Some wedges are read with a late gate, which rises after the preamble has
+begun. The format never places the preamble there, but the search of section 7
+starts early enough to find these marks. In some of them the preamble starts 0
+to 7 samples before sample 0 and the mark ends in word 19. In the others it
+starts about 7 to 15 samples before, and the mark ends in word 18, the first
+searched word. Each of these is given the parity opposite to that of the wedge
+before it, and its last mark bit is centred 0.1 to 0.2 samples from its chosen
+sample, on the side away from the sample of the other parity, so that a window
+read at the other parity would take its decisions on the neighbouring bits. A
+fixed part of the sequence places eight of them after in-format wedges and
+after other late wedges, and the random part adds more.
 
 The testbench keeps its own model of this section and computes every result
 from the samples it drives: the parity, the mark search, the pair phases, the
@@ -368,6 +380,9 @@ reset                   a reset in mid-wedge gives no result, a gate high at the
                         in reset and is held 150 to 400 cycles, and a rise after
                         a first edge that saw the gate low gives a normal result
 pair phase              at least one wedge of the run needs a phase step
+parity change           at least 8 wedges of the run have their mark in word 18
+                        and the parity opposite to that of the wedge before,
+                        which had a mark
 ======================= ==========================================================
 
 A mark with ``AM_TOL`` errors must be found and one with at least three more

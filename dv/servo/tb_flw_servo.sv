@@ -36,6 +36,7 @@ module tb_flw_servo;
   localparam int unsigned LATENCY_MISS = 4;
   localparam int unsigned SEARCH_LAST_WORD = 24;
   localparam real TIE_MARGIN = 0.2;
+  localparam int unsigned LATE_PAIRS_MIN = 8;
 
   typedef enum int {
     EP_NORMAL,
@@ -47,7 +48,9 @@ module tb_flw_servo;
     EP_RESET_EDGE,
     EP_RESET_HIGH,
     EP_MUTE,
-    EP_DRIFT
+    EP_DRIFT,
+    EP_LATE_18,
+    EP_LATE_19
   } episode_e;
 
   // ===========================================================================
@@ -183,6 +186,7 @@ module tb_flw_servo;
     bit          missed;
     int          valid_word;   // o_valid cycle, in words after the rise
     int          parity;
+    int          mark_end;     // E, in stream bits
     int          mark_sample;  // m, in samples after the rise
     int unsigned track;
     int unsigned wedge;
@@ -193,6 +197,7 @@ module tb_flw_servo;
 
   typedef struct {
     episode_e    kind;
+    string       name;
     bit          expect_result;
     bit          am_missed;
     int unsigned track;
@@ -213,6 +218,11 @@ module tb_flw_servo;
   int  saturated = 0;
   int  stepped_wedges = 0;
   int  offset_wedges = 0;
+  int  late_wedges = 0;
+  int  parity_changes = 0;
+  int  late_parity_changes = 0;
+  int  previous_parity = -1;  // of the last wedge with a mark, -1 after any other
+  bit  previous_late = 1'b0;
 
   function automatic void fail(input string text);
     failures++;
@@ -297,6 +307,7 @@ module tb_flw_servo;
       return model;
     end
     m = 2 * mark_end + model.parity;
+    model.mark_end = mark_end;
     model.mark_sample = m;
     model.valid_word = (m + 121 + 240) / 8 + LATENCY_BURST;
 
@@ -389,7 +400,7 @@ module tb_flw_servo;
     model_t model;
     string  name;
     model = exp.model;
-    name  = $sformatf("%s, model of the specification", exp.kind.name());
+    name  = $sformatf("%s, model of the specification", exp.name);
     if (model.missed != exp.am_missed) begin
       fail($sformatf("%s: am_missed %0b, expected %0b, AM_TOL %0d, offset %0.5f", name, model.missed,
                      exp.am_missed, exp.am_tol, exp.offset));
@@ -466,28 +477,27 @@ module tb_flw_servo;
     model = exp.model;
     results_checked++;
     if (!exp.expect_result) begin
-      fail($sformatf("%s: unexpected o_valid at word %0d", exp.kind.name(), word_seen));
+      fail($sformatf("%s: unexpected o_valid at word %0d", exp.name, word_seen));
       return;
     end
     if (word_seen != model.valid_word) begin
       fail($sformatf(
-           "%s: o_valid at word %0d, expected %0d", exp.kind.name(), word_seen, model.valid_word));
+           "%s: o_valid at word %0d, expected %0d", exp.name, word_seen, model.valid_word));
     end
     if (r.am_missed != model.missed) begin
-      fail($sformatf("%s: am_missed %0b, expected %0b", exp.kind.name(), r.am_missed, model.missed
-           ));
+      fail($sformatf("%s: am_missed %0b, expected %0b", exp.name, r.am_missed, model.missed));
       return;
     end
     if (model.missed) begin
       if (r.track != 0 || r.wedge != 0 || r.burst != '0 || r.pes != 0) begin
-        fail($sformatf("%s: missed mark with nonzero fields", exp.kind.name()));
+        fail($sformatf("%s: missed mark with nonzero fields", exp.name));
       end
       return;
     end
     if (r.track != model.track[15:0] || r.wedge != {8'd0, model.wedge[7:0]}) begin
       fail($sformatf(
            "%s: track %0d wedge %0d, expected %0d %0d",
-           exp.kind.name(),
+           exp.name,
            r.track,
            r.wedge,
            model.track,
@@ -497,12 +507,11 @@ module tb_flw_servo;
     for (int b = 0; b < 4; b++) begin
       if (r.burst[b] != model.burst[b][15:0]) begin
         fail($sformatf(
-             "%s: burst %0d is %0d, expected %0d", exp.kind.name(), b, r.burst[b], model.burst[b]));
+             "%s: burst %0d is %0d, expected %0d", exp.name, b, r.burst[b], model.burst[b]));
       end
     end
     if (int'($signed(r.pes)) != model.pes) begin
-      fail($sformatf("%s: pes %0d, expected %0d", exp.kind.name(), int'($signed(r.pes)), model.pes
-           ));
+      fail($sformatf("%s: pes %0d, expected %0d", exp.name, int'($signed(r.pes)), model.pes));
     end
   endfunction
 
@@ -604,6 +613,23 @@ module tb_flw_servo;
       ts += (target - (centre - $floor(centre))) * (1.0 + exp.offset);
     end
 
+    // Late gate: the preamble starts before sample 0. For a mark in word 18
+    // the last mark bit is centred 0.1 to 0.2 samples from its chosen sample,
+    // on the side away from the sample of the other parity, so that a window
+    // read at the other parity takes its decisions on the neighbouring bits.
+    // Its parity is the other one than that of the wedge before.
+    if (kind == EP_LATE_18) begin
+      int parity, lead;
+      real chosen, rise_time;
+      parity = (previous_parity >= 0) ? 1 - previous_parity : int'(random_below(2));
+      lead = (parity == 1) ? 8 + 2 * int'(random_below(4)) : 9 + 2 * int'(random_below(3));
+      chosen = real'(2 * MARK_END_BIT + 1 - lead);
+      chosen += (parity == 1) ? 0.1 + 0.1 * uniform() : -0.1 - 0.1 * uniform();
+      rise_time = 8.0 * real'(gap_words);
+      ts = (chosen + rise_time) * (1.0 + exp.offset) - rise_time - real'(2 * MARK_END_BIT + 1);
+    end
+    if (kind == EP_LATE_19) ts = -7.0 * uniform();
+
     // Written bits: data before the wedge, the wedge, data after it
     gains[0] = 0.5 + exp.x;
     gains[1] = 0.5 - exp.x;
@@ -697,6 +723,26 @@ module tb_flw_servo;
 
     render(origin, exp.offset, sigma, 8 * total_words);
     exp.model = model_wedge(8 * rise_word, exp.am_tol, int'(gate_words));
+    exp.name = kind.name();
+
+    // Parity changes into word 18
+    if (exp.expect_result && !exp.model.missed) begin
+      exp.name = $sformatf("%s (preamble at %0.2f, p %0d, previous p %s, E %0d)", kind.name(), ts,
+                           exp.model.parity,
+                           (previous_parity < 0) ? "none" : $sformatf("%0d", previous_parity),
+                           exp.model.mark_end);
+      if (kind == EP_LATE_18 || kind == EP_LATE_19) late_wedges++;
+      if (exp.model.mark_end / 4 == 18 && previous_parity >= 0
+          && exp.model.parity != previous_parity) begin
+        parity_changes++;
+        if (previous_late) late_parity_changes++;
+      end
+      previous_parity = exp.model.parity;
+      previous_late = (kind == EP_LATE_18 || kind == EP_LATE_19);
+    end else begin
+      previous_parity = -1;
+    end
+
     if (exp.expect_result) begin
       real mark_time;
       mark_time = origin + 2.0 * real'(PREAMBLE_LEN + MARK_END_BIT) + 1.0;
@@ -709,7 +755,7 @@ module tb_flw_servo;
       @(negedge clk);
       if (valid) begin
         valid_count++;
-        if (valid_count > 1) fail($sformatf("%s: more than one result", kind.name()));
+        if (valid_count > 1) fail($sformatf("%s: more than one result", exp.name));
         else check_result(exp, w - rise_word);
       end
       // Edge E samples the gate low, so the rise after it starts the wedge
@@ -730,7 +776,7 @@ module tb_flw_servo;
     rst_n = 1'b1;
 
     if (exp.expect_result && valid_count == 0) begin
-      fail($sformatf("%s: no result", kind.name()));
+      fail($sformatf("%s: no result", exp.name));
     end
   endtask
 
@@ -770,7 +816,21 @@ module tb_flw_servo;
       EP_RESET_MID,
       EP_MARK_TOL,
       EP_MUTE,
-      EP_MUTE
+      EP_MUTE,
+      EP_NORMAL,
+      EP_LATE_18,
+      EP_LATE_18,
+      EP_LATE_19,
+      EP_LATE_18,
+      EP_DRIFT,
+      EP_LATE_18,
+      EP_NORMAL,
+      EP_LATE_18,
+      EP_LATE_18,
+      EP_MUTE,
+      EP_LATE_18,
+      EP_RESET_EDGE,
+      EP_LATE_18
     };
     for (int i = 0; i < int'(episodes); i++) begin
       episode_e kind;
@@ -788,6 +848,8 @@ module tb_flw_servo;
           6: kind = EP_MUTE;
           7, 8, 9: kind = EP_DRIFT;
           10: kind = EP_RESET_HIGH;
+          11: kind = EP_LATE_18;
+          12: kind = EP_LATE_19;
           default: kind = EP_NORMAL;
         endcase
       end
@@ -800,7 +862,14 @@ module tb_flw_servo;
         $sqrt(sum_sq_pes_true / ((offset_results > 0) ? real'(offset_results) : 1.0)), saturated);
     $display("servo: %0d wedges read off frequency, %0d with a pair phase step", offset_wedges,
              stepped_wedges);
+    $display(
+        "servo: %0d late gates, %0d marks in word 18 after a wedge of the other parity, %0d of them after a late gate",
+        late_wedges, parity_changes, late_parity_changes);
     if (stepped_wedges == 0) fail("no wedge needed a pair phase step");
+    if (parity_changes < LATE_PAIRS_MIN) begin
+      fail($sformatf("%0d marks in word 18 after a wedge of the other parity, fewer than %0d",
+                     parity_changes, LATE_PAIRS_MIN));
+    end
     if (failures != 0) $fatal(1, "servo_unit: %0d failures", failures);
     $display("PASS servo_unit");
     $finish;
