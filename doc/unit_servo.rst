@@ -346,15 +346,17 @@ phase step. The mark threshold episodes are read without an offset.
 
 Some wedges are read with a late gate, which rises after the preamble has
 begun. The format never places the preamble there, but the search of section 7
-starts early enough to find these marks. In some of them the preamble starts 0
-to 7 samples before sample 0 and the mark ends in word 19. In the others it
-starts about 7 to 15 samples before, and the mark ends in word 18, the first
-searched word. Each of these is given the parity opposite to that of the wedge
-before it, and its last mark bit is centred 0.1 to 0.2 samples from its chosen
-sample, on the side away from the sample of the other parity, so that a window
-read at the other parity would take its decisions on the neighbouring bits. A
-fixed part of the sequence places eight of them after in-format wedges and
-after other late wedges, and the random part adds more.
+starts early enough to find these marks. In some of them the preamble starts up
+to about 7 samples before sample 0 and the mark ends in word 19. In the others
+it starts 7.5 to 14.2 samples before, and the mark ends in word 18, the first
+searched word. Such a word-18 wedge is given the parity opposite to that of the
+wedge before it when that wedge had a mark, and a random parity otherwise. Its
+last mark bit is centred 0.1 to 0.2 samples from its chosen sample, on the side
+away from the sample that the other parity takes for the same stream bit, so
+that the window ending at the mark, read at the other parity, takes its
+decisions on the neighbouring bits. A fixed part of the sequence places eight
+of them after in-format wedges and after other late wedges, and the random part
+adds more.
 
 The testbench keeps its own model of this section and computes every result
 from the samples it drives: the parity, the mark search, the pair phases, the
