@@ -10,7 +10,7 @@ module tb_flw_servo;
   import flw_regs_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
-  localparam int unsigned EPISODES_DEFAULT = 150;
+  localparam int unsigned EPISODES_DEFAULT = 260;
 
   // Servo format, in servo bits from the first preamble bit
   localparam int unsigned PREAMBLE_LEN = 64;
