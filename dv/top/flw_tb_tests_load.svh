@@ -330,7 +330,7 @@ task automatic check_servo(load_wedge_t wedge, longint next_start);
 
   // A mark that is not found gives am_missed and no other result
   if (wedge.mark_erased) begin
-    $display("servo: zone %0d %s with its mark erased: status %08h", load_zone, name,
+    $display("servo: zone %0d %s expected without a mark: status %08h", load_zone, name,
              status_value);
     if (!status_value[1] || status_value[31:16] != 16'(load_servo_count)) begin
       fail($sformatf("%s: SERVO_STATUS %08h, expected am_missed and wedge count %0d", name,

@@ -462,6 +462,7 @@ module flw_tb_top;
   `include "flw_tb_tests_drift.svh"
   `include "flw_tb_tests_errpoint.svh"
   `include "flw_tb_tests_ta_gate_low.svh"
+  `include "flw_tb_tests_servo_late.svh"
 
   // ===========================================================================
   // Cover points
@@ -524,6 +525,7 @@ module flw_tb_top;
       if (!found) run_drift_test(test_name, found);
       if (!found) run_errpoint_test(test_name, found);
       if (!found) run_ta_gate_low_test(test_name, found);
+      if (!found) run_servo_late_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
     end
 
