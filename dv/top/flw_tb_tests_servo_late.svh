@@ -27,7 +27,7 @@ typedef struct {
   int  parity;
   int  mark_end;  // -1 when no window is within the tolerance
   int  distance;
-  int  closest_other;  // smallest distance of the windows searched before the mark
+  int  closest_other;  // smallest distance of the windows searched before the mark, -1 for none
   real phase;  // of the preamble sums, in degrees
 } late_model_t;
 
@@ -65,7 +65,7 @@ function automatic late_model_t late_model(int tolerance);
 
   model.mark_end = -1;
   model.distance = 16;
-  model.closest_other = 16;
+  model.closest_other = -1;
   for (int e = LATE_FIRST_SEARCHED; e <= LATE_LAST_SEARCHED && model.mark_end < 0; e++) begin
     int distance = 0;
     for (int i = 0; i < 16; i++) begin
@@ -75,7 +75,7 @@ function automatic late_model_t late_model(int tolerance);
     if (distance <= tolerance) begin
       model.mark_end = e;
       model.distance = distance;
-    end else if (distance < model.closest_other) begin
+    end else if (model.closest_other < 0 || distance < model.closest_other) begin
       model.closest_other = distance;
     end
   end
@@ -230,8 +230,10 @@ task automatic late_wedge(late_kind_e kind, int tolerance, real ctle_lead);
   $display("late: %s %s s %0d p %0d previous p %0d e %0d (word %0d), last mark bit at %0.3f",
            name, kind.name(), lead, parity, late_previous_parity, mark_end, mark_end / 4,
            last_centre);
-  $display("late: %s port words give p %0d e %0d at distance %0d, other windows %0d, phase %0.1f",
-           name, model.parity, model.mark_end, model.distance, model.closest_other, model.phase);
+  $display("late: %s port words give p %0d e %0d at distance %0d, closest earlier window %s, phase %0.1f",
+           name, model.parity, model.mark_end, model.distance,
+           (model.closest_other >= 0) ? $sformatf("%0d", model.closest_other) : "none",
+           model.phase);
 
   // The bench's own placement must give the planned parity and mark
   if (model.parity != parity) begin
