@@ -290,6 +290,34 @@ one of 20 and two of 200, and ``top_sweep`` one in a hundred, rounded down.
        wedge is checked as in ``top_servo``, and the one without a mark must
        give ``IRQ.SERVO``, ``SERVO_STATUS`` with ``am_missed`` and the wedge
        count, and zero track, wedge, bursts and position error.
+   * - ``top_servo_late``
+     - Registered in ``dv/top/tests_servo_late.mk``. Wedges only, at 30 dB,
+       in six rounds at zones 0 and 7 with frequency offsets of 0, +0.2% and
+       -0.2% and ``AM_TOL`` 2. The head is started again ahead of every
+       wedge at the position that puts the preamble's bit centres, as the
+       tone DFT sees them behind the zone's CTLE code, on samples, and every
+       wedge has the other sample parity than the one before it. Counted on
+       those centres, nine wedges of a round have the servo gate rise 8 to 15
+       samples after the preamble start, so that the mark ends in word 18
+       (stream bits 72 to 75), two have it rise 4 to 7 samples after it
+       (word 19), two have it rise 2 to 31 samples ahead of it, as the servo
+       format allows, and one has it rise 16 or 17 samples after it, so that
+       the mark ends at stream bit 71, ahead of the search, on a track number
+       that keeps every searched window at least 5 bits from the mark. The
+       order is random, and the first round starts with one more wedge in
+       the format. Two more rounds at ``AM_TOL`` 4, zone 0 at +0.2% and
+       zone 7 at -0.2%, read eight wedges each with the gate placed as the
+       servo format allows. A gate that rises after the preamble start lies
+       outside the gate placement of the servo format, and the search of the
+       servo unit section (Address mark) still defines the result there.
+       Each wedge is checked as in ``top_servo``, and the one ahead of the
+       search as the missed mark of ``top_servo_plus``. The testbench applies
+       the parity rule and the mark search of the servo unit section to the
+       port words, with word 0 sampled at the edge that first sees the gate
+       high, and fails when they do not give the planned parity and mark
+       end, or when fewer than 8 marks in word 18 follow a wedge of the other
+       parity. CI runs seed 1, which took 3 s in
+       ``make test-top_servo_late``.
    * - ``top_load``
      - 20 back-to-back sectors at zone 7 and the operating SNR, a random
        offset within +-0.2% and a sink with 20% stall cycles. Every sector
