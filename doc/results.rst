@@ -734,6 +734,7 @@ weakness, with its reason. The failing tests are listed in
 - The error-rate harness leaves out precompensation and nonlinear transition shift, takes jitter only as an option of ``make errate-train``, and times the scheduler by its specification rather than cycle by cycle. The plant's band-limited noise is about 0.4 dB quieter half-way between bit instants than at them, so it is not quite white up to half the bit rate. Zones 1 to 6 have not been swept for their CTLE code and keep code 6.
 - The release for an LLR array lets the oldest sector give way to an easier one behind it only while the fill is at least 47 rows below both the last-pass and the release row (rows 0 to 11 with the reset rows), a constant set by the return time at 2.8 Gb/s that ends the rule up to about 20 rows early in slower zones. With two hard sectors in a row an easy sector can still be released after one pass while it waits for the decoder (zones 0 to 4 with limits of 2 passes and 15 or 20 iterations a round), and in the review's case of a younger sector holding the decoder the rule now stops the wrong release but saves no sector (review rows 19 and 20). The return time of review row 18 is measured on the scheduler bench's stand-in engines only (1,240 to 1,274 cycles, 33 to 34 rows, ``make test-sched_llr_release_timed``), and no timed run reaches a release in ``WAIT_LDPC``, whose return the section puts at up to 1,650 cycles. A formal cover of this release was not reached within 19 cycles; ``sched_llr_release*`` and ``top_llr_release`` reach it in simulation.
 - The servo fields have no check bits, and the specification gives the checks the controller must make on track and wedge numbers. The address-mark search still uses the sample choice of the preamble, so at 0.2% offset its last bits are read up to 0.74 samples from their centres, and the unit's real limit lies at about 0.25 to 0.3% (one missed mark and one wrong first pair in hand runs of the unit bench at 0.3%).
+- The servo benches leave two one-line faults of the parity path to chance or unseen (probed on copies, with ``servo_unit`` seeds 1 to 3 and ``top_servo_late``). The parity taken from words 5 to 11 instead of 5 to 12 fails ``servo_unit`` on seeds 1 and 2 only, through wedges that were not drawn for it; no wedge places the sums of those seven and eight words on opposite sides of the parity boundary. A parity compare of ``<=`` for ``<`` survives every bench, because no wedge drives the exact tie of the section's rule (both sums zero, say, over silent preamble words), where the section gives parity 0.
 - The range error for an offset beyond the loop's range is raised at step 1 of a preamble acquisition from the drifts of the span's two halves (timing-recovery section). It covers offsets from 0.78% to about 2.3%, and misses beyond that up to 3.9%. Near 2% a half whose drift sits close to its wrap can wrap on noise: in the front-end model at 5.9 dB 9 of 10 sectors raised it at -2% in zone 7 and 9 of 10 at +1.2% in zone 0. Continuations are not checked. In 1,600 model sectors at 2.9 and 3.5 dB and +-0.2% it was never raised (``make model-rfe-slip RFE_SLIP_TRACKS=40``). The widths of the shortened CORDIC rest on an exhaustive check of every input pair that was run outside the repository; the unit bench ``itr_cordic`` compares it with the specification on its own draws.
 - ``cycle_slip`` does not prove a slip: noise can put three tentative decisions of a postamble in error, one more than ``SYNC_THR`` allows, and 4 of 2,000 zone 7 sectors at 4.6 dB were flagged with their data in place (sync unit section). A one-bit slip in the first fragment of a split sector is not flagged, because the resync mark restarts the data count and only the continuation's gate, placed within 4 bits, gives its expected position; ``top_gate_resync_slip`` shows it and is a known failure, and only the merge's sign check guards an averaged read against it. With release 1.0's loop one zone 7 slip at 5.9 dB slipped back before the postamble and was not flagged.
 
@@ -744,7 +745,7 @@ weakness, with its reason. The failing tests are listed in
 - In reset the VGA code takes the constant 0x80, which is the reset value of ``VGA_INIT``, rather than reading the field, because the register bank takes its reset values at the same edge.
 - Place and route: the whole block has not been laid out, and the decoder's group bank only at half its rows. Laid out whole (256 rows, eight macros), the bank left 476 router violations with the macro placer and 627 with its macros placed in two rows by a trial script (``make pnr-flw_ldpc_bank flw_ldpc_bank_PARAMS=``), in both runs at the pin edges of two macros, so the full bank has no routed timing or proof. The synthesis tool reads the port delays' register reference only as the clock itself.
 - Equivalence: the routed ``flw_itr`` is proved only with x as don't-care (324 s); with x fully checked an earlier layout gave no answer in runs of up to 5,066 s, and the present one was not tried that way. Its CORDIC alone is proved with x fully checked. Its gearbox and interpolator read arrays at indices that stay in range only by invariants of the whole unit, so proving its modules apart does not close either. The whole synthesized decoder is proved against its RTL (``make equiv-flw_ldpc``, 374 s). The flat detector gave no answer in 1,800 s earlier, and the detector is proved as a shell with its engines and its laid-out modules apart.
-- The mutant script's draw numbers new rows from the highest id still in the table, so a row drawn after the highest row of a unit was removed would take that row's id again. The rows on the continuation flag (``itr-012``, ``itr-013``, ``sync-014`` and ``fe-004``) were placed by hand after the highest ids ever given. So were the front end's rows on the TA background (``fe-005`` to ``fe-008``), because the script draws from a whole unit or module and not from a set of changed lines. Its control words do not name the read mode, so it counts none of the background's lines as control logic, and only ``fe-008`` (the valid stage of the deviation select) is a control row of those four.
+- The mutant script's draw numbers new rows from the highest id still in the table, so a row drawn after the highest row of a unit was removed would take that row's id again. The rows on the continuation flag (``itr-012``, ``itr-013``, ``sync-014`` and ``fe-004``) were placed by hand after the highest ids ever given. So were the front end's rows on the TA background (``fe-005`` to ``fe-008``), because the script draws from a whole unit or module and not from a set of changed lines. Its control words do not name the read mode, so it counts none of the background's lines as control logic, and only ``fe-008`` (the valid stage of the deviation select) is a control row of those four. The row ``servo-003`` was placed by hand too: it makes the sample parity load one cycle late, so the first searched word of the address-mark search takes the previous wedge's parity. Only a mark that ends in that word after a wedge of the other parity shows it, which needs a servo gate that rises after the preamble has begun. The late-gate episodes of ``servo_unit`` kill it, and ``top_servo_late`` failed on it as well in one run on a copy of the tree (31 of its 54 such wedges, and 2 of the 6 whose mark ends ahead of the search).
 - Mutant ``servo-002`` is waived on reasoning only (equal operands give a zero quotient whatever the sign); an equivalence proof of the divider does not close on its sign register. Mutant ``det-008``, which drops the reset of the trainer's last pipeline valid, is waived on reasoning too: the load that the register block holds through reset clears that valid's input from the second reset cycle on and overwrites the one write it could gate. That makes the two waivers that the requirements allow. ``eq-006`` and ``fe-005`` are equivalent and proved so by their proofs in ``dv/mutants/``. The cast that ``fe-005`` widens is cut back by the background level's declaration, so ``fe_directed`` cannot see it. The pre-filter's mutant ``itr-007`` survives ``itr_acquisition``, because the loop still locks with the middle tap negated, and it is given to ``top_frontend_rows``, which kills it. The rows ``itr-001`` and ``itr-005`` were removed with the CORDIC lines they changed, and ``itr-008`` to ``itr-011`` cover the new CORDIC and the range check. The trainer's rows ``det-011`` and ``det-012`` were placed by hand on the fine error's lower clamp and the round to nearest even, with the operator that the project's script gives those lines, because the script's draw missed both.
 - The proofs leave out the read data returning from the buffer to the ports, the formatter's descrambled data and CRC, and FIFOs of other sizes than depth 4 and width 8; their strengthening invariants are checked only in the proofs. A proof stopped by its CPU limit is reported as failed with the engine's error rather than as a time-out, because the solver is killed under the proof engine; it still fails the target. The netlist runs are functional, without timing, on one test and seed, and only tests that read no unit port or register by hierarchical name can run on the netlist, so the front-end, training and gate tests and the averaging probe's checks are not run there.
 - The front-end comparison with the C model (``+rfe_compare``) is registered through a thermal asperity, split sectors, a reset in mid-read and the range error with ``STAT_CLEAR`` (``top_frontend_*``), but it compares the front end's output samples only while they are valid, which the specification leaves free otherwise. It does not detect a capture-side mode delay in the model that is 3 edges off the RTL's ``TRACK_DELAY``: ``top_frontend_rows`` and ``top_case_split +rfe_compare`` passed with the model's delay at 27 and at 33 against the RTL's 30 of that time.

@@ -126,6 +126,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - Mutants `servo-002` and `det-008` are waived on reasoning.
 - The error-rate harness leaves out precompensation and nonlinear transition shift.
 - The servo fields have no check bits, and the address-mark search's real limit is about 0.25 to 0.3% offset.
+- No servo test drives an exact tie of the parity rule or preamble sums that word 12 carries across the parity boundary, so faults there survive or are caught by chance.
 - The LLR-array release rule ends up to 20 rows early in slower zones.
 - The detector's acquisition recursion uses the mean of the pattern scales, whose effect with programmed predictors was not measured.
 - Payloads of sectors released by force are not compared with the C model at the top level.
