@@ -95,8 +95,8 @@ each.
 | Every unit laid out with no DRC violation, no negative slack, routed netlist equivalent | met for ten units whole, the merge engine and the detector's and decoder's modules apart, each at the commit of its row in the results document, with `flw_itr` proved only with x as don't-care; the whole block, the decoder's bank at full size and some detector modules not laid out | `make pnr-UNIT equiv-UNIT EQUIV_ROUTED=1` |
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
 | Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass, the scheduler's with the averaging session | `make formal` |
-| Mutants killed or proved equivalent, at most two waived | 64 killed, 4 proved equivalent, 2 waived of 70 | `make mutants` |
-| Full CI within half an hour | missed: 41.6 minutes on 8 cores with an empty compiler cache, another bench build running for its first minutes | `.ci/run` |
+| Mutants killed or proved equivalent, at most two waived | 65 killed, 4 proved equivalent, 2 waived of 71 | `make mutants` |
+| Full CI within half an hour | missed: 30.0 minutes (1,802 s) on 8 cores with an empty compiler cache | `.ci/run` |
 
 ## Known issues
 
