@@ -29,6 +29,27 @@ package flw_tb_plant_pkg;
   localparam int NOISE_LOBES = 8;
   localparam real PI = 3.141592653589793;
 
+  // Servo bits of a wedge from the erased lead-in through the pad: preamble,
+  // address mark, track and wedge numbers as Manchester pairs
+  function automatic void servo_field_bits(logic [15:0] track, logic [7:0] wedge, ref bit servo[$]);
+    logic [15:0] gray = track ^ (track >> 1);
+    logic [7:0] wedge_gray = wedge ^ (wedge >> 1);
+
+    servo.delete();
+    for (int i = 0; i < SERVO_LEAD_BITS; i++) servo.push_back(1'b0);
+    for (int i = 0; i < 64; i++) servo.push_back(PREAMBLE_PATTERN[3-i%4]);
+    for (int i = 15; i >= 0; i--) servo.push_back(SERVO_AM_PATTERN[i]);
+    for (int i = 15; i >= 0; i--) begin
+      servo.push_back(gray[i]);
+      servo.push_back(!gray[i]);
+    end
+    for (int i = 7; i >= 0; i--) begin
+      servo.push_back(wedge_gray[i]);
+      servo.push_back(!wedge_gray[i]);
+    end
+    for (int i = 0; i < 8; i++) servo.push_back(1'b0);
+  endfunction
+
   // Main tap h(0) of the bit response, the signal of the SNR
   function automatic real main_tap(real pw50);
     return erf(1.6651092223153954 / pw50) / 2.0;
@@ -98,27 +119,11 @@ package flw_tb_plant_pkg;
       real servo_bit = bits_per_cycle / 4.0;  // in data bit periods
       real y = (offset < 0.0) ? offset + 0.5 : offset - 0.5;
       real amplitudes[4] = '{0.5 + offset, 0.5 - offset, 0.5 + y, 0.5 - y};
-      logic [15:0] gray = track ^ (track >> 1);
-      logic [7:0] wedge_gray = wedge ^ (wedge >> 1);
       bit servo[$];
       longint length;
       real burst_start;
 
-      // Erased lead-in, preamble, address mark
-      for (int i = 0; i < SERVO_LEAD_BITS; i++) servo.push_back(1'b0);
-      for (int i = 0; i < 64; i++) servo.push_back(PREAMBLE_PATTERN[3-i%4]);
-      for (int i = 15; i >= 0; i--) servo.push_back(SERVO_AM_PATTERN[i]);
-
-      // Track and wedge numbers as Manchester pairs, then the pad
-      for (int i = 15; i >= 0; i--) begin
-        servo.push_back(gray[i]);
-        servo.push_back(!gray[i]);
-      end
-      for (int i = 7; i >= 0; i--) begin
-        servo.push_back(wedge_gray[i]);
-        servo.push_back(!wedge_gray[i]);
-      end
-      for (int i = 0; i < 8; i++) servo.push_back(1'b0);
+      servo_field_bits(track, wedge, servo);
 
       // Bursts A to D
       burst_start = real'(start) + servo_bit * real'(servo.size());

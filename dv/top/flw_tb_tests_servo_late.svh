@@ -82,19 +82,6 @@ function automatic late_model_t late_model(int tolerance);
   return model;
 endfunction
 
-// Written servo bits from the preamble through the track number
-function automatic void late_written_bits(logic [15:0] track, ref bit bits[$]);
-  logic [15:0] gray = track ^ (track >> 1);
-
-  bits.delete();
-  for (int i = 0; i < 64; i++) bits.push_back(PREAMBLE_PATTERN[3-i%4]);
-  for (int i = 15; i >= 0; i--) bits.push_back(SERVO_AM_PATTERN[i]);
-  for (int i = 15; i >= 0; i--) begin
-    bits.push_back(gray[i]);
-    bits.push_back(!gray[i]);
-  end
-endfunction
-
 // A track number whose Manchester pairs keep every searched window at least
 // LATE_MISS_MARGIN bits past the tolerance, for a mark that ends at stream
 // bit 71, so that the search must end without a mark
@@ -106,10 +93,13 @@ function automatic logic [15:0] late_clear_track(int tolerance);
   do begin
     track = 16'($urandom);
     closest = 16;
-    late_written_bits(track, bits);
+    servo_field_bits(track, 8'd0, bits);
+    // Stream bit e is written bit e + 8 of the preamble
     for (int e = LATE_FIRST_SEARCHED; e <= LATE_LAST_SEARCHED; e++) begin
       int distance = 0;
-      for (int i = 0; i < 16; i++) distance += int'(bits[e-15+i+8] ^ SERVO_AM_PATTERN[15-i]);
+      for (int i = 0; i < 16; i++) begin
+        distance += int'(bits[SERVO_LEAD_BITS+e+8-15+i] ^ SERVO_AM_PATTERN[15-i]);
+      end
       if (distance < closest) closest = distance;
     end
   end while (closest < tolerance + LATE_MISS_MARGIN);
