@@ -82,8 +82,10 @@ endfunction
 // always ready, as the 1e-2 point is defined. It fails on a sector dropped,
 // reordered or miscorrected, not on the number that fail to decode, which is
 // the measurement, nor on a good sector flagged cycle_slip, which postamble
-// noise can raise and the load tests check. +gap, +jitter, +nlts and +precomp change the track's
-// spacing and the plant's impairments for runs that take them apart.
+// noise can raise and the load tests check. +offset fixes the read clock's
+// offset, which is otherwise drawn within +-0.2%. +gap, +jitter, +nlts and
+// +precomp change the track's spacing and the plant's impairments for runs
+// that take them apart.
 task automatic test_errpoint();
   int           count = plusarg_int("sectors", 40);
   real          snr = plusarg_real("snr", OPERATING_SNR_DB);
@@ -99,7 +101,7 @@ task automatic test_errpoint();
   logic  [31:0] zone_ctrl;
 
   load_new_track(LOAD_LEAD_BITS + longint'(count + 2) * (SECTOR_BITS + gap));
-  load_begin(7, snr, (uniform() - 0.5) * 0.004);
+  load_begin(7, snr, plusarg_real("offset", (uniform() - 0.5) * 0.004));
   media.jitter_rms = plusarg_real("jitter", media.jitter_rms);
   media.nlts = plusarg_real("nlts", media.nlts);
 
