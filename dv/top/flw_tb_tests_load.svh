@@ -236,14 +236,21 @@ endfunction
 // ===========================================================================
 
 // Every sector starts at a new random phase and at its own SNR. The head is
-// restarted in the gap before the sector, where every gate is low.
+// restarted in the gap before the sector, where every gate is low. For runs
+// that probe the gate margins of the interface, +rise_shift moves every read
+// gate's rise later by that many bits, and +fall_after sets how many bits
+// after its fragment the gate falls (24 by default).
 task automatic load_read();
   load_window_t windows[$];
+  real          rise_shift;
+  real          fall_after;
   real          bits_per_cycle = zone_bits_per_cycle(load_zone);
   real          servo_bit = bits_per_cycle / 4.0;
 
   load_windows(windows);
   load_restart = plusarg_int("restart", 1) != 0;
+  rise_shift = plusarg_real("rise_shift", 0.0);
+  fall_after = plusarg_real("fall_after", 24.0);
   $display("read: zone %0d, frequency offset %0.5f, %0d sectors, %0d wedges", load_zone,
            media.read_offset, load_sectors.size(), load_wedges.size());
   media.snr_db = load_snr[0];
@@ -266,14 +273,14 @@ task automatic load_read();
       media.snr_db = load_snr[window.sector];
       media.start_read(media.read_position, bits_per_cycle);
     end
-    wait_field(real'(window.start));
+    wait_field(real'(window.start) + rise_shift);
     tb.frag_tag  <= load_sectors[window.sector].tag;
     tb.frag_lba  <= load_sectors[window.sector].lba;
     tb.frag_cont <= (window.fragment != 0);
     tb.frag_len  <= FRAG_LEN_W'(load_sectors[window.sector].fragment_len[window.fragment]);
     tb.read_gate <= 1'b1;
     if (window.fragment == 0) load_lead.push_back(real'(window.start) - media.read_position);
-    wait_head(real'(window.stop) + 24.0);
+    wait_head(real'(window.stop) + fall_after);
     tb.read_gate <= 1'b0;
     if (window.sector == load_release_after
         && window.fragment + 1 == load_sectors[window.sector].fragment_len.size()) begin
