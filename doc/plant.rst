@@ -2041,11 +2041,15 @@ alone, outside the target.
 Timing
 ------
 
-The read head samples at the write clock's bit rate scaled by 1 + f, where f
-is the frequency offset of the read clock (f = 0.002 for +0.2%). Successive
-samples are B (1 + f) / 8 bit periods apart. The first sample lies at a
-uniformly random fraction of one sample period after the starting position,
-which gives a random phase.
+In each period of the read clock's samples the head passes B (1 + f) / 8 bit
+periods of the track, where f is the frequency offset of the read clock
+(f = 0.002 is written +0.2%). Successive samples are therefore B (1 + f) / 8
+bit periods apart. At a positive offset they lie farther apart, as if the
+read clock ran slower than the written bits, and a sector gives fewer
+samples. At a negative offset they lie closer together and a sector gives
+more. The testbench and the C model apply the offset alike. The first sample
+lies at a uniformly random fraction of one sample period after the starting
+position, which gives a random phase.
 
 Thermal asperity
 ----------------
