@@ -83,11 +83,13 @@ endfunction
 // reordered or miscorrected, not on the number that fail to decode, which is
 // the measurement, nor on a good sector flagged cycle_slip, which postamble
 // noise can raise and the load tests check. +offset fixes the read clock's
-// offset, which is otherwise drawn within +-0.2%. +gap, +jitter, +nlts and
+// offset, which is otherwise drawn within +-0.2%. +max_failed=N also fails
+// the run when more than N sectors fail to decode. +gap, +jitter, +nlts and
 // +precomp change the track's spacing and the plant's impairments for runs
 // that take them apart.
 task automatic test_errpoint();
   int           count = plusarg_int("sectors", 40);
+  int           max_failed = plusarg_int("max_failed", -1);
   real          snr = plusarg_real("snr", OPERATING_SNR_DB);
   longint       gap = longint'(plusarg_int("gap", int'(LOAD_GAP_BITS)));
   string        rows_path;
@@ -97,6 +99,8 @@ task automatic test_errpoint();
   int           forced_failed = 0;
   int           slipped_failed = 0;
   int           good_slipped = 0;
+  int           decoded = 0;
+  longint       decoded_iterations = 0;
   longint       bit_errors = 0;
   logic  [31:0] zone_ctrl;
 
@@ -128,6 +132,10 @@ task automatic test_errpoint();
     status_t word = status_t'(sink.packets[i].status);
     bit      good = (word.result == RESULT_CLEAN || word.result == RESULT_CORRECTED);
 
+    if (good) begin
+      decoded++;
+      decoded_iterations += longint'(word.iterations);
+    end
     if (good && word.cycle_slip) good_slipped++;
     if (!good && word.forced) forced_failed++;
     if (!good && word.cycle_slip) slipped_failed++;
@@ -153,6 +161,12 @@ task automatic test_errpoint();
   if (counts.lost_before + counts.overrun + counts.truncated != 0) begin
     fail($sformatf("errpoint: sectors dropped, lost_before %0d overrun %0d truncated %0d",
                    counts.lost_before, counts.overrun, counts.truncated));
+  end
+  if (max_failed >= 0 && failed > max_failed) begin
+    fail($sformatf("errpoint: %0d of %0d sectors failed to decode, more than %0d, at offset %0.5f and %0.2f dB, mean iterations %0.2f, %0.2f over the %0d decoded",
+                   failed, count, max_failed, media.read_offset, snr,
+                   real'(counts.iterations) / real'(count),
+                   decoded > 0 ? real'(decoded_iterations) / real'(decoded) : 0.0, decoded));
   end
 
   if ($value$plusargs("rows=%s", rows_path)) write_errpoint_rows(rows_path);

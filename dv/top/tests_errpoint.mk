@@ -4,20 +4,35 @@
 
 # The zone 7 point at the reset settings, read at the ports with the
 # scheduler's own timing, outside CI. Each SNR is one test of
-# ERRPOINT_SECTORS sectors a seed.
+# ERRPOINT_SECTORS sectors a seed at every offset of ERRPOINT_OFFSETS, and
+# each offset is a row of the table. Without offsets every run draws its own
+# within +-0.2%.
 ERRPOINT_SNRS    ?= 4.39 4.6 4.8 5.0
 ERRPOINT_SEEDS   ?= 1 2 3 4 5
 ERRPOINT_SECTORS ?= 100
+ERRPOINT_OFFSETS ?=
 ERRPOINT_DIR      = $(BUILD)/errpoint
+ERRPOINT_CASES    = $(or $(ERRPOINT_OFFSETS),drawn)
 
 # Cycles of the testbench's watchdog, about four times those of a run
 ERRPOINT_WATCHDOG = $(shell expr 20000 \* $(ERRPOINT_SECTORS) + 200000)
 
-errpoint_name = top_errpoint_$(subst .,p,$(1))
-ERRPOINT_TESTS := $(foreach snr,$(ERRPOINT_SNRS),$(call errpoint_name,$(snr)))
+# Test name, model name and table row of an SNR and offset
+errpoint_comma  := ,
+errpoint_fixed   = $(filter-out drawn,$(1))
+errpoint_tag     = $(subst .,p,$(subst -,m,$(patsubst +%,%,$(1))))
+errpoint_name    = top_errpoint_$(subst .,p,$(1))$(if $(call errpoint_fixed,$(2)),_offset_$(call errpoint_tag,$(2)))
+errpoint_model   = rtl-zone$(1)$(if $(call errpoint_fixed,$(2)),-offset_$(patsubst +%,%,$(2)))
+errpoint_percent = $(shell awk 'BEGIN { x = 100 * ($(1)); printf(x == 0 ? "0%%" : "%+g%%", x) }')
+errpoint_label   = block, back to back$(if $(call errpoint_fixed,$(1)),$(errpoint_comma) offset $(call errpoint_percent,$(1)))
+errpoint_tests   = $(foreach snr,$(ERRPOINT_SNRS),$(call errpoint_name,$(snr),$(1)))
+errpoint_results = $(foreach t,$(call errpoint_tests,$(1)),$(foreach s,$($(t)_SEEDS),$(BUILD)/test/$(t)/seed$(s).result))
 
-$(foreach snr,$(ERRPOINT_SNRS),$(eval $(call errpoint_name,$(snr))_ARGS := \
-  +test=top_errpoint +snr=$(snr) +sectors=$(ERRPOINT_SECTORS) +watchdog=$(ERRPOINT_WATCHDOG)))
+ERRPOINT_TESTS := $(foreach o,$(ERRPOINT_CASES),$(call errpoint_tests,$(o)))
+
+$(foreach o,$(ERRPOINT_CASES),$(foreach snr,$(ERRPOINT_SNRS),$(eval $(call errpoint_name,$(snr),$(o))_ARGS := \
+  +test=top_errpoint +snr=$(snr) +sectors=$(ERRPOINT_SECTORS) +watchdog=$(ERRPOINT_WATCHDOG) \
+  $(if $(call errpoint_fixed,$(o)),+offset=$(patsubst +%,%,$(o))))))
 $(foreach t,$(ERRPOINT_TESTS),$(eval $(t)_SEEDS := $(ERRPOINT_SEEDS)))
 
 # The same sectors again: the samples of every capture are written out and
@@ -36,20 +51,22 @@ $(foreach t,$(ERRPOINT_TESTS) top_errpoint_replay,$(eval $(t)_BIN := top_bench))
 
 .PHONY: errpoint errpoint-replay
 
-# The table is made from the runs that passed, and the target fails after it
-# if any run failed
-errpoint: $(foreach t,$(ERRPOINT_TESTS),$(foreach s,$($(t)_SEEDS),$(BUILD)/test/$(t)/seed$(s).result)) \
-          | $(PYTHON_ENV)
+# The table is made from the runs that passed, with the model lines of each
+# offset renamed after it, and the target fails after it if any run failed
+errpoint: $(foreach o,$(ERRPOINT_CASES),$(call errpoint_results,$(o))) | $(PYTHON_ENV)
 	@mkdir -p $(ERRPOINT_DIR)
-	@for result in $^; do \
-	  [ "$$(cut -d' ' -f3 $$result)" = pass ] && grep '^model rtl-' $${result%.result}.log; \
-	done | awk ' \
-	    { key = $$4; n[key] += $$6; f[key] += $$8; b[key] += $$10; it[key] += $$12 * $$6; \
+	@{ $(foreach o,$(ERRPOINT_CASES),for result in $(call errpoint_results,$(o)); do \
+	  [ "$$(cut -d' ' -f3 $$result)" = pass ] && grep '^model rtl-zone7 ' $${result%.result}.log \
+	    | sed 's/^model rtl-zone7 /model $(call errpoint_model,7,$(o)) /'; \
+	done;) } | awk ' \
+	    { key = $$2 " " $$4; n[key] += $$6; f[key] += $$8; b[key] += $$10; it[key] += $$12 * $$6; \
 	      pa[key] += $$14 * $$6; fo[key] += $$16; sl[key] += $$18; nd[key] += $$20 } \
-	    END { for (k in n) printf "model rtl-zone7 snr_db %s sectors %d failures %d bit_errors %d mean_iterations %.2f mean_passes %.2f forced %d slips %d no_data %d\n", \
-	      k, n[k], f[k], b[k], it[k] / n[k], pa[k] / n[k], fo[k], sl[k], nd[k] }' \
-	  | sort -k4,4n > $(ERRPOINT_DIR)/errpoint.txt
-	$(PYTHON) -P model/py/errate_gap.py --zones 7 --row "block, back to back" rtl-zone{zone} \
+	    END { for (k in n) { split(k, part, " "); \
+	      printf "model %s snr_db %s sectors %d failures %d bit_errors %d mean_iterations %.2f mean_passes %.2f forced %d slips %d no_data %d\n", \
+	      part[1], part[2], n[k], f[k], b[k], it[k] / n[k], pa[k] / n[k], fo[k], sl[k], nd[k] } }' \
+	  | sort -k2,2 -k4,4n > $(ERRPOINT_DIR)/errpoint.txt
+	$(PYTHON) -P model/py/errate_gap.py --zones 7 \
+	  $(foreach o,$(ERRPOINT_CASES),--row "$(call errpoint_label,$(o))" $(call errpoint_model,{zone},$(o))) \
 	  $(ERRPOINT_DIR)/errpoint.txt
 	$(call summarize,$^)
 
