@@ -410,6 +410,37 @@ The long runs gave the results below on seed 1 at the operating SNR of
        1,584 s. Its short version, ``top_sweep``, runs 2 sectors at each
        point in CI.
 
+Error-rate point at a fixed offset
+==================================
+
+The test below is registered in ``dv/top/tests_errpoint_offset.mk``. It runs
+``top_errpoint``, which places its sectors straight onto the track as the load
+tests do and reads them back to back in zone 7 at the reset settings (CTLE
+code, precompensation table and ``ITER_LIMITS``, ``CTRL.LMS_EN`` low) with the
+read stream always ready, as the 1e-2 point at the block's ports is measured.
+The read-clock offset is fixed instead of drawn, with the sign that the plant
+description gives in its Timing section. A sector fails to decode when its
+result is failed or it is delivered as a status-only packet without data.
+
+.. list-table:: Error-rate point test
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``top_errpoint_minus``
+     - 40 back-to-back sectors at 4.51 dB, the block's 1e-2 point at its ports
+       as the results document gives it, with the read clock at -0.2%. Every
+       sector must be delivered once and in order, none lost, overrun or
+       truncated, and a clean or corrected sector must carry the written
+       payload with ``crc_ok`` and ``syndrome_zero``. At most 2 sectors may
+       fail to decode (``+max_failed=2``). At a sector failure rate of 1e-2
+       more than 2 of 40 fail with a probability of 0.75%, and more than 1
+       with 6.1%, so 2 is the smallest limit that a block at the point passes
+       in 99 runs of 100. CI runs seed 1, which took 63 s. ``make
+       errpoint-offset`` runs the same limit at -0.2%, 0 and +0.2% on seeds 1
+       to 8 outside CI and prints the failed sectors of each offset.
+
 Read-side case tests
 ====================
 
