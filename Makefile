@@ -89,7 +89,7 @@ uniq     = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)
 # Tests in order of their CPU time in make test, longest first: those of the
 # top bench, then the unit benches whose mutants take longest. The others
 # follow in registration order.
-LONG_TESTS := top_case_pressure top_case_lms top_load top_sweep top_readback \
+LONG_TESTS := top_errpoint_minus top_case_pressure top_case_lms top_load top_sweep top_readback \
               top_readback_operating top_case_gate top_stall top_case_sync top_servo \
               top_case_ta top_case_reset top_wr_random top_wr_framing top_forced \
               top_case_stats top_frontend_rows top_case_split top_case_offset \

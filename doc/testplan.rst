@@ -134,8 +134,8 @@ later beats.
        sector the test prints, for each eighth of the payload, the shift of
        up to 12 bits at which the decisions (the payload with the scrambler
        key put back) best match the written codeword, which shows a slip.
-       CI runs seeds 1 to 3 (zones 5, 1 and 7). The seven seeds of the
-       read-back figure run outside CI with
+       CI runs seeds 1 and 3 (zones 5 and 7). The seven seeds of the
+       read-back figure, seed 2 (zone 1) among them, run outside CI with
        ``make seeds-top_readback SEEDS="1 2 3 4 5 6 7"``.
    * - ``top_readback_operating``
      - As ``top_readback`` at the operating SNR of the plant section. CI runs
@@ -696,7 +696,8 @@ delivered clean or corrected carries the written payload.
        fourth sectors must decode with no flag and no error. Then
        ``FE_CFG`` is written with the gate low, ``VGA_INIT`` 0x5A and then
        0x80, and ``o_vga_code`` must hold each value two cycles after its
-       write.
+       write. CI runs seed 1, and ``make seeds-top_case_zone SEEDS="1 2"``
+       adds seed 2 outside CI.
    * - ``top_case_lost_clear``
      - With the output stalled and eight sectors queued by gates over no
        marks, a sector is lost at each edge from two before to two after

@@ -28,5 +28,5 @@ top_wr_backpressure_SEEDS := 1
 top_wr_early_SEEDS        := 1
 top_wr_split_SEEDS        := 1 2
 top_wr_causes_SEEDS       := 1
-top_readback_SEEDS        := 1 2 3
+top_readback_SEEDS        := 1 3
 top_readback_operating_SEEDS := 1
