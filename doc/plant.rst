@@ -2041,15 +2041,14 @@ alone, outside the target.
 Timing
 ------
 
-In each period of the read clock's samples the head passes B (1 + f) / 8 bit
-periods of the track, where f is the frequency offset of the read clock
-(f = 0.002 is written +0.2%). Successive samples are therefore B (1 + f) / 8
-bit periods apart. At a positive offset they lie farther apart, as if the
-read clock ran slower than the written bits, and a sector gives fewer
-samples. At a negative offset they lie closer together and a sector gives
-more. The testbench and the C model apply the offset alike. The first sample
-lies at a uniformly random fraction of one sample period after the starting
-position, which gives a random phase.
+The head is sampled every B (1 + f) / 8 bit periods of the track, where f is
+the frequency offset of the read clock (f = 0.002 is written +0.2%). At a
+positive offset the samples lie farther apart, as if the read clock ran
+slower than the written bits, and a sector gives fewer samples. At a negative
+offset they lie closer together and a sector gives more. The testbench and
+the C model apply the offset alike. The first sample lies at a uniformly
+random fraction of one sample period after the starting position, which
+gives a random phase.
 
 Thermal asperity
 ----------------

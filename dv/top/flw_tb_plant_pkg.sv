@@ -61,7 +61,7 @@ package flw_tb_plant_pkg;
     real    snr_db              = 30.0;
     real    jitter_rms          = 0.0;  // in bit periods
     real    nlts                = 0.0;  // late shift of a transition right after another
-    real    read_offset         = 0.0;  // read clock relative to write clock, 0.002 = +0.2%
+    real    read_offset         = 0.0;  // f of the plant's Timing: samples (1 + f) B / 8 bits apart
 
     // Track: magnetization of every bit cell and the shift of a transition into it
     byte    magnetization [];
