@@ -23,8 +23,8 @@ short timing-error path at the reset settings, which was measured with the
 error-rate runner's read gate one word late. With the gate placed as the
 interface asks that point is 4.39 dB, which puts the operating SNR at
 4.89 dB (plant description, Operating point). Read at the block's ports on
-the testbench's plant, the same point is 4.51 dB, from which the operating
-SNR would be 5.01 dB.
+the testbench's plant, the same point is 4.55 dB at the block's worst fixed
+read-clock offset, +0.2%, from which the operating SNR would be 5.05 dB.
 
 Function and throughput
 =======================
@@ -70,8 +70,8 @@ top level.
      - ``make seeds-top_readback_operating SEEDS="1 2 3"``
    * - 200 back-to-back sectors at 2.8 Gb/s at the operating SNR
      - none dropped, reordered or miscorrected, failed sectors within the 1e-2 point, occupancy reported
-     - 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged ``cycle_slip`` or released by force; 1.00 detector passes and 3.61 iterations a sector on average (3 to 5); decoder occupancy 27.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 4.87 dB, at the swept CTLE code 3; 5.11 iterations and 39.8% at the reset code); at 5.01 dB, the operating SNR that the block's own point gives, 200 of 200 corrected in order, none forced or flagged, 3.25 iterations a sector (3 to 4), decoder 26.1%, detector 45.3%
-     - ``make load-long``, ``make load-long top_load_long_ARGS="+test=top_load +sectors=200 +watchdog=4000000 +snr=5.01"``
+     - 200 delivered once and in order, none lost, all 200 corrected with the written payload, none flagged ``cycle_slip`` or released by force; 1.00 detector passes and 3.61 iterations a sector on average (3 to 5); decoder occupancy 27.9%, detector 45.3% (seed 1, zone 7, -0.14% offset, 4.87 dB, at the swept CTLE code 3; 5.11 iterations and 39.8% at the reset code); at 5.05 dB, the operating SNR that the block's own point gives, 200 of 200 corrected in order, none forced or flagged, 3.20 iterations a sector (3 to 4), decoder 25.7%, detector 45.3% (run at commit 6a75670)
+     - ``make load-long``, ``make load-long top_load_long_ARGS="+test=top_load +sectors=200 +watchdog=4000000 +snr=5.05"``
    * - Thermal-asperity pop of four units mid-sector
      - span covers the pop, loops held, next sectors unharmed
      - flag and guard 252 to 361 cycles, span 1,264 to 1,816 bits over the pop, popped sector corrected in 2 or 3 iterations, following sectors clean, no equalizer update inside the hold (seeds 1 to 8, and 1 and 2)
@@ -111,10 +111,10 @@ exact to the RTL, against the floating-point build of the same read chain.
      - 
      - 4.39 dB (4.38 to 4.40 dB) at the reset settings (224 of 3,000 failed at 4.30 dB and 26 of 10,000 at 4.45 dB); at the chosen CTLE code 3 with the reset equalizer, with the runner's gate one word late and not run again, 5, 3, 3 and 2 of 3,000 failed at 3.9, 4.0, 4.1 and 4.2 dB, every one slipped and released by force, so that crossing lies below 3.9 dB and was not measured
      - fixed-point lines of ``make errate ERRATE_SETTINGS=reset ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="4.3 4.45"`` (4.45 dB on 10,000 sectors), ``make errate ERRATE_SETTINGS=ctle ERRATE_ZONES=7 ERRATE_FIXED_SNRS_7="3.9 4.0 4.1 4.2"``
-   * - Block at its ports, zone 7, reset settings, sectors back to back at 2.8 Gb/s with the read stream always ready, on the testbench's plant (jitter 0.02 T, NLTS 0.05 T, reset precompensation table), 1,000 sectors a point in ten runs of 100
+   * - Block at its ports, zone 7, reset settings, sectors back to back at 2.8 Gb/s with the read stream always ready, on the testbench's plant (jitter 0.02 T, NLTS 0.05 T, reset precompensation table), the read-clock offset fixed at -0.2%, 0 and +0.2%, 1,000 sectors a point in ten runs of 100 (runs at commit 6a75670)
      - within 0.3 dB of the floating-point chain at 1e-2
-     - 4.51 dB (4.49 to 4.56 dB), with 551, 161, 13 and 1 of 1,000 failed at 4.3, 4.4, 4.5 and 4.6 dB, every one released by force; 0.25 dB above the floating-point chain's 4.26 dB at the reset settings (the chain's interval open, the upper end of the block's interval 0.30 dB), so the target is met at the point, with the testbench plant's impairments, which the chain's runs leave out, counted against the block
-     - ``make errpoint ERRPOINT_SNRS="4.3 4.4 4.5 4.6" ERRPOINT_SEEDS="1 2 3 4 5 6 7 8 9 10" ERRPOINT_SECTORS=100``
+     - the block's point is that of its worst offset, +0.2%: 4.55 dB (4.52 to 4.59 dB), with 190, 30 and 3 of 1,000 failed at 4.4, 4.5 and 4.6 dB; at 0 4.53 dB (4.51 to 4.58 dB; 145, 20 and 2 failed) and at -0.2% 4.51 dB (4.50 to 4.56 dB; 128, 15 and 1 failed); every failure released by force, and 2 to 8 sectors a point flagged ``cycle_slip``. The worst point lies 0.29 dB above the floating-point chain's 4.26 dB at the reset settings, so the target is met at the point but the upper end of the block's interval lies 0.33 dB above it (the chain's interval open too), with the testbench plant's impairments, which the chain's runs leave out, counted against the block
+     - ``make errpoint ERRPOINT_OFFSETS="-0.002 0 0.002" ERRPOINT_SNRS="4.4 4.5 4.6" ERRPOINT_SEEDS="1 2 3 4 5 6 7 8 9 10" ERRPOINT_SECTORS=100``
    * - The same with known timing at 0.37 bit, 1,000 sectors a point
      - 
      - 4.28 dB in zone 7 and 2.93 dB in zone 0 (interval open), with the runner's gate one word late
@@ -723,7 +723,7 @@ weakness, with its reason. The failing tests are listed in
 
 - The 0.3 dB target is measured against the floating-point build of the same read chain on the short timing-error path, with the runner's read gate placed as the interface asks. Zone 7 meets it: 0.19 dB (0.15 to 0.22 dB) at the calibrated settings and 0.13 dB (interval open, the chain on 1,000 sectors a point) at the reset settings, where the fixed point's failures near its crossing are sectors released by force under the back-to-back load. In zone 0 the two builds cross 0.02 dB apart (fixed 3.25 dB, floating point 3.27 dB), both on slips, and every zone 0 interval is open. The floating-point build runs one detector pass of 50 iterations on each sector alone, because a round that long does not fit the sector period, and it shares the integer acquisition phase words, the whole-code VGA steps and the loop's phase and frequency updates with the fixed point, so errors of those do not show in the gap. The floating-point chain at the reset settings was run on 1,000 sectors a point in zone 7 only. ``make errate-budget`` was run on the short path with the late gate, in two parts and with added runner lines, with 600 sectors for the loop stages, so its intervals from stage 7 on are mostly open, and it was not run again (plant description, Loss budget).
 
-- The runner's zone 7 point at the reset settings, 4.39 dB, does not hold at the block's ports. Read back to back on the testbench's plant the block fails 551, 161, 13 and 1 of 1,000 sectors at 4.3, 4.4, 4.5 and 4.6 dB, every one released by force, so its point is 4.51 dB (4.49 to 4.56 dB) and the operating SNR that follows is 5.01 dB, while the testbench reads at 4.87 dB (``make errpoint``). The scheduler is not the cause. The runner's scheduler, given the samples that the block's front end wrote, repeats the block's passes, iterations, releases and outcome sector by sector, and every failed sector decodes alone in a second pass (``make errpoint-replay``, 4.39 dB, seeds 1 to 3, 14 of 120 failed). The block's samples need more decoding than the runner's own: 8.7 to 10.1 iterations a sector alone, against 7.5 for 300 of the runner's own sectors at 4.39 dB and 10.1 at 4.25 dB, each sector alone (runner run by hand). In three runs by hand of ``top_errpoint`` with ``+jitter=0 +nlts=0 +precomp=0``, which take out the jitter, NLTS and precompensation that the runner leaves out, that demand fell to 7.5 to 8.3 iterations and the failures to 3 of 120, against 14 of 120 with the testbench's plant (before the front-end and sync changes, 7.9 to 8.5 iterations and 4 of 120 against 18 of 120). What is left, which may come from the front end's state carried between sectors or from the run's single offset, was not separated. At 2.8 Gb/s a sector arrives every 5,305 cycles and a round of 10 iterations with its output pass takes about 4,370, so once the sectors around it need about 9 iterations a sector that needs a second pass is released at the release row, and the failure rate climbs from 0.1% to 55% over 0.3 dB.
+- The runner's zone 7 point at the reset settings, 4.39 dB, does not hold at the block's ports. Read back to back on the testbench's plant with the read-clock offset fixed, the block's point is 4.51 dB at -0.2%, 4.53 dB at 0 and 4.55 dB (4.52 to 4.59 dB) at +0.2%, every failure released by force, so the block's point is that of +0.2%, 4.55 dB, and the operating SNR that follows is 5.05 dB, while the testbench reads at 4.87 dB (``make errpoint ERRPOINT_OFFSETS="-0.002 0 0.002"``). The earlier figure of 4.51 dB, measured with one offset drawn for each run within +-0.2%, holds only at -0.2%: at +0.2% 30 of 1,000 sectors fail at 4.5 dB. The worst point lies 0.29 dB above the floating-point chain's, and the upper end of its interval 0.33 dB. The scheduler is not the cause. The runner's scheduler, given the samples that the block's front end wrote, repeats the block's passes, iterations, releases and outcome sector by sector, and every failed sector decodes alone in a second pass (``make errpoint-replay``, 4.39 dB, seeds 1 to 3, 14 of 120 failed). The block's samples need more decoding than the runner's own: 8.7 to 10.1 iterations a sector alone, against 7.5 for 300 of the runner's own sectors at 4.39 dB and 10.1 at 4.25 dB, each sector alone (runner run by hand). In three runs by hand of ``top_errpoint`` with ``+jitter=0 +nlts=0 +precomp=0``, which take out the jitter, NLTS and precompensation that the runner leaves out, that demand fell to 7.5 to 8.3 iterations and the failures to 3 of 120, against 14 of 120 with the testbench's plant (before the front-end and sync changes, 7.9 to 8.5 iterations and 4 of 120 against 18 of 120). What is left, apart from the 0.04 dB between the offsets' points, may come from the front end's state carried between sectors and was not separated. At 2.8 Gb/s a sector arrives every 5,305 cycles and a round of 10 iterations with its output pass takes about 4,370, so once the sectors around it need about 9 iterations a sector that needs a second pass is released at the release row, and the failure rate climbs from 0.1% to 55% over 0.3 dB.
 - The runner's scheduler releases the oldest sector for a waiting sector's LLR array at any fill row below the last-pass row, and also while the decoder runs a younger sector's round, where the scheduler section allows that release only at rows that leave the array's 47 return rows below the last-pass and release rows, and, for an oldest sector in ``WAIT_LDPC``, only with the decoder idle. It was found by reading the runner against that section and was not changed. In the replayed runs of ``make errpoint-replay`` the runner and the block agreed on every sector, so no release of that kind was seen to differ there.
 - Until the error-rate runner was corrected, its read gate rose one word later than the interface asks, which placed the preamble 3 to 11 bits ahead of the acquisition's first word in zone 7. The short-path lines at the reset and calibrated settings were run again with the gate in place (the rows above), and the zone 7 crossings moved: the reset point up from 4.37 to 4.39 dB, the calibrated fixed point down from 3.87 to 3.78 dB and the calibrated floating-point chain down from 3.67 to 3.59 dB. The trained equalizer sets changed with the gate too, and these runs do not separate the two effects. The known timing, trained predictor, live adaptation, CTLE sweep, loss budget, chain predictor and ``ERRATE_SETTINGS=ctle`` figures were measured with the late gate and were not run again. The operating SNR from the new point is 4.89 dB, while the testbench still reads at 4.87 dB. The testbench places its gate as the interface asks, and now reads at the swept CTLE codes (10 in zone 0, 3 in zone 7, 6 elsewhere) with the reset equalizer, while its operating SNR still comes from the reset settings' point; the zone 7 point at the testbench's settings lies below 3.9 dB and was not measured. At 4.87 dB with the swept codes ``make train-load-long`` passes, and ``make sweep-long`` fails on one zone 7 sector at +0.2% and is a known failure. Both sync marks framed that sector's data field in place, and it slipped by one bit early in the data after a refined frequency error of -0.09% (flagged ``cycle_slip``, released by force). The marks, the refined error and the postamble's position were read from the reference model run beside the testbench by hand (``+rfe_compare``), with a print that is not kept.
 

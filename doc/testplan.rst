@@ -429,17 +429,19 @@ result is failed or it is delivered as a status-only packet without data.
    * - Test
      - Stimulus and expected outcome
    * - ``top_errpoint_minus``
-     - 40 back-to-back sectors at 4.51 dB, the block's 1e-2 point at its ports
-       as the results document gives it, with the read clock at -0.2%. Every
+     - 40 back-to-back sectors at 4.55 dB, the block's 1e-2 point at its ports
+       as the results document gives it (that of its worst fixed offset,
+       +0.2%), with the read clock at -0.2%. Every
        sector must be delivered once and in order, none lost, overrun or
        truncated, and a clean or corrected sector must carry the written
        payload with ``crc_ok`` and ``syndrome_zero``. At most 2 sectors may
        fail to decode (``+max_failed=2``). At a sector failure rate of 1e-2
        more than 2 of 40 fail with a probability of 0.75%, and more than 1
        with 6.1%, so 2 is the smallest limit that a block at the point passes
-       in 99 runs of 100. CI runs seed 1, which took 63 s. ``make
-       errpoint-offset`` runs the same limit at -0.2%, 0 and +0.2% on seeds 1
-       to 8 outside CI and prints the failed sectors of each offset.
+       in 99 runs of 100. CI runs seed 1. ``make errpoint-offset`` runs the
+       same limit at -0.2%, 0 and +0.2% on seeds 1 to 8 outside CI and prints
+       the failed sectors of each offset, and ``make errpoint`` with
+       ``ERRPOINT_OFFSETS`` measures the point at each fixed offset.
 
 Read-side case tests
 ====================

@@ -2,11 +2,12 @@
 # dv/top/tests_errpoint_offset.mk : 1e-2 point at a fixed read-clock offset
 # =============================================================================
 
-# Back-to-back sectors at the block's zone 7 point, 4.51 dB, with the read
-# clock fixed at -0.2%. At a sector failure rate of 1e-2 more than 2 of 40
-# sectors fail with a probability of 0.75% (6.1% for more than 1), so 2 is the
-# smallest limit that a block at the point passes in 99 runs of 100.
-ERRPOINT_OFFSET_SNR     := 4.51
+# Back-to-back sectors at the block's zone 7 point, 4.55 dB, the point of its
+# worst fixed offset, with the read clock fixed at -0.2%. At a sector failure
+# rate of 1e-2 more than 2 of 40 sectors fail with a probability of 0.75%
+# (6.1% for more than 1), so 2 is the smallest limit that a block at the point
+# passes in 99 runs of 100.
+ERRPOINT_OFFSET_SNR     := 4.55
 ERRPOINT_OFFSET_SECTORS := 40
 ERRPOINT_OFFSET_LIMIT   := 2
 ERRPOINT_OFFSET_ARGS     = +test=top_errpoint +snr=$(ERRPOINT_OFFSET_SNR) \

@@ -60,7 +60,7 @@ make -k -j$(nproc) PYTHON=build/venv/bin/python lint test elab coverage formal m
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv`, each on a copy of the tree |
 | `synth`, `synth-UNIT` | synthesis at the slow ASAP7 corner with area, cells and slack |
 | `pnr-UNIT`, `equiv-UNIT`, `gls`, `xsim-netlist`, `xsim-props` | layout, equivalence and netlist runs (outside CI) |
-| `load-long`, `sweep-long`, `train-load-long`, `avg-long`, `errpoint`, `errpoint-replay`, `eq-converge`, `errate*`, `model-rfe-*`, `model-eq-loops` | long runs and error-rate measurements (outside CI; the results document names each) |
+| `load-long`, `sweep-long`, `train-load-long`, `avg-long`, `errpoint`, `errpoint-offset`, `errpoint-replay`, `eq-converge`, `errate*`, `model-rfe-*`, `model-eq-loops` | long runs and error-rate measurements (outside CI; the results document names each) |
 
 Bench builds go through ccache where it is installed. The synthesis, layout,
 simulation and equivalence tools and their targets are described in
@@ -72,15 +72,16 @@ The SNR and the operating SNR are defined in the plant description. The
 operating SNR is 0.5 dB above the fixed-point zone-7 point at the reset
 settings, 4.39 dB, so 4.89 dB; the testbench and the figures below read at
 4.87 dB, from the earlier point of 4.37 dB. Read at the block's ports the same
-point is 4.51 dB, from which the operating SNR would be 5.01 dB. The table
+point is 4.55 dB, that of its worst fixed read-clock offset (+0.2%), from which
+the operating SNR would be 5.05 dB. The table
 gives each target of the requirements and of the architecture with its figure,
 and the results document gives every other figure, with the conditions of
 each.
 
 | Target | Measured | Make target |
 |---|---|---|
-| Fixed point within 0.3 dB of the floating-point read chain at 1e-2 | zone 7: 0.19 dB (calibrated), 0.13 dB (reset settings, interval open); zone 0: -0.02 dB, interval open; the block at its ports, zone 7, reset settings, back to back on the testbench's plant: 0.25 dB (4.51 dB, 4.49 to 4.56 dB) | `make errate`, `make errate ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000`, `make errpoint ERRPOINT_SNRS="4.3 4.4 4.5 4.6" ERRPOINT_SEEDS="1 2 3 4 5 6 7 8 9 10" ERRPOINT_SECTORS=100` |
-| 200 back-to-back sectors at 2.8 Gb/s, 0.5 dB above the point, none dropped or reordered, occupancy reported | 200 of 200 in order and corrected; decoder occupancy 27.9%, detector 45.3%; at 5.01 dB, 0.5 dB above the block's point, 200 of 200, decoder 26.1%, detector 45.3% | `make load-long`, `make load-long top_load_long_ARGS="+test=top_load +sectors=200 +watchdog=4000000 +snr=5.01"` |
+| Fixed point within 0.3 dB of the floating-point read chain at 1e-2 | zone 7: 0.19 dB (calibrated), 0.13 dB (reset settings, interval open); zone 0: -0.02 dB, interval open; the block at its ports, zone 7, reset settings, back to back on the testbench's plant, at its worst fixed offset (+0.2%): 0.29 dB (4.55 dB, 4.52 to 4.59 dB, so up to 0.33 dB); 4.53 dB at 0 and 4.51 dB at -0.2% | `make errate`, `make errate ERRATE_SETTINGS=reset ERRATE_CHAIN_SECTORS=1000`, `make errpoint ERRPOINT_OFFSETS="-0.002 0 0.002" ERRPOINT_SNRS="4.4 4.5 4.6" ERRPOINT_SEEDS="1 2 3 4 5 6 7 8 9 10" ERRPOINT_SECTORS=100` |
+| 200 back-to-back sectors at 2.8 Gb/s, 0.5 dB above the point, none dropped or reordered, occupancy reported | 200 of 200 in order and corrected; decoder occupancy 27.9%, detector 45.3%; at 5.05 dB, 0.5 dB above the block's point, 200 of 200, decoder 25.7%, detector 45.3% | `make load-long`, `make load-long top_load_long_ARGS="+test=top_load +sectors=200 +watchdog=4000000 +snr=5.05"` |
 | Gain and timing lock within the 128-bit preamble from random phase and +-0.2% | loaded at preamble bits 101 to 106 | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | Residual timing error under 5% RMS of a bit | 0.4% to 0.8% over the data field | `make seeds-itr_acquisition SEEDS="1 2 3 4"` |
 | No slip in 1,000 sectors per zone extreme and offset sign at the operating SNR | met: none of 1,000 slipped in any of the four cases | `make model-rfe-slip RFE_SLIP_TRACKS=200 RFE_SLIP_SNR=4.87` |
@@ -112,7 +113,7 @@ tests are listed in `dv/known_failures.txt`, which CI reports apart.
 - Outcome LAST_PASS is reached only in the scheduler proof, whose times are free.
 - `flw_buf` routes only with its own placement density and hold margin, and its hold slack is 21.5 ps against the flow's 20 ps margin.
 - `make sweep-long` fails at 4.87 dB on one zone 7 sector that slipped one bit early in its data after a refined frequency error of -0.087%; `make train-load-long` passes.
-- At the block's ports the zone 7 back-to-back point at the reset settings is 4.51 dB, not the runner's 4.39 dB, so the operating SNR that follows is 5.01 dB (`make errpoint`). The block's scheduler matches the runner's sector by sector on the block's own samples (`make errpoint-replay`), and those samples need more decoder iterations, mostly from the testbench plant's jitter, NLTS and precompensation, which the runner leaves out. At 5.01 dB `make load-long` passes.
+- At the block's ports the zone 7 back-to-back point at the reset settings is 4.55 dB at its worst fixed offset, +0.2% (4.53 dB at 0, 4.51 dB at -0.2%), not the runner's 4.39 dB, so the operating SNR that follows is 5.05 dB (`make errpoint`). The earlier point of 4.51 dB, measured with an offset drawn for each run, holds only at -0.2%: at +0.2% 30 of 1,000 sectors fail at 4.5 dB. The block's point lies 0.29 dB above the floating-point chain's, and its interval reaches 0.33 dB. The block's scheduler matches the runner's sector by sector on the block's own samples (`make errpoint-replay`), and those samples need more decoder iterations, mostly from the testbench plant's jitter, NLTS and precompensation, which the runner leaves out. At 5.05 dB `make load-long` passes.
 - The operating SNR's definition gives 4.89 dB, and the testbench still reads at 4.87 dB; the loss budget, the CTLE sweep and the other error-rate figures apart from the 1e-2 points were measured with the runner's read gate one word late.
 - Zone 0 of the error-rate target: both builds fail almost only on slips, and the intervals are open.
 - The testbench's operating SNR comes from the reset settings, while it reads at the swept CTLE codes; zones 1 to 6 keep CTLE code 6.
