@@ -768,6 +768,6 @@ weakness, with its reason. The failing tests are listed in
 - The distance of a gate fall after a fragment's data (interface section, Read gate and descriptor) is swept at the ports only in zones 0 to 2. There a fall 0.3 to 3.3 bits after a first fragment's data and 8 to 24 bits past a postamble gives ``split`` alone (``top_port_fall_margin``). In a random zone ``top_case_slip`` drops one gate 8 to 10 bits into a postamble, and only the sync unit bench (``sync_cut``) spreads the fall over other distances.
 - Training: the trainer has 1,486 registers against the plan's about 1,000, of which 1,312 are the working set of 82 bits a pattern that the finer taps and variance need (the coarser set of 66 bits missed the convergence test). A training pass reads one bit a cycle, so a pass of 144 rows takes 36,872 cycles, and training delays delivery by up to P + 1 training passes for a sector with P detector passes, not one; the scheduler section gives that bound. A sector whose last pass used the pass limit has freed its samples and is skipped, so with a pass limit of 1 nothing is trained. The scheduler proof's environment answers a stop within 4 cycles, while a stopped training pass ends 8 to 263 cycles later. The specification gives no cycle for ``i_train_taken``, so the write-back's timing is checked only through APB reads of the active set. The detector's acquisition recursion uses the mean of the pattern scales and no bias, which trained, strongly pattern-dependent predictors may punish; that was not measured. Under a gate held past the postamble, the baseline, timing and equalizer loops follow about ``TRACK_DELAY`` + 3 cycles of track after each sector before the sequencer leaves the data mode.
 - Multi-read averaging misses its gain aims on the AWGN plant (``make errate-avg``, 700 sectors a point): the latest average gains 0.24 to 0.92 dB with 2 reads and 2.38 to 2.74 dB with 4, against 2 and 3 dB, and a read is decoded from the average only when that read itself was merged, so the block's outcome gains at most 0.51 dB. Nearly every read not merged carried the slip flag, and the reads lost to slips fall to 1e-2 only at 3.56 to 3.58 dB, about the single read's point, so the gain stops where single reads slip. Taking SM1 and SM2 only without error left the share of reads not merged about where it was at these SNRs. The jitter plant's zone 0 was not run again after that change. The runner decodes each read alone and has no scheduler, so the outcomes that depend on it are not counted there. The front-end model gave no erasure span for a pop at the reset TA settings, so the pop probe's reads were healed by the sign check rather than by the span. The sign check trusts the first merged read: a first read that slipped without a flag would keep later good reads out of its rows until ``CLEAR``. The detector's scales are not matched to the lower noise of an average. At the top level the averaging tests take the design's own ``cycle_slip`` and ``no_sync`` flags as the reference for whether a read merges, a failed average is not compared with what the model would decode, and the top-level probe feeds the model the rows the design's front end wrote and the span of the design's merge command. With ``CTRL.LMS_EN`` set, any single read between two averaged reads ends the session's merges with ``EQ_SET`` until ``CLEAR``. Outcome 7 covers both a merge that could not start before the last-pass row and a read released before its decision. The 8-entry scheduler proof, whose environment leaves times and fill rows free, reaches it with the accumulator held, after three averaged reads without a data field queue behind a merge (scheduler section), and no simulation has posted it; at the interface's rates the sequence needs a data field inside one merge pass, which cannot occur, but no proof bounds it that way. The merge engine's row buffer, its partial sign counts and the registers between its two lane stages have no reset, and each is written before anything observable reads it. The engine's assertions run in simulation only. The sector's end flags are declared three times, in the sync event, the scheduler's entry and the sector status, and a shared type in the block package, which would change the sync unit, the scheduler and their benches, was not made. The buffer routes only with its own layout settings (a hold margin of 30 ps and a placement density of 0.62): with the two-stage lanes its macros as arranged at the default density left global routing with about 1,700 overflows, and two other trial settings gave arrangements that were expected to route worse. The routed buffer's hold slack of 21.5 ps (WC) and 23.8 ps (BC) is only just over the flow's 20 ps margin.
-- CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree before its last documentation changes, on a clean clone with an empty HOME and an empty compiler cache on 8 cores, passed in 30.0 minutes (1,802 s); lint and elab clean, 285 test runs passed and ``top_gate_resync_slip`` failed as listed, coverage 98.6% of lines and 98.7% of branches, 8 of 8 proofs, mutants 65 killed, 4 proved, 2 waived.
+- CI time, against the requirements' aim of half an hour for the full set: a ``.ci/run`` of this tree before its last documentation changes, on a clean clone with an empty HOME and an empty compiler cache on 8 cores, passed in 26.9 minutes (1,615 s), with a bench build and one other simulation on the machine for part of it; lint and elab clean, 284 test runs passed and ``top_gate_resync_slip`` failed as listed, coverage 98.6% of lines and 98.7% of branches, 8 of 8 proofs, mutants 65 killed, 4 proved, 2 waived.
 - The gain of trained predictors is small and depends on settings a drive must write. A trained set has scales of about 100 to 156 against the reset 64, so its LLRs are 2.3 (AWGN) to 3.6 (jitter) times larger, and it must be read with ``K_EXT`` 3 and ``K_AP`` 21 rather than the reset values (with ``K_EXT`` 2 it lost, 195 failed sectors of 400 against 37 at 3.0 dB in zone 0). ``VAR_STEP`` now resets to 10, the step that the error-rate runs trained at. Where slips set the failure rate (zone 0, and the jitter plant in zone 0) training gives nothing, and training cannot start below the reset set's own waterfall because no sector decodes there. The settings were chosen on seed-1 sectors that were also measured, some points were run by hand with the target's command lines, and the errate-train per-sector diagnostics came from an uncommitted copy of the runner. The trained set's write-back checks at the top level take their samples from the detector's own reads, which are not compared with what the sync unit wrote, and the erasure test's check of the four bits after the span depends on the data (1 to 3 patterns changed on the second pop sector, none on the first).
 

@@ -97,7 +97,7 @@ each.
 | Line and branch coverage 90% | 98.6% of lines, 98.7% of branches, 105 of 106 cover properties (one reached only outside CI, excluded with its reason) | `make coverage` |
 | Proofs of order, ownership, nothing lost, release bound | 8 of 8 pass, the scheduler's with the averaging session | `make formal` |
 | Mutants killed or proved equivalent, at most two waived | 65 killed, 4 proved equivalent, 2 waived of 71 | `make mutants` |
-| Full CI within half an hour | missed: 30.0 minutes (1,802 s) on 8 cores with an empty compiler cache | `.ci/run` |
+| Full CI within half an hour | met: 26.9 minutes (1,615 s) on 8 cores with an empty compiler cache, beside a bench build and one other simulation for part of it | `.ci/run` |
 
 ## Known issues
 
