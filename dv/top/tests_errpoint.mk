@@ -14,15 +14,18 @@ ERRPOINT_OFFSETS ?=
 ERRPOINT_DIR      = $(BUILD)/errpoint
 ERRPOINT_CASES    = $(or $(ERRPOINT_OFFSETS),drawn)
 
-# Cycles of the testbench's watchdog, about four times those of a run
-ERRPOINT_WATCHDOG = $(shell expr 20000 \* $(ERRPOINT_SECTORS) + 200000)
+# Cycles of the testbench's watchdog for a run of $(1) sectors, about four
+# times those of the run
+errpoint_watchdog = $(shell expr 20000 \* $(1) + 200000)
+ERRPOINT_WATCHDOG = $(call errpoint_watchdog,$(ERRPOINT_SECTORS))
 
 # Test name, model name and table row of an SNR and offset
 errpoint_comma  := ,
 errpoint_fixed   = $(filter-out drawn,$(1))
-errpoint_tag     = $(subst .,p,$(subst -,m,$(patsubst +%,%,$(1))))
+errpoint_value   = $(patsubst +%,%,$(1))
+errpoint_tag     = $(subst .,p,$(subst -,m,$(call errpoint_value,$(1))))
 errpoint_name    = top_errpoint_$(subst .,p,$(1))$(if $(call errpoint_fixed,$(2)),_offset_$(call errpoint_tag,$(2)))
-errpoint_model   = rtl-zone$(1)$(if $(call errpoint_fixed,$(2)),-offset_$(patsubst +%,%,$(2)))
+errpoint_model   = rtl-zone$(1)$(if $(call errpoint_fixed,$(2)),-offset_$(call errpoint_value,$(2)))
 errpoint_percent = $(shell awk 'BEGIN { x = 100 * ($(1)); printf(x == 0 ? "0%%" : "%+g%%", x) }')
 errpoint_label   = block, back to back$(if $(call errpoint_fixed,$(1)),$(errpoint_comma) offset $(call errpoint_percent,$(1)))
 errpoint_tests   = $(foreach snr,$(ERRPOINT_SNRS),$(call errpoint_name,$(snr),$(1)))
@@ -32,7 +35,7 @@ ERRPOINT_TESTS := $(foreach o,$(ERRPOINT_CASES),$(call errpoint_tests,$(o)))
 
 $(foreach o,$(ERRPOINT_CASES),$(foreach snr,$(ERRPOINT_SNRS),$(eval $(call errpoint_name,$(snr),$(o))_ARGS := \
   +test=top_errpoint +snr=$(snr) +sectors=$(ERRPOINT_SECTORS) +watchdog=$(ERRPOINT_WATCHDOG) \
-  $(if $(call errpoint_fixed,$(o)),+offset=$(patsubst +%,%,$(o))))))
+  $(if $(call errpoint_fixed,$(o)),+offset=$(call errpoint_value,$(o))))))
 $(foreach t,$(ERRPOINT_TESTS),$(eval $(t)_SEEDS := $(ERRPOINT_SEEDS)))
 
 # The same sectors again: the samples of every capture are written out and

@@ -12,7 +12,7 @@ ERRPOINT_OFFSET_SECTORS := 40
 ERRPOINT_OFFSET_LIMIT   := 2
 ERRPOINT_OFFSET_ARGS     = +test=top_errpoint +snr=$(ERRPOINT_OFFSET_SNR) \
                            +sectors=$(ERRPOINT_OFFSET_SECTORS) +max_failed=$(ERRPOINT_OFFSET_LIMIT) \
-                           +watchdog=$(shell expr 20000 \* $(ERRPOINT_OFFSET_SECTORS) + 200000)
+                           +watchdog=$(call errpoint_watchdog,$(ERRPOINT_OFFSET_SECTORS))
 
 TESTS += top_errpoint_minus
 
